@@ -1,0 +1,236 @@
+==========================================
+Lashio-LDPC Microarchitecture
+==========================================
+
+1 Overview
+==========
+
+The block is split into the units below. Each unit is one or more modules
+under rtl/, and each has a checker module with its concurrent assertions,
+bound from the verification build. Lane count, slot count, queue count and
+queue depth are package parameters, so formal proofs and reduced-size layouts
+use the same RTL.
+
+============== ===================== ===========================================================
+Unit           Top module            Function
+============== ===================== ===========================================================
+Registers      lsh_regs              AXI4-Lite slave, banked table windows, counters, event log
+Intake         lsh_intake            descriptor checks, 32 queues in one SRAM, ring indices, coalescing
+Scheduler      lsh_sched             free slots, admission, ready lists, engine dispatch
+Retry          lsh_retry             job table, stage walk, read commands, job end, slot release
+Assembler      lsh_assembler         sense packets, epoch check, bin accumulation
+Codeword buf   lsh_cwbuf             32 slots in four column-interleaved banks with parity
+Engine         lsh_engine            lsh_llrmap, lsh_dec_ctrl and lsh_dec_datapath of one engine
+Output         lsh_output            unload staging, CRC-32C, AXI4 write master, completion records
+Top            lsh_top               the ports and the wiring
+============== ===================== ===========================================================
+
+Common cells sit in rtl/common: the package lsh_pkg, the RAM wrappers
+lsh_ram_1rw and lsh_ram_1r1w over the ASAP7 fakeram and fakeregfile macros,
+the duplicated-pointer FIFO lsh_fifo_dup, the reset synchronizer
+lsh_reset_sync and the FSM checker lsh_fsm_check.
+
+2 Conventions
+=============
+
+Signals between units are named source_destination_meaning, with the unit
+names regs, intake, sched, retry, assembler, cwbuf, engine and output. A
+transfer with backpressure uses a valid and ready pair and moves when both
+are high. A transfer without ready is a pulse that the receiver takes in
+that cycle. Payloads are the packed structs of lsh_pkg. Two-engine signals
+are unpacked arrays indexed by engine.
+
+Every module resets with rst_n from lsh_reset_sync in lsh_top. RAM read
+data appears one cycle after the read enable.
+
+3 Unit connections
+==================
+
+3.1 Registers
+-------------
+
+lsh_regs decodes s_axil and holds the control registers. Table writes leave
+on one broadcast bus, taken by every receiver in the cycle it is valid.
+
+============================== ===== ===================== =====================================
+Signal                         Dir   Type                  Meaning
+============================== ===== ===================== =====================================
+regs_all_tbl_wr_valid          out   logic                 table write
+regs_all_tbl_wr                out   lsh_tbl_wr_t          table, bank, index, data
+regs_all_enable                out   logic                 CTRL.ENABLE
+regs_all_disabled              out   logic                 STATUS.DISABLED
+regs_all_active_bank           out   logic                 ACTIVE_BANK
+regs_sched_queue_enable        out   [NUM_QUEUES-1:0]      QUEUE_ENABLE
+regs_sched_qcfg                out   lsh_qcfg_t [NUM_QUEUES] QCFG
+regs_sched_quantum             out   [15:0]                QUANTUM
+regs_retry_watchdog            out   [31:0]                WATCHDOG
+regs_intake_ring_base          out   [ADDR_W-1:0]          RING_BASE
+regs_intake_ring_size          out   [3:0]                 RING_SIZE
+regs_intake_ring_cons          out   [15:0]                RING_CONS
+regs_intake_ring_clear         out   logic                 pulse: RING_BASE or RING_SIZE written
+regs_intake_coalesce           out   [31:0]                IRQ_COALESCE
+intake_regs_ring_prod          in    [15:0]                RING_PROD
+intake_regs_irq_completion     in    logic                 pulse: set IRQ_STATUS.COMPLETION
+intake_regs_busy               in    logic                 a rejected descriptor awaits its record
+sched_regs_slots_used          in    [SLOT_CNT_W-1:0]      slots allocated
+retry_regs_bank_use            in    [SLOT_CNT_W-1:0] [2]  jobs holding each bank
+output_regs_busy               in    logic                 a record is waiting or in flight
+output_regs_count_valid        in    logic                 a record was written
+output_regs_count              in    lsh_count_t           queue, iterations, decodes, failed
+<unit>_regs_event_valid        in    logic                 one per unit
+<unit>_regs_event              in    lsh_event_t           unit, slot, code
+============================== ===== ===================== =====================================
+
+3.2 Intake
+----------
+
+lsh_intake checks descriptors and keeps the 32 queues. The scheduler peeks
+at the head of one queue and commits the pop in a later cycle. The head of a
+queue changes only by that pop.
+
+============================== ===== ===================== =====================================
+Signal                         Dir   Type                  Meaning
+============================== ===== ===================== =====================================
+intake_sched_nonempty          out   [NUM_QUEUES-1:0]      queue holds a descriptor
+sched_intake_peek_valid        in    logic                 read the head of a queue
+sched_intake_peek_queue        in    [QUEUE_W-1:0]
+intake_sched_peek_ready        out   logic
+intake_sched_head_valid        out   logic                 pulse: head of the peeked queue
+intake_sched_head              out   lsh_desc_t
+sched_intake_pop               in    logic                 pulse: pop the peeked queue
+intake_output_reject_valid     out   logic                 immediate completion
+intake_output_reject_ready     in    logic
+intake_output_reject           out   lsh_reject_t
+intake_output_ring_addr        out   [ADDR_W-1:0]          address of the next record
+intake_output_ring_phase       out   logic                 phase of the next record
+intake_output_ring_space       out   logic                 the ring is not full
+output_intake_ring_advance     in    logic                 pulse: record written, advance
+============================== ===== ===================== =====================================
+
+3.3 Scheduler
+-------------
+
+lsh_sched owns the free slots. Admission pops the descriptor and the slot and
+sends the job-table write in one cycle. Ready jobs wait on per-queue lists
+until an engine takes them.
+
+============================== ===== ===================== =====================================
+Signal                         Dir   Type                  Meaning
+============================== ===== ===================== =====================================
+sched_retry_admit_valid        out   logic                 pulse: job admitted
+sched_retry_admit              out   lsh_admit_t           slot, bank, descriptor
+retry_sched_ready_valid        in    logic                 pulse: job ready for decode
+retry_sched_ready              in    lsh_job_ctx_t
+retry_sched_release_valid      in    logic                 pulse: slot free
+retry_sched_release_slot       in    [SLOT_W-1:0]
+sched_engine_dispatch_valid    out   logic [NUM_ENGINES]   job into the engine's idle bank
+engine_sched_dispatch_ready    in    logic [NUM_ENGINES]
+sched_engine_dispatch          out   lsh_job_ctx_t [NUM_ENGINES]
+engine_sched_start_valid       in    logic [NUM_ENGINES]   pulse: decode started
+engine_sched_end_valid         in    logic [NUM_ENGINES]   pulse: decode ended
+engine_sched_end_cycles        in    [CYCLE_W-1:0] [NUM_ENGINES]
+============================== ===== ===================== =====================================
+
+3.4 Retry sequencer
+-------------------
+
+lsh_retry holds the job table and the slot epochs, drives m_axis_rcmd and
+decides every stage outcome. It releases a slot when the job has ended, the
+record is written, the engines and the assembler have let it go and no read
+is outstanding.
+
+============================== ===== ===================== =====================================
+Signal                         Dir   Type                  Meaning
+============================== ===== ===================== =====================================
+retry_assembler_expect_valid   out   logic                 pulse: stage reads issued
+retry_assembler_expect         out   lsh_expect_t          {epoch, slot}, strobe mask
+assembler_retry_pkt_valid      in    logic                 pulse: a packet ended
+assembler_retry_pkt            in    lsh_pkt_report_t
+assembler_retry_done_valid     in    logic                 pulse: all expected packets ended
+assembler_retry_done           in    lsh_sense_done_t
+engine_retry_result_valid      in    logic [NUM_ENGINES]
+retry_engine_result_ready      out   logic [NUM_ENGINES]
+engine_retry_result            in    lsh_dec_result_t [NUM_ENGINES]
+output_retry_verdict_valid     in    logic                 pulse: CRC and write outcome
+output_retry_verdict           in    lsh_verdict_t
+retry_output_end_valid         out   logic                 job end for its record
+retry_output_end_ready         in    logic
+retry_output_end               out   lsh_job_end_t
+output_retry_end_done_valid    in    logic                 pulse: record written
+output_retry_end_done_slot     in    [SLOT_W-1:0]
+============================== ===== ===================== =====================================
+
+3.5 Assembler and codeword buffer
+---------------------------------
+
+lsh_assembler checks each packet against the expectation of its slot and
+accumulates the bins. lsh_cwbuf serves the assembler and each engine's load
+in request order on each port.
+
+============================== ===== ===================== =====================================
+Signal                         Dir   Type                  Meaning
+============================== ===== ===================== =====================================
+assembler_cwbuf_req_valid      out   logic                 read or write of one row
+cwbuf_assembler_req_ready      in    logic
+assembler_cwbuf_req            out   lsh_buf_req_t
+cwbuf_assembler_rsp_valid      in    logic                 read data
+cwbuf_assembler_rsp            in    lsh_buf_rsp_t
+engine_cwbuf_req_valid         in    logic [NUM_ENGINES]   read of one row
+cwbuf_engine_req_ready         out   logic [NUM_ENGINES]
+engine_cwbuf_req               in    lsh_buf_req_t [NUM_ENGINES]
+cwbuf_engine_rsp_valid         out   logic [NUM_ENGINES]
+cwbuf_engine_rsp               out   lsh_buf_rsp_t [NUM_ENGINES]
+============================== ===== ===================== =====================================
+
+3.6 Engine
+----------
+
+lsh_engine takes a job into its idle APP bank, loads it, decodes it when the
+active bank is free, reports the result and unloads the hard decisions of a
+converged decode. Its table copies are written from the register bus.
+
+============================== ===== ===================== =====================================
+Signal                         Dir   Type                  Meaning
+============================== ===== ===================== =====================================
+regs_all_tbl_wr_valid          in    logic                 table write (code, LLR, schedule, profile)
+regs_all_tbl_wr                in    lsh_tbl_wr_t
+sched_engine_dispatch_valid    in    logic                 job into the idle bank
+engine_sched_dispatch_ready    out   logic                 the idle bank is free
+sched_engine_dispatch          in    lsh_job_ctx_t
+sched_engine_revoke_valid      in    logic                 pulse: take back the loaded job
+engine_sched_revoke_ack_valid  out   logic                 pulse: revoke answered
+engine_sched_revoke_ack_hit    out   logic                 1 = removed before its decode began
+engine_sched_start_valid       out   logic                 pulse: decode began, no revoke after
+engine_sched_end_valid         out   logic                 pulse: decode ended
+engine_sched_end_cycles        out   [CYCLE_W-1:0]         engine cycles of that decode
+retry_engine_stop_valid        in    logic                 pulse: stop this job (abort, watchdog)
+retry_engine_stop_jid          in    lsh_jid_t
+engine_cwbuf_req_valid         out   logic                 read of one row of the job's slot
+cwbuf_engine_req_ready         in    logic
+engine_cwbuf_req               out   lsh_buf_req_t
+cwbuf_engine_rsp_valid         in    logic                 row data in request order
+cwbuf_engine_rsp               in    lsh_buf_rsp_t
+engine_retry_result_valid      out   logic                 decode result
+retry_engine_result_ready      in    logic
+engine_retry_result            out   lsh_dec_result_t
+engine_output_unload_valid     out   logic                 one information column
+output_engine_unload_ready     in    logic
+engine_output_unload_data      out   [DATA_W-1:0]          column c, bit z is codeword bit 256c + z
+engine_output_unload_last      out   logic                 column 131
+engine_output_unload_hdr       out   lsh_unload_hdr_t      job, with every beat
+engine_regs_event_valid        out   logic
+engine_regs_event              out   lsh_event_t
+============================== ===== ===================== =====================================
+
+The result of a decode is sent when the decode ends. A converged decode is
+then unloaded as columns 0 to 131 in order, while the next job may already
+decode. A job stopped by retry_engine_stop ends at the next layer boundary,
+or at once while loading or loaded, with aborted set in its result. A
+parity error on the load gives a result with parity_error set and no decode.
+
+3.7 Output
+----------
+
+lsh_output stages each unload, checks the CRC, writes the data of a good
+decode and returns the verdict after the last B response. It then writes
+the record of every job end and every rejected descriptor.

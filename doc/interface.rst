@@ -1,0 +1,618 @@
+==========================================
+Lashio-LDPC Interface Specification
+==========================================
+
+1 Description
+=============
+
+Lashio-LDPC recovers NAND codewords that failed the first-pass hard decoder.
+A job enters as a descriptor on one of 32 queues, is given one of 32 codeword
+buffer slots, walks a programmable retry table that issues NAND reads at
+chosen threshold offsets, gathers the returned sense data into 3-bit bins and
+is decoded by a layered min-sum LDPC engine. Data whose decode converged and
+whose CRC-32C matches is written to DRAM, and every accepted descriptor ends
+with exactly one completion record in a DRAM ring.
+
+The block has one clock and one reset. Everything seen at the ports and the
+registers is specified here. The internal structure is described in the
+architecture document.
+
+2 Ports and parameters
+======================
+
+2.1 Parameters
+--------------
+
+The following parameters are fixed for this release. They are package
+constants of the RTL.
+
+============== ======= ==================================================
+Name           Value   Meaning
+============== ======= ==================================================
+NUM_QUEUES     32      descriptor queues
+QUEUE_DEPTH    16      descriptors held per queue
+NUM_SLOTS      32      codeword buffer slots, the jobs in flight
+NUM_ENGINES    2       decoder engines
+Z              256     circulant size, lanes per column
+ADDR_W         40      AXI4 address width
+AXI_ID_W       4       AXI4 ID width, all IDs are 0
+AXIL_ADDR_W    16      AXI4-Lite address width
+MAX_BURST      16      longest data burst in beats
+============== ======= ==================================================
+
+2.2 Port list
+-------------
+
+The top-level module is ``lsh_top``. Its ports are listed below. Every AXI
+signal not listed (user, QoS, region, lock) is absent and takes its default.
+
+======================= ===== ====== ==============================================
+Port                    Dir   Width  Description
+======================= ===== ====== ==============================================
+clk                     in    1      clock, 425 MHz
+rst_n                   in    1      asynchronous reset, active low
+s_axil_aw*              in    16     AXI4-Lite write address (awaddr, awprot, awvalid, awready)
+s_axil_w*               in    32     AXI4-Lite write data (wdata, wstrb, wvalid, wready)
+s_axil_b*               out   2      AXI4-Lite write response (bresp, bvalid, bready)
+s_axil_ar*              in    16     AXI4-Lite read address (araddr, arprot, arvalid, arready)
+s_axil_r*               out   32     AXI4-Lite read data (rdata, rresp, rvalid, rready)
+s_axis_desc_tdata       in    128    descriptor, one per beat
+s_axis_desc_tvalid      in    1
+s_axis_desc_tready      out   1
+m_axis_rcmd_tdata       out   64     read command, one per beat
+m_axis_rcmd_tvalid      out   1
+m_axis_rcmd_tready      in    1
+s_axis_sense_tdata      in    256    one codeword column of sense bits per beat
+s_axis_sense_tid        in    8      {epoch, slot} of the read
+s_axis_sense_tuser      in    3      strobe index of the read
+s_axis_sense_tlast      in    1      last beat of a packet
+s_axis_sense_tvalid     in    1
+s_axis_sense_tready     out   1
+m_axi_aw*               out   40     AXI4 write address (awid, awaddr, awlen, awsize, awburst, awcache, awprot, awvalid, awready)
+m_axi_w*                out   256    AXI4 write data (wdata, wstrb, wlast, wvalid, wready)
+m_axi_b*                in    2      AXI4 write response (bid, bresp, bvalid, bready)
+irq                     out   1      level interrupt, active high
+======================= ===== ====== ==============================================
+
+The master has no read channels. It drives AWBURST = INCR, AWSIZE = 5
+(32 bytes), AWCACHE = 0011 and AWPROT = 000 on every burst.
+
+3 Data formats
+==============
+
+3.1 Descriptor
+--------------
+
+A descriptor is one 128-bit beat of s_axis_desc. Its fields are listed below.
+Reserved fields must be zero.
+
+=========== ======== =====================================================
+Bits        Field    Meaning
+=========== ======== =====================================================
+[3:0]       opcode   1 = recover a codeword, other values are illegal
+[8:4]       queue    queue 0 to 31
+[11:9]      profile  decoder profile 0 to 7
+[13:12]     ptype    page type 0 to 3, selects the retry table
+[15:14]     --       reserved
+[31:16]     tag      returned in the completion record
+[35:32]     channel  NAND channel
+[39:36]     die      die on the channel
+[55:40]     block    block on the die
+[67:56]     page     page in the block
+[71:68]     cw       codeword in the page
+[87:72]     --       reserved
+[127:88]    dest     DRAM byte address of the 4,224-byte result, 32-byte aligned
+=========== ======== =====================================================
+
+A descriptor is illegal when its opcode is not 1, when a reserved bit is set
+or when dest[4:0] is not zero.
+
+3.2 Codeword
+------------
+
+The codeword has 148 columns of 256 bits. Column c, lane z is codeword bit
+256c + z. Columns 0 to 131 carry information and columns 132 to 147 parity.
+The 4,224 information bytes are numbered so that byte b holds bits 8b to
+8b + 7, bit 8b + j being bit j of the byte. Bytes 0 to 4,095 are user data,
+4,096 to 4,219 metadata, and bytes 4,220 to 4,223 hold the CRC-32C of bytes
+0 to 4,219, least significant byte first.
+
+The CRC is CRC-32C (Castagnoli, reflected polynomial 0x82F63B78, initial
+value 0xFFFFFFFF, final exclusive-or 0xFFFFFFFF). Its check value over the
+ASCII string "123456789" is 0xE3069283.
+
+3.3 Read command
+----------------
+
+A read command is one 64-bit beat of m_axis_rcmd. It asks the channel to read
+one codeword with one read-level offset and to return it as one sense packet.
+
+=========== ======== =====================================================
+Bits        Field    Meaning
+=========== ======== =====================================================
+[3:0]       channel  from the descriptor
+[7:4]       die      from the descriptor
+[23:8]      block    from the descriptor
+[35:24]     page     from the descriptor
+[39:36]     cw       from the descriptor
+[41:40]     ptype    from the descriptor
+[44:42]     strobe   0 for the hard read, 1 to 6 for the extra strobes
+[52:45]     offset   signed read-level offset in threshold steps
+[60:53]     tag      {epoch[2:0], slot[4:0]}, returned as the packet's TID
+[63:61]     --       zero
+=========== ======== =====================================================
+
+3.4 Sense packet
+----------------
+
+A sense packet is the beats of s_axis_sense up to and including the one with
+TLAST. A well-formed packet has exactly 148 beats. Beat c carries column c,
+tdata[z] being the bit read for codeword bit 256c + z. TID and TUSER are taken
+from the first beat, TID being the read command's tag and TUSER its strobe
+index.
+
+The bin of a codeword bit is the number of a stage's reads that returned 1 for
+that bit, 0 to 7. The order in which a stage's packets arrive has no effect on
+the bins.
+
+3.5 Completion record
+---------------------
+
+A completion record is one 32-byte beat written to the completion ring.
+
+=========== ========== ===================================================
+Bits        Field      Meaning
+=========== ========== ===================================================
+[15:0]      tag        from the descriptor
+[20:16]     queue      from the descriptor
+[23:21]     --         zero
+[27:24]     status     section 6
+[30:28]     --         zero
+[31]        phase      ring phase, section 5.4
+[37:32]     iters      iterations of the job's last decode, 0 if none ran
+[39:38]     --         zero
+[43:40]     stage      retry-table index of the last decode, 0 if none ran
+[48:44]     decodes    number of decodes the job ran, 0 to 16
+[255:49]    --         zero
+=========== ========== ===================================================
+
+3.6 Code table
+--------------
+
+The parity-check matrix is a 16 x 148 array of 256 x 256 circulants, each
+either zero or a cyclically shifted identity. A circulant with shift s in base
+row l and column c connects check r of layer l (r from 0 to 255) to codeword
+bit 256c + ((r + s) mod 256).
+
+The code table lists the nonzero circulants layer by layer as pairs. A pair
+holds at most one even column (set A) and at most one odd column (set B).
+Pairs are numbered 0 to 319 in table order, layer 0 first. A layer has 1 to 20
+pairs, and the circulant at position p of a layer is set A of pair p/2 when p
+is even and set B of pair (p - 1)/2 when p is odd.
+
+=========== ======== =====================================================
+Bits        Field    Meaning
+=========== ======== =====================================================
+[7:0]       a_shift  shift of the set-A circulant
+[14:8]      a_col    set-A column index i, codeword column 2i
+[15]        a_valid  the set-A circulant is present
+[23:16]     b_shift  shift of the set-B circulant
+[30:24]     b_col    set-B column index i, codeword column 2i + 1
+[31]        b_valid  the set-B circulant is present
+=========== ======== =====================================================
+
+A column may appear at most once in a layer. The decode is bit-exact whatever
+the order of pairs and layers. The order only changes the cycle count.
+
+4 Decoding
+==========
+
+4.1 Channel values
+------------------
+
+Each codeword bit starts with a 5-bit signed channel value looked up from its
+bin in one of 16 LLR tables of eight entries. The table is number
+4 x ptype + llr_class, llr_class coming from the job's current retry stage.
+The histogram of a load counts the bins over all 37,888 bits.
+
+A positive value favours bit 0. The hard decision of a value x is 1 when x is
+negative and 0 otherwise. APP values are 8 bits and start as the sign-extended
+channel value.
+
+4.2 Layer update
+----------------
+
+The decode runs layers 0 to 15 in order, one iteration per pass. Every value
+below is saturated to the range -127 to 127 (sat), and sign(x) is 1 when x is
+negative. For layer l with circulants at positions p and each lane r, the
+update is as follows.
+
+1. Each circulant reads the APP value of bit 256c + ((r + s) mod 256) (a).
+2. The old check message is rebuilt from the layer's stored record. Its
+   magnitude is min2 when p equals the stored index and min1 otherwise, and
+   its sign is the stored sign product exclusive-or the stored sign of Q at
+   position p. In the first iteration every old message is zero.
+3. Q = sat(a - R_old).
+4. Over the layer, min1 is the smallest \|Q\|, idx the lowest position holding
+   it, min2 the smallest \|Q\| over the other positions, and S the
+   exclusive-or of every sign(Q).
+5. The schedule entry gives k (1 to 16) and offset (0 to 3). Both minima are
+   scaled as m' = max(0, floor(m x k / 16) - offset).
+6. The new message at position p has magnitude min2' when p equals idx and
+   min1' otherwise, and sign S xor sign(Q_p). The new APP value is
+   sat(Q_p + R_new).
+7. The record {min1', min2', idx, S} and every sign(Q_p) are stored for the
+   next iteration.
+
+4.3 Layer status and stopping
+-----------------------------
+
+The unsatisfied count of a layer is the number of lanes r for which the
+exclusive-or of the hard decisions of the values read in step 1 is 1. A layer
+is clean when its unsatisfied count is 0 and no new APP value has a hard
+decision different from the value read.
+
+The decode stops after the first layer that completes a run of 16
+consecutive clean layers, counted in processing order across iteration
+boundaries from the start of the decode. The decode has then converged, and
+the hard decisions of the APP values after that layer are the decoded
+codeword. The reported iteration count is the iteration (numbered from 1)
+that holds the stopping layer.
+
+A decode that has not stopped at the end of iteration cap, the cap of its
+profile, has failed, and its iteration count is cap.
+
+4.4 Schedule profiles and bands
+-------------------------------
+
+Each job names one of eight profiles. A profile holds the cap (1 to 32), three
+thresholds t1, t2 and t3, and a schedule entry (k, offset) for every
+iteration i from 1 to 32 and band b from 0 to 3.
+
+Iteration 1 uses band 3. For a later iteration i, U is the sum of the
+unsatisfied counts of the 16 layers of iteration i - 1. The band is 3 when
+U >= t3, else 2 when U >= t2, else 1 when U >= t1, else 0. Every layer of
+iteration i uses entry (i, band).
+
+5 Job processing
+================
+
+5.1 Admission
+-------------
+
+A descriptor is accepted only while CTRL.ENABLE is set. An illegal descriptor
+is completed at once with BAD_DESCRIPTOR, a descriptor for a disabled queue
+with QUEUE_DISABLED and one for a queue that holds 16 descriptors with
+QUEUE_FULL, checked in that order. The others are queued in arrival order.
+
+The head of a queue is admitted when the queue is enabled, holds fewer slots
+than its cap, and either holds fewer slots than its reservation or a slot is
+free beyond the unused reservations of the other enabled queues. The unused
+reservation of a queue is its reservation minus the slots it holds, when that
+is positive. Admission gives the job a free slot and latches the active table
+bank, which the job uses for all its stages.
+
+5.2 Retry walk
+--------------
+
+A job walks the retry table of its page type, which holds 1 to 16 stages. The
+walk starts at stage 0, or at the history-cache stage (section 5.6) limited to
+the table's last stage, runs upward, wraps from the last stage to stage 0, and
+ends after one decode for every stage of the table. A job therefore runs at
+most as many decodes as its table has stages.
+
+A stage holds a signed read offset o, a strobe count code (0, 1, 2 or 3 for
+0, 2, 4 or 6 strobes), an unsigned step and an LLR class. Every stage starts
+by advancing the slot's epoch by one, modulo 8, and issues its hard read and
+then its strobes in index order, all tagged with {epoch, slot}. The hard read
+has offset sat8(o + t), where t is the job's tracked offset and sat8 limits
+to -128 to 127. Strobe j has offset sat8(o + t + d_j), with d_j equal to
+-step, +step, -2 step, +2 step, -3 step and +3 step for j = 1 to 6.
+
+When every read of the stage has returned, the bins are mapped and decoded
+in an engine. The outcome of the decode is taken as follows.
+
+===================================== ==========================================
+Outcome of the decode                 Next step
+===================================== ==========================================
+converged, CRC matches, writes OKAY   job ends OK
+converged, CRC matches, write error   job ends DMA_ERROR
+converged, CRC mismatch               next stage, or CRC_MISMATCH after the last
+not converged                         next stage, or UNCORRECTABLE after the last
+===================================== ==========================================
+
+5.3 Sense data
+--------------
+
+Each sense packet counts as the return of one read of the slot named by its
+TID, provided the slot has a read outstanding. The block trusts each channel
+to return every read exactly once. A packet is handled as follows.
+
+======================================== ===================================================
+Packet                                   Handling
+======================================== ===================================================
+block disabled (STATUS.DISABLED)         dropped, not counted
+slot has no read outstanding             dropped, STALE event logged
+epoch not current, or strobe not read    counted as a return, dropped, STALE event
+in the current stage
+strobe already received in the stage     counted as a return, dropped, DUPLICATE event
+length not 148 beats                     merged up to beat 148, the stage fails,
+                                         MALFORMED event
+otherwise                                merged into the slot
+======================================== ===================================================
+
+A stage whose packets have all returned, one of them malformed, ends the job
+with SENSE_ERROR. A slot whose job has ended stays allocated until its last
+outstanding read has returned, so a late packet never merges into a later
+job.
+
+5.4 Completion ring
+-------------------
+
+Completion records go to a ring of 2^RING_SIZE entries of 32 bytes at
+RING_BASE. The block writes the record at index RING_PROD and then advances
+RING_PROD, wrapping to 0. The ring is full when RING_PROD + 1 equals RING_CONS
+modulo the ring size, and a record then waits until software advances
+RING_CONS. The phase bit is 1 during the first pass over the ring after
+RING_BASE or RING_SIZE is written, and flips each time RING_PROD wraps.
+
+Completions are written in the order jobs end, which need not be descriptor
+order. Every accepted descriptor gets exactly one record. A job's record is
+written only after every data burst of that job has its B response.
+
+5.5 Data writes
+---------------
+
+A successful job writes its 132 information columns as 4,224 bytes at dest,
+column c at dest + 32c. The write is split into INCR bursts of at most 16
+beats that never cross a 4 KiB boundary. Records are single-beat bursts.
+A data burst answered with SLVERR or DECERR ends the job with DMA_ERROR once
+every burst of the job has its response. A record answered with an error is
+logged as RING_WRITE_ERR and still counts as written.
+
+5.6 History cache
+-----------------
+
+The history cache has 4,096 entries. The entry of a job has index
+block[11:0] xor {channel, die, 4'b0000} and matches when it is valid and its
+tag {channel, die, block[15:12], ptype} equals the job's. A hit gives the
+start stage and the tracked offset t. A miss gives stage 0 and t = 0.
+
+A job that ends OK writes its entry with the stage that succeeded and a new
+tracked offset. For a stage with strobes, count n strobes, the histogram of
+its load has h_lo = h[n/2 + 1] and h_hi = h[n/2]. The new offset is
+sat8(t + step) when h_lo > h_hi, sat8(t - step) when h_hi > h_lo, and t
+otherwise. A stage without strobes keeps t. A job that ends UNCORRECTABLE or
+CRC_MISMATCH clears its entry, and COMMIT clears the whole cache.
+
+5.7 Engine scheduling
+---------------------
+
+Ready jobs are dispatched to the engines by weighted deficit round robin
+charged in engine cycles. Each queue has a weight and a signed deficit. A
+queue is eligible when it has a ready job and a deficit of zero or more. A
+dispatch charges the queue C, the engine cycles of one capped decode of the
+job's profile. The unused part of C is refunded when the decode ends, and all
+of it when the loaded job is revoked. When no backlogged queue is eligible,
+every backlogged queue gains weight x QUANTUM, and a positive deficit is
+limited to C of the longest profile. A queue that empties keeps a negative
+deficit and loses a positive one.
+
+An engine holds at most one decoding job and one loaded job. When its decode
+ends, the loaded job is checked against the dispatch choice, leaving out the
+loaded job's own charge. It is revoked to the head of its ready list only for
+an eligible queue whose last decode started before the last decode of the
+loaded job's queue. A ready job therefore waits behind at most one decode it
+did not choose.
+
+5.8 Abort and watchdog
+----------------------
+
+Writing 1 to a bit of QUEUE_ABORT disables the queue and ends with ABORTED
+every job of the queue that has not started its data write, queued
+descriptors included. A job whose data write has started completes with its
+own status. ABORT_DONE of the queue is set when its last job has ended and
+its slots are free.
+
+The watchdog of a job is armed at admission with WATCHDOG cycles. On expiry
+the job is ended with TIMEOUT in the same way as an abort of that job alone.
+
+6 Status codes
+==============
+
+The status field of a completion record takes the values below.
+
+====== ================= ====================================================
+Value  Name              Returned when
+====== ================= ====================================================
+0      OK                decoded, CRC matched, data written
+1      UNCORRECTABLE     the last stage's decode did not converge
+2      CRC_MISMATCH      the last stage's decode converged with a CRC mismatch
+3      ABORTED           the queue was aborted before the data write began
+4      QUEUE_FULL        the queue held 16 descriptors
+5      QUEUE_DISABLED    the queue was disabled at arrival
+6      BAD_DESCRIPTOR    the descriptor was illegal
+7      TIMEOUT           the job's watchdog expired
+8      SENSE_ERROR       a malformed sense packet arrived for the stage
+9      BUF_PARITY        a second codeword-buffer parity error
+10     CTRL_FAULT        a second control-logic fault on the job
+11     DMA_ERROR         a data burst got an error response
+====== ================= ====================================================
+
+A completion for status 4, 5 or 6 has iters, stage and decodes zero.
+
+7 Registers
+===========
+
+7.1 Access
+----------
+
+The register space is 64 KiB of 32-bit registers on s_axil. Writes to
+registers honour WSTRB. Writes to table windows need WSTRB = 1111. A
+response is SLVERR, with no effect, for an unmapped address, a partial
+window write, a value out of range, a write to a bank that jobs hold and a
+write that the table below forbids in the present state. Reads of windows
+return 0 with OKAY. A read and a write are served independently. A read in
+the same cycle as a write to the same register returns the old value.
+
+7.2 Control and status
+----------------------
+
+The control and status registers are listed below with their reset values.
+
+======= ============== ====== ========== ==========================================
+Offset  Name           Access Reset      Fields
+======= ============== ====== ========== ==========================================
+0x000   ID             RO     0x4C534831
+0x004   VERSION        RO     0x00010000
+0x008   CTRL           RW     0          [0] ENABLE
+0x00C   STATUS         RO     0x1        [0] DISABLED, [1] ACTIVE_BANK, [2] FATAL,
+                                         [13:8] SLOTS_USED
+0x010   COMMIT         WO     --         write [0] = 1 to flip ACTIVE_BANK
+0x014   BANK_USE       RO     0          [5:0] jobs holding bank 0, [21:16] bank 1
+0x018   WATCHDOG       RW     0          job limit in cycles, 0 = off
+0x01C   QUANTUM        RW     64         [15:0] deficit added per weight unit
+0x020   QUEUE_ENABLE   RW     0          one bit per queue
+0x024   QUEUE_ABORT    W1S    0          one bit per queue, reads 1 while aborting
+0x028   ABORT_DONE     W1C    0          one bit per queue
+0x030   IRQ_STATUS     W1C    0          [0] COMPLETION, [1] ERROR, [2] ABORT_DONE,
+                                         [3] FATAL
+0x034   IRQ_ENABLE     RW     0          same bits
+0x038   IRQ_COALESCE   RW     0x1        [7:0] COUNT, [31:8] TIMER cycles, 0 = off
+0x040   RING_BASE_LO   RW     0          [31:5] address bits 31:5
+0x044   RING_BASE_HI   RW     0          [7:0] address bits 39:32
+0x048   RING_SIZE      RW     0          [3:0] log2 of entries, 1 to 15
+0x04C   RING_PROD      RO     0          [15:0]
+0x050   RING_CONS      RW     0          [15:0]
+0x060   ERRLOG         RO     0          [31] VALID, [19:16] UNIT, [12:8] SLOT,
+                                         [3:0] CODE, a read removes the entry
+0x064   ERR_COUNT      RO     0          [15:0] events logged, saturating
+0x100   QCFG[q]        RW     see text   at 0x100 + 4q: [7:0] WEIGHT, [13:8] RESERVATION,
+                                         [21:16] CAP
+0x200   QCOUNT[q]      RO     0          at 0x200 + 16q: +0 DONE, +4 FAIL, +8 ITERS,
+                                         +12 RETRIES
+======= ============== ====== ========== ==========================================
+
+QCFG resets to weight 1, reservation 0 and cap 32. A cap above 32 or a
+reservation above 32 is out of range. The counters of a queue wrap at 2^32.
+DONE counts its completions, FAIL those with a status other than OK, ITERS
+adds the iters field of every record and RETRIES adds decodes - 1 for every
+record with decodes of 1 or more.
+
+STATUS.DISABLED is set when CTRL.ENABLE is clear, no slot is in use and no
+completion is waiting. Clearing ENABLE stops the intake and admission only.
+Jobs in flight finish and write their completions. Sense data is dropped and
+the code table may be written only while DISABLED is set. The ring registers
+may be written only while DISABLED is set, and writing RING_BASE_LO,
+RING_BASE_HI or RING_SIZE clears RING_PROD and RING_CONS. Setting ENABLE while
+RING_SIZE is 0 is out of range, as is a RING_CONS value at or above the ring
+size.
+
+IRQ_STATUS.COMPLETION is set when COUNT records (COUNT 0 acts as 1) have
+been written since it was last cleared, or when TIMER is not zero and TIMER
+cycles have passed since the first of them. ERROR is set by every logged
+event, ABORT_DONE by every ABORT_DONE bit and FATAL by a fatal error, which
+stops the block until reset. irq is the OR of IRQ_STATUS and IRQ_ENABLE bit
+by bit.
+
+7.3 Event log
+-------------
+
+The event log holds 16 entries. When it is full a new event is counted in
+ERR_COUNT but not logged. The codes are listed below.
+
+====== ==================== ==================================================
+Code   Name                 Event
+====== ==================== ==================================================
+1      FSM_ILLEGAL          a control FSM left its legal encodings
+2      PTR_REPAIRED         a FIFO pointer copy was repaired
+3      PTR_FATAL            FIFO pointer copies could not be reconciled
+4      SENSE_STALE          a sense packet for no current read was dropped
+5      SENSE_DUPLICATE      a repeated strobe was dropped
+6      SENSE_MALFORMED      a sense packet was not 148 beats
+7      BUF_PARITY           a codeword-buffer row failed its parity check
+8      DMA_ERROR            a data burst got an error response
+9      WATCHDOG             a job's watchdog expired
+10     READ_LOST            a slot was quarantined with a read outstanding
+11     RING_WRITE_ERR       a completion record got an error response
+====== ==================== ==================================================
+
+The units are 0 registers, 1 intake, 2 scheduler, 3 retry sequencer,
+4 assembler, 5 codeword buffer, 6 engine 0, 7 engine 1 and 8 output.
+
+7.4 Table windows
+-----------------
+
+The tables are written through the windows below. The banked tables have two
+banks. A window write goes to the inactive bank, the one ACTIVE_BANK does not
+name, and is refused while BANK_USE shows a job holding that bank. A write of
+1 to COMMIT flips ACTIVE_BANK in the cycle of the write, and every later
+admission latches the new bank. The code table has one bank and is written
+only while STATUS.DISABLED is set. Table contents are not reset.
+
+====== ============ ======== =========================================================
+Offset Window       Banked   Entry
+====== ============ ======== =========================================================
+0x1000 LLR          yes      0x1000 + 4(8t + b): [4:0] channel value of bin b in table t
+0x1400 PROFILE      yes      0x1400 + 16p + 4w: w = 0 [5:0] cap 1 to 32,
+                             w = 1, 2, 3 [12:0] t1, t2, t3
+0x1800 RETRY        yes      0x1800 + 4(16 ptype + s): [7:0] offset, [9:8] strobe code,
+                             [13:10] step, [15:14] llr_class
+0x1900 RETRY_LEN    yes      0x1900 + 4 ptype: [4:0] stages, 1 to 16
+0x2000 SCHED        yes      0x2000 + 4(128p + 4(i - 1) + b): [6:2] k 1 to 16,
+                             [1:0] offset
+0x4000 CODE_PAIR    no       0x4000 + 4n, n from 0 to 319: the pair of section 3.6
+0x4800 CODE_LAYER   no       0x4800 + 4l: [4:0] pairs in layer l, 1 to 20
+====== ============ ======== =========================================================
+
+RETRY_LEN resets to 1 in both banks. Other table contents start unknown and
+must be written before the block is enabled.
+
+8 Reset
+=======
+
+rst_n is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset on the second rising edge of clk after
+rst_n rises. While in reset every ready and valid output is low and no port
+accepts a transfer. Reset clears all control state, the queues, the ring
+indices and the registers to their reset values, leaves the block disabled
+and leaves RAM contents, the tables included, unknown.
+
+From the first cycle after the block leaves reset, s_axil accepts a read or
+a write and s_axis_sense accepts beats, which are dropped because the block is
+disabled. s_axis_desc accepts from the first cycle in which CTRL.ENABLE is
+set, so no descriptor can be accepted before the completion ring has been
+programmed. Sense data from reads issued before a reset is dropped, and
+software flushes the channels before it enables the block again.
+
+9 Requests that meet
+====================
+
+The outcome of requests that meet on one resource is listed below.
+
+======================================== =============================================
+Requests                                 Outcome
+======================================== =============================================
+completions of different jobs            written in the order the jobs end
+COMMIT and an admission in one cycle     the admission latches the bank before the flip
+window write to a bank jobs hold         SLVERR, no effect
+abort and a job whose data write began   the job completes with its own status
+descriptor for a full or disabled queue  completed at once, nothing queued
+two packets of one strobe in a stage     the first merges, the second is dropped
+RING_CONS write while a record waits     the record is written from the next cycle
+clearing ENABLE with jobs in flight      the jobs finish, DISABLED sets afterwards
+read and write of one register           the read returns the old value
+======================================== =============================================
+
+10 Control-path protection
+==========================
+
+Every control FSM uses a one-hot encoding and flags any other value. The flag
+restarts the FSM in its idle state and recovers the job in hand from its last
+checkpoint, logging FSM_ILLEGAL with the unit and slot. A second fault on the
+same job ends it with CTRL_FAULT. Queue FIFOs keep each pointer twice with an
+occupancy count. A copy that disagrees with the other copy and the count is
+repaired and PTR_REPAIRED is logged. A disagreement that the count cannot
+settle is fatal. A codeword-buffer parity error reissues the stage's reads
+once, and a second one ends the job with BUF_PARITY. No other job is changed
+by any of these events.

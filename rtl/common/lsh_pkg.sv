@@ -1,0 +1,404 @@
+// =============================================================================
+// lsh_pkg.sv : shared sizes, formats and messages
+// =============================================================================
+
+package lsh_pkg;
+
+  // ===========================================================================
+  // Block sizes
+  // ===========================================================================
+
+  localparam int NUM_QUEUES = 32;
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int QUEUE_DEPTH = 16;
+  localparam int QDEPTH_W = $clog2(QUEUE_DEPTH);
+  localparam int NUM_SLOTS = 32;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
+  localparam int SLOT_CNT_W = SLOT_W + 1;
+  localparam int EPOCH_W = 3;
+  localparam int TID_W = EPOCH_W + SLOT_W;
+  localparam int NUM_ENGINES = 2;
+  localparam int ENGINE_W = 1;
+  localparam int NUM_CHANNELS = 16;
+
+  // ===========================================================================
+  // Code geometry
+  // ===========================================================================
+
+  localparam int Z = 256;
+  localparam int LANE_W = $clog2(Z);
+  localparam int BASE_ROWS = 16;
+  localparam int LAYER_W = $clog2(BASE_ROWS);
+  localparam int BASE_COLS = 148;
+  localparam int COL_W = $clog2(BASE_COLS);
+  localparam int INFO_COLS = 132;
+  localparam int SET_COLS = BASE_COLS / 2;
+  localparam int SET_COL_W = $clog2(SET_COLS);
+  localparam int MAX_PAIRS = 320;
+  localparam int PAIR_W = $clog2(MAX_PAIRS);
+  localparam int MAX_LAYER_PAIRS = 20;
+  localparam int LAYER_PAIR_W = $clog2(MAX_LAYER_PAIRS + 1);
+  localparam int POS_W = 6;
+  localparam int SHIFT_W = LANE_W;
+
+  // ===========================================================================
+  // Arithmetic widths
+  // ===========================================================================
+
+  localparam int BIN_W = 3;
+  localparam int NUM_BINS = 1 << BIN_W;
+  localparam int LLR_W = 5;
+  localparam int APP_W = 8;
+  localparam int MAG_W = 7;
+  localparam int NORM_W = 5;
+  localparam int OFFSET_W = 2;
+  localparam int LAYER_UNSAT_W = LANE_W + 1;
+  localparam int UNSAT_W = 13;
+  localparam int HIST_W = 16;
+  localparam int CYCLE_W = 16;
+  localparam int SENSE_ROW_W = Z * BIN_W;
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+
+  localparam int NUM_LLR_TABLES = 16;
+  localparam int LLR_TABLE_W = $clog2(NUM_LLR_TABLES);
+  localparam int NUM_PROFILES = 8;
+  localparam int PROFILE_W = $clog2(NUM_PROFILES);
+  localparam int MAX_ITER = 32;
+  localparam int ITER_W = $clog2(MAX_ITER + 1);
+  localparam int NUM_BANDS = 4;
+  localparam int BAND_W = $clog2(NUM_BANDS);
+  localparam int NUM_PAGE_TYPES = 4;
+  localparam int PTYPE_W = $clog2(NUM_PAGE_TYPES);
+  localparam int LLRCLS_W = 2;
+  localparam int MAX_STAGES = 16;
+  localparam int STAGE_W = $clog2(MAX_STAGES);
+  localparam int STAGE_CNT_W = STAGE_W + 1;
+  localparam int MAX_STROBES = 6;
+  localparam int STROBE_W = 3;
+  localparam int READ_OFFSET_W = 8;
+  localparam int STROBE_STEP_W = 4;
+  localparam int HCACHE_ENTRIES = 4096;
+  localparam int HCACHE_INDEX_W = $clog2(HCACHE_ENTRIES);
+
+  // ===========================================================================
+  // Port widths
+  // ===========================================================================
+
+  localparam int TAG_W = 16;
+  localparam int ADDR_W = 40;
+  localparam int AXI_ID_W = 4;
+  localparam int AXIL_ADDR_W = 16;
+  localparam int AXIL_DATA_W = 32;
+  localparam int DESC_W = 128;
+  localparam int RCMD_W = 64;
+  localparam int SENSE_W = Z;
+  localparam int DATA_W = 256;
+  localparam int STRB_W = DATA_W / 8;
+  localparam int COMPL_W = 256;
+  localparam int SENSE_BEATS = BASE_COLS;
+  localparam int DATA_BEATS = INFO_COLS;
+  localparam int ROW_W = $clog2(BASE_COLS);
+  localparam int MAX_BURST = 16;
+
+  // ===========================================================================
+  // Fixed field values
+  // ===========================================================================
+
+  localparam logic [3:0] DESC_OP_RECOVER = 4'h1;
+  localparam logic [31:0] LSH_ID_VALUE = 32'h4C53_4831;
+
+  // ===========================================================================
+  // Status codes
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    ST_OK             = 4'd0,
+    ST_UNCORRECTABLE  = 4'd1,
+    ST_CRC_MISMATCH   = 4'd2,
+    ST_ABORTED        = 4'd3,
+    ST_QUEUE_FULL     = 4'd4,
+    ST_QUEUE_DISABLED = 4'd5,
+    ST_BAD_DESCRIPTOR = 4'd6,
+    ST_TIMEOUT        = 4'd7,
+    ST_SENSE_ERROR    = 4'd8,
+    ST_BUF_PARITY     = 4'd9,
+    ST_CTRL_FAULT     = 4'd10,
+    ST_DMA_ERROR      = 4'd11
+  } lsh_status_e;
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    UNIT_REGS      = 4'd0,
+    UNIT_INTAKE    = 4'd1,
+    UNIT_SCHED     = 4'd2,
+    UNIT_RETRY     = 4'd3,
+    UNIT_ASSEMBLER = 4'd4,
+    UNIT_CWBUF     = 4'd5,
+    UNIT_ENGINE0   = 4'd6,
+    UNIT_ENGINE1   = 4'd7,
+    UNIT_OUTPUT    = 4'd8
+  } lsh_unit_e;
+
+  typedef enum logic [3:0] {
+    EV_NONE            = 4'd0,
+    EV_FSM_ILLEGAL     = 4'd1,
+    EV_PTR_REPAIRED    = 4'd2,
+    EV_PTR_FATAL       = 4'd3,
+    EV_SENSE_STALE     = 4'd4,
+    EV_SENSE_DUPLICATE = 4'd5,
+    EV_SENSE_MALFORMED = 4'd6,
+    EV_BUF_PARITY      = 4'd7,
+    EV_DMA_ERROR       = 4'd8,
+    EV_WATCHDOG        = 4'd9,
+    EV_READ_LOST       = 4'd10,
+    EV_RING_WRITE_ERR  = 4'd11
+  } lsh_event_e;
+
+  typedef struct packed {
+    lsh_unit_e unit;
+    logic [SLOT_W-1:0] slot;
+    lsh_event_e code;
+  } lsh_event_t;
+
+  // ===========================================================================
+  // External formats
+  // ===========================================================================
+
+  // descriptor, one s_axis_desc beat
+  typedef struct packed {
+    logic [ADDR_W-1:0]    dest_addr;
+    logic [15:0]          reserved_hi;
+    logic [3:0]           codeword;
+    logic [11:0]          page;
+    logic [15:0]          block;
+    logic [3:0]           die;
+    logic [3:0]           channel;
+    logic [TAG_W-1:0]     tag;
+    logic [1:0]           reserved_lo;
+    logic [PTYPE_W-1:0]   page_type;
+    logic [PROFILE_W-1:0] profile;
+    logic [QUEUE_W-1:0]   queue;
+    logic [3:0]           opcode;
+  } lsh_desc_t;
+
+  // job identity, also the sense TID and the read command tag
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [SLOT_W-1:0]  slot;
+  } lsh_jid_t;
+
+  // read command, one m_axis_rcmd beat
+  typedef struct packed {
+    logic [2:0]                 reserved;
+    lsh_jid_t                   tag;
+    logic [READ_OFFSET_W-1:0]   offset;
+    logic [STROBE_W-1:0]        strobe;
+    logic [PTYPE_W-1:0]         page_type;
+    logic [3:0]                 codeword;
+    logic [11:0]                page;
+    logic [15:0]                block;
+    logic [3:0]                 die;
+    logic [3:0]                 channel;
+  } lsh_rcmd_t;
+
+  // completion record, one m_axi beat
+  typedef struct packed {
+    logic [206:0]           reserved_hi;
+    logic [STAGE_CNT_W-1:0] decodes;
+    logic [STAGE_W-1:0]     stage;
+    logic [1:0]             reserved_2;
+    logic [ITER_W-1:0]      iterations;
+    logic                   phase;
+    logic [2:0]             reserved_1;
+    lsh_status_e            status;
+    logic [2:0]             reserved_0;
+    logic [QUEUE_W-1:0]     queue;
+    logic [TAG_W-1:0]       tag;
+  } lsh_compl_t;
+
+  // ===========================================================================
+  // Table entries as written through the register windows
+  // ===========================================================================
+
+  // one code-table pair: set A holds even columns, set B odd columns
+  typedef struct packed {
+    logic                 b_valid;
+    logic [SET_COL_W-1:0] b_col;
+    logic [SHIFT_W-1:0]   b_shift;
+    logic                 a_valid;
+    logic [SET_COL_W-1:0] a_col;
+    logic [SHIFT_W-1:0]   a_shift;
+  } lsh_code_pair_t;
+
+  // one schedule entry: normalization k/16 and offset
+  typedef struct packed {
+    logic [NORM_W-1:0]   norm;
+    logic [OFFSET_W-1:0] offset;
+  } lsh_sched_entry_t;
+
+  // one profile: cap and band thresholds
+  typedef struct packed {
+    logic [ITER_W-1:0]  cap;
+    logic [UNSAT_W-1:0] thresh1;
+    logic [UNSAT_W-1:0] thresh2;
+    logic [UNSAT_W-1:0] thresh3;
+  } lsh_profile_t;
+
+  // one retry-table stage
+  typedef struct packed {
+    logic [LLRCLS_W-1:0]      llr_class;
+    logic [STROBE_STEP_W-1:0] step;
+    logic [1:0]               strobe_code;
+    logic [READ_OFFSET_W-1:0] offset;
+  } lsh_stage_t;
+
+  typedef enum logic [2:0] {
+    TBL_CODE_PAIR  = 3'd0,
+    TBL_CODE_LAYER = 3'd1,
+    TBL_LLR        = 3'd2,
+    TBL_SCHED      = 3'd3,
+    TBL_PROFILE    = 3'd4,
+    TBL_RETRY      = 3'd5,
+    TBL_RETRY_LEN  = 3'd6
+  } lsh_table_e;
+
+  // table write, taken by every receiver in the cycle it is valid
+  typedef struct packed {
+    lsh_table_e  table_id;
+    logic        bank;
+    logic [9:0]  index;
+    logic [31:0] data;
+  } lsh_tbl_wr_t;
+
+  // per-queue configuration
+  typedef struct packed {
+    logic [SLOT_CNT_W-1:0] cap;
+    logic [SLOT_CNT_W-1:0] reservation;
+    logic [7:0]            weight;
+  } lsh_qcfg_t;
+
+  // ===========================================================================
+  // Messages between units
+  // ===========================================================================
+
+  // admission, scheduler to retry sequencer
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              bank;
+    lsh_desc_t         desc;
+  } lsh_admit_t;
+
+  // decode context of a job, carried from the ready list into an engine
+  typedef struct packed {
+    lsh_jid_t             jid;
+    logic [QUEUE_W-1:0]   queue;
+    logic [PROFILE_W-1:0] profile;
+    logic [PTYPE_W-1:0]   page_type;
+    logic [LLRCLS_W-1:0]  llr_class;
+    logic                 bank;
+    logic [ADDR_W-1:0]    dest_addr;
+  } lsh_job_ctx_t;
+
+  // stage expectation, retry sequencer to assembler
+  typedef struct packed {
+    lsh_jid_t             jid;
+    logic [MAX_STROBES:0] strobe_mask;
+  } lsh_expect_t;
+
+  typedef enum logic [1:0] {
+    PKT_MERGED    = 2'd0,
+    PKT_STALE     = 2'd1,
+    PKT_DUPLICATE = 2'd2,
+    PKT_MALFORMED = 2'd3
+  } lsh_pkt_e;
+
+  // end of one sense packet, assembler to retry sequencer
+  typedef struct packed {
+    lsh_jid_t            jid;
+    logic [STROBE_W-1:0] strobe;
+    lsh_pkt_e            kind;
+  } lsh_pkt_report_t;
+
+  // every expected packet of a stage has ended
+  typedef struct packed {
+    lsh_jid_t jid;
+    logic     error;
+  } lsh_sense_done_t;
+
+  // codeword-buffer access
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    logic [ROW_W-1:0]       row;
+    logic                   write;
+    logic [SENSE_ROW_W-1:0] data;
+  } lsh_buf_req_t;
+
+  typedef struct packed {
+    logic [SENSE_ROW_W-1:0] data;
+    logic                   parity_error;
+  } lsh_buf_rsp_t;
+
+  // decode result, engine to retry sequencer and scheduler
+  typedef struct packed {
+    lsh_jid_t                          jid;
+    logic                              converged;
+    logic                              parity_error;
+    logic                              aborted;
+    logic                              fault;
+    logic [ITER_W-1:0]                 iterations;
+    logic [UNSAT_W-1:0]                unsat;
+    logic [CYCLE_W-1:0]                cycles;
+    logic [NUM_BINS-1:0][HIST_W-1:0]   histogram;
+  } lsh_dec_result_t;
+
+  // unload header, engine to output, sent with the first data beat
+  typedef struct packed {
+    lsh_jid_t          jid;
+    logic [ADDR_W-1:0] dest_addr;
+  } lsh_unload_hdr_t;
+
+  typedef enum logic [1:0] {
+    VERDICT_OK  = 2'd0,
+    VERDICT_CRC = 2'd1,
+    VERDICT_DMA = 2'd2
+  } lsh_verdict_e;
+
+  // outcome of a converged decode, output to retry sequencer
+  typedef struct packed {
+    lsh_jid_t     jid;
+    lsh_verdict_e verdict;
+  } lsh_verdict_t;
+
+  // job end, retry sequencer to output
+  typedef struct packed {
+    lsh_jid_t               jid;
+    logic [TAG_W-1:0]       tag;
+    logic [QUEUE_W-1:0]     queue;
+    lsh_status_e            status;
+    logic [ITER_W-1:0]      iterations;
+    logic [STAGE_W-1:0]     stage;
+    logic [STAGE_CNT_W-1:0] decodes;
+  } lsh_job_end_t;
+
+  // descriptor completed at intake without admission
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [QUEUE_W-1:0] queue;
+    lsh_status_e        status;
+  } lsh_reject_t;
+
+  // per-queue counter update at every completion
+  typedef struct packed {
+    logic [QUEUE_W-1:0]     queue;
+    logic [ITER_W-1:0]      iterations;
+    logic [STAGE_CNT_W-1:0] decodes;
+    logic                   failed;
+  } lsh_count_t;
+
+endpackage
