@@ -1,0 +1,88 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and model checking
+# =============================================================================
+
+BUILD   ?= build
+SEED    ?= 1
+PYTHON  ?= python3
+SIMS    ?= poppy verilator
+RESULTS := $(BUILD)/results
+TOP_F   := rtl/top/lsh_top.f
+
+TESTS :=
+include tools/flow.mk
+include $(sort $(wildcard dv/*/tests.mk))
+
+.PHONY: all lint test elab sim model synth clean FORCE
+.SECONDEXPANSION:
+
+all: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
+SLANG_LINT     := slang --timescale 1ns/1ps
+
+lint:
+	$(VERILATOR_LINT) -f $(TOP_F) -f rtl/macros/macros_sim.f --top-module lsh_top
+	$(SLANG_LINT) -f $(TOP_F) -f rtl/macros/macros_sim.f --top lsh_top
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                 --x-assign unique --x-initial unique -j 4 -O2
+
+RUN_RESULTS := $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(RESULTS)/$(t).$(s)))
+
+test: $(RUN_RESULTS)
+	@sh dv/summary.sh dv/known_issues.txt $(RUN_RESULTS)
+
+sim: $(RESULTS)/$(T).$(SIM)
+	@tail -n 20 $(RESULTS)/$(T).$(SIM).log
+
+$(RESULTS)/%.poppy: FORCE $$($$*_DEPS)
+	@mkdir -p $(@D)
+	@if $(call POPPY_RUN,$($*_FILES),$($*_TOP),$($*_ARGS)) > $@.log 2>&1 \
+	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
+	@echo "$* poppy: $$(cat $@)"
+
+$(RESULTS)/%.verilator: FORCE $$($$*_DEPS)
+	@mkdir -p $(@D) $(BUILD)/verilator/$*
+	@if $(VERILATOR_SIM) -f $($*_FILES) --top-module $($*_TOP) -Mdir $(BUILD)/verilator/$* \
+	      -o sim > $@.build.log 2>&1 \
+	    && $(BUILD)/verilator/$*/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	      $($*_ARGS) > $@.log 2>&1 \
+	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
+	@echo "$* verilator: $$(cat $@)"
+
+# =============================================================================
+# Elaboration and synthesis
+# =============================================================================
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_RUN,$(TOP_F),lsh_top,$(BUILD)/elab)
+
+# =============================================================================
+# Protocol model (outside CI)
+# =============================================================================
+
+MODELS := $(wildcard model/*.m)
+
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in $(MODELS); do \
+	  name=$$(basename $$m .m); \
+	  rumur --output $(BUILD)/model/$$name.c $$m && \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
+	  timeout 300 $(BUILD)/model/$$name || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,78 @@
+==========================================
+Lashio-LDPC Design Review
+==========================================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had no part in
+it. Each finding is a failing case worked through the plan. The table below
+gives the case, its severity, the fix taken into the specification and the
+test or run that covers it.
+
+==== ========================================== ======== ============================================ ==========================
+Ref  Failing case                               Severity Fix                                          Covered by
+==== ========================================== ======== ============================================ ==========================
+R1   A pair stalled by the interlock had         high     Each APP bank keeps its own rotation table,  engine_interlock
+     taken its column rotation before the                 and the shift is formed when the interlock
+     stall, and shifted data written since                releases the pair.
+     in another rotation.
+R2   After an early stop the next decode         high     Every decode end clears the pending bits     engine_early_stop
+     stalled on pending bits, or popped Q                 and flushes the Q FIFO and the reads in
+     values left by squashed writes.                      flight.
+R3   A watchdog expiry freed the slot while      high     Expiry acts as an abort of the one job,      not yet covered
+     a ready entry or a decode still named                messages carry {epoch, slot}, and a slot is
+     it, so the next job got a stale result.              freed only when every unit has released it.
+R4   A slot freed with reads outstanding took    high     A slot leaves the free set only when its     top_late_sense
+     a late packet into the next job once the             outstanding read count is zero. Sense data
+     epoch had wrapped.                                   is dropped while the block is disabled.
+R5   Two pointer copies that differ cannot       high     Each FIFO also keeps its occupancy count,    fifo_dup
+     tell which one is right, and a fatal                 and the copy that agrees with the other
+     stop lost every queue's jobs.                        pointer and the count is kept.
+R6   A history-cache stage from another page     high     Entries carry the page type. A hit is        not yet covered
+     type's table pointed past the job's                  limited to the last stage and the walk
+     table, and a hit skipped early stages                wraps, with one decode per stage.
+     for good.
+R7   A restart from the stage checkpoint         high     Each FSM recovers only its job in hand from  not yet covered
+     after the job had ended wrote its data               a per-unit checkpoint, admission commits in
+     twice, and an interrupted admission                  one cycle, and the job end is idempotent.
+     lost its job.
+R8   An uncharged prefetch let one credit        medium   A dispatch into the idle bank charges one    not yet covered
+     start two decodes.                                   capped decode, refunded on revoke.
+R9   Holding writes until a layer's status       medium   Flips are found in the Update stage and      engine_throughput
+     was known cost a bubble per layer.                   writes pass a fixed delay, so a stop
+                                                          squashes the next layer's writes in place.
+R10  The fairness test cannot keep a light       medium   The fairness and latency tests use hard      not yet covered
+     queue backlogged on 3-bit reads, since               reads and a light-queue reservation and
+     the sense stream runs out first.                     check that both queues stay backlogged.
+==== ========================================== ======== ============================================ ==========================
+
+2 Second review
+===============
+
+A second reading of the plan and the requirements found the cases below. Each
+held for the plan and is settled in the specification.
+
+==== ========================================== ======== ============================================ ==========================
+Ref  Failing case                               Severity Fix                                          Covered by
+==== ========================================== ======== ============================================ ==========================
+S1   The re-check at decode end revoked a        high     The re-check leaves out the loaded job's     not yet covered
+     loaded light job again and again in                  charge and revokes only for a queue whose
+     favour of a heavy queue, until the                   last decode started earlier.
+     light job timed out.
+S2   Clearing the enable to load a code table    high     Clearing ENABLE stops intake and admission   top_disable_in_flight
+     dropped the sense data of jobs in                    only. DISABLED, the code-table unlock and
+     flight, which then timed out and left                the sense drop follow once no slot is used.
+     their slots quarantined.
+S3   A commit on an idle block left the new      medium   COMMIT flips the active bank in the cycle    top_commit_idle
+     bank inactive, so the next update wrote              of the write.
+     into it and a job latched half a table.
+S4   A descriptor accepted in the first cycle    medium   s_axis_desc is ready only while ENABLE is    top_reset_first_cycle
+     after reset was completed into a ring                set, and ENABLE needs a programmed ring.
+     that software had not yet programmed.
+S5   A data burst answered with an error was     high     The verdict waits for every data B response  top_dma_error
+     still reported as a success.                         and an error ends the job with DMA_ERROR.
+==== ========================================== ======== ============================================ ==========================
+
+The test names in the last column are those of the make target test. A row
+marked not yet covered has no test in this release.

@@ -1,0 +1,8 @@
+// =============================================================================
+// waivers.vlt : lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Package constants are shared by every unit, so not every unit reads each one
+lint_off -rule UNUSEDPARAM -file "*/lsh_pkg.sv"
