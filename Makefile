@@ -46,7 +46,7 @@ sim: $(RESULTS)/$(T).$(SIM)
 
 $(RESULTS)/%.poppy: FORCE $$($$*_DEPS)
 	@mkdir -p $(@D)
-	@if $(call POPPY_RUN,$($*_FILES),$($*_TOP),$($*_ARGS)) > $@.log 2>&1 \
+	@if $(call POPPY_RUN,$($*_FILES),$($*_TOP),$($*_ARGS),$($*_RANDOM_INIT)) > $@.log 2>&1 \
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* poppy: $$(cat $@)"
 

@@ -222,7 +222,11 @@ engine_regs_event_valid        out   logic
 engine_regs_event              out   lsh_event_t
 ============================== ===== ===================== =====================================
 
-The result of a decode is sent when the decode ends. A converged decode is
+The result of a decode is sent when the decode ends. Its unsat field is U of
+the last iteration that ran all 16 layers (0 for a stop on layer 15), and
+engine_sched_end_valid pulses once for every dispatch that is not revoked,
+with zero cycles when no decode ran. Table writes carry the word index inside
+their window (for example 128p + 4(i - 1) + b for the schedule). A converged decode is
 then unloaded as columns 0 to 131 in order, while the next job may already
 decode. A job stopped by retry_engine_stop ends at the next layer boundary,
 or at once while loading or loaded, with aborted set in its result. A

@@ -341,8 +341,11 @@ length not 148 beats                     merged up to beat 148, the stage fails,
 otherwise                                merged into the slot
 ======================================== ===================================================
 
-A stage whose packets have all returned, one of them malformed, ends the job
-with SENSE_ERROR. A slot whose job has ended stays allocated until its last
+A packet for a slot whose job has ended, or whose stage has been left, is
+stale. A repeat of a strobe that the current stage has already received is a
+duplicate, also after the stage has gone on to its decode. A stage whose
+packets have all returned, one of them malformed, ends the job with
+SENSE_ERROR. A slot whose job has ended stays allocated until its last
 outstanding read has returned, so a late packet never merges into a later
 job.
 
@@ -538,7 +541,11 @@ Code   Name                 Event
 ====== ==================== ==================================================
 
 The units are 0 registers, 1 intake, 2 scheduler, 3 retry sequencer,
-4 assembler, 5 codeword buffer, 6 engine 0, 7 engine 1 and 8 output.
+4 assembler, 5 codeword buffer, 6 engine 0, 7 engine 1 and 8 output. The
+assembler logs the SENSE events, the codeword buffer BUF_PARITY, the retry
+sequencer WATCHDOG and READ_LOST, and the output DMA_ERROR and
+RING_WRITE_ERR. FSM_ILLEGAL and the pointer events name the unit that holds
+the FSM or the FIFO.
 
 7.4 Table windows
 -----------------
@@ -581,7 +588,8 @@ and leaves RAM contents, the tables included, unknown.
 From the first cycle after the block leaves reset, s_axil accepts a read or
 a write and s_axis_sense accepts beats, which are dropped because the block is
 disabled. s_axis_desc accepts from the first cycle in which CTRL.ENABLE is
-set, so no descriptor can be accepted before the completion ring has been
+set, at the latest in the cycle after the B handshake of the write that sets
+it, so no descriptor can be accepted before the completion ring has been
 programmed. Sense data from reads issued before a reset is dropped, and
 software flushes the channels before it enables the block again.
 

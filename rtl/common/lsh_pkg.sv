@@ -329,6 +329,7 @@ package lsh_pkg;
   typedef struct packed {
     lsh_jid_t jid;
     logic     error;
+    logic     fault;
   } lsh_sense_done_t;
 
   // codeword-buffer access
