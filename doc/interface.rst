@@ -411,7 +411,8 @@ did not choose.
 5.8 Abort and watchdog
 ----------------------
 
-Writing 1 to a bit of QUEUE_ABORT disables the queue and ends with ABORTED
+Writing 1 to a bit of QUEUE_ABORT disables the queue until its ABORT_DONE
+bit is set, whatever is written to QUEUE_ENABLE meanwhile, and ends with ABORTED
 every job of the queue that has not started its data write, queued
 descriptors included. A job whose data write has started completes with its
 own status. ABORT_DONE of the queue is set when its last job has ended and
@@ -457,6 +458,12 @@ window write, a value out of range, a write to a bank that jobs hold and a
 write that the table below forbids in the present state. Reads of windows
 return 0 with OKAY. A read and a write are served independently. A read in
 the same cycle as a write to the same register returns the old value.
+
+Bits outside the fields of a register or a window entry are ignored on write
+and read as zero, and the low two address bits are ignored. Range checks
+apply to the value after WSTRB merging. A write to a read-only register is
+SLVERR with no effect, and a read of an unmapped address returns 0 with
+SLVERR. COMMIT reads as 0.
 
 7.2 Control and status
 ----------------------
@@ -512,17 +519,21 @@ RING_SIZE is 0 is out of range, as is a RING_CONS value at or above the ring
 size.
 
 IRQ_STATUS.COMPLETION is set when COUNT records (COUNT 0 acts as 1) have
-been written since it was last cleared, or when TIMER is not zero and TIMER
-cycles have passed since the first of them. ERROR is set by every logged
-event, ABORT_DONE by every ABORT_DONE bit and FATAL by a fatal error, which
-stops the block until reset. irq is the OR of IRQ_STATUS and IRQ_ENABLE bit
+been written since the cause was last raised, or when TIMER is not zero and
+TIMER cycles have passed since the first of them. A cause raised in the cycle
+in which software clears it stays set. ERROR is set by every logged
+event, ABORT_DONE by every ABORT_DONE bit and FATAL by a logged PTR_FATAL event.
+FATAL stops intake and admission until reset, as a cleared ENABLE does, and
+CTRL still reads back as written. irq is the OR of IRQ_STATUS and IRQ_ENABLE bit
 by bit.
 
 7.3 Event log
 -------------
 
 The event log holds 16 entries. When it is full a new event is counted in
-ERR_COUNT but not logged. The codes are listed below.
+ERR_COUNT but not logged. Events that arrive in one cycle are logged in unit
+order and all of them are counted, and an event appears in ERRLOG two cycles
+after it occurs. The codes are listed below.
 
 ====== ==================== ==================================================
 Code   Name                 Event
@@ -545,7 +556,7 @@ The units are 0 registers, 1 intake, 2 scheduler, 3 retry sequencer,
 assembler logs the SENSE events, the codeword buffer BUF_PARITY, the retry
 sequencer WATCHDOG and READ_LOST, and the output DMA_ERROR and
 RING_WRITE_ERR. FSM_ILLEGAL and the pointer events name the unit that holds
-the FSM or the FIFO.
+the FSM or the FIFO. Events of the intake carry the queue in the SLOT field.
 
 7.4 Table windows
 -----------------

@@ -6,3 +6,6 @@
 
 // Package constants are shared by every unit, so not every unit reads each one
 lint_off -rule UNUSEDPARAM -file "*/lsh_pkg.sv"
+
+// The descriptor and message fields keep the specification's name queue
+lint_off -rule SYMRSVDWORD -file "*/lsh_pkg.sv"
