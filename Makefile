@@ -50,12 +50,20 @@ $(RESULTS)/%.poppy: FORCE $$($$*_DEPS)
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* poppy: $$(cat $@)"
 
-$(RESULTS)/%.verilator: FORCE $$($$*_DEPS)
-	@mkdir -p $(@D) $(BUILD)/verilator/$*
-	@if $(VERILATOR_SIM) -f $($*_FILES) --top-module $($*_TOP) -Mdir $(BUILD)/verilator/$* \
-	      -o sim > $@.build.log 2>&1 \
-	    && $(BUILD)/verilator/$*/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	      $($*_ARGS) > $@.log 2>&1 \
+# Tests that share a file list and a top share one Verilator build
+VBIN = $(BUILD)/vbin/$($(1)_TOP)@$(subst /,+,$($(1)_FILES))
+
+$(BUILD)/vbin/%/sim: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(VERILATOR_SIM) -f $(subst +,/,$(lastword $(subst @, ,$*))) \
+	  --top-module $(firstword $(subst @, ,$*)) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	  || echo "verilator build failed: $(@D)/build.log"
+
+$(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
+	@mkdir -p $(@D)
+	@if [ -x $(call VBIN,$*)/sim ] && $(call VBIN,$*)/sim +verilator+seed+$(SEED) \
+	      +verilator+rand+reset+2 $($*_ARGS) > $@.log 2>&1 \
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* verilator: $$(cat $@)"
 
