@@ -1,0 +1,33 @@
+// =============================================================================
+// fakeram7_256x34.sv : simulation model of the 256 x 34 RAM macro
+// =============================================================================
+
+module fakeram7_256x34 #(
+    localparam int WORDS = 256,
+    localparam int BITS = 34,
+    localparam int ADDR_BITS = 8
+) (
+    input  logic                 clk,
+    input  logic                 ce_in,
+    input  logic                 we_in,
+    input  logic [ADDR_BITS-1:0] addr_in,
+    input  logic [     BITS-1:0] wd_in,
+    output logic [     BITS-1:0] rd_out
+);
+
+  logic [BITS-1:0] mem_q[WORDS];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
+    end
+  end
+
+  // read data holds until the next read
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem_q[addr_in];
+    end
+  end
+
+endmodule
