@@ -1,0 +1,773 @@
+// =============================================================================
+// tb_regs_map.sv : directed test of the register map
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_regs_map;
+  import lsh_pkg::*;
+
+  // ===========================================================================
+  // Expected map
+  // ===========================================================================
+
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_VERSION = 16'h0004;
+  localparam logic [15:0] A_CTRL = 16'h0008;
+  localparam logic [15:0] A_STATUS = 16'h000C;
+  localparam logic [15:0] A_COMMIT = 16'h0010;
+  localparam logic [15:0] A_BANK_USE = 16'h0014;
+  localparam logic [15:0] A_WATCHDOG = 16'h0018;
+  localparam logic [15:0] A_QUANTUM = 16'h001C;
+  localparam logic [15:0] A_QUEUE_ENABLE = 16'h0020;
+  localparam logic [15:0] A_QUEUE_ABORT = 16'h0024;
+  localparam logic [15:0] A_ABORT_DONE = 16'h0028;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0030;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0034;
+  localparam logic [15:0] A_IRQ_COALESCE = 16'h0038;
+  localparam logic [15:0] A_RING_BASE_LO = 16'h0040;
+  localparam logic [15:0] A_RING_BASE_HI = 16'h0044;
+  localparam logic [15:0] A_RING_SIZE = 16'h0048;
+  localparam logic [15:0] A_RING_PROD = 16'h004C;
+  localparam logic [15:0] A_RING_CONS = 16'h0050;
+  localparam logic [15:0] A_ERRLOG = 16'h0060;
+  localparam logic [15:0] A_ERR_COUNT = 16'h0064;
+  localparam logic [15:0] A_QCFG = 16'h0100;
+  localparam logic [15:0] A_QCOUNT = 16'h0200;
+  localparam logic [15:0] A_LLR = 16'h1000;
+  localparam logic [15:0] A_PROFILE = 16'h1400;
+  localparam logic [15:0] A_RETRY = 16'h1800;
+  localparam logic [15:0] A_RETRY_LEN = 16'h1900;
+  localparam logic [15:0] A_SCHED = 16'h2000;
+  localparam logic [15:0] A_CODE_PAIR = 16'h4000;
+  localparam logic [15:0] A_CODE_LAYER = 16'h4800;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic        [AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic        [            2:0] s_axil_awprot = '0;
+  logic                          s_axil_awvalid = 1'b0;
+  logic                          s_axil_awready;
+  logic        [AXIL_DATA_W-1:0] s_axil_wdata = '0;
+  logic        [            3:0] s_axil_wstrb = '0;
+  logic                          s_axil_wvalid = 1'b0;
+  logic                          s_axil_wready;
+  logic        [            1:0] s_axil_bresp;
+  logic                          s_axil_bvalid;
+  logic                          s_axil_bready = 1'b0;
+  logic        [AXIL_ADDR_W-1:0] s_axil_araddr = '0;
+  logic        [            2:0] s_axil_arprot = '0;
+  logic                          s_axil_arvalid = 1'b0;
+  logic                          s_axil_arready;
+  logic        [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic        [            1:0] s_axil_rresp;
+  logic                          s_axil_rvalid;
+  logic                          s_axil_rready = 1'b0;
+
+  logic                          regs_all_tbl_wr_valid;
+  lsh_tbl_wr_t                   regs_all_tbl_wr;
+  logic                          regs_all_enable;
+  logic                          regs_all_disabled;
+  logic                          regs_all_active_bank;
+  logic        [ NUM_QUEUES-1:0] regs_sched_queue_enable;
+  lsh_qcfg_t                     regs_sched_qcfg                   [ NUM_QUEUES];
+  logic        [           15:0] regs_sched_quantum;
+  logic        [ NUM_QUEUES-1:0] regs_sched_abort_set;
+  logic        [ NUM_QUEUES-1:0] sched_regs_abort_done = '0;
+  logic        [ SLOT_CNT_W-1:0] sched_regs_slots_used = '0;
+  logic        [           31:0] regs_retry_watchdog;
+  logic                          regs_retry_commit;
+  logic        [ SLOT_CNT_W-1:0] retry_regs_bank_use               [          2];
+  logic        [ NUM_QUEUES-1:0] regs_intake_queue_enable;
+  logic        [     ADDR_W-1:0] regs_intake_ring_base;
+  logic        [            3:0] regs_intake_ring_size;
+  logic        [           15:0] regs_intake_ring_cons;
+  logic                          regs_intake_ring_clear;
+  logic        [           31:0] regs_intake_coalesce;
+  logic        [           15:0] intake_regs_ring_prod = '0;
+  logic                          intake_regs_irq_completion = 1'b0;
+  logic                          intake_regs_busy = 1'b0;
+  logic                          output_regs_busy = 1'b0;
+  logic                          output_regs_count_valid = 1'b0;
+  lsh_count_t                    output_regs_count = '0;
+  logic                          intake_regs_event_valid = 1'b0;
+  lsh_event_t                    intake_regs_event = '0;
+  logic                          sched_regs_event_valid = 1'b0;
+  lsh_event_t                    sched_regs_event = '0;
+  logic                          retry_regs_event_valid = 1'b0;
+  lsh_event_t                    retry_regs_event = '0;
+  logic                          assembler_regs_event_valid = 1'b0;
+  lsh_event_t                    assembler_regs_event = '0;
+  logic                          cwbuf_regs_event_valid = 1'b0;
+  lsh_event_t                    cwbuf_regs_event = '0;
+  logic                          engine_regs_event_valid           [NUM_ENGINES];
+  lsh_event_t                    engine_regs_event                 [NUM_ENGINES];
+  logic                          output_regs_event_valid = 1'b0;
+  lsh_event_t                    output_regs_event = '0;
+  logic                          irq;
+
+  lsh_regs u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .s_axil_awaddr             (s_axil_awaddr),
+      .s_axil_awprot             (s_axil_awprot),
+      .s_axil_awvalid            (s_axil_awvalid),
+      .s_axil_awready            (s_axil_awready),
+      .s_axil_wdata              (s_axil_wdata),
+      .s_axil_wstrb              (s_axil_wstrb),
+      .s_axil_wvalid             (s_axil_wvalid),
+      .s_axil_wready             (s_axil_wready),
+      .s_axil_bresp              (s_axil_bresp),
+      .s_axil_bvalid             (s_axil_bvalid),
+      .s_axil_bready             (s_axil_bready),
+      .s_axil_araddr             (s_axil_araddr),
+      .s_axil_arprot             (s_axil_arprot),
+      .s_axil_arvalid            (s_axil_arvalid),
+      .s_axil_arready            (s_axil_arready),
+      .s_axil_rdata              (s_axil_rdata),
+      .s_axil_rresp              (s_axil_rresp),
+      .s_axil_rvalid             (s_axil_rvalid),
+      .s_axil_rready             (s_axil_rready),
+      .regs_all_tbl_wr_valid     (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr           (regs_all_tbl_wr),
+      .regs_all_enable           (regs_all_enable),
+      .regs_all_disabled         (regs_all_disabled),
+      .regs_all_active_bank      (regs_all_active_bank),
+      .regs_sched_queue_enable   (regs_sched_queue_enable),
+      .regs_sched_qcfg           (regs_sched_qcfg),
+      .regs_sched_quantum        (regs_sched_quantum),
+      .regs_sched_abort_set      (regs_sched_abort_set),
+      .sched_regs_abort_done     (sched_regs_abort_done),
+      .sched_regs_slots_used     (sched_regs_slots_used),
+      .regs_retry_watchdog       (regs_retry_watchdog),
+      .regs_retry_commit         (regs_retry_commit),
+      .retry_regs_bank_use       (retry_regs_bank_use),
+      .regs_intake_queue_enable  (regs_intake_queue_enable),
+      .regs_intake_ring_base     (regs_intake_ring_base),
+      .regs_intake_ring_size     (regs_intake_ring_size),
+      .regs_intake_ring_cons     (regs_intake_ring_cons),
+      .regs_intake_ring_clear    (regs_intake_ring_clear),
+      .regs_intake_coalesce      (regs_intake_coalesce),
+      .intake_regs_ring_prod     (intake_regs_ring_prod),
+      .intake_regs_irq_completion(intake_regs_irq_completion),
+      .intake_regs_busy          (intake_regs_busy),
+      .output_regs_busy          (output_regs_busy),
+      .output_regs_count_valid   (output_regs_count_valid),
+      .output_regs_count         (output_regs_count),
+      .intake_regs_event_valid   (intake_regs_event_valid),
+      .intake_regs_event         (intake_regs_event),
+      .sched_regs_event_valid    (sched_regs_event_valid),
+      .sched_regs_event          (sched_regs_event),
+      .retry_regs_event_valid    (retry_regs_event_valid),
+      .retry_regs_event          (retry_regs_event),
+      .assembler_regs_event_valid(assembler_regs_event_valid),
+      .assembler_regs_event      (assembler_regs_event),
+      .cwbuf_regs_event_valid    (cwbuf_regs_event_valid),
+      .cwbuf_regs_event          (cwbuf_regs_event),
+      .engine_regs_event_valid   (engine_regs_event_valid),
+      .engine_regs_event         (engine_regs_event),
+      .output_regs_event_valid   (output_regs_event_valid),
+      .output_regs_event         (output_regs_event),
+      .irq                       (irq)
+  );
+
+  always #1 clk = !clk;
+
+  // ===========================================================================
+  // Watchdog and failure
+  // ===========================================================================
+
+  int cycle;
+  int errors;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: test hung at cycle %0d", cycle);
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+    $fatal(1, "FAILED: %s", message);
+  endtask
+
+  // ===========================================================================
+  // Table bus monitor
+  // ===========================================================================
+
+  int                           tbl_count;
+  lsh_tbl_wr_t                  tbl_last;
+  int                           clear_count;
+  int                           commit_count;
+  logic        [NUM_QUEUES-1:0] abort_set_seen;
+
+  always begin
+    @(negedge clk);
+    #0.5;
+    if (rst_n) begin
+      if (regs_all_tbl_wr_valid) begin
+        tbl_count++;
+        tbl_last = regs_all_tbl_wr;
+      end
+      if (regs_intake_ring_clear) clear_count++;
+      if (regs_retry_commit) commit_count++;
+      abort_set_seen = abort_set_seen | regs_sched_abort_set;
+    end
+  end
+
+  // ===========================================================================
+  // AXI4-Lite host
+  // ===========================================================================
+
+  // Inputs change at the falling edge and outputs are sampled half a phase
+  // later, so no sample races the flops at the rising edge.
+  task automatic sample_point();
+    @(negedge clk);
+    #0.5;
+  endtask
+
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    @(negedge clk);
+    s_axil_awaddr  = addr;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = strb;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    #0.5;
+    while (s_axil_awvalid || s_axil_wvalid) begin
+      bit aw_done;
+      bit w_done;
+      aw_done = s_axil_awready;
+      w_done  = s_axil_wready;
+      @(negedge clk);
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+      #0.5;
+    end
+    while (!s_axil_bvalid) sample_point();
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    @(negedge clk);
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready  = 1'b1;
+    #0.5;
+    while (!s_axil_arready) sample_point();
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    #0.5;
+    while (!s_axil_rvalid) sample_point();
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic write_expect(input logic [15:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input logic [1:0] expected);
+    logic [1:0] resp;
+    axil_write(addr, data, strb, resp);
+    if (resp !== expected) begin
+      fail($sformatf(
+           "write 0x%04h = 0x%08h strb %b: resp %b, expected %b", addr, data, strb, resp, expected
+           ));
+    end
+  endtask
+
+  task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected,
+                             input logic [1:0] expected_resp);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(addr, data, resp);
+    if ((data !== expected) || (resp !== expected_resp)) begin
+      fail($sformatf(
+           "read 0x%04h: 0x%08h resp %b, expected 0x%08h resp %b",
+           addr,
+           data,
+           resp,
+           expected,
+           expected_resp
+           ));
+    end
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    write_expect(addr, data, 4'hF, OKAY);
+  endtask
+
+  task automatic rd(input logic [15:0] addr, input logic [31:0] expected);
+    read_expect(addr, expected, OKAY);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Table write check
+  // ===========================================================================
+
+  task automatic table_expect(input logic [15:0] addr, input logic [31:0] data,
+                              input lsh_table_e table_id, input int index, input logic [31:0] field,
+                              input logic bank);
+    int count_before;
+    count_before = tbl_count;
+    wr(addr, data);
+    wait_cycles(2);
+    if (tbl_count != count_before + 1) fail($sformatf("window 0x%04h: no table write", addr));
+    if ((tbl_last.table_id != table_id) || (tbl_last.index != 10'(index)) ||
+        (tbl_last.data != field) || (tbl_last.bank != bank)) begin
+      fail($sformatf(
+           "window 0x%04h: table %0d index %0d data 0x%08h bank %0d",
+           addr,
+           tbl_last.table_id,
+           tbl_last.index,
+           tbl_last.data,
+           tbl_last.bank
+           ));
+    end
+  endtask
+
+  task automatic table_refused(input logic [15:0] addr, input logic [31:0] data,
+                               input logic [3:0] strb);
+    int count_before;
+    count_before = tbl_count;
+    write_expect(addr, data, strb, SLVERR);
+    wait_cycles(2);
+    if (tbl_count != count_before)
+      fail($sformatf("window 0x%04h: refused write reached the bus", addr));
+  endtask
+
+  // ===========================================================================
+  // Event drive
+  // ===========================================================================
+
+  function automatic lsh_event_t make_event(input int slot, input lsh_event_e code);
+    lsh_event_t ev;
+    ev.unit = UNIT_REGS;
+    ev.slot = SLOT_W'(slot);
+    ev.code = code;
+    return ev;
+  endfunction
+
+  // drives one event on each unit whose bit is set, all in one cycle
+  task automatic drive_events(input logic [7:0] unit_mask, input int slot, input lsh_event_e code);
+    @(negedge clk);
+    intake_regs_event_valid    = unit_mask[0];
+    intake_regs_event          = make_event(slot, code);
+    sched_regs_event_valid     = unit_mask[1];
+    sched_regs_event           = make_event(slot, code);
+    retry_regs_event_valid     = unit_mask[2];
+    retry_regs_event           = make_event(slot, code);
+    assembler_regs_event_valid = unit_mask[3];
+    assembler_regs_event       = make_event(slot, code);
+    cwbuf_regs_event_valid     = unit_mask[4];
+    cwbuf_regs_event           = make_event(slot, code);
+    engine_regs_event_valid[0] = unit_mask[5];
+    engine_regs_event[0]       = make_event(slot, code);
+    engine_regs_event_valid[1] = unit_mask[6];
+    engine_regs_event[1]       = make_event(slot, code);
+    output_regs_event_valid    = unit_mask[7];
+    output_regs_event          = make_event(slot, code);
+    @(negedge clk);
+    intake_regs_event_valid    = 1'b0;
+    sched_regs_event_valid     = 1'b0;
+    retry_regs_event_valid     = 1'b0;
+    assembler_regs_event_valid = 1'b0;
+    cwbuf_regs_event_valid     = 1'b0;
+    engine_regs_event_valid[0] = 1'b0;
+    engine_regs_event_valid[1] = 1'b0;
+    output_regs_event_valid    = 1'b0;
+  endtask
+
+  function automatic logic [31:0] errlog_word(input int unit, input int slot, input int code);
+    return {1'b1, 11'b0, 4'(unit), 3'b0, 5'(slot), 4'b0, 4'(code)};
+  endfunction
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  logic [31:0] data;
+  logic [1:0] resp;
+  logic [31:0] qcount_model[NUM_QUEUES][4];
+  logic [15:0] unmapped[19] = '{
+      16'h002C,
+      16'h003C,
+      16'h0054,
+      16'h005C,
+      16'h0068,
+      16'h007C,
+      16'h0180,
+      16'h0400,
+      16'h0FFC,
+      16'h1200,
+      16'h1480,
+      16'h1910,
+      16'h1A00,
+      16'h3000,
+      16'h4500,
+      16'h4840,
+      16'h5000,
+      16'h8000,
+      16'hFFFC
+  };
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    tbl_count = 0;
+    clear_count = 0;
+    commit_count = 0;
+    abort_set_seen = '0;
+    retry_regs_bank_use[0] = '0;
+    retry_regs_bank_use[1] = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      engine_regs_event_valid[e] = 1'b0;
+      engine_regs_event[e] = '0;
+    end
+
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // reset values
+    rd(A_ID, 32'h4C53_4831);
+    rd(A_VERSION, 32'h0001_0000);
+    rd(A_CTRL, 32'h0);
+    rd(A_STATUS, 32'h1);
+    rd(A_BANK_USE, 32'h0);
+    rd(A_WATCHDOG, 32'h0);
+    rd(A_QUANTUM, 32'd64);
+    rd(A_QUEUE_ENABLE, 32'h0);
+    rd(A_QUEUE_ABORT, 32'h0);
+    rd(A_ABORT_DONE, 32'h0);
+    rd(A_IRQ_STATUS, 32'h0);
+    rd(A_IRQ_ENABLE, 32'h0);
+    rd(A_IRQ_COALESCE, 32'h1);
+    rd(A_RING_BASE_LO, 32'h0);
+    rd(A_RING_BASE_HI, 32'h0);
+    rd(A_RING_SIZE, 32'h0);
+    rd(A_RING_PROD, 32'h0);
+    rd(A_RING_CONS, 32'h0);
+    rd(A_ERRLOG, 32'h0);
+    rd(A_ERR_COUNT, 32'h0);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      rd(A_QCFG + 16'(4 * q), 32'h0020_0001);
+      for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), 32'h0);
+    end
+    $display("reset values: ok");
+
+    // unmapped addresses
+    foreach (unmapped[i]) begin
+      read_expect(unmapped[i], 32'h0, SLVERR);
+      write_expect(unmapped[i], 32'hFFFF_FFFF, 4'hF, SLVERR);
+    end
+    $display("unmapped addresses: ok");
+
+    // read-only registers refuse writes
+    write_expect(A_ID, 32'h0, 4'hF, SLVERR);
+    write_expect(A_STATUS, 32'h0, 4'hF, SLVERR);
+    write_expect(A_RING_PROD, 32'h5, 4'hF, SLVERR);
+    write_expect(A_QCOUNT + 16'h10, 32'h5, 4'hF, SLVERR);
+    rd(A_ID, 32'h4C53_4831);
+    rd(A_STATUS, 32'h1);
+
+    // windows read as zero
+    rd(A_LLR, 32'h0);
+    rd(A_SCHED + 16'h0FFC, 32'h0);
+    rd(A_CODE_PAIR + 16'h04FC, 32'h0);
+    rd(A_CODE_LAYER + 16'h003C, 32'h0);
+    rd(A_COMMIT, 32'h0);
+
+    // read-write registers with byte strobes
+    wr(A_WATCHDOG, 32'hDEAD_BEEF);
+    rd(A_WATCHDOG, 32'hDEAD_BEEF);
+    write_expect(A_WATCHDOG, 32'h1122_3344, 4'b0101, OKAY);
+    rd(A_WATCHDOG, 32'hDE22_BE44);
+    if (regs_retry_watchdog !== 32'hDE22_BE44) fail("watchdog output");
+    wr(A_QUANTUM, 32'hFFFF_1234);
+    rd(A_QUANTUM, 32'h0000_1234);
+    if (regs_sched_quantum !== 16'h1234) fail("quantum output");
+    wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
+    rd(A_IRQ_ENABLE, 32'hF);
+    wr(A_IRQ_ENABLE, 32'h0);
+    wr(A_IRQ_COALESCE, 32'h0001_0004);
+    rd(A_IRQ_COALESCE, 32'h0001_0004);
+    wr(A_QUEUE_ENABLE, 32'hA5A5_0F0F);
+    rd(A_QUEUE_ENABLE, 32'hA5A5_0F0F);
+    if (regs_sched_queue_enable !== 32'hA5A5_0F0F) fail("queue enable output");
+    if (regs_intake_queue_enable !== 32'hA5A5_0F0F) fail("intake queue enable output");
+    wr(A_QCFG + 16'd20, 32'h0020_1008);
+    rd(A_QCFG + 16'd20, 32'h0020_1008);
+    if (regs_sched_qcfg[5] !== {6'd32, 6'd16, 8'd8}) fail("qcfg output");
+    write_expect(A_QCFG + 16'd20, 32'h0021_0000, 4'hF, SLVERR);
+    write_expect(A_QCFG + 16'd20, 32'h0000_2100, 4'hF, SLVERR);
+    write_expect(A_QCFG + 16'd20, 32'h0003_0000, 4'b0100, OKAY);
+    rd(A_QCFG + 16'd20, 32'h0003_1008);
+    $display("read-write registers: ok");
+
+    // ring setup while disabled
+    write_expect(A_CTRL, 32'h1, 4'hF, SLVERR);
+    write_expect(A_RING_SIZE, 32'h0, 4'hF, SLVERR);
+    wr(A_RING_CONS, 32'h0);
+    write_expect(A_RING_CONS, 32'h1, 4'hF, SLVERR);
+    begin
+      int count_before;
+      count_before = clear_count;
+      wr(A_RING_BASE_LO, 32'h1234_567F);
+      wr(A_RING_BASE_HI, 32'h0000_00AB);
+      wr(A_RING_SIZE, 32'h4);
+      wait_cycles(2);
+      if (clear_count != count_before + 3) fail("ring clear pulses");
+    end
+    rd(A_RING_BASE_LO, 32'h1234_5660);
+    rd(A_RING_BASE_HI, 32'hAB);
+    rd(A_RING_SIZE, 32'h4);
+    if (regs_intake_ring_base !== 40'hAB_1234_5660) fail("ring base output");
+    wr(A_RING_CONS, 32'd15);
+    write_expect(A_RING_CONS, 32'd16, 4'hF, SLVERR);
+    rd(A_RING_CONS, 32'd15);
+    wr(A_RING_SIZE, 32'h4);
+    rd(A_RING_CONS, 32'd0);
+    wr(A_RING_CONS, 32'd9);
+    intake_regs_ring_prod = 16'd7;
+    rd(A_RING_PROD, 32'd7);
+
+    // tables while disabled
+    table_expect(A_LLR + 16'(4 * (8 * 3 + 5)), 32'hFFFF_FFF5, TBL_LLR, 29, 32'h15, 1'b1);
+    table_expect(A_PROFILE + 16'(16 * 7 + 0), 32'd32, TBL_PROFILE, 28, 32'd32, 1'b1);
+    table_expect(A_PROFILE + 16'(16 * 2 + 8), 32'hFFFF_FFFF, TBL_PROFILE, 10, 32'h1FFF, 1'b1);
+    table_refused(A_PROFILE + 16'(16 * 7 + 0), 32'd0, 4'hF);
+    table_refused(A_PROFILE + 16'(16 * 7 + 0), 32'd33, 4'hF);
+    table_expect(A_RETRY + 16'(4 * (16 * 3 + 15)), 32'h0000_ABCD, TBL_RETRY, 63, 32'hABCD, 1'b1);
+    table_expect(A_RETRY_LEN + 16'd12, 32'd16, TBL_RETRY_LEN, 3, 32'd16, 1'b1);
+    table_refused(A_RETRY_LEN, 32'd0, 4'hF);
+    table_refused(A_RETRY_LEN, 32'd17, 4'hF);
+    table_expect(A_SCHED + 16'(4 * (128 * 7 + 4 * 31 + 3)), {25'b0, 5'd16, 2'd3}, TBL_SCHED, 1023, {
+                 25'b0, 5'd16, 2'd3}, 1'b1);
+    table_refused(A_SCHED, {25'b0, 5'd0, 2'd1}, 4'hF);
+    table_refused(A_SCHED, {25'b0, 5'd17, 2'd1}, 4'hF);
+    table_refused(A_LLR, 32'h1, 4'b0111);
+    table_expect(A_CODE_PAIR + 16'(4 * 319), 32'h89AB_CDEF, TBL_CODE_PAIR, 319, 32'h89AB_CDEF,
+                 1'b0);
+    table_expect(A_CODE_LAYER + 16'(4 * 15), 32'd20, TBL_CODE_LAYER, 15, 32'd20, 1'b0);
+    table_refused(A_CODE_LAYER, 32'd0, 4'hF);
+    table_refused(A_CODE_LAYER, 32'd21, 4'hF);
+    $display("tables: ok");
+
+    // bank protection and commit
+    retry_regs_bank_use[1] = 6'd3;
+    rd(A_BANK_USE, 32'h0003_0000);
+    table_refused(A_LLR, 32'h1, 4'hF);
+    retry_regs_bank_use[0] = 6'd5;
+    retry_regs_bank_use[1] = 6'd0;
+    table_expect(A_LLR, 32'h1, TBL_LLR, 0, 32'h1, 1'b1);
+    wr(A_COMMIT, 32'h1);
+    if (regs_all_active_bank !== 1'b1) fail("commit did not flip the bank");
+    rd(A_STATUS, 32'h3);
+    table_refused(A_LLR, 32'h1, 4'hF);
+    retry_regs_bank_use[0] = 6'd0;
+    table_expect(A_LLR, 32'h1, TBL_LLR, 0, 32'h1, 1'b0);
+    wr(A_COMMIT, 32'h0);
+    rd(A_STATUS, 32'h3);
+    wr(A_COMMIT, 32'h1);
+    rd(A_STATUS, 32'h1);
+    if (commit_count != 2) fail("commit pulses");
+    $display("banks: ok");
+
+    // enable
+    wr(A_CTRL, 32'h1);
+    rd(A_CTRL, 32'h1);
+    wait_cycles(2);
+    if (!regs_all_enable || regs_all_disabled) fail("enable");
+    rd(A_STATUS, 32'h0);
+    table_refused(A_CODE_PAIR, 32'h1, 4'hF);
+    write_expect(A_RING_SIZE, 32'h5, 4'hF, SLVERR);
+    write_expect(A_RING_BASE_LO, 32'h0, 4'hF, SLVERR);
+    wr(A_RING_CONS, 32'd3);
+    table_expect(A_LLR + 16'h4, 32'h2, TBL_LLR, 1, 32'h2, 1'b1);
+
+    // disabled needs every unit idle
+    sched_regs_slots_used = 6'd2;
+    wr(A_CTRL, 32'h0);
+    wait_cycles(2);
+    rd(A_STATUS, 32'h0000_0200);
+    sched_regs_slots_used = 6'd0;
+    output_regs_busy = 1'b1;
+    wait_cycles(2);
+    rd(A_STATUS, 32'h0);
+    output_regs_busy = 1'b0;
+    intake_regs_busy = 1'b1;
+    wait_cycles(2);
+    rd(A_STATUS, 32'h0);
+    intake_regs_busy = 1'b0;
+    wait_cycles(2);
+    rd(A_STATUS, 32'h1);
+    $display("enable and disabled: ok");
+
+    // per-queue counters
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int w = 0; w < 4; w++) qcount_model[q][w] = 0;
+    end
+    for (int n = 0; n < 300; n++) begin
+      lsh_count_t count;
+      count.queue = QUEUE_W'($urandom_range(0, 3) == 0 ? 7 : $urandom_range(0, NUM_QUEUES - 1));
+      count.iterations = ITER_W'($urandom_range(0, 32));
+      count.decodes = STAGE_CNT_W'($urandom_range(0, 16));
+      count.failed = 1'($urandom_range(0, 1));
+      qcount_model[count.queue][0] += 1;
+      qcount_model[count.queue][1] += 32'(count.failed);
+      qcount_model[count.queue][2] += 32'(count.iterations);
+      qcount_model[count.queue][3] += (count.decodes != 0) ? 32'(count.decodes) - 1 : 0;
+      @(negedge clk);
+      output_regs_count_valid = 1'b1;
+      output_regs_count = count;
+      if ($urandom_range(0, 1) == 0) begin
+        @(negedge clk);
+        output_regs_count_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    output_regs_count_valid = 1'b0;
+    wait_cycles(3);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), qcount_model[q][w]);
+    end
+    $display("counters: ok");
+
+    // event log order, overflow and error count
+    wr(A_IRQ_ENABLE, 32'h2);
+    drive_events(8'b1010_0101, 3, EV_SENSE_STALE);
+    wait_cycles(3);
+    if (!irq) fail("error interrupt");
+    rd(A_IRQ_STATUS, 32'h2);
+    rd(A_ERR_COUNT, 32'd4);
+    rd(A_ERRLOG, errlog_word(UNIT_INTAKE, 3, EV_SENSE_STALE));
+    rd(A_ERRLOG, errlog_word(UNIT_RETRY, 3, EV_SENSE_STALE));
+    rd(A_ERRLOG, errlog_word(UNIT_ENGINE0, 3, EV_SENSE_STALE));
+    rd(A_ERRLOG, errlog_word(UNIT_OUTPUT, 3, EV_SENSE_STALE));
+    rd(A_ERRLOG, 32'h0);
+    wr(A_IRQ_STATUS, 32'h2);
+    rd(A_IRQ_STATUS, 32'h0);
+    wait_cycles(2);
+    if (irq) fail("interrupt after clear");
+    drive_events(8'hFF, 9, EV_WATCHDOG);
+    drive_events(8'hFF, 10, EV_READ_LOST);
+    drive_events(8'b0100_0000, 11, EV_BUF_PARITY);
+    wait_cycles(3);
+    rd(A_ERR_COUNT, 32'd21);
+    for (int i = 0; i < 8; i++) rd(A_ERRLOG, errlog_word(UNIT_INTAKE + i, 9, EV_WATCHDOG));
+    for (int i = 0; i < 8; i++) rd(A_ERRLOG, errlog_word(UNIT_INTAKE + i, 10, EV_READ_LOST));
+    rd(A_ERRLOG, 32'h0);
+    write_expect(A_ERRLOG, 32'h0, 4'hF, SLVERR);
+    $display("event log: ok");
+
+    // completion and abort causes
+    wr(A_IRQ_STATUS, 32'hF);
+    wr(A_IRQ_ENABLE, 32'h5);
+    @(negedge clk);
+    intake_regs_irq_completion = 1'b1;
+    @(negedge clk);
+    intake_regs_irq_completion = 1'b0;
+    wait_cycles(2);
+    if (!irq) fail("completion interrupt");
+    rd(A_IRQ_STATUS, 32'h1);
+    wr(A_IRQ_STATUS, 32'h1);
+    wr(A_QUEUE_ENABLE, 32'hFFFF_FFFF);
+    abort_set_seen = '0;
+    wr(A_QUEUE_ABORT, 32'h0000_0110);
+    wait_cycles(2);
+    if (abort_set_seen !== 32'h0000_0110) fail("abort pulses");
+    rd(A_QUEUE_ABORT, 32'h0000_0110);
+    rd(A_QUEUE_ENABLE, 32'hFFFF_FEEF);
+    wr(A_QUEUE_ENABLE, 32'hFFFF_FFFF);
+    if (regs_sched_queue_enable !== 32'hFFFF_FEEF) fail("queue enabled while aborting");
+    @(negedge clk);
+    sched_regs_abort_done = 32'h0000_0010;
+    @(negedge clk);
+    sched_regs_abort_done = '0;
+    wait_cycles(2);
+    rd(A_QUEUE_ABORT, 32'h0000_0100);
+    rd(A_ABORT_DONE, 32'h0000_0010);
+    rd(A_IRQ_STATUS, 32'h4);
+    wr(A_ABORT_DONE, 32'h0000_0010);
+    rd(A_ABORT_DONE, 32'h0);
+    $display("interrupts and abort: ok");
+
+    // a read that meets a write of the same register sees the old value
+    wr(A_WATCHDOG, 32'h0000_0001);
+    @(negedge clk);
+    s_axil_awaddr  = A_WATCHDOG;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata   = 32'h0000_0002;
+    s_axil_wstrb   = 4'hF;
+    s_axil_wvalid  = 1'b1;
+    s_axil_araddr  = A_WATCHDOG;
+    s_axil_arvalid = 1'b1;
+    s_axil_bready  = 1'b1;
+    s_axil_rready  = 1'b1;
+    #0.5;
+    if (!(s_axil_awready && s_axil_wready && s_axil_arready)) fail("same-cycle accept");
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    #0.5;
+    while (!s_axil_rvalid) sample_point();
+    if (s_axil_rdata !== 32'h1) fail("read beside a write did not return the old value");
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    rd(A_WATCHDOG, 32'h2);
+
+    // fatal event stops the block
+    wr(A_CTRL, 32'h1);
+    drive_events(8'b0000_0010, 0, EV_PTR_FATAL);
+    wait_cycles(3);
+    if (regs_all_enable) fail("enable after a fatal event");
+    rd(A_STATUS, 32'h4);
+    rd(A_IRQ_STATUS, 32'hE);
+    rd(A_ERRLOG, errlog_word(UNIT_SCHED, 0, EV_PTR_FATAL));
+    $display("fatal: ok");
+
+    // reset clears everything
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    #0.5;
+    if (s_axil_awready || s_axil_wready || s_axil_arready) fail("ready in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    #0.5;
+    if (!(s_axil_awready && s_axil_wready && s_axil_arready)) fail("not ready after reset");
+    rd(A_STATUS, 32'h1);
+    rd(A_WATCHDOG, 32'h0);
+    rd(A_ERR_COUNT, 32'h0);
+    rd(A_QCOUNT + 16'h70, 32'h0);
+
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

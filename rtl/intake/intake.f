@@ -1,0 +1,2 @@
+rtl/intake/lsh_intake_ring.sv
+rtl/intake/lsh_intake.sv

@@ -1,0 +1,157 @@
+// =============================================================================
+// lsh_regs_checker.sv : register block assertions
+// =============================================================================
+
+module lsh_regs_checker
+  import lsh_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_axil_awvalid,
+    input logic                          s_axil_awready,
+    input logic                          s_axil_wvalid,
+    input logic                          s_axil_wready,
+    input logic        [            1:0] s_axil_bresp,
+    input logic                          s_axil_bvalid,
+    input logic                          s_axil_bready,
+    input logic                          s_axil_arvalid,
+    input logic                          s_axil_arready,
+    input logic        [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic        [            1:0] s_axil_rresp,
+    input logic                          s_axil_rvalid,
+    input logic                          s_axil_rready,
+    input logic                          regs_all_tbl_wr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the table and the bank are checked here
+    input lsh_tbl_wr_t                   regs_all_tbl_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          regs_all_active_bank,
+    input logic                          regs_all_enable,
+    input logic                          regs_all_disabled,
+    input logic        [ NUM_QUEUES-1:0] regs_sched_abort_set,
+    input logic        [ NUM_QUEUES-1:0] regs_sched_queue_enable,
+    input logic        [            3:0] irq_status_q,
+    input logic        [            3:0] irq_enable_q,
+    input logic                          irq
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  /* verilator lint_off SYNCASYNCNET */
+  // the reset checks sample the reset as data
+  logic in_reset_q;
+
+  // flops hold their reset values once reset has been seen at an edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
+  end
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n && in_reset_q |->
+    !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> !s_axil_bvalid && !s_axil_rvalid);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ===========================================================================
+  // Response stability
+  // ===========================================================================
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid |-> (s_axil_bresp == 2'b00) || (s_axil_bresp == 2'b10));
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid |-> (s_axil_rresp == 2'b00) || (s_axil_rresp == 2'b10));
+
+  // ===========================================================================
+  // One response per request
+  // ===========================================================================
+
+  logic [1:0] aw_open_q;
+  logic [1:0] w_open_q;
+  logic [1:0] ar_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_open_q <= '0;
+      w_open_q  <= '0;
+      ar_open_q <= '0;
+    end else begin
+      aw_open_q <= aw_open_q + 2'(s_axil_awvalid && s_axil_awready) -
+          2'(s_axil_bvalid && s_axil_bready);
+      w_open_q <= w_open_q + 2'(s_axil_wvalid && s_axil_wready) -
+          2'(s_axil_bvalid && s_axil_bready);
+      ar_open_q <= ar_open_q + 2'(s_axil_arvalid && s_axil_arready) -
+          2'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_one_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (aw_open_q <= 2'd1) && (w_open_q <= 2'd1));
+
+  a_one_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_open_q <= 2'd1);
+
+  a_b_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid |-> (aw_open_q == 2'd1) && (w_open_q == 2'd1));
+
+  a_r_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open_q == 2'd1);
+
+  // ===========================================================================
+  // Tables, enables and interrupt
+  // ===========================================================================
+
+  function automatic logic table_banked(lsh_table_e table_id);
+    return (table_id != TBL_CODE_PAIR) && (table_id != TBL_CODE_LAYER);
+  endfunction
+
+  a_tbl_inactive_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_all_tbl_wr_valid && table_banked(
+      regs_all_tbl_wr.table_id
+  ) |-> regs_all_tbl_wr.bank != regs_all_active_bank);
+
+  a_code_write_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_all_tbl_wr_valid && !table_banked(
+      regs_all_tbl_wr.table_id
+  ) |-> regs_all_disabled);
+
+  a_disabled_not_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_all_disabled |-> !$past(
+      regs_all_enable
+  ));
+
+  a_abort_disables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (regs_sched_abort_set != '0) |-> ((regs_sched_abort_set & regs_sched_queue_enable) == '0));
+
+  a_irq_follows_status :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
+      |(irq_status_q & irq_enable_q)
+  ));
+
+endmodule

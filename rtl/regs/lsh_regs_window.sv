@@ -1,0 +1,183 @@
+// =============================================================================
+// lsh_regs_window.sv : table window decode and table write bus
+// =============================================================================
+
+module lsh_regs_window
+  import lsh_pkg::*;
+#(
+    localparam int WORD_W = AXIL_ADDR_W - 2
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [     WORD_W-1:0] write_word,
+    input  logic        [AXIL_DATA_W-1:0] write_data,
+    input  logic                          write_full_strb,
+    input  logic                          write_commit,
+    input  logic                          active_bank,
+    input  logic                          inactive_bank_busy,
+    input  logic                          disabled,
+    output logic                          write_hit,
+    output logic                          write_error,
+    input  logic        [     WORD_W-1:0] read_word,
+    output logic                          read_hit,
+    output logic                          regs_all_tbl_wr_valid,
+    output lsh_tbl_wr_t                   regs_all_tbl_wr
+);
+
+  // ===========================================================================
+  // Window map
+  // ===========================================================================
+
+  localparam int PROFILE_CAP_MAX = MAX_ITER;
+  localparam int RETRY_LEN_MAX = MAX_STAGES;
+  localparam int NORM_MAX = 16;
+  localparam int TBL_INDEX_W = 10;
+
+  typedef enum logic [7:0] {
+    WINDOW_NONE       = 8'b0000_0000,
+    WINDOW_LLR        = 8'b0000_0001,
+    WINDOW_PROFILE    = 8'b0000_0010,
+    WINDOW_RETRY      = 8'b0000_0100,
+    WINDOW_RETRY_LEN  = 8'b0000_1000,
+    WINDOW_SCHED      = 8'b0001_0000,
+    WINDOW_CODE_PAIR  = 8'b0010_0000,
+    WINDOW_CODE_LAYER = 8'b0100_0000
+  } window_e;
+
+  // Byte bases: LLR 0x1000, PROFILE 0x1400, RETRY 0x1800, RETRY_LEN 0x1900,
+  // SCHED 0x2000, CODE_PAIR 0x4000, CODE_LAYER 0x4800.
+  function automatic window_e decode_window(input logic [WORD_W-1:0] word);
+    window_e window;
+    window = WINDOW_NONE;
+    if (word[WORD_W-1:7] == 7'h08) begin
+      window = WINDOW_LLR;
+    end else if (word[WORD_W-1:5] == 9'h028) begin
+      window = WINDOW_PROFILE;
+    end else if (word[WORD_W-1:6] == 8'h18) begin
+      window = WINDOW_RETRY;
+    end else if (word[WORD_W-1:2] == 12'h190) begin
+      window = WINDOW_RETRY_LEN;
+    end else if (word[WORD_W-1:10] == 4'h2) begin
+      window = WINDOW_SCHED;
+    end else if ((word[WORD_W-1:9] == 5'h08) && (word[8:0] < 9'(MAX_PAIRS))) begin
+      window = WINDOW_CODE_PAIR;
+    end else if (word[WORD_W-1:4] == 10'h120) begin
+      window = WINDOW_CODE_LAYER;
+    end
+    return window;
+  endfunction
+
+  // ===========================================================================
+  // Write mapping and field checks
+  // ===========================================================================
+
+  window_e                      write_window;
+  lsh_table_e                   tbl_id;
+  logic                         tbl_banked;
+  logic       [TBL_INDEX_W-1:0] tbl_index;
+  logic       [AXIL_DATA_W-1:0] tbl_data;
+  logic                         range_error;
+
+  assign write_window = decode_window(write_word);
+  assign write_hit = (write_window != WINDOW_NONE);
+  assign read_hit = (decode_window(read_word) != WINDOW_NONE);
+
+  always_comb begin
+    tbl_id      = TBL_CODE_PAIR;
+    tbl_banked  = 1'b0;
+    tbl_index   = '0;
+    tbl_data    = '0;
+    range_error = 1'b0;
+    unique case (write_window)
+      WINDOW_LLR: begin
+        tbl_id     = TBL_LLR;
+        tbl_banked = 1'b1;
+        tbl_index  = TBL_INDEX_W'(write_word[6:0]);
+        tbl_data   = AXIL_DATA_W'(write_data[LLR_W-1:0]);
+      end
+      WINDOW_PROFILE: begin
+        tbl_id     = TBL_PROFILE;
+        tbl_banked = 1'b1;
+        tbl_index  = TBL_INDEX_W'(write_word[4:0]);
+        if (write_word[1:0] == 2'd0) begin
+          tbl_data = AXIL_DATA_W'(write_data[ITER_W-1:0]);
+          range_error = (write_data[ITER_W-1:0] == '0) ||
+              (write_data[ITER_W-1:0] > ITER_W'(PROFILE_CAP_MAX));
+        end else begin
+          tbl_data = AXIL_DATA_W'(write_data[UNSAT_W-1:0]);
+        end
+      end
+      WINDOW_RETRY: begin
+        tbl_id     = TBL_RETRY;
+        tbl_banked = 1'b1;
+        tbl_index  = TBL_INDEX_W'(write_word[5:0]);
+        tbl_data   = AXIL_DATA_W'(write_data[$bits(lsh_stage_t)-1:0]);
+      end
+      WINDOW_RETRY_LEN: begin
+        tbl_id = TBL_RETRY_LEN;
+        tbl_banked = 1'b1;
+        tbl_index = TBL_INDEX_W'(write_word[1:0]);
+        tbl_data = AXIL_DATA_W'(write_data[STAGE_CNT_W-1:0]);
+        range_error = (write_data[STAGE_CNT_W-1:0] == '0) ||
+            (write_data[STAGE_CNT_W-1:0] > STAGE_CNT_W'(RETRY_LEN_MAX));
+      end
+      WINDOW_SCHED: begin
+        tbl_id = TBL_SCHED;
+        tbl_banked = 1'b1;
+        tbl_index = write_word[TBL_INDEX_W-1:0];
+        tbl_data = AXIL_DATA_W'(write_data[$bits(lsh_sched_entry_t)-1:0]);
+        range_error = (write_data[OFFSET_W+:NORM_W] == '0) ||
+            (write_data[OFFSET_W+:NORM_W] > NORM_W'(NORM_MAX));
+      end
+      WINDOW_CODE_PAIR: begin
+        tbl_id    = TBL_CODE_PAIR;
+        tbl_index = TBL_INDEX_W'(write_word[8:0]);
+        tbl_data  = AXIL_DATA_W'(write_data[$bits(lsh_code_pair_t)-1:0]);
+      end
+      WINDOW_CODE_LAYER: begin
+        tbl_id = TBL_CODE_LAYER;
+        tbl_index = TBL_INDEX_W'(write_word[LAYER_W-1:0]);
+        tbl_data = AXIL_DATA_W'(write_data[LAYER_PAIR_W-1:0]);
+        range_error = (write_data[LAYER_PAIR_W-1:0] == '0) ||
+            (write_data[LAYER_PAIR_W-1:0] > LAYER_PAIR_W'(MAX_LAYER_PAIRS));
+      end
+      default: ;
+    endcase
+  end
+
+  // Banked windows write the inactive bank and wait for it to be free. The
+  // code table has one bank and is written only while the block is disabled.
+  assign write_error = !write_full_strb || range_error || (tbl_banked && inactive_bank_busy) ||
+      (!tbl_banked && !disabled);
+
+  // ===========================================================================
+  // Table write bus
+  // ===========================================================================
+
+  logic        tbl_wr_valid_q;
+  lsh_tbl_wr_t tbl_wr_q;
+  logic        tbl_load;
+
+  assign tbl_load = write_commit && write_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_wr_valid_q <= 1'b0;
+    end else begin
+      tbl_wr_valid_q <= tbl_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tbl_load) begin
+      tbl_wr_q.table_id <= tbl_id;
+      tbl_wr_q.bank     <= tbl_banked ? !active_bank : 1'b0;
+      tbl_wr_q.index    <= tbl_index;
+      tbl_wr_q.data     <= tbl_data;
+    end
+  end
+
+  assign regs_all_tbl_wr_valid = tbl_wr_valid_q;
+  assign regs_all_tbl_wr = tbl_wr_q;
+
+endmodule
