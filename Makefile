@@ -13,7 +13,7 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab sim model synth clean FORCE
+.PHONY: all lint test elab sim mutants model synth clean FORCE
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -66,6 +66,13 @@ $(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
 	      +verilator+rand+reset+2 $($*_ARGS) > $@.log 2>&1 \
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* verilator: $$(cat $@)"
+
+# =============================================================================
+# Mutants: deliberate one-line faults, each applied to a copy of the RTL
+# =============================================================================
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants
 
 # =============================================================================
 # Elaboration and synthesis

@@ -77,7 +77,11 @@ retry_regs_bank_use            in    [SLOT_CNT_W-1:0] [2]  jobs holding each ban
 output_regs_busy               in    logic                 a record is waiting or in flight
 output_regs_count_valid        in    logic                 a record was written
 output_regs_count              in    lsh_count_t           queue, iterations, decodes, failed
-<unit>_regs_event_valid        in    logic                 one per unit
+regs_sched_abort_set           out   [NUM_QUEUES-1:0]      pulse: QUEUE_ABORT bit written
+sched_regs_abort_done          in    [NUM_QUEUES-1:0]      pulse: abort of the queue finished
+regs_retry_commit              out   logic                 pulse: ACTIVE_BANK flipped
+regs_intake_queue_enable       out   [NUM_QUEUES-1:0]      QUEUE_ENABLE less queues under abort
+<unit>_regs_event_valid        in    logic                 one per unit, an array for the engines
 <unit>_regs_event              in    lsh_event_t           unit, slot, code
 ============================== ===== ===================== =====================================
 
@@ -164,15 +168,23 @@ output_retry_end_done_slot     in    [SLOT_W-1:0]
 ---------------------------------
 
 lsh_assembler checks each packet against the expectation of its slot and
-accumulates the bins. lsh_cwbuf serves the assembler and each engine's load
-in request order on each port.
+accumulates the bins. A merge needs a read and a write for every sense beat,
+so the assembler has a read lane and a write lane. lsh_cwbuf serves the
+assembler and each engine's load in request order on each port. A read
+accepted in cycle t returns in cycle t + 3 and sees every write accepted
+before it. In each bank the write lane wins, then the assembler read, then
+the engines in turn. A row whose merge read failed its parity check is
+written back poisoned, so the engine load reports the error.
 
 ============================== ===== ===================== =====================================
 Signal                         Dir   Type                  Meaning
 ============================== ===== ===================== =====================================
-assembler_cwbuf_req_valid      out   logic                 read or write of one row
+assembler_cwbuf_req_valid      out   logic                 merge read of one row
 cwbuf_assembler_req_ready      in    logic
-assembler_cwbuf_req            out   lsh_buf_req_t
+assembler_cwbuf_req            out   lsh_buf_req_t         write is 0 on this lane
+assembler_cwbuf_wr_valid       out   logic                 write of one row, never stalled
+assembler_cwbuf_wr             out   lsh_buf_req_t
+assembler_cwbuf_wr_poison      out   logic                 store the row with bad parity
 cwbuf_assembler_rsp_valid      in    logic                 read data
 cwbuf_assembler_rsp            in    lsh_buf_rsp_t
 engine_cwbuf_req_valid         in    logic [NUM_ENGINES]   read of one row
