@@ -1,0 +1,13 @@
+# =============================================================================
+# tests.mk : output unit tests
+# =============================================================================
+
+TESTS += output_crc
+output_crc_FILES := dv/output/tb_lsh_crc32c.f
+output_crc_TOP   := tb_lsh_crc32c
+output_crc_ARGS  := +seed=1
+
+TESTS += output_unit
+output_unit_FILES := dv/output/tb_lsh_output.f
+output_unit_TOP   := tb_lsh_output
+output_unit_ARGS  := +seed=1

@@ -1,0 +1,379 @@
+// =============================================================================
+// lsh_output.sv : output unit, staging, CRC, DMA and records
+// =============================================================================
+
+module lsh_output
+  import lsh_pkg::*;
+  import lsh_output_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // engine unloads
+    input  logic                           engine_output_unload_valid [NUM_ENGINES],
+    output logic                           output_engine_unload_ready [NUM_ENGINES],
+    input  logic            [  DATA_W-1:0] engine_output_unload_data  [NUM_ENGINES],
+    input  logic                           engine_output_unload_last  [NUM_ENGINES],
+    input  lsh_unload_hdr_t                engine_output_unload_hdr   [NUM_ENGINES],
+    // retry sequencer
+    output logic                           output_retry_verdict_valid,
+    output lsh_verdict_t                   output_retry_verdict,
+    input  logic                           retry_output_end_valid,
+    output logic                           retry_output_end_ready,
+    input  lsh_job_end_t                   retry_output_end,
+    output logic                           output_retry_end_done_valid,
+    output logic            [  SLOT_W-1:0] output_retry_end_done_slot,
+    // intake
+    input  logic                           intake_output_reject_valid,
+    output logic                           intake_output_reject_ready,
+    input  lsh_reject_t                    intake_output_reject,
+    input  logic            [  ADDR_W-1:0] intake_output_ring_addr,
+    input  logic                           intake_output_ring_phase,
+    input  logic                           intake_output_ring_space,
+    output logic                           output_intake_ring_advance,
+    // registers
+    output logic                           output_regs_busy,
+    output logic                           output_regs_count_valid,
+    output lsh_count_t                     output_regs_count,
+    output logic                           output_regs_event_valid,
+    output lsh_event_t                     output_regs_event,
+    // AXI4 write master
+    output logic            [AXI_ID_W-1:0] m_axi_awid,
+    output logic            [  ADDR_W-1:0] m_axi_awaddr,
+    output logic            [         7:0] m_axi_awlen,
+    output logic            [         2:0] m_axi_awsize,
+    output logic            [         1:0] m_axi_awburst,
+    output logic            [         3:0] m_axi_awcache,
+    output logic            [         2:0] m_axi_awprot,
+    output logic                           m_axi_awvalid,
+    input  logic                           m_axi_awready,
+    output logic            [  DATA_W-1:0] m_axi_wdata,
+    output logic            [  STRB_W-1:0] m_axi_wstrb,
+    output logic                           m_axi_wlast,
+    output logic                           m_axi_wvalid,
+    input  logic                           m_axi_wready,
+    input  logic            [AXI_ID_W-1:0] m_axi_bid,
+    input  logic            [         1:0] m_axi_bresp,
+    input  logic                           m_axi_bvalid,
+    output logic                           m_axi_bready
+);
+
+  // ===========================================================================
+  // Staging per engine
+  // ===========================================================================
+
+  logic                            stage_output_start_valid    [NUM_ENGINES];
+  logic         [      SLOT_W-1:0] stage_output_start_slot     [NUM_ENGINES];
+  logic                            stage_output_job_valid      [NUM_ENGINES];
+  lsh_out_job_t                    stage_output_job            [NUM_ENGINES];
+  logic                            stage_output_job_crc_ok     [NUM_ENGINES];
+  logic                            output_stage_job_take       [NUM_ENGINES];
+  logic                            writer_stage_read_en        [NUM_ENGINES];
+  logic         [STAGE_ADDR_W-1:0] writer_stage_read_addr;
+  logic         [      DATA_W-1:0] stage_writer_read_data      [NUM_ENGINES];
+  logic                            writer_stage_release_valid  [NUM_ENGINES];
+  logic         [ STAGE_BUF_W-1:0] writer_stage_release_buffer;
+  logic                            stage_output_fsm_illegal    [NUM_ENGINES];
+  logic         [      SLOT_W-1:0] stage_output_fsm_slot       [NUM_ENGINES];
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_stage
+    lsh_output_stage #(
+        .ENGINE(ENGINE_W'(e))
+    ) u_stage (
+        .clk                        (clk),
+        .rst_n                      (rst_n),
+        .engine_output_unload_valid (engine_output_unload_valid[e]),
+        .output_engine_unload_ready (output_engine_unload_ready[e]),
+        .engine_output_unload_data  (engine_output_unload_data[e]),
+        .engine_output_unload_last  (engine_output_unload_last[e]),
+        .engine_output_unload_hdr   (engine_output_unload_hdr[e]),
+        .stage_output_start_valid   (stage_output_start_valid[e]),
+        .stage_output_start_slot    (stage_output_start_slot[e]),
+        .stage_output_job_valid     (stage_output_job_valid[e]),
+        .stage_output_job           (stage_output_job[e]),
+        .stage_output_job_crc_ok    (stage_output_job_crc_ok[e]),
+        .output_stage_job_take      (output_stage_job_take[e]),
+        .writer_stage_read_en       (writer_stage_read_en[e]),
+        .writer_stage_read_addr     (writer_stage_read_addr),
+        .stage_writer_read_data     (stage_writer_read_data[e]),
+        .writer_stage_release_valid (writer_stage_release_valid[e]),
+        .writer_stage_release_buffer(writer_stage_release_buffer),
+        .stage_output_fsm_illegal   (stage_output_fsm_illegal[e]),
+        .stage_output_fsm_slot      (stage_output_fsm_slot[e])
+    );
+  end
+
+  // ===========================================================================
+  // Job selection
+  // ===========================================================================
+
+  logic         [ENGINE_W-1:0] priority_q;
+  logic         [ENGINE_W-1:0] select;
+  logic                        select_valid;
+  logic                        select_crc_ok;
+  lsh_out_job_t                select_job;
+  logic                        output_writer_job_valid;
+  logic                        writer_output_job_ready;
+  logic                        take_good;
+  logic                        take_bad;
+  logic                        writer_output_done_valid;
+  lsh_jid_t                    writer_output_done_jid;
+  logic                        writer_output_done_error;
+
+  // round robin over engines with a staged job
+  always_comb begin
+    logic [ENGINE_W-1:0] candidate;
+    select = priority_q;
+    for (int i = NUM_ENGINES - 1; i >= 0; i--) begin
+      candidate = priority_q + ENGINE_W'(unsigned'(i));
+      if (stage_output_job_valid[candidate]) begin
+        select = candidate;
+      end
+    end
+  end
+
+  assign select_valid = stage_output_job_valid[select];
+  assign select_crc_ok = stage_output_job_crc_ok[select];
+  assign select_job = stage_output_job[select];
+
+  // A CRC mismatch needs no write. Its verdict goes out at once unless the
+  // writer reports a finished job in the same cycle.
+  assign output_writer_job_valid = select_valid && select_crc_ok;
+  assign take_good = output_writer_job_valid && writer_output_job_ready;
+  assign take_bad = select_valid && !select_crc_ok && !writer_output_done_valid;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      output_stage_job_take[e] = (take_good || take_bad) && (select == ENGINE_W'(e));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      priority_q <= '0;
+    end else if (take_good || take_bad) begin
+      priority_q <= select + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Verdicts and busy slots
+  // ===========================================================================
+
+  logic [NUM_SLOTS-1:0] slot_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_retry_verdict_valid <= 1'b0;
+      output_retry_verdict       <= '0;
+    end else begin
+      output_retry_verdict_valid <= writer_output_done_valid || take_bad;
+      if (writer_output_done_valid) begin
+        output_retry_verdict.jid     <= writer_output_done_jid;
+        output_retry_verdict.verdict <= writer_output_done_error ? VERDICT_DMA : VERDICT_OK;
+      end else if (take_bad) begin
+        output_retry_verdict.jid     <= select_job.jid;
+        output_retry_verdict.verdict <= VERDICT_CRC;
+      end
+    end
+  end
+
+  // A slot is busy from its first unload beat to its verdict. Its record
+  // waits meanwhile, so no record can overtake a data write of its job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic start;
+        logic finish;
+        start  = 1'b0;
+        finish = output_retry_verdict_valid && (output_retry_verdict.jid.slot == SLOT_W'(s));
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          start = start || (stage_output_start_valid[e] && (stage_output_start_slot[e] == SLOT_W'(s)));
+        end
+        if (start) begin
+          slot_busy_q[s] <= 1'b1;
+        end else if (finish) begin
+          slot_busy_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  logic                         record_writer_valid;
+  logic                         writer_record_ready;
+  lsh_out_record_t              record_writer_record;
+  logic                         writer_record_done_valid;
+  logic                         writer_record_done_error;
+  logic                         record_output_ring_error;
+  logic            [SLOT_W-1:0] record_output_ring_error_slot;
+  logic                         record_output_fsm_illegal;
+  logic            [SLOT_W-1:0] record_output_fsm_slot;
+
+  lsh_output_records u_records (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .retry_output_end_valid       (retry_output_end_valid),
+      .retry_output_end_ready       (retry_output_end_ready),
+      .retry_output_end             (retry_output_end),
+      .intake_output_reject_valid   (intake_output_reject_valid),
+      .intake_output_reject_ready   (intake_output_reject_ready),
+      .intake_output_reject         (intake_output_reject),
+      .intake_output_ring_addr      (intake_output_ring_addr),
+      .intake_output_ring_phase     (intake_output_ring_phase),
+      .intake_output_ring_space     (intake_output_ring_space),
+      .output_intake_ring_advance   (output_intake_ring_advance),
+      .output_record_slot_busy      (slot_busy_q),
+      .record_writer_valid          (record_writer_valid),
+      .writer_record_ready          (writer_record_ready),
+      .record_writer_record         (record_writer_record),
+      .writer_record_done_valid     (writer_record_done_valid),
+      .writer_record_done_error     (writer_record_done_error),
+      .output_retry_end_done_valid  (output_retry_end_done_valid),
+      .output_retry_end_done_slot   (output_retry_end_done_slot),
+      .output_regs_busy             (output_regs_busy),
+      .output_regs_count_valid      (output_regs_count_valid),
+      .output_regs_count            (output_regs_count),
+      .record_output_ring_error     (record_output_ring_error),
+      .record_output_ring_error_slot(record_output_ring_error_slot),
+      .record_output_fsm_illegal    (record_output_fsm_illegal),
+      .record_output_fsm_slot       (record_output_fsm_slot)
+  );
+
+  // ===========================================================================
+  // AXI writer
+  // ===========================================================================
+
+  logic              writer_output_fsm_illegal;
+  logic [SLOT_W-1:0] writer_output_fsm_slot;
+
+  lsh_axi_writer u_writer (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .output_writer_job_valid    (output_writer_job_valid),
+      .writer_output_job_ready    (writer_output_job_ready),
+      .output_writer_job          (select_job),
+      .record_writer_valid        (record_writer_valid),
+      .writer_record_ready        (writer_record_ready),
+      .record_writer_record       (record_writer_record),
+      .writer_stage_read_en       (writer_stage_read_en),
+      .writer_stage_read_addr     (writer_stage_read_addr),
+      .stage_writer_read_data     (stage_writer_read_data),
+      .writer_stage_release_valid (writer_stage_release_valid),
+      .writer_stage_release_buffer(writer_stage_release_buffer),
+      .writer_output_done_valid   (writer_output_done_valid),
+      .writer_output_done_jid     (writer_output_done_jid),
+      .writer_output_done_error   (writer_output_done_error),
+      .writer_record_done_valid   (writer_record_done_valid),
+      .writer_record_done_error   (writer_record_done_error),
+      .writer_output_fsm_illegal  (writer_output_fsm_illegal),
+      .writer_output_fsm_slot     (writer_output_fsm_slot),
+      .m_axi_awid                 (m_axi_awid),
+      .m_axi_awaddr               (m_axi_awaddr),
+      .m_axi_awlen                (m_axi_awlen),
+      .m_axi_awsize               (m_axi_awsize),
+      .m_axi_awburst              (m_axi_awburst),
+      .m_axi_awcache              (m_axi_awcache),
+      .m_axi_awprot               (m_axi_awprot),
+      .m_axi_awvalid              (m_axi_awvalid),
+      .m_axi_awready              (m_axi_awready),
+      .m_axi_wdata                (m_axi_wdata),
+      .m_axi_wstrb                (m_axi_wstrb),
+      .m_axi_wlast                (m_axi_wlast),
+      .m_axi_wvalid               (m_axi_wvalid),
+      .m_axi_wready               (m_axi_wready),
+      .m_axi_bid                  (m_axi_bid),
+      .m_axi_bresp                (m_axi_bresp),
+      .m_axi_bvalid               (m_axi_bvalid),
+      .m_axi_bready               (m_axi_bready)
+  );
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  // Events are rare, so each source keeps one pending entry and the lowest
+  // pending source is sent first. A second event of a source that is still
+  // pending replaces the first.
+  localparam int EVENT_SOURCES = NUM_ENGINES + 4;
+  localparam int EVENT_DMA = NUM_ENGINES;
+  localparam int EVENT_RING = NUM_ENGINES + 1;
+  localparam int EVENT_WRITER = NUM_ENGINES + 2;
+  localparam int EVENT_RECORD = NUM_ENGINES + 3;
+
+  logic       [EVENT_SOURCES-1:0] event_raise;
+  lsh_event_t                     event_new       [EVENT_SOURCES];
+  logic       [EVENT_SOURCES-1:0] event_pending_q;
+  lsh_event_t                     event_q         [EVENT_SOURCES];
+  logic       [EVENT_SOURCES-1:0] event_send;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      event_raise[e] = stage_output_fsm_illegal[e];
+      event_new[e]   = '{unit: UNIT_OUTPUT, slot: stage_output_fsm_slot[e], code: EV_FSM_ILLEGAL};
+    end
+    event_raise[EVENT_DMA] = output_retry_verdict_valid && (output_retry_verdict.verdict == VERDICT_DMA);
+    event_new[EVENT_DMA] = '{
+        unit: UNIT_OUTPUT,
+        slot: output_retry_verdict.jid.slot,
+        code: EV_DMA_ERROR
+    };
+    event_raise[EVENT_RING] = record_output_ring_error;
+    event_new[EVENT_RING] = '{
+        unit: UNIT_OUTPUT,
+        slot: record_output_ring_error_slot,
+        code: EV_RING_WRITE_ERR
+    };
+    event_raise[EVENT_WRITER] = writer_output_fsm_illegal;
+    event_new[EVENT_WRITER] = '{
+        unit: UNIT_OUTPUT,
+        slot: writer_output_fsm_slot,
+        code: EV_FSM_ILLEGAL
+    };
+    event_raise[EVENT_RECORD] = record_output_fsm_illegal;
+    event_new[EVENT_RECORD] = '{
+        unit: UNIT_OUTPUT,
+        slot: record_output_fsm_slot,
+        code: EV_FSM_ILLEGAL
+    };
+  end
+
+  always_comb begin
+    event_send = '0;
+    for (int i = EVENT_SOURCES - 1; i >= 0; i--) begin
+      if (event_pending_q[i]) begin
+        event_send    = '0;
+        event_send[i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pending_q         <= '0;
+      output_regs_event_valid <= 1'b0;
+      output_regs_event       <= '{unit: UNIT_OUTPUT, slot: '0, code: EV_NONE};
+    end else begin
+      event_pending_q         <= (event_pending_q & ~event_send) | event_raise;
+      output_regs_event_valid <= (event_send != '0);
+      for (int i = 0; i < EVENT_SOURCES; i++) begin
+        if (event_send[i]) begin
+          output_regs_event <= event_q[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < EVENT_SOURCES; i++) begin
+      if (event_raise[i]) begin
+        event_q[i] <= event_new[i];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,151 @@
+// =============================================================================
+// lsh_output_checker.sv : unload, verdict and record rules of the output unit
+// =============================================================================
+
+module lsh_output_checker
+  import lsh_pkg::*;
+  import lsh_output_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            engine_output_unload_valid [NUM_ENGINES],
+    input logic                            output_engine_unload_ready [NUM_ENGINES],
+    input logic            [   DATA_W-1:0] engine_output_unload_data  [NUM_ENGINES],
+    input logic                            engine_output_unload_last  [NUM_ENGINES],
+    input lsh_unload_hdr_t                 engine_output_unload_hdr   [NUM_ENGINES],
+    input logic                            output_retry_verdict_valid,
+    input lsh_verdict_t                    output_retry_verdict,
+    input logic                            retry_output_end_valid,
+    input logic                            retry_output_end_ready,
+    input lsh_job_end_t                    retry_output_end,
+    input logic                            intake_output_reject_valid,
+    input logic                            intake_output_reject_ready,
+    input lsh_reject_t                     intake_output_reject,
+    input logic                            intake_output_ring_space,
+    input logic                            output_intake_ring_advance,
+    input logic                            output_retry_end_done_valid,
+    input logic                            output_regs_busy,
+    input logic                            output_regs_count_valid,
+    input logic            [NUM_SLOTS-1:0] slot_busy_q,
+    input logic                            record_writer_valid,
+    input lsh_out_record_t                 record_writer_record
+);
+
+  // ===========================================================================
+  // Unload stream
+  // ===========================================================================
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+
+    logic            [BEAT_W-1:0] beat_q;
+    logic                         valid;
+    logic                         ready;
+    logic            [DATA_W-1:0] data;
+    logic                         last;
+    lsh_unload_hdr_t              hdr;
+
+    assign valid = engine_output_unload_valid[e];
+    assign ready = output_engine_unload_ready[e];
+    assign data  = engine_output_unload_data[e];
+    assign last  = engine_output_unload_last[e];
+    assign hdr   = engine_output_unload_hdr[e];
+
+    // previous cycle, kept by hand because $stable of a wide signal inside a
+    // generate loop misfires in one simulator
+    logic                         held_q;
+    logic            [DATA_W-1:0] data_q;
+    logic                         last_q;
+    lsh_unload_hdr_t              hdr_q;
+
+    always_ff @(posedge clk) begin
+      data_q <= data;
+      last_q <= last;
+      hdr_q  <= hdr;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q <= 1'b0;
+      end else begin
+        held_q <= valid && !ready;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_q <= '0;
+      end else if (valid && ready) begin
+        beat_q <= last ? '0 : beat_q + 1'b1;
+      end
+    end
+
+    a_unload_quiet :
+    assert property (@(posedge clk) !rst_n |-> !ready);
+
+    a_unload_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q |-> valid && data == data_q && last == last_q && hdr == hdr_q);
+
+    a_unload_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid |-> last == (beat_q == BEAT_W'(DATA_BEATS - 1)));
+
+    a_unload_hdr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && ready && beat_q == '0 |-> hdr.dest_addr[BEAT_SHIFT-1:0] == '0);
+
+  end
+
+  // ===========================================================================
+  // Verdicts and records
+  // ===========================================================================
+
+  a_verdict_for_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_retry_verdict_valid |-> slot_busy_q[output_retry_verdict.jid.slot]);
+
+  a_verdict_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_retry_verdict_valid |-> output_retry_verdict.verdict inside {VERDICT_OK, VERDICT_CRC,
+          VERDICT_DMA});
+
+  a_record_ring_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_writer_valid |-> intake_output_ring_space);
+
+  a_record_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_writer_valid && record_writer_record.slot_valid |->
+          !slot_busy_q[record_writer_record.slot]);
+
+  a_record_single_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(retry_output_end_ready && intake_output_reject_ready));
+
+  a_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_output_end_valid && !retry_output_end_ready |=>
+          retry_output_end_valid && $stable(
+      retry_output_end
+  ));
+
+  a_reject_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_output_reject_valid && !intake_output_reject_ready |=>
+          intake_output_reject_valid && $stable(
+      intake_output_reject
+  ));
+
+  a_advance_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_intake_ring_advance |-> output_regs_count_valid);
+
+  a_end_done_advance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_retry_end_done_valid |-> output_intake_ring_advance);
+
+  a_busy_on_advance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_intake_ring_advance |-> output_regs_busy);
+
+endmodule

@@ -1,0 +1,98 @@
+// =============================================================================
+// lsh_output_pkg.sv : sizes and records of the output unit
+// =============================================================================
+
+package lsh_output_pkg;
+
+  import lsh_pkg::*;
+
+  // ===========================================================================
+  // Staging and bursts
+  // ===========================================================================
+
+  localparam int STAGE_BUFS = 2;
+  localparam int STAGE_BUF_W = $clog2(STAGE_BUFS);
+  localparam int STAGE_DEPTH = STAGE_BUFS * DATA_BEATS;
+  localparam int STAGE_ADDR_W = $clog2(STAGE_DEPTH);
+  localparam int BEAT_W = $clog2(DATA_BEATS + 1);
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int PAGE_SHIFT = 12;
+  localparam int PAGE_BEATS = (1 << PAGE_SHIFT) / BEAT_BYTES;
+  localparam int PAGE_BEAT_W = PAGE_SHIFT - BEAT_SHIFT;
+  localparam int AXI_LEN_W = 8;
+  localparam int MAX_OUTSTANDING = 16;
+  localparam int OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int WBUF_DEPTH = 4;
+
+  // ===========================================================================
+  // CRC-32C
+  // ===========================================================================
+
+  localparam int CRC_W = 32;
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'h82F6_3B78;
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam logic [CRC_W-1:0] CRC_XOROUT = 32'hFFFF_FFFF;
+
+  // ===========================================================================
+  // AXI constants
+  // ===========================================================================
+
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'(BEAT_SHIFT);
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+  localparam logic [2:0] AXI_PROT_DATA = 3'b000;
+
+  // ===========================================================================
+  // Internal records
+  // ===========================================================================
+
+  // staged job handed from a staging buffer to the writer
+  typedef struct packed {
+    lsh_jid_t               jid;
+    logic [ADDR_W-1:0]      dest_addr;
+    logic [ENGINE_W-1:0]    engine;
+    logic [STAGE_BUF_W-1:0] buffer;
+  } lsh_out_job_t;
+
+  // one burst, kept from address issue to the last data beat
+  typedef struct packed {
+    logic                    record;
+    logic                    job_last;
+    logic                    slot_valid;
+    lsh_jid_t                jid;
+    logic [ENGINE_W-1:0]     engine;
+    logic [STAGE_BUF_W-1:0]  buffer;
+    logic [STAGE_ADDR_W-1:0] stage_addr;
+    logic [AXI_LEN_W-1:0]    len;
+  } lsh_out_burst_t;
+
+  // one burst, kept from address issue to its response
+  typedef struct packed {
+    logic     record;
+    logic     job_last;
+    logic     slot_valid;
+    lsh_jid_t jid;
+  } lsh_out_track_t;
+
+  // completion record handed to the writer
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    lsh_compl_t        data;
+    logic              slot_valid;
+    logic [SLOT_W-1:0] slot;
+  } lsh_out_record_t;
+
+  // record held from intake or retry until its response
+  typedef struct packed {
+    logic                   job_end;
+    logic [SLOT_W-1:0]      slot;
+    logic [TAG_W-1:0]       tag;
+    logic [QUEUE_W-1:0]     queue_id;
+    lsh_status_e            status;
+    logic [ITER_W-1:0]      iterations;
+    logic [STAGE_W-1:0]     stage;
+    logic [STAGE_CNT_W-1:0] decodes;
+  } lsh_out_pending_t;
+
+endpackage
