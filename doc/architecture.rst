@@ -243,6 +243,13 @@ then unloaded as columns 0 to 131 in order, while the next job may already
 decode. A job stopped by retry_engine_stop ends at the next layer boundary,
 or at once while loading or loaded, with aborted set in its result. A
 parity error on the load gives a result with parity_error set and no decode.
+A stop that arrives after the decode's last layer has completed is ignored,
+and the result reports the outcome of the decode.
+
+The engine keeps a Q FIFO of 40 pairs and at most eight layers open at once.
+The load takes one row per cycle with a four-cycle tail for the histogram, the
+unload one column per cycle through a four-entry output FIFO, and every
+decode end drains the pipeline for at least three cycles plus the Q FIFO.
 
 3.7 Output
 ----------

@@ -9,3 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*/lsh_pkg.sv"
 
 // The descriptor and message fields keep the specification's name queue
 lint_off -rule SYMRSVDWORD -file "*/lsh_pkg.sv"
+
+// The engine's internal package is shared by its submodules and checkers
+lint_off -rule UNUSEDPARAM -file "*/lsh_dec_pkg.sv"
