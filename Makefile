@@ -36,13 +36,20 @@ lint:
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique -j 4 -O2
 
-RUN_RESULTS := $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(RESULTS)/$(t).$(s)))
+RUN_RESULTS := $(RESULTS)/models.python \
+               $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(RESULTS)/$(t).$(s)))
 
 test: $(RUN_RESULTS)
 	@sh dv/summary.sh dv/known_issues.txt $(RUN_RESULTS)
 
 sim: $(RESULTS)/$(T).$(SIM)
 	@tail -n 20 $(RESULTS)/$(T).$(SIM).log
+
+$(RESULTS)/models.python: FORCE
+	@mkdir -p $(@D)
+	@if $(PYTHON) dv/model/test_lsh_models.py > $@.log 2>&1; then echo pass > $@; \
+	  else echo fail > $@; fi
+	@echo "models python: $$(cat $@)"
 
 $(RESULTS)/%.poppy: FORCE $$($$*_DEPS)
 	@mkdir -p $(@D)

@@ -1,0 +1,602 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_engine_vectors.py : stimulus and expected results for the engine
+# =============================================================================
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lsh_code  # noqa: E402
+import lsh_decoder  # noqa: E402
+
+# =============================================================================
+# File formats
+# =============================================================================
+
+TBL_CODE_PAIR = 0
+TBL_CODE_LAYER = 1
+TBL_LLR = 2
+TBL_SCHED = 3
+TBL_PROFILE = 4
+
+JOB_WORDS = 16
+
+# job actions, as the testbench decodes them
+ACT_NONE = 0
+ACT_STOP_DECODE = 1
+ACT_STOP_LOADED = 2
+ACT_REVOKE = 3
+ACT_PARITY = 4
+ACT_RESET = 5
+ACT_SERIAL = 6
+ACT_FAULT_DECODE = 7
+ACT_FAULT_LOAD = 8
+ACT_PTR_UPSET = 9
+
+# expected result kinds
+EXP_NORMAL = 0
+EXP_ABORTED = 1
+EXP_PARITY = 2
+EXP_NONE = 3
+
+NUM_TABLES = 16
+NUM_PROFILES = 8
+DEFAULT_TABLE = os.path.join("dv", "tests", "cases", "code_table.hex")
+
+# =============================================================================
+# Channel
+# =============================================================================
+
+
+def q_function(x):
+    return 0.5 * math.erfc(x / math.sqrt(2.0))
+
+
+def sigma_for_ber(ber):
+    low, high = 0.01, 10.0
+    for _ in range(100):
+        mid = 0.5 * (low + high)
+        if q_function(1.0 / mid) < ber:
+            low = mid
+        else:
+            high = mid
+    return 0.5 * (low + high)
+
+
+def soft_thresholds(sigma):
+    step = 0.3 * sigma
+    return np.array([-3, -2, -1, 0, 1, 2, 3], dtype=np.float64) * step
+
+
+def soft_bins(codeword, sigma, rng):
+    """Bin of each bit: the number of the seven reads that return 1."""
+    voltage = np.where(codeword == 0, 1.0, -1.0) + sigma * rng.standard_normal(codeword.shape)
+    thresholds = soft_thresholds(sigma)
+    return (voltage[:, None] < thresholds[None, :]).sum(axis=1).astype(np.int64)
+
+
+def bin_llrs(sigma):
+    """Exact LLR of each of the eight bins for the soft read."""
+    edges = np.concatenate(([np.inf], soft_thresholds(sigma)[::-1], [-np.inf]))
+    values = []
+    for b in range(8):
+        upper, lower = edges[b], edges[b + 1]
+
+        def probability(mean):
+            def cdf(x):
+                if x == np.inf:
+                    return 1.0
+                if x == -np.inf:
+                    return 0.0
+                return 1.0 - q_function((x - mean) / sigma)
+
+            return max(cdf(upper) - cdf(lower), 1e-300)
+
+        values.append(math.log(probability(1.0) / probability(-1.0)))
+    return values
+
+
+def hard_bins(codeword, ber, rng):
+    return (codeword ^ (rng.random(codeword.shape) < ber)).astype(np.int64)
+
+
+def quantize(llrs, scale):
+    return [int(max(-16, min(15, round(v * scale)))) for v in llrs]
+
+
+# =============================================================================
+# Tables
+# =============================================================================
+
+
+class Tables:
+    """Both banks of the LLR tables, profiles and schedules."""
+
+    def __init__(self, rng, caps=None, sigma=0.5):
+        self.llr = [[None] * NUM_TABLES for _ in range(2)]
+        self.kind = [[None] * NUM_TABLES for _ in range(2)]
+        self.profiles = [[None] * NUM_PROFILES for _ in range(2)]
+        soft = bin_llrs(sigma)
+        peak = max(abs(v) for v in soft)
+        for bank in range(2):
+            for t in range(NUM_TABLES):
+                role = t % 4
+                if role == 2:
+                    level = int(rng.integers(3, 16))
+                    entries = [level, -level - int(rng.integers(0, 2))]
+                    entries += [int(v) for v in rng.integers(-16, 16, 6)]
+                    self.kind[bank][t] = "hard"
+                else:
+                    scale = float(rng.uniform(9.0, 15.5)) / peak
+                    entries = quantize(soft, scale)
+                    if role == 3:
+                        entries[3] = 0
+                        entries[4] = 0
+                        self.kind[bank][t] = "erasure"
+                    else:
+                        self.kind[bank][t] = "soft"
+                self.llr[bank][t] = entries
+            for p in range(NUM_PROFILES):
+                cap = caps[bank][p] if caps else int(rng.integers(6, 17))
+                t1 = int(rng.integers(1, 24))
+                t2 = t1 + int(rng.integers(16, 160))
+                t3 = t2 + int(rng.integers(64, 600))
+                sched = []
+                for i in range(lsh_decoder.MAX_ITER):
+                    row = []
+                    for band in range(4):
+                        if rng.random() < 0.03:
+                            k = int(rng.integers(1, 17))
+                            offset = int(rng.integers(0, 4))
+                        else:
+                            k = int(rng.integers(11, 17))
+                            offset = int(rng.integers(0, 2))
+                        row.append((k, offset))
+                    sched.append(row)
+                self.profiles[bank][p] = lsh_decoder.Profile(cap, t1, t2, t3, sched)
+
+    def writes(self, code):
+        out = []
+        for n, word in enumerate(code.words()[: lsh_code.MAX_PAIRS]):
+            out.append((TBL_CODE_PAIR, 0, n, word))
+        for l, count in enumerate(code.layer_pairs):
+            out.append((TBL_CODE_LAYER, 0, l, count))
+        for bank in range(2):
+            for t in range(NUM_TABLES):
+                for b in range(8):
+                    out.append((TBL_LLR, bank, 8 * t + b, self.llr[bank][t][b] & 0x1F))
+            for p in range(NUM_PROFILES):
+                prof = self.profiles[bank][p]
+                for w, value in enumerate((prof.cap, prof.t1, prof.t2, prof.t3)):
+                    out.append((TBL_PROFILE, bank, 4 * p + w, value))
+                for i in range(lsh_decoder.MAX_ITER):
+                    for band in range(4):
+                        k, offset = prof.sched[i][band]
+                        out.append((TBL_SCHED, bank, 128 * p + 4 * i + band, (k << 2) | offset))
+        return out
+
+    def tables_of(self, kind):
+        return [(bank, t) for bank in range(2) for t in range(NUM_TABLES) if self.kind[bank][t] == kind]
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+
+
+class Job:
+    def __init__(self, bins, codeword, bank, table, profile, name):
+        self.bins = np.asarray(bins, dtype=np.int64)
+        self.codeword = codeword
+        self.bank = bank
+        self.table = table
+        self.profile = profile
+        self.name = name
+        self.action = ACT_NONE
+        self.delay = 0
+        self.param = 0
+        self.gap = 0
+        self.expect = EXP_NORMAL
+        self.result = None
+        self.queue = 0
+        self.dest = 0
+
+
+def run_model(code, tables, job):
+    profile = tables.profiles[job.bank][job.profile]
+    job.result = lsh_decoder.decode(code, tables.llr[job.bank][job.table], job.bins, profile)
+    return job.result
+
+
+def hex_of_bits(bits):
+    return np.packbits(np.asarray(bits, dtype=np.uint8), bitorder="little").tobytes()[::-1].hex()
+
+
+def row_hex(bins_row):
+    bits = ((np.asarray(bins_row)[:, None] >> np.arange(3)[None, :]) & 1).reshape(-1)
+    return hex_of_bits(bits)
+
+
+def write_vectors(out_dir, code, tables, jobs):
+    os.makedirs(out_dir, exist_ok=True)
+    writes = tables.writes(code)
+    with open(os.path.join(out_dir, "tables.hex"), "w") as handle:
+        for table_id, bank, index, data in writes:
+            handle.write(f"{table_id:01x}{bank:01x}{index:03x}{data & 0xFFFFFFFF:08x}\n")
+    with open(os.path.join(out_dir, "meta.hex"), "w") as handle:
+        handle.write(f"{len(jobs):08x}\n{len(writes):08x}\n")
+
+    with open(os.path.join(out_dir, "jobs.hex"), "w") as job_file, open(
+        os.path.join(out_dir, "rows.hex"), "w"
+    ) as row_file, open(os.path.join(out_dir, "data.hex"), "w") as data_file, open(
+        os.path.join(out_dir, "jobs.txt"), "w"
+    ) as text_file:
+        for n, job in enumerate(jobs):
+            r = job.result
+            slot = n % 32
+            epoch = (n // 32) % 8
+            jid = (epoch << 5) | slot
+            ptype, llr_class = job.table // 4, job.table % 4
+            ctx = jid | (job.queue << 8) | (job.profile << 13) | (ptype << 16) | (llr_class << 18)
+            ctx |= job.bank << 20
+            hist = r.histogram if r is not None else [0] * 8
+            words = [
+                ctx,
+                job.dest & 0xFFFFFFFF,
+                (job.dest >> 32) & 0xFF,
+                job.action,
+                job.delay,
+                job.param,
+                int(r.converged) if r is not None else 0,
+                r.iterations if r is not None else 0,
+                r.unsat if r is not None else 0,
+            ]
+            words += [hist[2 * i] | (hist[2 * i + 1] << 16) for i in range(4)]
+            words += [r.layers_run if r is not None else 0, job.expect, job.gap]
+            assert len(words) == JOB_WORDS
+            for word in words:
+                job_file.write(f"{word:08x}\n")
+
+            for col in range(lsh_code.BASE_COLS):
+                row_file.write(row_hex(job.bins[col * lsh_code.Z : (col + 1) * lsh_code.Z]) + "\n")
+            hard = r.hard if (r is not None and r.converged) else np.zeros(lsh_code.N_BITS, np.uint8)
+            for col in range(lsh_code.INFO_COLS):
+                data_file.write(hex_of_bits(hard[col * lsh_code.Z : (col + 1) * lsh_code.Z]) + "\n")
+
+            status = "-"
+            if r is not None:
+                status = (
+                    f"conv={int(r.converged)} iters={r.iterations} unsat={r.unsat} "
+                    f"stop_layer={r.stop_layer} bands={''.join(str(b) for b in r.bands)}"
+                )
+                if r.converged:
+                    status += f" correct={int((r.hard == job.codeword).all())}"
+            text_file.write(
+                f"job {n:3d} jid {jid:02x} {job.name:<12} bank {job.bank} table {job.table:2d} "
+                f"profile {job.profile} action {job.action} delay {job.delay} param {job.param} "
+                f"gap {job.gap} expect {job.expect} {status}\n"
+            )
+
+
+# =============================================================================
+# Test contents
+# =============================================================================
+
+
+def new_codeword(code, rng):
+    return lsh_code.encode(code, lsh_code.make_info(rng))
+
+
+def random_job(code, tables, rng, kind, rate, profile=None, name=None):
+    codeword = new_codeword(code, rng)
+    if kind == "hard":
+        bins = hard_bins(codeword, rate, rng)
+    else:
+        bins = soft_bins(codeword, sigma_for_ber(rate), rng)
+    bank, table = tables.tables_of(kind)[int(rng.integers(0, len(tables.tables_of(kind))))]
+    if profile is None:
+        profile = int(rng.integers(0, NUM_PROFILES))
+    job = Job(bins, codeword, bank, table, profile, name or f"{kind}_{rate:g}")
+    job.queue = int(rng.integers(0, 32))
+    job.dest = int(rng.integers(0, 1 << 35)) << 5
+    run_model(code, tables, job)
+    return job
+
+
+def search_job(code, tables, rng, kind, rates, accept, tries=400, **options):
+    for n in range(tries):
+        job = random_job(code, tables, rng, kind, rates[n % len(rates)], **options)
+        if accept(job.result):
+            return job
+    raise RuntimeError("no codeword met the search condition")
+
+
+def fixed_caps(value):
+    return [[value] * NUM_PROFILES for _ in range(2)]
+
+
+def test_hard(code, rng):
+    tables = Tables(rng)
+    rates = [0.002, 0.004, 0.006, 0.008, 0.010]
+    jobs = [random_job(code, tables, rng, "hard", rates[n % len(rates)]) for n in range(20)]
+    for job in jobs:
+        job.gap = int(rng.integers(0, 200))
+    return tables, jobs
+
+
+def test_soft(code, rng):
+    tables = Tables(rng)
+    rates = [0.008, 0.012, 0.016, 0.02, 0.024]
+    jobs = [random_job(code, tables, rng, "soft", rates[n % len(rates)]) for n in range(20)]
+    for job in jobs:
+        job.gap = int(rng.integers(0, 200))
+    return tables, jobs
+
+
+def test_lastiter(code, rng):
+    # Find codewords by their iteration count under cap 32, then give
+    # profiles 0 to 3 exactly that cap and profiles 4 to 7 one less.
+    probe = Tables(rng, caps=fixed_caps(32))
+    found = {}
+    rates = [0.008, 0.012, 0.016, 0.02]
+    for n in range(400):
+        job = random_job(code, probe, rng, "soft", rates[n % len(rates)], profile=0)
+        r = job.result
+        if r.converged and r.iterations >= 2 and r.iterations not in found:
+            found[r.iterations] = job
+        if len(found) == 4:
+            break
+    wanted = sorted(found)[:4]
+    found = [(t, found[t]) for t in wanted]
+    caps = [[t for t in wanted] + [t - 1 for t in wanted] for _ in range(2)]
+    tables = probe
+    for bank in range(2):
+        for p in range(NUM_PROFILES):
+            tables.profiles[bank][p].cap = caps[bank][p]
+    # The found codewords used profile 0 of their bank, so copy its schedule.
+    jobs = []
+    for n, (target, job) in enumerate(found):
+        for profile in (n, n + 4):
+            tables.profiles[job.bank][profile].sched = tables.profiles[job.bank][0].sched
+            tables.profiles[job.bank][profile].t1 = tables.profiles[job.bank][0].t1
+            tables.profiles[job.bank][profile].t2 = tables.profiles[job.bank][0].t2
+            tables.profiles[job.bank][profile].t3 = tables.profiles[job.bank][0].t3
+    for n, (target, job) in enumerate(found):
+        for profile, name in ((n, "at_cap"), (n + 4, "cap_minus1")):
+            copy = Job(job.bins, job.codeword, job.bank, job.table, profile, f"{name}_{target}")
+            copy.queue, copy.dest = job.queue, job.dest
+            run_model(code, tables, copy)
+            jobs.append(copy)
+    for job in jobs:
+        expect_conv = job.name.startswith("at_cap")
+        assert job.result.converged == expect_conv, job.name
+        assert job.result.iterations == tables.profiles[job.bank][job.profile].cap
+    return tables, jobs
+
+
+def test_erasure(code, rng):
+    tables = Tables(rng)
+    bank, table = tables.tables_of("erasure")[0]
+    jobs = []
+    for name, bins in (
+        ("erase_bin3", np.full(lsh_code.N_BITS, 3)),
+        ("erase_bin4", np.full(lsh_code.N_BITS, 4)),
+        ("erase_mixed", rng.integers(3, 5, lsh_code.N_BITS)),
+    ):
+        job = Job(bins, np.zeros(lsh_code.N_BITS, np.uint8), bank, table, int(rng.integers(0, 8)), name)
+        job.dest = 0x1000
+        run_model(code, tables, job)
+        assert job.result.converged and job.result.iterations == 1 and not job.result.hard.any()
+        jobs.append(job)
+    jobs.append(random_job(code, tables, rng, "soft", 0.014))
+    return tables, jobs
+
+
+def test_interlock(code, rng):
+    tables = Tables(rng)
+    jobs = []
+    for n in range(12):
+        kind = "soft" if n % 2 == 0 else "hard"
+        rate = [0.01, 0.015, 0.02][n % 3] if kind == "soft" else [0.002, 0.005, 0.008][n % 3]
+        jobs.append(random_job(code, tables, rng, kind, rate))
+    return tables, jobs
+
+
+def test_midstop(code, rng):
+    tables = Tables(rng)
+    jobs = []
+    for n in range(10):
+        job = search_job(
+            code,
+            tables,
+            rng,
+            "soft",
+            [0.012, 0.016, 0.02],
+            lambda r: r.converged and r.stop_layer not in (15, -1) and r.iterations >= 2,
+        )
+        job.name = f"midstop_l{job.result.stop_layer}"
+        jobs.append(job)
+    return tables, jobs
+
+
+def test_profiles(code, rng):
+    tables = Tables(rng)
+    jobs = []
+    seen = set()
+    rates = [0.012, 0.016, 0.02, 0.022]
+    for bank in range(2):
+        for profile in range(NUM_PROFILES):
+            for n in range(2):
+                kind = "soft"
+                codeword = new_codeword(code, rng)
+                bins = soft_bins(codeword, sigma_for_ber(rates[(profile + n) % 4]), rng)
+                choices = [t for b, t in tables.tables_of(kind) if b == bank]
+                table = choices[int(rng.integers(0, len(choices)))]
+                job = Job(bins, codeword, bank, table, profile, f"b{bank}p{profile}")
+                job.queue = profile * 4 + bank
+                job.dest = (profile + 1) << 20
+                run_model(code, tables, job)
+                seen.update((bank, profile, band) for band in job.result.bands)
+                jobs.append(job)
+    bands = {band for _, _, band in seen}
+    assert bands == {0, 1, 2, 3}, bands
+    return tables, jobs
+
+
+def test_abort(code, rng):
+    tables = Tables(rng, caps=fixed_caps(12))
+    jobs = []
+
+    def long_job():
+        return search_job(code, tables, rng, "hard", [0.012], lambda r: not r.converged)
+
+    def short_job():
+        return search_job(code, tables, rng, "hard", [0.004], lambda r: r.converged)
+
+    jobs.append(long_job())
+    job = short_job()
+    job.action, job.delay, job.expect, job.name = ACT_STOP_LOADED, 40, EXP_ABORTED, "stop_loading"
+    jobs.append(job)
+    jobs.append(short_job())
+    jobs.append(long_job())
+    job = short_job()
+    job.action, job.delay, job.expect, job.name = ACT_STOP_LOADED, 900, EXP_ABORTED, "stop_loaded"
+    jobs.append(job)
+    job = long_job()
+    job.action, job.delay, job.expect, job.name = ACT_STOP_DECODE, 700, EXP_ABORTED, "stop_decode"
+    jobs.append(job)
+    job = long_job()
+    job.action, job.delay, job.expect, job.name = ACT_STOP_DECODE, 3, EXP_ABORTED, "stop_layer0"
+    jobs.append(job)
+    jobs.append(long_job())
+    job = short_job()
+    job.action, job.delay, job.name = ACT_REVOKE, 300, "revoke"
+    jobs.append(job)
+    jobs.append(short_job())
+    jobs.append(long_job())
+    job = short_job()
+    job.action, job.delay, job.name = ACT_REVOKE, 30, "revoke_early"
+    jobs.append(job)
+    jobs.append(short_job())
+    return tables, jobs
+
+
+def test_b2b(code, rng):
+    tables = Tables(rng)
+    jobs = [
+        search_job(code, tables, rng, "soft", [0.008, 0.012], lambda r: r.converged and r.iterations <= 4)
+        for _ in range(14)
+    ]
+    return tables, jobs
+
+
+def test_reset(code, rng):
+    tables = Tables(rng, caps=fixed_caps(10))
+    jobs = [search_job(code, tables, rng, "soft", [0.014], lambda r: r.converged)]
+    job = search_job(code, tables, rng, "hard", [0.012], lambda r: not r.converged)
+    job.action, job.delay, job.expect, job.name = ACT_RESET, 500, EXP_NONE, "reset_mid"
+    jobs.append(job)
+    jobs.append(search_job(code, tables, rng, "soft", [0.014], lambda r: r.converged))
+    jobs.append(search_job(code, tables, rng, "hard", [0.005], lambda r: r.converged))
+    job = search_job(code, tables, rng, "soft", [0.018], lambda r: r.converged)
+    job.action, job.delay, job.expect, job.name = ACT_RESET, 20, EXP_NONE, "reset_early"
+    jobs.append(job)
+    jobs.append(search_job(code, tables, rng, "soft", [0.016], lambda r: r.converged))
+    return tables, jobs
+
+
+def test_parity(code, rng):
+    tables = Tables(rng)
+    jobs = []
+    for n, row in enumerate((0, 77, 147)):
+        jobs.append(random_job(code, tables, rng, "soft", 0.014))
+        job = random_job(code, tables, rng, "soft", 0.014)
+        job.action, job.param, job.expect, job.name = ACT_PARITY, row, EXP_PARITY, f"parity_r{row}"
+        jobs.append(job)
+    jobs.append(random_job(code, tables, rng, "soft", 0.014))
+    return tables, jobs
+
+
+def test_fault(code, rng):
+    tables = Tables(rng)
+
+    def job_of(condition):
+        return search_job(code, tables, rng, "soft", [0.014, 0.018], condition)
+
+    jobs = [job_of(lambda r: r.converged)]
+    for action, delay, name in (
+        (ACT_FAULT_DECODE, 400, "fault_decode"),
+        (ACT_FAULT_LOAD, 30, "fault_load"),
+        (ACT_FAULT_DECODE, 5, "fault_early"),
+    ):
+        job = job_of(lambda r: r.converged and r.iterations >= 4)
+        job.action, job.delay, job.name = action, delay, name
+        jobs.append(job)
+        jobs.append(job_of(lambda r: True))
+    for pointer, delay in ((0, 350), (1, 700)):
+        job = job_of(lambda r: r.converged and r.iterations >= 4)
+        job.action, job.delay, job.param, job.name = ACT_PTR_UPSET, delay, pointer, f"ptr_upset{pointer}"
+        jobs.append(job)
+        jobs.append(job_of(lambda r: True))
+    return tables, jobs
+
+
+def test_throughput(code, rng):
+    tables = Tables(rng, caps=fixed_caps(8))
+    jobs = [search_job(code, tables, rng, "soft", [0.03, 0.035], lambda r: not r.converged) for _ in range(8)]
+    for job in jobs:
+        assert job.result.iterations == 8
+    return tables, jobs
+
+
+TESTS = {
+    "engine_hard": (test_hard, 101, False),
+    "engine_soft": (test_soft, 102, False),
+    "engine_lastiter": (test_lastiter, 103, False),
+    "engine_erasure": (test_erasure, 104, False),
+    "engine_interlock": (test_interlock, 105, True),
+    "engine_midstop": (test_midstop, 106, False),
+    "engine_profiles": (test_profiles, 107, False),
+    "engine_abort": (test_abort, 108, False),
+    "engine_b2b": (test_b2b, 109, False),
+    "engine_reset": (test_reset, 110, False),
+    "engine_parity": (test_parity, 111, False),
+    "engine_throughput": (test_throughput, 112, False),
+    "engine_fault": (test_fault, 113, False),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="write engine test vectors")
+    parser.add_argument("--test", required=True, choices=sorted(TESTS))
+    parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--table", default=DEFAULT_TABLE, help="code table hex file")
+    args = parser.parse_args(argv)
+
+    build, seed, stress = TESTS[args.test]
+    if stress:
+        code = lsh_code.construct(lsh_code.STRESS_SEED, stress=True)
+        errors = lsh_code.check(code, stress=True)
+        if errors:
+            raise SystemExit("stress table: " + "; ".join(errors))
+    else:
+        code = lsh_code.load(args.table)
+    rng = np.random.default_rng(seed)
+    tables, jobs = build(code, rng)
+    write_vectors(args.out, code, tables, jobs)
+    for job in jobs:
+        r = job.result
+        if r.converged and not (r.hard == job.codeword).all() and "erase" not in job.name:
+            print(f"note: {job.name} converged to another codeword", file=sys.stderr)
+    print(f"{args.test}: {len(jobs)} jobs written to {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
