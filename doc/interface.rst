@@ -341,8 +341,10 @@ length not 148 beats                     merged up to beat 148, the stage fails,
 otherwise                                merged into the slot
 ======================================== ===================================================
 
-A packet for a slot whose job has ended, or whose stage has been left, is
-stale. A repeat of a strobe that the current stage has already received is a
+A stage has returned when its packets of the current epoch number its reads.
+A repeated strobe or a strobe that the stage did not read counts as one of
+them, and the bins then hold the distinct strobes received. A packet for a
+slot whose job has ended, or whose stage has been left, is stale. A repeat of a strobe that the current stage has already received is a
 duplicate, also after the stage has gone on to its decode. A stage whose
 packets have all returned, one of them malformed, ends the job with
 SENSE_ERROR. A slot whose job has ended stays allocated until its last
@@ -356,7 +358,10 @@ Completion records go to a ring of 2^RING_SIZE entries of 32 bytes at
 RING_BASE. The block writes the record at index RING_PROD and then advances
 RING_PROD, wrapping to 0. The ring is full when RING_PROD + 1 equals RING_CONS
 modulo the ring size, and a record then waits until software advances
-RING_CONS. The phase bit is 1 during the first pass over the ring after
+RING_CONS. Software may see a record in memory before its write response
+has reached the block and move RING_CONS past it, and the ring then counts as
+full until the block advances RING_PROD. The phase bit is 1 during the first
+pass over the ring after
 RING_BASE or RING_SIZE is written, and flips each time RING_PROD wraps.
 
 Completions are written in the order jobs end, which need not be descriptor

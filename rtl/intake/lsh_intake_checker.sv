@@ -19,8 +19,6 @@ module lsh_intake_checker
     input logic                                       intake_output_reject_valid,
     input logic                                       intake_output_reject_ready,
     input lsh_reject_t                                intake_output_reject,
-    input logic                                       intake_output_ring_space,
-    input logic                                       output_intake_ring_advance,
     input logic        [   QUEUE_W-1:0]               peek_queue_q,
     input logic                                       peek_read,
     input logic                                       pop_bypass,
@@ -131,13 +129,5 @@ module lsh_intake_checker
   a_peek_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
     peek_read |-> (queue_count[peek_queue_q] > QCOUNT_W'(pop_bypass)));
-
-  // ===========================================================================
-  // Completion ring
-  // ===========================================================================
-
-  a_ring_not_overfilled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    output_intake_ring_advance |-> intake_output_ring_space);
 
 endmodule
