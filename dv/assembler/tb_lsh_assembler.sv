@@ -1,0 +1,795 @@
+// =============================================================================
+// tb_lsh_assembler.sv : soft-read assembler unit testbench
+// =============================================================================
+
+module tb_lsh_assembler;
+  import lsh_pkg::*;
+
+  localparam int ENGINES = 2;
+  localparam int ROUNDS_DEFAULT = 12;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int MAX_PACKETS = 256;
+  localparam int DRAIN_CYCLES = 16;
+
+  // ===========================================================================
+  // Clock, reset, assembler and buffer
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic [SENSE_W-1:0] s_axis_sense_tdata;
+  logic [TID_W-1:0] s_axis_sense_tid;
+  logic [STROBE_W-1:0] s_axis_sense_tuser;
+  logic s_axis_sense_tlast;
+  logic s_axis_sense_tvalid;
+  logic s_axis_sense_tready;
+  logic regs_all_disabled;
+  logic retry_assembler_expect_valid;
+  lsh_expect_t retry_assembler_expect;
+  logic assembler_retry_pkt_valid;
+  lsh_pkt_report_t assembler_retry_pkt;
+  logic assembler_retry_done_valid;
+  lsh_sense_done_t assembler_retry_done;
+  logic assembler_cwbuf_req_valid;
+  logic cwbuf_assembler_req_ready;
+  lsh_buf_req_t assembler_cwbuf_req;
+  logic assembler_cwbuf_wr_valid;
+  lsh_buf_req_t assembler_cwbuf_wr;
+  logic assembler_cwbuf_wr_poison;
+  logic cwbuf_assembler_rsp_valid;
+  lsh_buf_rsp_t cwbuf_assembler_rsp;
+  logic assembler_regs_event_valid;
+  lsh_event_t assembler_regs_event;
+  logic engine_cwbuf_req_valid[ENGINES];
+  logic cwbuf_engine_req_ready[ENGINES];
+  lsh_buf_req_t engine_cwbuf_req[ENGINES];
+  logic cwbuf_engine_rsp_valid[ENGINES];
+  lsh_buf_rsp_t cwbuf_engine_rsp[ENGINES];
+  logic cwbuf_regs_event_valid;
+  lsh_event_t cwbuf_regs_event;
+
+  lsh_assembler u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .s_axis_sense_tdata          (s_axis_sense_tdata),
+      .s_axis_sense_tid            (s_axis_sense_tid),
+      .s_axis_sense_tuser          (s_axis_sense_tuser),
+      .s_axis_sense_tlast          (s_axis_sense_tlast),
+      .s_axis_sense_tvalid         (s_axis_sense_tvalid),
+      .s_axis_sense_tready         (s_axis_sense_tready),
+      .regs_all_disabled           (regs_all_disabled),
+      .retry_assembler_expect_valid(retry_assembler_expect_valid),
+      .retry_assembler_expect      (retry_assembler_expect),
+      .assembler_retry_pkt_valid   (assembler_retry_pkt_valid),
+      .assembler_retry_pkt         (assembler_retry_pkt),
+      .assembler_retry_done_valid  (assembler_retry_done_valid),
+      .assembler_retry_done        (assembler_retry_done),
+      .assembler_cwbuf_req_valid   (assembler_cwbuf_req_valid),
+      .cwbuf_assembler_req_ready   (cwbuf_assembler_req_ready),
+      .assembler_cwbuf_req         (assembler_cwbuf_req),
+      .assembler_cwbuf_wr_valid    (assembler_cwbuf_wr_valid),
+      .assembler_cwbuf_wr          (assembler_cwbuf_wr),
+      .assembler_cwbuf_wr_poison   (assembler_cwbuf_wr_poison),
+      .cwbuf_assembler_rsp_valid   (cwbuf_assembler_rsp_valid),
+      .cwbuf_assembler_rsp         (cwbuf_assembler_rsp),
+      .assembler_regs_event_valid  (assembler_regs_event_valid),
+      .assembler_regs_event        (assembler_regs_event)
+  );
+
+  lsh_cwbuf #(
+      .NUM_ENGINES(ENGINES)
+  ) u_cwbuf (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .assembler_cwbuf_req_valid(assembler_cwbuf_req_valid),
+      .cwbuf_assembler_req_ready(cwbuf_assembler_req_ready),
+      .assembler_cwbuf_req      (assembler_cwbuf_req),
+      .assembler_cwbuf_wr_valid (assembler_cwbuf_wr_valid),
+      .assembler_cwbuf_wr       (assembler_cwbuf_wr),
+      .assembler_cwbuf_wr_poison(assembler_cwbuf_wr_poison),
+      .cwbuf_assembler_rsp_valid(cwbuf_assembler_rsp_valid),
+      .cwbuf_assembler_rsp      (cwbuf_assembler_rsp),
+      .engine_cwbuf_req_valid   (engine_cwbuf_req_valid),
+      .cwbuf_engine_req_ready   (cwbuf_engine_req_ready),
+      .engine_cwbuf_req         (engine_cwbuf_req),
+      .cwbuf_engine_rsp_valid   (cwbuf_engine_rsp_valid),
+      .cwbuf_engine_rsp         (cwbuf_engine_rsp),
+      .cwbuf_regs_event_valid   (cwbuf_regs_event_valid),
+      .cwbuf_regs_event         (cwbuf_regs_event)
+  );
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  typedef struct {
+    lsh_jid_t jid;
+    logic [STROBE_W-1:0] strobe;
+    int length;
+    int id;
+  } packet_t;
+
+  // Expectation of a slot as the specification defines it
+  logic [EPOCH_W-1:0] model_epoch[NUM_SLOTS];
+  logic [MAX_STROBES:0] model_mask[NUM_SLOTS];
+  logic [MAX_STROBES:0] model_got[NUM_SLOTS];
+  int model_reads[NUM_SLOTS];
+  int model_returned[NUM_SLOTS];
+  bit model_error[NUM_SLOTS];
+  bit model_done[NUM_SLOTS];
+  logic [SENSE_ROW_W-1:0] model_row[NUM_SLOTS][BASE_COLS];
+  bit model_known[NUM_SLOTS][BASE_COLS];
+  bit model_poison[NUM_SLOTS][BASE_COLS];
+  bit model_disabled;
+  bit trace;
+
+  packet_t packets[$];
+  lsh_pkt_report_t expect_reports[$];
+  lsh_event_t expect_events[$];
+  lsh_sense_done_t expect_dones[$];
+
+  int seed;
+  bit parity_allowed;
+  int parity_events;
+  int rounds;
+  int cycle;
+  int packet_count;
+  int beat_count;
+  int report_count;
+  int done_count;
+  int stall_count;
+  bit stream_gaps;
+  bit count_stalls;
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    $fatal(1, "cycle %0d: %s", cycle, message);
+  endtask
+
+  // Sense bits of one beat, a fixed function of the packet and beat
+  function automatic logic [SENSE_W-1:0] beat_bits(input int id, input int beat);
+    logic [SENSE_W-1:0] bits;
+    logic [31:0] state;
+    state = 32'h9E37_79B9 ^ (id * 32'd7919) ^ (beat * 32'd104729);
+    for (int word = 0; word < SENSE_W / 32; word++) begin
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      bits[word*32+:32] = state;
+    end
+    return bits;
+  endfunction
+
+  function automatic void model_expect(input lsh_jid_t jid, input logic [MAX_STROBES:0] mask);
+    model_epoch[jid.slot] = jid.epoch;
+    model_mask[jid.slot] = mask;
+    model_got[jid.slot] = '0;
+    model_reads[jid.slot] = $countones(mask);
+    model_returned[jid.slot] = 0;
+    if (trace) begin
+      $display("expect slot %0d epoch %0d mask %b at cycle %0d", jid.slot, jid.epoch, mask, cycle);
+    end
+    model_error[jid.slot] = 1'b0;
+    model_done[jid.slot]  = 1'b0;
+  endfunction
+
+  function automatic void model_merge(input packet_t packet, input bit first);
+    logic [SENSE_W-1:0] bits;
+    int rows;
+    rows = (packet.length < BASE_COLS) ? packet.length : BASE_COLS;
+
+    // Rows that a short first packet leaves out hold no defined bins
+    if (first) begin
+      for (int row = rows; row < BASE_COLS; row++) begin
+        model_known[packet.jid.slot][row] = 1'b0;
+      end
+    end
+    for (int row = 0; row < rows; row++) begin
+      bits = beat_bits(packet.id, row);
+      if (first) begin
+        for (int lane = 0; lane < Z; lane++) begin
+          model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] = {2'b00, bits[lane]};
+        end
+        model_known[packet.jid.slot][row]  = 1'b1;
+        model_poison[packet.jid.slot][row] = 1'b0;
+      end else begin
+        for (int lane = 0; lane < Z; lane++) begin
+          model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] += BIN_W'(bits[lane]);
+        end
+      end
+    end
+  endfunction
+
+  // Packets are modelled in stream order, when they are queued
+  function automatic void model_packet(input packet_t packet);
+    lsh_pkt_report_t report;
+    logic [SLOT_W-1:0] slot;
+    bit counted;
+    slot = packet.jid.slot;
+    packets.push_back(packet);
+    if (model_disabled) begin
+      return;
+    end
+    report.jid    = packet.jid;
+    report.strobe = packet.strobe;
+    counted       = 1'b0;
+    if (packet.jid.epoch != model_epoch[slot]) begin
+      report.kind = PKT_STALE;
+    end else if (int'(packet.strobe) <= MAX_STROBES && model_got[slot][packet.strobe]) begin
+      report.kind = PKT_DUPLICATE;
+      counted = model_returned[slot] < model_reads[slot];
+    end else if (model_returned[slot] >= model_reads[slot]) begin
+      report.kind = PKT_STALE;
+    end else if (int'(packet.strobe) > MAX_STROBES || !model_mask[slot][packet.strobe]) begin
+      report.kind = PKT_STALE;
+      counted = 1'b1;
+    end else begin
+      model_merge(packet, model_got[slot] == '0);
+      model_got[slot][packet.strobe] = 1'b1;
+      report.kind = (packet.length == BASE_COLS) ? PKT_MERGED : PKT_MALFORMED;
+      if (report.kind == PKT_MALFORMED) begin
+        model_error[slot] = 1'b1;
+      end
+      counted = 1'b1;
+    end
+    if (counted) begin
+      model_returned[slot]++;
+      if (model_returned[slot] == model_reads[slot]) begin
+        expect_dones.push_back('{jid: packet.jid, error: model_error[slot], fault: 1'b0});
+        model_done[slot] = 1'b1;
+      end
+    end
+    expect_reports.push_back(report);
+    if (trace) begin
+      $display("packet %0d slot %0d epoch %0d strobe %0d length %0d kind %s got %b", packet.id,
+               slot, packet.jid.epoch, packet.strobe, packet.length, report.kind.name(),
+               model_got[slot]);
+    end
+    case (report.kind)
+      PKT_STALE:
+      expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: slot, code: EV_SENSE_STALE});
+      PKT_DUPLICATE:
+      expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: slot, code: EV_SENSE_DUPLICATE});
+      PKT_MALFORMED:
+      expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: slot, code: EV_SENSE_MALFORMED});
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Checks of the reports
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog expired");
+      end
+      if (assembler_retry_pkt_valid) begin
+        lsh_pkt_report_t expected;
+        if (expect_reports.size() == 0) begin
+          fail("packet report with none expected");
+        end
+        expected = expect_reports.pop_front();
+        if (assembler_retry_pkt !== expected) begin
+          fail($sformatf("packet report %p, expected %p", assembler_retry_pkt, expected));
+        end
+        report_count++;
+      end
+      if (assembler_regs_event_valid) begin
+        lsh_event_t expected;
+        if (expect_events.size() == 0) begin
+          fail("event with none expected");
+        end
+        expected = expect_events.pop_front();
+        if (assembler_regs_event !== expected) begin
+          fail($sformatf("event %p, expected %p", assembler_regs_event, expected));
+        end
+      end
+      if (assembler_retry_done_valid) begin
+        lsh_sense_done_t expected;
+        if (expect_dones.size() == 0) begin
+          fail("sense done with none expected");
+        end
+        expected = expect_dones.pop_front();
+        if (assembler_retry_done !== expected) begin
+          fail($sformatf("sense done %p, expected %p", assembler_retry_done, expected));
+        end
+        done_count++;
+      end
+      if (cwbuf_regs_event_valid) begin
+        if (!parity_allowed) begin
+          fail("buffer parity event");
+        end
+        parity_events++;
+      end
+      if (count_stalls && s_axis_sense_tvalid && !s_axis_sense_tready) begin
+        stall_count++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sense stream driver
+  // ===========================================================================
+
+  task automatic send_packets();
+    while (packets.size() != 0) begin
+      packet_t packet;
+      packet = packets.pop_front();
+      for (int beat = 0; beat < packet.length; beat++) begin
+        if (stream_gaps) begin
+          while ($urandom_range(
+              99
+          ) < 20) begin
+            s_axis_sense_tvalid <= 1'b0;
+            @(posedge clk);
+          end
+        end
+        s_axis_sense_tvalid <= 1'b1;
+        s_axis_sense_tdata  <= beat_bits(packet.id, beat);
+        s_axis_sense_tid    <= packet.jid;
+        s_axis_sense_tuser  <= packet.strobe;
+        s_axis_sense_tlast  <= (beat == packet.length - 1);
+        @(posedge clk);
+        while (!s_axis_sense_tready) begin
+          @(posedge clk);
+        end
+        beat_count++;
+      end
+    end
+    s_axis_sense_tvalid <= 1'b0;
+    s_axis_sense_tlast  <= 1'b0;
+  endtask
+
+  task automatic send_expect(input lsh_jid_t jid, input logic [MAX_STROBES:0] mask);
+    retry_assembler_expect_valid <= 1'b1;
+    retry_assembler_expect       <= '{jid: jid, strobe_mask: mask};
+    model_expect(jid, mask);
+    @(posedge clk);
+    retry_assembler_expect_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_drained();
+    int quiet;
+    quiet = 0;
+    while (quiet < DRAIN_CYCLES) begin
+      @(posedge clk);
+      if (expect_reports.size() == 0 && expect_events.size() == 0 && expect_dones.size() == 0) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog expired while draining");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Buffer read-back on engine port 0, noise reads on engine port 1
+  // ===========================================================================
+
+  bit noise_enable;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      engine_cwbuf_req_valid[1] <= 1'b0;
+      engine_cwbuf_req[1]       <= '0;
+    end else if (!engine_cwbuf_req_valid[1] || cwbuf_engine_req_ready[1]) begin
+      engine_cwbuf_req_valid[1] <= noise_enable && ($urandom_range(99) < 60);
+      engine_cwbuf_req[1] <= '{
+          slot: SLOT_W'($urandom_range(NUM_SLOTS - 1)),
+          row: ROW_W'($urandom_range(BASE_COLS - 1)),
+          write: 1'b0,
+          data: '0
+      };
+    end
+  end
+
+  task automatic check_slot(input int slot);
+    int issued;
+    int returned;
+    issued   = 0;
+    returned = 0;
+    while (returned < BASE_COLS) begin
+      engine_cwbuf_req_valid[0] <= (issued < BASE_COLS);
+      engine_cwbuf_req[0] <= '{slot: SLOT_W'(slot), row: ROW_W'(issued), write: 1'b0, data: '0};
+      @(posedge clk);
+      if (engine_cwbuf_req_valid[0] && cwbuf_engine_req_ready[0]) begin
+        issued++;
+      end
+      if (cwbuf_engine_rsp_valid[0]) begin
+        if (model_poison[slot][returned]) begin
+          if (!cwbuf_engine_rsp[0].parity_error) begin
+            fail($sformatf("slot %0d row %0d was not written back poisoned", slot, returned));
+          end
+        end else if (model_known[slot][returned]) begin
+          if (cwbuf_engine_rsp[0].parity_error) begin
+            fail($sformatf("slot %0d row %0d parity error", slot, returned));
+          end
+          if (cwbuf_engine_rsp[0].data !== model_row[slot][returned]) begin
+            for (int lane = 0; lane < Z; lane++) begin
+              if (cwbuf_engine_rsp[0].data[lane*BIN_W+:BIN_W]
+                  !== model_row[slot][returned][lane*BIN_W+:BIN_W]) begin
+                $display("lane %0d: buffer %0d, model %0d", lane,
+                         cwbuf_engine_rsp[0].data[lane*BIN_W+:BIN_W],
+                         model_row[slot][returned][lane*BIN_W+:BIN_W]);
+              end
+            end
+            fail($sformatf("slot %0d row %0d bins differ from the model", slot, returned));
+          end
+        end
+        returned++;
+      end
+    end
+    engine_cwbuf_req_valid[0] <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Rounds
+  // ===========================================================================
+
+  function automatic logic [MAX_STROBES:0] random_mask();
+    case ($urandom_range(
+        3
+    ))
+      0: return 7'b000_0001;
+      1: return 7'b000_0111;
+      2: return 7'b001_1111;
+      default: return 7'b111_1111;
+    endcase
+  endfunction
+
+  function automatic void shuffle_packets(ref packet_t list[$]);
+    for (int index = list.size() - 1; index > 0; index--) begin
+      int other;
+      packet_t swap;
+      other = $urandom_range(index);
+      swap = list[index];
+      list[index] = list[other];
+      list[other] = swap;
+    end
+  endfunction
+
+  // One stage on each of a few slots, with stale, repeated and malformed
+  // packets mixed in, in random order
+  task automatic random_round(input bit clean);
+    packet_t round_packets[$];
+    int slots[$];
+    int count;
+    count = $urandom_range(1, 6);
+    for (int index = 0; index < count; index++) begin
+      int slot;
+      lsh_jid_t jid;
+      logic [MAX_STROBES:0] mask;
+      slot = $urandom_range(NUM_SLOTS - 1);
+      if (slot inside {slots}) begin
+        continue;
+      end
+      slots.push_back(slot);
+      jid.slot = SLOT_W'(slot);
+      jid.epoch = model_epoch[slot] + 1'b1;
+      mask = random_mask();
+      send_expect(jid, mask);
+      for (int strobe = 0; strobe <= MAX_STROBES; strobe++) begin
+        packet_t packet;
+        packet.jid = jid;
+        packet.strobe = STROBE_W'(strobe);
+        packet.length = BASE_COLS;
+        if (!clean && $urandom_range(99) < 8) begin
+          packet.length = $urandom_range(1, BASE_COLS + 12);
+        end
+        packet.id = packet_count++;
+        if (mask[strobe]) begin
+          round_packets.push_back(packet);
+          if (!clean && $urandom_range(99) < 10) begin
+            packet.id = packet_count++;
+            round_packets.push_back(packet);
+          end
+        end else if (!clean && $urandom_range(99) < 10) begin
+          round_packets.push_back(packet);
+        end
+      end
+      if (!clean && $urandom_range(99) < 10) begin
+        packet_t packet;
+        packet.jid = jid;
+        packet.strobe = 3'd7;
+        packet.length = BASE_COLS;
+        packet.id = packet_count++;
+        round_packets.push_back(packet);
+      end
+      if (!clean && $urandom_range(99) < 30) begin
+        packet_t packet;
+        packet.jid = jid;
+        packet.jid.epoch = jid.epoch - 1'b1;
+        packet.strobe = 0;
+        packet.length = $urandom_range(1, BASE_COLS);
+        packet.id = packet_count++;
+        round_packets.push_back(packet);
+      end
+    end
+    shuffle_packets(round_packets);
+    foreach (round_packets[index]) begin
+      model_packet(round_packets[index]);
+    end
+    send_packets();
+    wait_drained();
+    foreach (slots[index]) begin
+      check_slot(slots[index]);
+    end
+  endtask
+
+  // A hard read into every slot, so that no row is read before it is written
+  task automatic fill_round();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      lsh_jid_t jid;
+      jid.slot  = SLOT_W'(slot);
+      jid.epoch = model_epoch[slot] + 1'b1;
+      send_expect(jid, 7'b000_0001);
+      model_packet('{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++});
+    end
+    send_packets();
+    wait_drained();
+  endtask
+
+  // Short packets of one slot back to back, so that reads of a row meet
+  // writes of the same row still in flight
+  task automatic hazard_round();
+    lsh_jid_t jid;
+    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    send_expect(jid, 7'b111_1111);
+    for (int strobe = 0; strobe <= MAX_STROBES; strobe++) begin
+      packet_t packet;
+      packet.jid    = jid;
+      packet.strobe = STROBE_W'(strobe);
+      packet.length = (strobe == 0) ? BASE_COLS : $urandom_range(1, 4);
+      packet.id     = packet_count++;
+      model_packet(packet);
+    end
+    send_packets();
+    wait_drained();
+    check_slot(jid.slot);
+  endtask
+
+  // The rows that a packet cut short by a stage change wrote are not modelled
+  function automatic void forget_slot(input int slot);
+    for (int row = 0; row < BASE_COLS; row++) begin
+      model_known[slot][row] = 1'b0;
+    end
+  endfunction
+
+  // A channel returns strobe 2 twice and strobe 5 never, and the repeat ends
+  // the stage in place of the missing read
+  task automatic duplicate_round();
+    lsh_jid_t jid;
+    int strobes[7] = '{0, 1, 2, 3, 4, 2, 6};
+    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    send_expect(jid, 7'b111_1111);
+    foreach (strobes[index]) begin
+      model_packet('{jid: jid, strobe: STROBE_W'(strobes[index]), length: BASE_COLS,
+                   id: packet_count++});
+    end
+    send_packets();
+    wait_drained();
+    check_slot(jid.slot);
+  endtask
+
+  // The stage is left in the middle of a packet, which then ends stale
+  task automatic cancel_round();
+    lsh_jid_t jid;
+    packet_t  packet;
+    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    send_expect(jid, 7'b000_0001);
+    packet = '{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++};
+    packets.push_back(packet);
+    expect_reports.push_back('{jid: jid, strobe: '0, kind: PKT_STALE});
+    expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: jid.slot, code: EV_SENSE_STALE});
+    fork
+      send_packets();
+      begin
+        repeat (60) @(posedge clk);
+        send_expect(jid, '0);
+      end
+    join
+    wait_drained();
+    forget_slot(jid.slot);
+  endtask
+
+  // An upset of the packet state in the middle of a packet restarts the stage
+  task automatic fault_round();
+    lsh_jid_t jid;
+    packet_t  packet;
+    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    send_expect(jid, 7'b000_0011);
+    packet = '{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++};
+    packets.push_back(packet);
+    expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: jid.slot, code: EV_FSM_ILLEGAL});
+    expect_dones.push_back('{jid: jid, error: 1'b0, fault: 1'b1});
+    expect_reports.push_back('{jid: jid, strobe: '0, kind: PKT_STALE});
+    expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: jid.slot, code: EV_SENSE_STALE});
+    model_mask[jid.slot]  = '0;
+    model_reads[jid.slot] = 0;
+    fork
+      send_packets();
+      begin
+        repeat (40) @(posedge clk);
+        @(negedge clk);
+        u_dut.state_q = 2'b11;
+      end
+    join
+    wait_drained();
+    forget_slot(jid.slot);
+  endtask
+
+  // A parity error on a merge read is written back poisoned
+  task automatic corrupt_parity(input int slot, input int row);
+    int address;
+    address = slot * (BASE_COLS / 4) + row / 4;
+    case (row % 4)
+      0: u_cwbuf.g_bank[0].u_parity_ram.g_flops.mem_q[address] ^= 3'b001;
+      1: u_cwbuf.g_bank[1].u_parity_ram.g_flops.mem_q[address] ^= 3'b010;
+      2: u_cwbuf.g_bank[2].u_parity_ram.g_flops.mem_q[address] ^= 3'b100;
+      default: u_cwbuf.g_bank[3].u_parity_ram.g_flops.mem_q[address] ^= 3'b001;
+    endcase
+  endtask
+
+  task automatic parity_round();
+    lsh_jid_t jid;
+    int row;
+    jid.slot = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    row = $urandom_range(BASE_COLS - 1);
+    send_expect(jid, 7'b000_0011);
+    model_packet('{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++});
+    send_packets();
+    wait_drained();
+
+    @(negedge clk);
+    corrupt_parity(jid.slot, row);
+    model_poison[jid.slot][row] = 1'b1;
+    parity_allowed = 1'b1;
+    parity_events = 0;
+    model_packet('{jid: jid, strobe: 3'd1, length: BASE_COLS, id: packet_count++});
+    model_poison[jid.slot][row] = 1'b1;
+    send_packets();
+    wait_drained();
+    check_slot(jid.slot);
+    repeat (8) @(posedge clk);
+    parity_allowed = 1'b0;
+    if (parity_events == 0) begin
+      fail("no parity event for a corrupted row");
+    end
+
+    // A new stage rewrites the poisoned row
+    jid.epoch = jid.epoch + 1'b1;
+    send_expect(jid, 7'b000_0001);
+    model_packet('{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++});
+    send_packets();
+    wait_drained();
+    check_slot(jid.slot);
+  endtask
+
+  // Packets while the block is disabled are dropped without a report
+  task automatic disabled_round();
+    lsh_jid_t jid;
+    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    send_expect(jid, 7'b000_0001);
+    regs_all_disabled <= 1'b1;
+    model_disabled = 1'b1;
+    @(posedge clk);
+    for (int index = 0; index < 3; index++) begin
+      model_packet('{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++});
+    end
+    send_packets();
+    wait_drained();
+    regs_all_disabled <= 1'b0;
+    model_disabled = 1'b0;
+    @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("rounds=%d", rounds)) begin
+      rounds = ROUNDS_DEFAULT;
+    end
+    void'($urandom(seed));
+    trace = $test$plusargs("trace");
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      model_epoch[slot] = EPOCH_W'($urandom);
+      model_mask[slot] = '0;
+      model_reads[slot] = 0;
+      model_returned[slot] = 0;
+      model_got[slot] = '0;
+      model_error[slot] = 1'b0;
+      model_done[slot] = 1'b0;
+      for (int row = 0; row < BASE_COLS; row++) begin
+        model_known[slot][row] = 1'b0;
+      end
+    end
+    model_disabled = 1'b0;
+    parity_allowed = 1'b0;
+    parity_events  = 0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int row = 0; row < BASE_COLS; row++) begin
+        model_poison[slot][row] = 1'b0;
+      end
+    end
+    cycle = 0;
+    packet_count = 0;
+    beat_count = 0;
+    report_count = 0;
+    done_count = 0;
+    stall_count = 0;
+    stream_gaps = 1'b1;
+    count_stalls = 1'b0;
+    noise_enable = 1'b0;
+    s_axis_sense_tvalid = 1'b0;
+    s_axis_sense_tlast = 1'b0;
+    s_axis_sense_tdata = '0;
+    s_axis_sense_tid = '0;
+    s_axis_sense_tuser = '0;
+    regs_all_disabled = 1'b0;
+    retry_assembler_expect_valid = 1'b0;
+    retry_assembler_expect = '0;
+    engine_cwbuf_req_valid[0] = 1'b0;
+    engine_cwbuf_req[0] = '0;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    stream_gaps = 1'b0;
+    fill_round();
+    noise_enable = 1'b1;
+
+    // Full-rate stream with engine reads alongside
+    stream_gaps  = 1'b0;
+    count_stalls = 1'b1;
+    random_round(1'b1);
+    count_stalls = 1'b0;
+    if (stall_count != 0) begin
+      fail($sformatf("clean stream stalled %0d cycles", stall_count));
+    end
+
+    duplicate_round();
+    cancel_round();
+    fault_round();
+    parity_round();
+    stream_gaps = 1'b1;
+    disabled_round();
+    for (int round = 0; round < rounds; round++) begin
+      stream_gaps = round[0];
+      random_round(1'b0);
+      if (round % 4 == 0) begin
+        hazard_round();
+      end
+    end
+
+    if (done_count == 0) begin
+      fail("no stage completed");
+    end
+    $display("packets %0d, beats %0d, reports %0d, stages done %0d", packet_count, beat_count,
+             report_count, done_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

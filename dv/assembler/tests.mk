@@ -1,0 +1,13 @@
+# =============================================================================
+# tests.mk : soft-read assembler tests
+# =============================================================================
+
+TESTS += assembler_random
+assembler_random_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_random_TOP   := tb_lsh_assembler
+assembler_random_ARGS  := +seed=1 +rounds=12
+
+TESTS += assembler_long
+assembler_long_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_long_TOP   := tb_lsh_assembler
+assembler_long_ARGS  := +seed=7 +rounds=40

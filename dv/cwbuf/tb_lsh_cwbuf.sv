@@ -1,0 +1,396 @@
+// =============================================================================
+// tb_lsh_cwbuf.sv : codeword buffer unit testbench
+// =============================================================================
+
+module tb_lsh_cwbuf;
+  import lsh_pkg::*;
+
+  localparam int ENGINES = 2;
+  localparam int PORTS = ENGINES + 1;
+  localparam int RANDOM_CYCLES = 20000;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int STREAM_SLACK = 16;
+  localparam int WRITE_LAG = 3;
+
+  typedef enum int {
+    PHASE_FILL,
+    PHASE_RANDOM,
+    PHASE_DRAIN,
+    PHASE_STREAM,
+    PHASE_DONE
+  } phase_e;
+
+  // ===========================================================================
+  // Clock, reset and the buffer
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic         assembler_cwbuf_req_valid;
+  logic         cwbuf_assembler_req_ready;
+  lsh_buf_req_t assembler_cwbuf_req;
+  logic         assembler_cwbuf_wr_valid;
+  lsh_buf_req_t assembler_cwbuf_wr;
+  logic         assembler_cwbuf_wr_poison;
+  logic         cwbuf_assembler_rsp_valid;
+  lsh_buf_rsp_t cwbuf_assembler_rsp;
+  logic         engine_cwbuf_req_valid    [ENGINES];
+  logic         cwbuf_engine_req_ready    [ENGINES];
+  lsh_buf_req_t engine_cwbuf_req          [ENGINES];
+  logic         cwbuf_engine_rsp_valid    [ENGINES];
+  lsh_buf_rsp_t cwbuf_engine_rsp          [ENGINES];
+  logic         cwbuf_regs_event_valid;
+  lsh_event_t   cwbuf_regs_event;
+
+  lsh_cwbuf #(
+      .NUM_ENGINES(ENGINES)
+  ) u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .assembler_cwbuf_req_valid(assembler_cwbuf_req_valid),
+      .cwbuf_assembler_req_ready(cwbuf_assembler_req_ready),
+      .assembler_cwbuf_req      (assembler_cwbuf_req),
+      .assembler_cwbuf_wr_valid (assembler_cwbuf_wr_valid),
+      .assembler_cwbuf_wr       (assembler_cwbuf_wr),
+      .assembler_cwbuf_wr_poison(assembler_cwbuf_wr_poison),
+      .cwbuf_assembler_rsp_valid(cwbuf_assembler_rsp_valid),
+      .cwbuf_assembler_rsp      (cwbuf_assembler_rsp),
+      .engine_cwbuf_req_valid   (engine_cwbuf_req_valid),
+      .cwbuf_engine_req_ready   (cwbuf_engine_req_ready),
+      .engine_cwbuf_req         (engine_cwbuf_req),
+      .cwbuf_engine_rsp_valid   (cwbuf_engine_rsp_valid),
+      .cwbuf_engine_rsp         (cwbuf_engine_rsp),
+      .cwbuf_regs_event_valid   (cwbuf_regs_event_valid),
+      .cwbuf_regs_event         (cwbuf_regs_event)
+  );
+
+  // ===========================================================================
+  // Reference memory and expected responses
+  // ===========================================================================
+
+  logic   [SENSE_ROW_W-1:0] model_data         [NUM_SLOTS] [BASE_COLS];
+  bit                       model_poison       [NUM_SLOTS] [BASE_COLS];
+  logic   [SENSE_ROW_W-1:0] expect_data        [    PORTS] [        $];
+  bit                       expect_parity      [    PORTS] [        $];
+  logic   [     SLOT_W-1:0] expect_slot        [    PORTS] [        $];
+  bit                       error_slot_seen    [NUM_SLOTS];
+
+  phase_e                   phase;
+  int                       cycle;
+  int                       phase_cycle;
+  int                       fill_index;
+  int                       responses;
+  int                       parity_errors;
+  int                       parity_events;
+  int                       stream_read_row;
+  int                       stream_read_stalls;
+  int                       stream_engine_row  [  ENGINES];
+  int                       stream_engine_done [  ENGINES];
+  int                       stream_start;
+  int                       seed;
+
+  function automatic logic [SENSE_ROW_W-1:0] random_row_data();
+    logic [SENSE_ROW_W-1:0] data;
+    for (int word = 0; word < SENSE_ROW_W / 32; word++) begin
+      data[word*32+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  function automatic lsh_buf_req_t random_read();
+    lsh_buf_req_t req;
+    req       = '0;
+    req.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    req.row   = ROW_W'($urandom_range(BASE_COLS - 1));
+    req.write = 1'b0;
+    return req;
+  endfunction
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    $fatal(1, "cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic void expect_read(input int port, input lsh_buf_req_t req);
+    expect_data[port].push_back(model_data[req.slot][req.row]);
+    expect_parity[port].push_back(model_poison[req.slot][req.row]);
+    expect_slot[port].push_back(req.slot);
+  endfunction
+
+  task automatic check_response(input int port, input lsh_buf_rsp_t rsp);
+    logic [SENSE_ROW_W-1:0] data;
+    bit parity;
+    logic [SLOT_W-1:0] slot;
+    if (expect_data[port].size() == 0) begin
+      fail($sformatf("port %0d returned data with no read outstanding", port));
+    end
+    data   = expect_data[port].pop_front();
+    parity = expect_parity[port].pop_front();
+    slot   = expect_slot[port].pop_front();
+    if (rsp.parity_error !== parity) begin
+      fail($sformatf("port %0d parity flag %b, expected %b", port, rsp.parity_error, parity));
+    end
+    if (!parity && (rsp.data !== data)) begin
+      fail($sformatf("port %0d returned wrong row data", port));
+    end
+    responses++;
+    if (parity) begin
+      parity_errors++;
+      error_slot_seen[slot] = 1'b1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus and checks, one pass per clock
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      phase_cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog expired");
+      end
+
+      // Handshakes of this cycle
+      if (assembler_cwbuf_req_valid && cwbuf_assembler_req_ready) begin
+        expect_read(0, assembler_cwbuf_req);
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (engine_cwbuf_req_valid[engine] && cwbuf_engine_req_ready[engine]) begin
+          expect_read(engine + 1, engine_cwbuf_req[engine]);
+        end
+      end
+      if (assembler_cwbuf_wr_valid) begin
+        model_data[assembler_cwbuf_wr.slot][assembler_cwbuf_wr.row]   = assembler_cwbuf_wr.data;
+        model_poison[assembler_cwbuf_wr.slot][assembler_cwbuf_wr.row] = assembler_cwbuf_wr_poison;
+      end
+
+      // Responses
+      if (cwbuf_assembler_rsp_valid) begin
+        check_response(0, cwbuf_assembler_rsp);
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (cwbuf_engine_rsp_valid[engine]) begin
+          check_response(engine + 1, cwbuf_engine_rsp[engine]);
+        end
+      end
+      if (cwbuf_regs_event_valid) begin
+        parity_events++;
+        if (cwbuf_regs_event.code != EV_BUF_PARITY || cwbuf_regs_event.unit != UNIT_CWBUF) begin
+          fail("event with the wrong unit or code");
+        end
+        if (!error_slot_seen[cwbuf_regs_event.slot]) begin
+          fail($sformatf("parity event for slot %0d without an error", cwbuf_regs_event.slot));
+        end
+      end
+
+      // Next requests
+      case (phase)
+        PHASE_FILL: begin
+          if (fill_index < NUM_SLOTS * BASE_COLS) begin
+            assembler_cwbuf_wr_valid  <= 1'b1;
+            assembler_cwbuf_wr.slot   <= SLOT_W'(fill_index / BASE_COLS);
+            assembler_cwbuf_wr.row    <= ROW_W'(fill_index % BASE_COLS);
+            assembler_cwbuf_wr.write  <= 1'b1;
+            assembler_cwbuf_wr.data   <= random_row_data();
+            assembler_cwbuf_wr_poison <= 1'b0;
+            fill_index++;
+          end else begin
+            assembler_cwbuf_wr_valid <= 1'b0;
+            phase <= PHASE_RANDOM;
+            phase_cycle = 0;
+          end
+        end
+
+        PHASE_RANDOM: begin
+          drive_random();
+          if (phase_cycle >= RANDOM_CYCLES) begin
+            drain_lanes();
+            phase <= PHASE_DRAIN;
+            phase_cycle = 0;
+          end
+        end
+
+        PHASE_DRAIN: begin
+          drain_lanes();
+          if (phase_cycle > 8 && !assembler_cwbuf_req_valid
+              && !engine_cwbuf_req_valid[0] && !engine_cwbuf_req_valid[1]) begin
+            phase <= PHASE_STREAM;
+            phase_cycle = -1;
+            stream_read_row = 0;
+            stream_read_stalls = 0;
+            stream_start = cycle;
+            for (int engine = 0; engine < ENGINES; engine++) begin
+              stream_engine_row[engine]  = 0;
+              stream_engine_done[engine] = 0;
+            end
+            drive_stream();
+          end
+        end
+
+        PHASE_STREAM: begin
+          drive_stream();
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  task automatic idle_all();
+    assembler_cwbuf_req_valid <= 1'b0;
+    assembler_cwbuf_wr_valid  <= 1'b0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_cwbuf_req_valid[engine] <= 1'b0;
+    end
+  endtask
+
+  // Requests still waiting are held until they are taken
+  task automatic drain_lanes();
+    if (cwbuf_assembler_req_ready) begin
+      assembler_cwbuf_req_valid <= 1'b0;
+    end
+    assembler_cwbuf_wr_valid <= 1'b0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (cwbuf_engine_req_ready[engine]) begin
+        engine_cwbuf_req_valid[engine] <= 1'b0;
+      end
+    end
+  endtask
+
+  // Random reads and writes, a request held until it is taken
+  task automatic drive_random();
+    if (!assembler_cwbuf_req_valid || cwbuf_assembler_req_ready) begin
+      assembler_cwbuf_req_valid <= ($urandom_range(99) < 60);
+      assembler_cwbuf_req       <= random_read();
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (!engine_cwbuf_req_valid[engine] || cwbuf_engine_req_ready[engine]) begin
+        engine_cwbuf_req_valid[engine] <= ($urandom_range(99) < 70);
+        engine_cwbuf_req[engine]       <= random_read();
+      end
+    end
+    assembler_cwbuf_wr_valid  <= ($urandom_range(99) < 50);
+    assembler_cwbuf_wr        <= random_read();
+    assembler_cwbuf_wr.write  <= 1'b1;
+    assembler_cwbuf_wr.data   <= random_row_data();
+    assembler_cwbuf_wr_poison <= ($urandom_range(99) < 5);
+  endtask
+
+  // A merge stream on the assembler lanes while both engines load, each
+  // lane one row per cycle
+  task automatic drive_stream();
+    int done_count;
+    if (assembler_cwbuf_req_valid && !cwbuf_assembler_req_ready) begin
+      stream_read_stalls++;
+    end else if (stream_read_row < BASE_COLS) begin
+      assembler_cwbuf_req_valid <= 1'b1;
+      assembler_cwbuf_req <= '{slot: 5'd1, row: ROW_W'(stream_read_row), write: 1'b0, data: '0};
+      stream_read_row++;
+    end else begin
+      assembler_cwbuf_req_valid <= 1'b0;
+    end
+
+    if (phase_cycle >= WRITE_LAG - 1 && phase_cycle < BASE_COLS + WRITE_LAG - 1) begin
+      assembler_cwbuf_wr_valid <= 1'b1;
+      assembler_cwbuf_wr <= '{
+          slot: 5'd2,
+          row: ROW_W'(phase_cycle - WRITE_LAG + 1),
+          write: 1'b1,
+          data: random_row_data()
+      };
+      assembler_cwbuf_wr_poison <= 1'b0;
+    end else begin
+      assembler_cwbuf_wr_valid <= 1'b0;
+    end
+
+    done_count = 0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (engine_cwbuf_req_valid[engine] && cwbuf_engine_req_ready[engine]) begin
+        stream_engine_row[engine]++;
+      end
+      if (stream_engine_row[engine] < BASE_COLS) begin
+        engine_cwbuf_req_valid[engine] <= 1'b1;
+        engine_cwbuf_req[engine] <= '{
+            slot: SLOT_W'(3 + engine),
+            row: ROW_W'(stream_engine_row[engine]),
+            write: 1'b0,
+            data: '0
+        };
+      end else begin
+        engine_cwbuf_req_valid[engine] <= 1'b0;
+        if (stream_engine_done[engine] == 0) begin
+          stream_engine_done[engine] = cycle;
+        end
+        done_count++;
+      end
+    end
+
+    if (done_count == ENGINES && phase_cycle > BASE_COLS + WRITE_LAG) begin
+      phase <= PHASE_DONE;
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    phase = PHASE_FILL;
+    cycle = 0;
+    phase_cycle = 0;
+    fill_index = 0;
+    responses = 0;
+    parity_errors = 0;
+    parity_events = 0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      error_slot_seen[slot] = 1'b0;
+    end
+    idle_all();
+    assembler_cwbuf_req       = '0;
+    assembler_cwbuf_wr        = '0;
+    assembler_cwbuf_wr_poison = 1'b0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_cwbuf_req[engine] = '0;
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (phase == PHASE_DONE);
+    repeat (8) @(posedge clk);
+
+    for (int port = 0; port < PORTS; port++) begin
+      if (expect_data[port].size() != 0) begin
+        fail($sformatf("port %0d has %0d reads unanswered", port, expect_data[port].size()));
+      end
+    end
+    if (stream_read_stalls != 0) begin
+      fail($sformatf("merge stream stalled %0d cycles", stream_read_stalls));
+    end
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (stream_engine_done[engine] - stream_start > BASE_COLS + STREAM_SLACK) begin
+        fail($sformatf(
+             "engine %0d load took %0d cycles", engine, stream_engine_done[engine] - stream_start));
+      end
+    end
+    if (parity_errors == 0 || parity_events == 0 || parity_events > parity_errors) begin
+      fail($sformatf("%0d parity errors gave %0d events", parity_errors, parity_events));
+    end
+    $display("responses %0d, parity errors %0d, events %0d, engine loads %0d and %0d cycles",
+             responses, parity_errors, parity_events, stream_engine_done[0] - stream_start,
+             stream_engine_done[1] - stream_start);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/assembler/lsh_assembler.sv

@@ -1,0 +1,606 @@
+// =============================================================================
+// lsh_assembler.sv : soft-read assembler, sense packets into bins
+// =============================================================================
+
+module lsh_assembler
+  import lsh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [ SENSE_W-1:0] s_axis_sense_tdata,
+    input  logic [   TID_W-1:0] s_axis_sense_tid,
+    input  logic [STROBE_W-1:0] s_axis_sense_tuser,
+    input  logic                s_axis_sense_tlast,
+    input  logic                s_axis_sense_tvalid,
+    output logic                s_axis_sense_tready,
+
+    input logic regs_all_disabled,
+
+    input logic        retry_assembler_expect_valid,
+    input lsh_expect_t retry_assembler_expect,
+
+    output logic            assembler_retry_pkt_valid,
+    output lsh_pkt_report_t assembler_retry_pkt,
+    output logic            assembler_retry_done_valid,
+    output lsh_sense_done_t assembler_retry_done,
+
+    output logic         assembler_cwbuf_req_valid,
+    input  logic         cwbuf_assembler_req_ready,
+    output lsh_buf_req_t assembler_cwbuf_req,
+    output logic         assembler_cwbuf_wr_valid,
+    output lsh_buf_req_t assembler_cwbuf_wr,
+    output logic         assembler_cwbuf_wr_poison,
+    input  logic         cwbuf_assembler_rsp_valid,
+    input  lsh_buf_rsp_t cwbuf_assembler_rsp,
+
+    output logic       assembler_regs_event_valid,
+    output lsh_event_t assembler_regs_event
+);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  localparam int NUM_STROBES = MAX_STROBES + 1;
+  localparam int BEAT_COUNT_W = 8;
+  localparam logic [BIN_W-1:0] BIN_MAX = '1;
+  localparam int READ_CNT_W = $clog2(NUM_STROBES + 1);
+
+  typedef logic [NUM_STROBES-1:0] strobe_mask_t;
+  typedef logic [READ_CNT_W-1:0] read_count_t;
+
+  typedef struct packed {
+    logic [SENSE_W-1:0]  data;
+    lsh_jid_t            jid;
+    logic [STROBE_W-1:0] strobe;
+    logic                last;
+  } sense_beat_t;
+
+  // What a packet does, decided at its first beat
+  typedef enum logic [2:0] {
+    CLASS_DROP,
+    CLASS_STALE,
+    CLASS_DUPLICATE,
+    CLASS_WRITE,
+    CLASS_MERGE
+  } packet_class_e;
+
+  // What one beat does to its row
+  typedef enum logic [1:0] {
+    OP_NONE,
+    OP_WRITE,
+    OP_MERGE
+  } beat_op_e;
+
+  typedef struct packed {
+    beat_op_e            op;
+    lsh_jid_t            jid;
+    logic [STROBE_W-1:0] strobe;
+    logic [ROW_W-1:0]    row;
+    logic [SENSE_W-1:0]  bits;
+    logic                report;
+    logic                counted;
+    lsh_pkt_e            kind;
+  } beat_t;
+
+  typedef enum logic [1:0] {
+    ST_HEAD = 2'b01,
+    ST_BODY = 2'b10
+  } packet_state_e;
+
+  function automatic read_count_t read_count(input strobe_mask_t mask);
+    read_count_t count;
+    count = '0;
+    for (int strobe = 0; strobe < NUM_STROBES; strobe++) begin
+      count += read_count_t'(mask[strobe]);
+    end
+    return count;
+  endfunction
+
+  function automatic strobe_mask_t strobe_bit(input logic [STROBE_W-1:0] strobe);
+    return (int'(strobe) < NUM_STROBES) ? strobe_mask_t'(1) << strobe : '0;
+  endfunction
+
+  // ===========================================================================
+  // Input skid buffer
+  // ===========================================================================
+
+  // Ready comes from a flop, and the reset term keeps it low in reset and
+  // high from the first cycle after it.
+  sense_beat_t in_beat;
+  logic        in_accept;
+  logic        in_valid_s0;
+  sense_beat_t in_beat_s0;
+  logic        skid_valid_s0;
+  sense_beat_t skid_beat_s0;
+  logic        in_pop_s0;
+
+  assign s_axis_sense_tready = rst_n && !skid_valid_s0;
+  assign in_accept = s_axis_sense_tvalid && s_axis_sense_tready;
+  assign in_beat = '{
+          data: s_axis_sense_tdata,
+          jid: s_axis_sense_tid,
+          strobe: s_axis_sense_tuser,
+          last: s_axis_sense_tlast
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_s0   <= 1'b0;
+      skid_valid_s0 <= 1'b0;
+    end else if (in_pop_s0 || !in_valid_s0) begin
+      in_valid_s0   <= skid_valid_s0 || in_accept;
+      skid_valid_s0 <= 1'b0;
+    end else if (in_accept) begin
+      skid_valid_s0 <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_pop_s0 || !in_valid_s0) begin
+      if (skid_valid_s0) begin
+        in_beat_s0 <= skid_beat_s0;
+      end else if (in_accept) begin
+        in_beat_s0 <= in_beat;
+      end
+    end else if (in_accept) begin
+      skid_beat_s0 <= in_beat;
+    end
+  end
+
+  // ===========================================================================
+  // Slot expectations
+  // ===========================================================================
+
+  logic          [     EPOCH_W-1:0] slot_epoch_q     [NUM_SLOTS];
+  strobe_mask_t                     slot_mask_q      [NUM_SLOTS];
+  strobe_mask_t                     slot_received_q  [NUM_SLOTS];
+  read_count_t                      slot_reads_q     [NUM_SLOTS];
+  read_count_t                      slot_started_q   [NUM_SLOTS];
+  read_count_t                      slot_returned_q  [NUM_SLOTS];
+  logic                             slot_error_q     [NUM_SLOTS];
+
+  // ===========================================================================
+  // Packet state
+  // ===========================================================================
+
+  // Plain bits, so that a fault can hold any value the enum does not name
+  logic          [             1:0] state_q;
+  logic                             state_illegal;
+  lsh_jid_t                         packet_jid_q;
+  logic          [    STROBE_W-1:0] packet_strobe_q;
+  packet_class_e                    packet_class_q;
+  logic                             packet_counted_q;
+  logic          [BEAT_COUNT_W-1:0] packet_beats_q;
+
+  lsh_fsm_check #(
+      .WIDTH(2)
+  ) u_state_check (
+      .state  (state_q),
+      .illegal(state_illegal)
+  );
+
+  // ===========================================================================
+  // Classification at the first beat
+  // ===========================================================================
+
+  logic                        load_s1;
+  logic                        head_s0;
+  logic          [ SLOT_W-1:0] head_slot_s0;
+  logic                        head_expect_hit_s0;
+  logic          [EPOCH_W-1:0] head_epoch_s0;
+  strobe_mask_t                head_mask_s0;
+  read_count_t                 head_reads_s0;
+  strobe_mask_t                head_received_s0;
+  read_count_t                 head_started_s0;
+  strobe_mask_t                head_strobe_bit_s0;
+  logic                        head_outstanding_s0;
+  packet_class_e               head_class_s0;
+  logic                        head_counted_s0;
+
+  assign head_s0 = (state_q == ST_HEAD);
+  assign head_slot_s0 = in_beat_s0.jid.slot;
+  assign head_strobe_bit_s0 = strobe_bit(in_beat_s0.strobe);
+
+  // An expectation that arrives with the first beat applies to it
+  assign head_expect_hit_s0 = retry_assembler_expect_valid
+                              && (retry_assembler_expect.jid.slot == head_slot_s0);
+
+  // Every packet of the current epoch counts as the return of one read of the
+  // stage while reads are outstanding, so a repeated strobe ends the stage in
+  // place of the strobe that never came back.
+  always_comb begin
+    if (head_expect_hit_s0) begin
+      head_epoch_s0    = retry_assembler_expect.jid.epoch;
+      head_mask_s0     = retry_assembler_expect.strobe_mask;
+      head_reads_s0    = read_count(retry_assembler_expect.strobe_mask);
+      head_received_s0 = '0;
+      head_started_s0  = '0;
+    end else begin
+      head_epoch_s0    = slot_epoch_q[head_slot_s0];
+      head_mask_s0     = slot_mask_q[head_slot_s0];
+      head_reads_s0    = slot_reads_q[head_slot_s0];
+      head_received_s0 = slot_received_q[head_slot_s0];
+      head_started_s0  = slot_started_q[head_slot_s0];
+    end
+    head_outstanding_s0 = (head_started_s0 < head_reads_s0);
+
+    head_counted_s0 = 1'b0;
+    if (regs_all_disabled) begin
+      head_class_s0 = CLASS_DROP;
+    end else if (in_beat_s0.jid.epoch != head_epoch_s0) begin
+      head_class_s0 = CLASS_STALE;
+    end else if ((head_received_s0 & head_strobe_bit_s0) != '0) begin
+      head_class_s0   = CLASS_DUPLICATE;
+      head_counted_s0 = head_outstanding_s0;
+    end else if (!head_outstanding_s0) begin
+      head_class_s0 = CLASS_STALE;
+    end else if ((head_mask_s0 & head_strobe_bit_s0) == '0) begin
+      head_class_s0   = CLASS_STALE;
+      head_counted_s0 = 1'b1;
+    end else if (head_received_s0 == '0) begin
+      head_class_s0   = CLASS_WRITE;
+      head_counted_s0 = 1'b1;
+    end else begin
+      head_class_s0   = CLASS_MERGE;
+      head_counted_s0 = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Beat decode
+  // ===========================================================================
+
+  packet_class_e                    beat_class_s0;
+  lsh_jid_t                         beat_jid_s0;
+  logic          [    STROBE_W-1:0] beat_strobe_s0;
+  logic          [BEAT_COUNT_W-1:0] beat_index_s0;
+  beat_t                            beat_s0;
+
+  always_comb begin
+    beat_class_s0  = head_s0 ? head_class_s0 : packet_class_q;
+    beat_jid_s0    = head_s0 ? in_beat_s0.jid : packet_jid_q;
+    beat_strobe_s0 = head_s0 ? in_beat_s0.strobe : packet_strobe_q;
+    beat_index_s0  = head_s0 ? '0 : packet_beats_q;
+
+    beat_s0.jid    = beat_jid_s0;
+    beat_s0.strobe = beat_strobe_s0;
+    beat_s0.row    = ROW_W'(beat_index_s0);
+    beat_s0.bits   = in_beat_s0.data;
+    beat_s0.report = in_beat_s0.last && (beat_class_s0 != CLASS_DROP);
+    beat_s0.counted = head_s0 ? head_counted_s0 : packet_counted_q;
+
+    // Beats past the last column are counted but not merged
+    beat_s0.op = OP_NONE;
+    if (int'(beat_index_s0) < BASE_COLS) begin
+      if (beat_class_s0 == CLASS_WRITE) begin
+        beat_s0.op = OP_WRITE;
+      end else if (beat_class_s0 == CLASS_MERGE) begin
+        beat_s0.op = OP_MERGE;
+      end
+    end
+
+    case (beat_class_s0)
+      CLASS_STALE:     beat_s0.kind = PKT_STALE;
+      CLASS_DUPLICATE: beat_s0.kind = PKT_DUPLICATE;
+      CLASS_WRITE, CLASS_MERGE: begin
+        beat_s0.kind = (int'(beat_index_s0) == BASE_COLS - 1) ? PKT_MERGED : PKT_MALFORMED;
+      end
+      default:         beat_s0.kind = PKT_STALE;
+    endcase
+  end
+
+  // ===========================================================================
+  // Packet state update
+  // ===========================================================================
+
+  assign in_pop_s0 = load_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q          <= ST_HEAD;
+      packet_jid_q     <= '0;
+      packet_strobe_q  <= '0;
+      packet_class_q   <= CLASS_DROP;
+      packet_counted_q <= 1'b0;
+      packet_beats_q   <= '0;
+    end else if (state_illegal) begin
+      state_q <= ST_HEAD;
+    end else if (load_s1) begin
+      state_q <= in_beat_s0.last ? ST_HEAD : ST_BODY;
+      if (head_s0) begin
+        packet_jid_q    <= in_beat_s0.jid;
+        packet_strobe_q <= in_beat_s0.strobe;
+        packet_class_q  <= head_class_s0;
+        packet_counted_q <= head_counted_s0;
+      end
+      if (beat_index_s0 != '1) begin
+        packet_beats_q <= beat_index_s0 + 1'b1;
+      end else begin
+        packet_beats_q <= beat_index_s0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Merge read issue
+  // ===========================================================================
+
+  logic  beat_valid_s1;
+  beat_t beat_s1;
+  logic  hazard_s1;
+  logic  advance_s1;
+  logic  beat_valid_s2;
+  beat_t beat_s2;
+  logic  beat_valid_s3;
+  beat_t beat_s3;
+  logic  beat_valid_s4;
+  beat_t beat_s4;
+
+  function automatic logic same_row_write(
+      input logic valid, input beat_op_e op, input logic [SLOT_W-1:0] slot,
+      input logic [ROW_W-1:0] row, input logic [SLOT_W-1:0] read_slot,
+      input logic [ROW_W-1:0] read_row);
+    return valid && (op != OP_NONE) && (slot == read_slot) && (row == read_row);
+  endfunction
+
+  // A merge read waits for an older write of its row that has not reached the
+  // buffer yet. A write in stage 4 needs no check here, because it wins the
+  // bank of the same row in the buffer and holds the read for a cycle.
+  logic hazard_s2_s1;
+  logic hazard_s3_s1;
+
+  assign hazard_s2_s1 = same_row_write(
+      beat_valid_s2, beat_s2.op, beat_s2.jid.slot, beat_s2.row, beat_s1.jid.slot, beat_s1.row
+  );
+  assign hazard_s3_s1 = same_row_write(
+      beat_valid_s3, beat_s3.op, beat_s3.jid.slot, beat_s3.row, beat_s1.jid.slot, beat_s1.row
+  );
+  assign hazard_s1 = (beat_s1.op == OP_MERGE) && (hazard_s2_s1 || hazard_s3_s1);
+
+  assign assembler_cwbuf_req_valid = beat_valid_s1 && (beat_s1.op == OP_MERGE) && !hazard_s1;
+  assign assembler_cwbuf_req = '{
+          slot: beat_s1.jid.slot,
+          row: beat_s1.row,
+          write: 1'b0,
+          data: '0
+      };
+
+  assign advance_s1 = beat_valid_s1
+                      && ((beat_s1.op != OP_MERGE) || (cwbuf_assembler_req_ready && !hazard_s1));
+  assign load_s1 = in_valid_s0 && (!beat_valid_s1 || advance_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_s1 <= 1'b0;
+    end else if (load_s1 || advance_s1) begin
+      beat_valid_s1 <= load_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s1) begin
+      beat_s1 <= beat_s0;
+    end
+  end
+
+  // ===========================================================================
+  // Delay to the read data
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_s2 <= 1'b0;
+      beat_valid_s3 <= 1'b0;
+      beat_valid_s4 <= 1'b0;
+    end else begin
+      beat_valid_s2 <= advance_s1;
+      beat_valid_s3 <= beat_valid_s2;
+      beat_valid_s4 <= beat_valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance_s1) begin
+      beat_s2 <= beat_s1;
+    end
+    if (beat_valid_s2) begin
+      beat_s3 <= beat_s2;
+    end
+    if (beat_valid_s3) begin
+      beat_s4 <= beat_s3;
+    end
+  end
+
+  // ===========================================================================
+  // Bin update and write
+  // ===========================================================================
+
+  logic [SENSE_ROW_W-1:0] bins_s4;
+  logic                   merge_data_s4;
+
+  assign merge_data_s4 = (beat_s4.op == OP_MERGE);
+
+  always_comb begin
+    for (int lane = 0; lane < Z; lane++) begin
+      logic [BIN_W-1:0] old_bin;
+      old_bin = merge_data_s4 ? cwbuf_assembler_rsp.data[lane*BIN_W+:BIN_W] : '0;
+      if (old_bin == BIN_MAX) begin
+        bins_s4[lane*BIN_W+:BIN_W] = BIN_MAX;
+      end else begin
+        bins_s4[lane*BIN_W+:BIN_W] = old_bin + BIN_W'(beat_s4.bits[lane]);
+      end
+    end
+  end
+
+  // A merge read with bad parity is written back poisoned, so the engine load
+  // that reads the row reports it.
+  assign assembler_cwbuf_wr_valid = beat_valid_s4 && (beat_s4.op != OP_NONE);
+  assign assembler_cwbuf_wr = '{
+          slot: beat_s4.jid.slot,
+          row: beat_s4.row,
+          write: 1'b1,
+          data: bins_s4
+      };
+  assign assembler_cwbuf_wr_poison = merge_data_s4 && cwbuf_assembler_rsp_valid
+                                     && cwbuf_assembler_rsp.parity_error;
+
+  // ===========================================================================
+  // Packet end
+  // ===========================================================================
+
+  logic        [SLOT_W-1:0] tail_slot_s4;
+  logic                     tail_expect_hit_s4;
+  logic                     tail_current_s4;
+  lsh_pkt_e                 tail_kind_s4;
+  logic                     tail_counted_s4;
+  read_count_t              tail_returned_s4;
+  logic                     tail_done_s4;
+  logic                     tail_error_s4;
+
+  assign tail_slot_s4 = beat_s4.jid.slot;
+  assign tail_expect_hit_s4 = retry_assembler_expect_valid
+                              && (retry_assembler_expect.jid.slot == tail_slot_s4);
+
+  // A packet whose stage was left during its beats is stale at its end
+  assign tail_current_s4 = !tail_expect_hit_s4
+                           && (slot_epoch_q[tail_slot_s4] == beat_s4.jid.epoch)
+                           && (slot_reads_q[tail_slot_s4] != '0);
+
+  always_comb begin
+    tail_kind_s4 = beat_s4.kind;
+    if ((beat_s4.kind inside {PKT_MERGED, PKT_MALFORMED}) && !tail_current_s4) begin
+      tail_kind_s4 = PKT_STALE;
+    end
+  end
+
+  assign tail_counted_s4 = beat_valid_s4 && beat_s4.report && beat_s4.counted && tail_current_s4;
+  assign tail_returned_s4 = slot_returned_q[tail_slot_s4] + 1'b1;
+  assign tail_done_s4 = tail_counted_s4 && (tail_returned_s4 == slot_reads_q[tail_slot_s4]);
+  assign tail_error_s4 = slot_error_q[tail_slot_s4] || (tail_kind_s4 == PKT_MALFORMED);
+
+  // ===========================================================================
+  // Slot expectation update
+  // ===========================================================================
+
+  logic head_merge_s0;
+  logic head_return_s0;
+
+  assign head_return_s0 = load_s1 && head_s0 && head_counted_s0;
+  assign head_merge_s0  = head_return_s0 && (head_class_s0 inside {CLASS_WRITE, CLASS_MERGE});
+
+  // A control fault clears the expectation of the packet in hand, so the rest
+  // of its beats end as a stale packet and the stage is reissued.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        slot_epoch_q[slot]    <= '0;
+        slot_mask_q[slot]     <= '0;
+        slot_reads_q[slot]    <= '0;
+        slot_received_q[slot] <= '0;
+        slot_started_q[slot]  <= '0;
+        slot_returned_q[slot] <= '0;
+        slot_error_q[slot]    <= 1'b0;
+      end
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (retry_assembler_expect_valid && (int'(retry_assembler_expect.jid.slot) == slot)) begin
+          slot_epoch_q[slot] <= retry_assembler_expect.jid.epoch;
+          slot_mask_q[slot] <= retry_assembler_expect.strobe_mask;
+          slot_reads_q[slot] <= read_count(retry_assembler_expect.strobe_mask);
+          slot_received_q[slot] <=
+              (head_merge_s0 && (int'(head_slot_s0) == slot)) ? head_strobe_bit_s0 : '0;
+          slot_started_q[slot] <=
+              (head_return_s0 && (int'(head_slot_s0) == slot)) ? read_count_t'(1) : '0;
+          slot_returned_q[slot] <= '0;
+          slot_error_q[slot] <= 1'b0;
+        end else begin
+          if (state_illegal && (int'(packet_jid_q.slot) == slot)) begin
+            slot_mask_q[slot]     <= '0;
+            slot_reads_q[slot]    <= '0;
+            slot_received_q[slot] <= '0;
+          end else if (head_merge_s0 && (int'(head_slot_s0) == slot)) begin
+            slot_received_q[slot] <= slot_received_q[slot] | head_strobe_bit_s0;
+          end
+          if (head_return_s0 && (int'(head_slot_s0) == slot)) begin
+            slot_started_q[slot] <= slot_started_q[slot] + 1'b1;
+          end
+          if (tail_counted_s4 && (int'(tail_slot_s4) == slot)) begin
+            slot_returned_q[slot] <= tail_returned_s4;
+            slot_error_q[slot]    <= tail_error_s4;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reports and events
+  // ===========================================================================
+
+  logic     fault_done_pending;
+  logic     fault_event_pending;
+  lsh_jid_t fault_jid;
+  logic     tail_report_s4;
+  logic     tail_event_s4;
+
+  assign tail_report_s4 = beat_valid_s4 && beat_s4.report;
+  assign tail_event_s4  = tail_report_s4 && (tail_kind_s4 != PKT_MERGED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_done_pending  <= 1'b0;
+      fault_event_pending <= 1'b0;
+      fault_jid           <= '0;
+    end else if (state_illegal) begin
+      fault_done_pending  <= 1'b1;
+      fault_event_pending <= 1'b1;
+      fault_jid           <= packet_jid_q;
+    end else begin
+      if (!tail_done_s4) begin
+        fault_done_pending <= 1'b0;
+      end
+      if (!tail_event_s4) begin
+        fault_event_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assembler_retry_pkt_valid  <= 1'b0;
+      assembler_retry_pkt        <= '0;
+      assembler_retry_done_valid <= 1'b0;
+      assembler_retry_done       <= '0;
+      assembler_regs_event_valid <= 1'b0;
+      assembler_regs_event       <= '{unit: UNIT_ASSEMBLER, slot: '0, code: EV_NONE};
+    end else begin
+      assembler_retry_pkt_valid <= tail_report_s4;
+      if (tail_report_s4) begin
+        assembler_retry_pkt <= '{jid: beat_s4.jid, strobe: beat_s4.strobe, kind: tail_kind_s4};
+      end
+
+      assembler_retry_done_valid <= tail_done_s4 || fault_done_pending;
+      if (tail_done_s4) begin
+        assembler_retry_done <= '{jid: beat_s4.jid, error: tail_error_s4, fault: 1'b0};
+      end else if (fault_done_pending) begin
+        assembler_retry_done <= '{jid: fault_jid, error: 1'b0, fault: 1'b1};
+      end
+
+      assembler_regs_event_valid <= tail_event_s4 || fault_event_pending;
+      if (tail_event_s4) begin
+        assembler_regs_event.slot <= tail_slot_s4;
+        case (tail_kind_s4)
+          PKT_DUPLICATE: assembler_regs_event.code <= EV_SENSE_DUPLICATE;
+          PKT_MALFORMED: assembler_regs_event.code <= EV_SENSE_MALFORMED;
+          default:       assembler_regs_event.code <= EV_SENSE_STALE;
+        endcase
+      end else if (fault_event_pending) begin
+        assembler_regs_event.slot <= fault_jid.slot;
+        assembler_regs_event.code <= EV_FSM_ILLEGAL;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,156 @@
+// =============================================================================
+// lsh_assembler_checker.sv : soft-read assembler assertions
+// =============================================================================
+
+// A checker takes every port of its module by name, and not every bit is checked
+/* verilator lint_off UNUSEDSIGNAL */
+module lsh_assembler_checker
+  import lsh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ SENSE_W-1:0] s_axis_sense_tdata,
+    input logic [   TID_W-1:0] s_axis_sense_tid,
+    input logic [STROBE_W-1:0] s_axis_sense_tuser,
+    input logic                s_axis_sense_tlast,
+    input logic                s_axis_sense_tvalid,
+    input logic                s_axis_sense_tready,
+
+    input logic regs_all_disabled,
+
+    input logic        retry_assembler_expect_valid,
+    input lsh_expect_t retry_assembler_expect,
+
+    input logic            assembler_retry_pkt_valid,
+    input lsh_pkt_report_t assembler_retry_pkt,
+    input logic            assembler_retry_done_valid,
+    input lsh_sense_done_t assembler_retry_done,
+
+    input logic         assembler_cwbuf_req_valid,
+    input logic         cwbuf_assembler_req_ready,
+    input lsh_buf_req_t assembler_cwbuf_req,
+    input logic         assembler_cwbuf_wr_valid,
+    input lsh_buf_req_t assembler_cwbuf_wr,
+    input logic         assembler_cwbuf_wr_poison,
+    input logic         cwbuf_assembler_rsp_valid,
+    input lsh_buf_rsp_t cwbuf_assembler_rsp,
+
+    input logic       assembler_regs_event_valid,
+    input lsh_event_t assembler_regs_event
+);
+
+  localparam int MERGE_LATENCY = 3;
+
+  // ===========================================================================
+  // Sense stream
+  // ===========================================================================
+
+  a_sense_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_sense_tready);
+
+  a_sense_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_sense_tvalid && !s_axis_sense_tready
+    |=> s_axis_sense_tvalid
+        && $stable(
+      {s_axis_sense_tdata, s_axis_sense_tid, s_axis_sense_tuser, s_axis_sense_tlast}
+  ));
+
+  // ===========================================================================
+  // Buffer lanes
+  // ===========================================================================
+
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid && !cwbuf_assembler_req_ready
+    |=> assembler_cwbuf_req_valid && $stable(
+      assembler_cwbuf_req
+  ));
+
+  a_read_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid |-> !assembler_cwbuf_req.write);
+
+  a_write_is_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_wr_valid |-> assembler_cwbuf_wr.write);
+
+  a_rows_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!assembler_cwbuf_req_valid || int'(assembler_cwbuf_req.row) < BASE_COLS)
+    && (!assembler_cwbuf_wr_valid || int'(assembler_cwbuf_wr.row) < BASE_COLS));
+
+  // Every merge read is written back exactly when its data returns
+  a_read_written_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid && cwbuf_assembler_req_ready
+    |-> ##MERGE_LATENCY cwbuf_assembler_rsp_valid && assembler_cwbuf_wr_valid
+        && (assembler_cwbuf_wr.slot == $past(
+      assembler_cwbuf_req.slot, MERGE_LATENCY
+  )) && (assembler_cwbuf_wr.row == $past(
+      assembler_cwbuf_req.row, MERGE_LATENCY
+  )));
+
+  a_poison_only_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_wr_valid && assembler_cwbuf_wr_poison
+    |-> cwbuf_assembler_rsp_valid && cwbuf_assembler_rsp.parity_error);
+
+  // A read never overtakes an older write of the same row still in flight
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid && cwbuf_assembler_req_ready
+    |-> ##1 !(assembler_cwbuf_wr_valid
+              && (assembler_cwbuf_wr.slot == $past(
+      assembler_cwbuf_req.slot, 1
+  )) && (assembler_cwbuf_wr.row == $past(
+      assembler_cwbuf_req.row, 1
+  ))) ##1 !(assembler_cwbuf_wr_valid && (assembler_cwbuf_wr.slot == $past(
+      assembler_cwbuf_req.slot, 2
+  )) && (assembler_cwbuf_wr.row == $past(
+      assembler_cwbuf_req.row, 2
+  ))));
+
+  // ===========================================================================
+  // Reports
+  // ===========================================================================
+
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_regs_event_valid
+    |-> (assembler_regs_event.unit == UNIT_ASSEMBLER)
+        && (assembler_regs_event.code inside {EV_FSM_ILLEGAL, EV_SENSE_STALE,
+                                              EV_SENSE_DUPLICATE, EV_SENSE_MALFORMED}));
+
+  a_event_with_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_retry_pkt_valid && (assembler_retry_pkt.kind != PKT_MERGED)
+    |-> assembler_regs_event_valid && (assembler_regs_event.slot == assembler_retry_pkt.jid.slot));
+
+  // A stage ends with the report of the packet that returned its last read
+  a_done_with_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_retry_done_valid && !assembler_retry_done.fault
+    |-> assembler_retry_pkt_valid && (assembler_retry_pkt.jid == assembler_retry_done.jid));
+
+  a_done_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_retry_done_valid && !assembler_retry_done.fault
+    && (assembler_retry_pkt.kind == PKT_MALFORMED)
+    |-> assembler_retry_done.error);
+
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        s_axis_sense_tready,
+        assembler_retry_pkt_valid,
+        assembler_retry_done_valid,
+        assembler_cwbuf_req_valid,
+        assembler_cwbuf_wr_valid,
+        assembler_regs_event_valid
+      }
+  ));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,1 @@
+rtl/cwbuf/lsh_cwbuf.sv

@@ -1,0 +1,180 @@
+// =============================================================================
+// lsh_cwbuf_checker.sv : codeword buffer assertions
+// =============================================================================
+
+// A checker takes every port of its module by name, and not every bit is checked
+/* verilator lint_off UNUSEDSIGNAL */
+// The reset that disables the properties also resets the counters below
+/* verilator lint_off SYNCASYNCNET */
+module lsh_cwbuf_checker
+  import lsh_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES,
+    /* verilator lint_on VARHIDDEN */
+    parameter int ENGINE_WAIT_MAX = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         assembler_cwbuf_req_valid,
+    input logic         cwbuf_assembler_req_ready,
+    input lsh_buf_req_t assembler_cwbuf_req,
+    input logic         assembler_cwbuf_wr_valid,
+    input lsh_buf_req_t assembler_cwbuf_wr,
+    input logic         assembler_cwbuf_wr_poison,
+    input logic         cwbuf_assembler_rsp_valid,
+    input lsh_buf_rsp_t cwbuf_assembler_rsp,
+
+    input logic         engine_cwbuf_req_valid[NUM_ENGINES],
+    input logic         cwbuf_engine_req_ready[NUM_ENGINES],
+    input lsh_buf_req_t engine_cwbuf_req      [NUM_ENGINES],
+    input logic         cwbuf_engine_rsp_valid[NUM_ENGINES],
+    input lsh_buf_rsp_t cwbuf_engine_rsp      [NUM_ENGINES],
+
+    input logic       cwbuf_regs_event_valid,
+    input lsh_event_t cwbuf_regs_event
+);
+
+  localparam int RSP_LATENCY = 3;
+
+  // ===========================================================================
+  // Assembler lanes
+  // ===========================================================================
+
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid && !cwbuf_assembler_req_ready
+    |=> assembler_cwbuf_req_valid && $stable(
+      assembler_cwbuf_req
+  ));
+
+  a_read_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid |-> !assembler_cwbuf_req.write);
+
+  a_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid |-> int'(assembler_cwbuf_req.row) < BASE_COLS);
+
+  a_write_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_wr_valid |-> int'(assembler_cwbuf_wr.row) < BASE_COLS);
+
+  a_write_poison_known :
+  assert property (@(posedge clk) disable iff (!rst_n) assembler_cwbuf_wr_valid |-> !$isunknown(
+      assembler_cwbuf_wr_poison
+  ));
+
+  a_read_yields_to_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_wr_valid && assembler_cwbuf_req_valid
+    && (assembler_cwbuf_wr.row[1:0] == assembler_cwbuf_req.row[1:0])
+    |-> !cwbuf_assembler_req_ready);
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid && cwbuf_assembler_req_ready
+    |-> ##RSP_LATENCY cwbuf_assembler_rsp_valid);
+
+  a_read_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) cwbuf_assembler_rsp_valid |-> $past(
+      assembler_cwbuf_req_valid && cwbuf_assembler_req_ready, RSP_LATENCY
+  ));
+
+  // ===========================================================================
+  // Engine lanes
+  // ===========================================================================
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    logic         engine_valid;
+    logic         engine_ready;
+    lsh_buf_req_t engine_req;
+    logic         engine_rsp_valid;
+
+    // Copies of the array elements, because the simulator cannot sample an
+    // element of an unpacked port array in $past
+    assign engine_valid     = engine_cwbuf_req_valid[engine];
+    assign engine_ready     = cwbuf_engine_req_ready[engine];
+    assign engine_req       = engine_cwbuf_req[engine];
+    assign engine_rsp_valid = cwbuf_engine_rsp_valid[engine];
+
+    // Registered copies, because the simulator mixes up $stable and $past of
+    // signals declared inside a generate loop
+    logic                           engine_wait_q;
+    lsh_buf_req_t                   engine_req_q;
+    logic         [RSP_LATENCY-1:0] engine_grant_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        engine_wait_q  <= 1'b0;
+        engine_req_q   <= '0;
+        engine_grant_q <= '0;
+      end else begin
+        engine_wait_q  <= engine_valid && !engine_ready;
+        engine_req_q   <= engine_req;
+        engine_grant_q <= {engine_grant_q[RSP_LATENCY-2:0], engine_valid && engine_ready};
+      end
+    end
+
+    a_engine_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_wait_q |-> engine_valid && (engine_req == engine_req_q));
+
+    a_engine_is_read :
+    assert property (@(posedge clk) disable iff (!rst_n) engine_valid |-> !engine_req.write);
+
+    a_engine_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_valid |-> int'(engine_req.row) < BASE_COLS);
+
+    a_engine_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_rsp_valid == engine_grant_q[RSP_LATENCY-1]);
+
+    // The assembler takes at most two banks a cycle and moves on every cycle
+    a_engine_progress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (engine_valid && !engine_ready) [* ENGINE_WAIT_MAX]
+      |=> engine_ready);
+  end
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cwbuf_regs_event_valid
+    |-> (cwbuf_regs_event.unit == UNIT_CWBUF) && (cwbuf_regs_event.code == EV_BUF_PARITY));
+
+  // An event never outnumbers the parity errors returned so far
+  int unsigned parity_error_count;
+  int unsigned parity_event_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_error_count <= 0;
+      parity_event_count <= 0;
+    end else begin
+      automatic int unsigned errors = 0;
+      if (cwbuf_assembler_rsp_valid && cwbuf_assembler_rsp.parity_error) begin
+        errors++;
+      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (cwbuf_engine_rsp_valid[engine] && cwbuf_engine_rsp[engine].parity_error) begin
+          errors++;
+        end
+      end
+      parity_error_count <= parity_error_count + errors;
+      parity_event_count <= parity_event_count + (cwbuf_regs_event_valid ? 1 : 0);
+    end
+  end
+
+  a_event_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cwbuf_regs_event_valid |-> parity_event_count < parity_error_count);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
