@@ -89,6 +89,14 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_RUN,$(TOP_F),lsh_top,$(BUILD)/elab)
 
+SYNTH_TOP ?= lsh_top
+SYNTH_F   ?= $(TOP_F)
+
+synth:
+	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
+	$(call SYNTH_RUN,$(SYNTH_F),$(SYNTH_TOP),$(BUILD)/synth/$(SYNTH_TOP))
+	@grep -i -E 'slack|period|cells|area' $(BUILD)/synth/$(SYNTH_TOP)/synth.log | tail -n 12
+
 # =============================================================================
 # Protocol model (outside CI)
 # =============================================================================
