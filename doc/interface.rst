@@ -326,7 +326,9 @@ not converged                         next stage, or UNCORRECTABLE after the las
 
 Each sense packet counts as the return of one read of the slot named by its
 TID, provided the slot has a read outstanding. The block trusts each channel
-to return every read exactly once. A packet is handled as follows.
+to return every read exactly once. A repeated packet is counted as the
+return of the original, so a slot could be freed while the original is still
+in flight. A packet is handled as follows.
 
 ======================================== ===================================================
 Packet                                   Handling
@@ -341,7 +343,9 @@ length not 148 beats                     merged up to beat 148, the stage fails,
 otherwise                                merged into the slot
 ======================================== ===================================================
 
-A stage has returned when its packets of the current epoch number its reads.
+A stage issues its reads only when its slot has no read outstanding, so no
+read of an older epoch is ever in flight when a stage starts. A stage has
+returned when its packets of the current epoch number its reads.
 A repeated strobe or a strobe that the stage did not read counts as one of
 them, and the bins then hold the distinct strobes received. A packet for a
 slot whose job has ended, or whose stage has been left, is stale. A repeat of a strobe that the current stage has already received is a
@@ -416,12 +420,14 @@ did not choose.
 5.8 Abort and watchdog
 ----------------------
 
-Writing 1 to a bit of QUEUE_ABORT disables the queue until its ABORT_DONE
-bit is set, whatever is written to QUEUE_ENABLE meanwhile, and ends with ABORTED
+Writing 1 to a bit of QUEUE_ABORT clears the queue's QUEUE_ENABLE bit, which
+cannot be set again until the queue's ABORT_DONE bit is set, and ends with
+ABORTED
 every job of the queue that has not started its data write, queued
 descriptors included. A job whose data write has started completes with its
 own status. ABORT_DONE of the queue is set when its last job has ended and
-its slots are free.
+its slots are free. Software enables the queue again afterwards if it wants
+more of its descriptors.
 
 The watchdog of a job is armed at admission with WATCHDOG cycles. On expiry
 the job is ended with TIMEOUT in the same way as an abort of that job alone.
