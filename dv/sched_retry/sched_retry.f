@@ -1,0 +1,8 @@
+-f rtl/common/common.f
+-f rtl/macros/macros_sim.f
+-f rtl/sched/sched.f
+-f rtl/retry/retry.f
+rtl/sched/lsh_sched_checker.sv
+rtl/retry/lsh_retry_checker.sv
+dv/sched_retry/lsh_sched_retry_bind.sv
+dv/sched_retry/tb_sched_retry.sv

@@ -1,0 +1,1107 @@
+// =============================================================================
+// tb_sched_retry.sv : scheduler and retry sequencer testbench
+// =============================================================================
+
+module tb_sched_retry;
+
+  import lsh_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int ENGINES = 2;
+  localparam int MAX_JOBS = 2048;
+  localparam int MAX_EVENTS = 24;
+  localparam int TEST_QUEUES = 6;
+  localparam int CYCLE_LIMIT = 1_000_000;
+
+  // fairness run: capped decodes on queue 0, short ones on queue 1
+  localparam int FAIR_CAP = 4;
+  localparam int FAIR_HEAVY = FAIR_CAP * 512 + 256;
+  localparam int FAIR_LIGHT = 400;
+  localparam int FAIR_WINDOW = 256;
+
+  // scripted engine outcomes per dispatch
+  localparam int EV_FAIL = 0;
+  localparam int EV_CONV_OK = 1;
+  localparam int EV_CONV_CRC = 2;
+  localparam int EV_CONV_DMA = 3;
+  localparam int EV_PARITY = 4;
+
+  int unsigned seed;
+  int          num_jobs;
+  int          stress;
+  int          fair;
+  int          faults;
+  int          injected_retry;
+  int          injected_sched;
+  int          events_retry;
+  int          events_sched;
+  bit          job_faulted    [MAX_JOBS];
+  bit          job_double     [MAX_JOBS];
+  bit          draining;
+  bit          job_sense_error[MAX_JOBS];
+  int          errors;
+  int          cycle = 0;
+
+  logic        clk;
+  logic        rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+    $fatal(1, "tb_sched_retry: %s", message);
+  endtask
+
+  // ===========================================================================
+  // DUT wiring
+  // ===========================================================================
+
+  logic                             regs_all_enable;
+  logic                             regs_all_active_bank;
+  logic            [NUM_QUEUES-1:0] regs_sched_queue_enable;
+  lsh_qcfg_t                        regs_sched_qcfg              [NUM_QUEUES];
+  logic            [          15:0] regs_sched_quantum;
+  logic            [NUM_QUEUES-1:0] regs_sched_abort_set;
+  logic            [NUM_QUEUES-1:0] sched_regs_abort_done;
+  logic            [SLOT_CNT_W-1:0] sched_regs_slots_used;
+  logic                             sched_regs_event_valid;
+  lsh_event_t                       sched_regs_event;
+  logic            [NUM_QUEUES-1:0] intake_sched_nonempty;
+  logic                             sched_intake_peek_valid;
+  logic            [   QUEUE_W-1:0] sched_intake_peek_queue;
+  logic                             intake_sched_peek_ready;
+  logic                             intake_sched_head_valid;
+  lsh_desc_t                        intake_sched_head;
+  logic                             sched_intake_pop;
+  logic                             sched_retry_admit_valid;
+  lsh_admit_t                       sched_retry_admit;
+  logic                             sched_retry_admit_abort;
+  logic            [NUM_QUEUES-1:0] sched_retry_abort;
+  logic                             retry_sched_ready_valid;
+  lsh_job_ctx_t                     retry_sched_ready;
+  logic                             retry_sched_release_valid;
+  logic            [    SLOT_W-1:0] retry_sched_release_slot;
+  logic                             retry_sched_stop_valid;
+  logic            [    SLOT_W-1:0] retry_sched_stop_slot;
+  logic                             sched_retry_drop_valid;
+  logic            [    SLOT_W-1:0] sched_retry_drop_slot;
+  logic                             sched_engine_dispatch_valid  [   ENGINES];
+  logic                             engine_sched_dispatch_ready  [   ENGINES];
+  lsh_job_ctx_t                     sched_engine_dispatch        [   ENGINES];
+  logic                             sched_engine_revoke_valid    [   ENGINES];
+  logic                             engine_sched_revoke_ack_valid[   ENGINES];
+  logic                             engine_sched_revoke_ack_hit  [   ENGINES];
+  logic                             engine_sched_start_valid     [   ENGINES];
+  logic                             engine_sched_end_valid       [   ENGINES];
+  logic            [   CYCLE_W-1:0] engine_sched_end_cycles      [   ENGINES];
+
+  logic                             regs_all_tbl_wr_valid;
+  lsh_tbl_wr_t                      regs_all_tbl_wr;
+  logic            [          31:0] regs_retry_watchdog;
+  logic                             regs_retry_commit;
+  logic            [SLOT_CNT_W-1:0] retry_regs_bank_use          [         2];
+  logic                             retry_regs_event_valid;
+  lsh_event_t                       retry_regs_event;
+  logic            [    RCMD_W-1:0] m_axis_rcmd_tdata;
+  logic                             m_axis_rcmd_tvalid;
+  logic                             m_axis_rcmd_tready;
+  logic                             retry_assembler_expect_valid;
+  lsh_expect_t                      retry_assembler_expect;
+  logic                             assembler_retry_pkt_valid;
+  lsh_pkt_report_t                  assembler_retry_pkt;
+  logic                             assembler_retry_done_valid;
+  lsh_sense_done_t                  assembler_retry_done;
+  logic                             engine_retry_result_valid    [   ENGINES];
+  logic                             retry_engine_result_ready    [   ENGINES];
+  lsh_dec_result_t                  engine_retry_result          [   ENGINES];
+  logic                             retry_engine_stop_valid;
+  lsh_jid_t                         retry_engine_stop_jid;
+  logic                             output_retry_verdict_valid;
+  lsh_verdict_t                     output_retry_verdict;
+  logic                             retry_output_end_valid;
+  logic                             retry_output_end_ready;
+  lsh_job_end_t                     retry_output_end;
+  logic                             output_retry_end_done_valid;
+  logic            [    SLOT_W-1:0] output_retry_end_done_slot;
+
+  lsh_sched #(
+      .NUM_ENGINES(ENGINES)
+  ) u_sched (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .regs_all_enable              (regs_all_enable),
+      .regs_all_active_bank         (regs_all_active_bank),
+      .regs_all_tbl_wr_valid        (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr              (regs_all_tbl_wr),
+      .regs_sched_queue_enable      (regs_sched_queue_enable),
+      .regs_sched_qcfg              (regs_sched_qcfg),
+      .regs_sched_quantum           (regs_sched_quantum),
+      .regs_sched_abort_set         (regs_sched_abort_set),
+      .sched_regs_abort_done        (sched_regs_abort_done),
+      .sched_regs_slots_used        (sched_regs_slots_used),
+      .sched_regs_event_valid       (sched_regs_event_valid),
+      .sched_regs_event             (sched_regs_event),
+      .intake_sched_nonempty        (intake_sched_nonempty),
+      .sched_intake_peek_valid      (sched_intake_peek_valid),
+      .sched_intake_peek_queue      (sched_intake_peek_queue),
+      .intake_sched_peek_ready      (intake_sched_peek_ready),
+      .intake_sched_head_valid      (intake_sched_head_valid),
+      .intake_sched_head            (intake_sched_head),
+      .sched_intake_pop             (sched_intake_pop),
+      .sched_retry_admit_valid      (sched_retry_admit_valid),
+      .sched_retry_admit            (sched_retry_admit),
+      .sched_retry_admit_abort      (sched_retry_admit_abort),
+      .sched_retry_abort            (sched_retry_abort),
+      .retry_sched_ready_valid      (retry_sched_ready_valid),
+      .retry_sched_ready            (retry_sched_ready),
+      .retry_sched_release_valid    (retry_sched_release_valid),
+      .retry_sched_release_slot     (retry_sched_release_slot),
+      .retry_sched_stop_valid       (retry_sched_stop_valid),
+      .retry_sched_stop_slot        (retry_sched_stop_slot),
+      .sched_retry_drop_valid       (sched_retry_drop_valid),
+      .sched_retry_drop_slot        (sched_retry_drop_slot),
+      .sched_engine_dispatch_valid  (sched_engine_dispatch_valid),
+      .engine_sched_dispatch_ready  (engine_sched_dispatch_ready),
+      .sched_engine_dispatch        (sched_engine_dispatch),
+      .sched_engine_revoke_valid    (sched_engine_revoke_valid),
+      .engine_sched_revoke_ack_valid(engine_sched_revoke_ack_valid),
+      .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
+      .engine_sched_start_valid     (engine_sched_start_valid),
+      .engine_sched_end_valid       (engine_sched_end_valid),
+      .engine_sched_end_cycles      (engine_sched_end_cycles)
+  );
+
+  lsh_retry #(
+      .NUM_ENGINES(ENGINES)
+  ) u_retry (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_all_tbl_wr_valid       (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr             (regs_all_tbl_wr),
+      .regs_retry_watchdog         (regs_retry_watchdog),
+      .regs_retry_commit           (regs_retry_commit),
+      .retry_regs_bank_use         (retry_regs_bank_use),
+      .retry_regs_event_valid      (retry_regs_event_valid),
+      .retry_regs_event            (retry_regs_event),
+      .sched_retry_admit_valid     (sched_retry_admit_valid),
+      .sched_retry_admit           (sched_retry_admit),
+      .sched_retry_admit_abort     (sched_retry_admit_abort),
+      .sched_retry_abort           (sched_retry_abort),
+      .retry_sched_ready_valid     (retry_sched_ready_valid),
+      .retry_sched_ready           (retry_sched_ready),
+      .retry_sched_release_valid   (retry_sched_release_valid),
+      .retry_sched_release_slot    (retry_sched_release_slot),
+      .retry_sched_stop_valid      (retry_sched_stop_valid),
+      .retry_sched_stop_slot       (retry_sched_stop_slot),
+      .sched_retry_drop_valid      (sched_retry_drop_valid),
+      .sched_retry_drop_slot       (sched_retry_drop_slot),
+      .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
+      .m_axis_rcmd_tready          (m_axis_rcmd_tready),
+      .retry_assembler_expect_valid(retry_assembler_expect_valid),
+      .retry_assembler_expect      (retry_assembler_expect),
+      .assembler_retry_pkt_valid   (assembler_retry_pkt_valid),
+      .assembler_retry_pkt         (assembler_retry_pkt),
+      .assembler_retry_done_valid  (assembler_retry_done_valid),
+      .assembler_retry_done        (assembler_retry_done),
+      .engine_retry_result_valid   (engine_retry_result_valid),
+      .retry_engine_result_ready   (retry_engine_result_ready),
+      .engine_retry_result         (engine_retry_result),
+      .retry_engine_stop_valid     (retry_engine_stop_valid),
+      .retry_engine_stop_jid       (retry_engine_stop_jid),
+      .output_retry_verdict_valid  (output_retry_verdict_valid),
+      .output_retry_verdict        (output_retry_verdict),
+      .retry_output_end_valid      (retry_output_end_valid),
+      .retry_output_end_ready      (retry_output_end_ready),
+      .retry_output_end            (retry_output_end),
+      .output_retry_end_done_valid (output_retry_end_done_valid),
+      .output_retry_end_done_slot  (output_retry_end_done_slot)
+  );
+
+  // ===========================================================================
+  // Reference: tables, jobs and the expected record of each job
+  // ===========================================================================
+
+  lsh_stage_t  retry_table     [NUM_PAGE_TYPES] [MAX_STAGES];
+  int          table_length    [NUM_PAGE_TYPES];
+  lsh_desc_t   job_desc        [      MAX_JOBS];
+  int          job_event       [      MAX_JOBS] [MAX_EVENTS];
+  int          job_iters       [      MAX_JOBS] [MAX_EVENTS];
+  int          job_dispatches  [      MAX_JOBS];
+  int          job_stage       [      MAX_JOBS];
+  int          job_records     [      MAX_JOBS];
+  lsh_status_e exp_status      [      MAX_JOBS];
+  int          exp_decodes     [      MAX_JOBS];
+  int          exp_stage       [      MAX_JOBS];
+  int          exp_iters       [      MAX_JOBS];
+  bit          job_written     [      MAX_JOBS];
+  int          slot_tag        [     NUM_SLOTS];
+  bit          slot_live       [     NUM_SLOTS];
+  int          queue_live      [    NUM_QUEUES];
+  bit          queue_aborted   [    NUM_QUEUES];
+  int          records_seen;
+  int          status_count    [            16];
+  int          drops_seen;
+  int          stops_seen;
+  int          abort_done_seen;
+
+  function automatic int pick_event(input int parities);
+    int roll;
+    roll = int'($urandom_range(99));
+    if (roll < 6 && parities < 2) return EV_PARITY;
+    if (roll < 55) return EV_FAIL;
+    if (roll < 72) return EV_CONV_CRC;
+    if (roll < 97) return EV_CONV_OK;
+    return EV_CONV_DMA;
+  endfunction
+
+  // walk a script the way the specification describes it
+  task automatic make_job(input int tag);
+    int length;
+    int stage;
+    int decodes;
+    int parities;
+    int k;
+    bit done;
+    lsh_desc_t desc;
+
+    desc        = '0;
+    desc.opcode = DESC_OP_RECOVER;
+    desc.queue  = QUEUE_W'($urandom_range(TEST_QUEUES - 1));
+    if (fair != 0) desc.queue = QUEUE_W'(tag % 6 == 0 ? 0 : 1);
+    desc.profile   = PROFILE_W'($urandom);
+    desc.page_type = PTYPE_W'($urandom);
+    desc.tag       = TAG_W'(tag);
+    desc.channel   = 4'($urandom);
+    desc.die       = 4'($urandom);
+    desc.block     = 16'($urandom);
+    desc.page      = 12'($urandom);
+    desc.codeword  = 4'($urandom);
+    desc.dest_addr = {35'($urandom), 5'b0};
+    job_desc[tag]  = desc;
+
+    length         = table_length[desc.page_type];
+    stage          = 0;
+    decodes        = 0;
+    parities       = 0;
+    k              = 0;
+    done           = 1'b0;
+    exp_iters[tag] = 0;
+    exp_stage[tag] = 0;
+    while (!done) begin
+      job_event[tag][k] = fair != 0 ? EV_FAIL : pick_event(parities);
+      job_iters[tag][k] = int'($urandom_range(1, 32));
+      if (job_event[tag][k] == EV_PARITY) begin
+        parities++;
+        if (parities == 2) begin
+          exp_status[tag] = ST_BUF_PARITY;
+          done = 1'b1;
+        end
+      end else begin
+        decodes++;
+        exp_iters[tag] = job_iters[tag][k];
+        exp_stage[tag] = stage;
+        case (job_event[tag][k])
+          EV_CONV_OK: begin
+            exp_status[tag] = ST_OK;
+            done = 1'b1;
+          end
+          EV_CONV_DMA: begin
+            exp_status[tag] = ST_DMA_ERROR;
+            done = 1'b1;
+          end
+          default: begin
+            if (decodes == length) begin
+              exp_status[tag] = job_event[tag][k] == EV_FAIL ? ST_UNCORRECTABLE : ST_CRC_MISMATCH;
+              done = 1'b1;
+            end
+            stage = (stage + 1) % length;
+          end
+        endcase
+      end
+      k++;
+    end
+    exp_decodes[tag]    = decodes;
+    job_dispatches[tag] = 0;
+    job_stage[tag]      = 0;
+    job_records[tag]    = 0;
+    job_written[tag]    = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Intake model
+  // ===========================================================================
+
+  int   queue_fifo [NUM_QUEUES][$];
+  logic peek_open;
+  int   peek_delay;
+  int   peek_queue;
+  int   head_queue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_open               <= 1'b0;
+      intake_sched_head_valid <= 1'b0;
+      intake_sched_nonempty   <= '0;
+      peek_delay              <= 0;
+    end else begin
+      intake_sched_head_valid <= 1'b0;
+      if (sched_intake_pop) begin
+        if (queue_fifo[head_queue].size() == 0) fail("pop of an empty queue");
+        else void'(queue_fifo[head_queue].pop_front());
+      end
+      if (sched_intake_peek_valid && intake_sched_peek_ready) begin
+        if (queue_fifo[sched_intake_peek_queue].size() == 0) fail("peek of an empty queue");
+        peek_open  <= 1'b1;
+        peek_queue <= int'(sched_intake_peek_queue);
+        peek_delay <= 1;
+      end else if (peek_open && peek_delay > 0) begin
+        peek_delay <= peek_delay - 1;
+      end else if (peek_open) begin
+        peek_open               <= 1'b0;
+        intake_sched_head_valid <= 1'b1;
+        intake_sched_head       <= job_desc[queue_fifo[peek_queue][0]];
+        head_queue              <= peek_queue;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        intake_sched_nonempty[q] <= queue_fifo[q].size() != 0;
+      end
+    end
+  end
+
+  assign intake_sched_peek_ready = !peek_open;
+
+  // ===========================================================================
+  // Admission monitor
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && sched_retry_admit_valid) begin
+      int tag;
+      tag = int'(sched_retry_admit.desc.tag);
+      if (slot_live[sched_retry_admit.slot]) fail("admission into a live slot");
+      if (sched_retry_admit.bank != regs_all_active_bank) fail("admission bank");
+      slot_live[sched_retry_admit.slot] = 1'b1;
+      slot_tag[sched_retry_admit.slot]  = tag;
+      queue_live[sched_retry_admit.desc.queue]++;
+      if (!sched_retry_admit_abort
+          && queue_live[sched_retry_admit.desc.queue]
+             > int'(regs_sched_qcfg[sched_retry_admit.desc.queue].cap)) begin
+        fail("queue above its cap");
+      end
+      if (!sched_retry_admit_abort) check_reservations(int'(sched_retry_admit.desc.queue));
+      if (sched_retry_admit_abort && !queue_aborted[sched_retry_admit.desc.queue]) begin
+        fail("drain admission of a queue not aborted");
+      end
+    end
+    if (rst_n && retry_sched_release_valid) begin
+      if (!slot_live[retry_sched_release_slot]) fail("release of a free slot");
+      if (job_records[slot_tag[retry_sched_release_slot]] != 1) fail("release before the record");
+      slot_live[retry_sched_release_slot] = 1'b0;
+      queue_live[job_desc[slot_tag[retry_sched_release_slot]].queue]--;
+    end
+  end
+
+  // The admitted queue held one slot less before this admission. A queue at
+  // or above its reservation may only take a slot beyond the unused
+  // reservations of the other enabled queues.
+  task automatic check_reservations(input int queue);
+    int held_before;
+    int free_before;
+    int others;
+    held_before = queue_live[queue] - 1;
+    free_before = NUM_SLOTS;
+    others      = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      free_before -= queue_live[q];
+      if (q != queue && regs_sched_queue_enable[q] && !queue_aborted[q]
+          && int'(regs_sched_qcfg[q].reservation) > queue_live[q]) begin
+        others += int'(regs_sched_qcfg[q].reservation) - queue_live[q];
+      end
+    end
+    free_before++;
+    if (held_before >= int'(regs_sched_qcfg[queue].reservation) && free_before <= others) begin
+      fail($sformatf("queue %0d took a slot reserved for others", queue));
+    end
+  endtask
+
+  // ===========================================================================
+  // Read commands and sense packets
+  // ===========================================================================
+
+  typedef struct {
+    int       due;
+    lsh_jid_t jid;
+    int       strobe;
+  } packet_t;
+
+  packet_t                 packets    [        $];
+  logic                    exp_valid  [NUM_SLOTS];
+  logic    [  EPOCH_W-1:0] exp_epoch  [NUM_SLOTS];
+  logic    [MAX_STROBES:0] exp_mask   [NUM_SLOTS];
+  logic    [MAX_STROBES:0] exp_got    [NUM_SLOTS];
+  int                      exp_returns[NUM_SLOTS];
+  int                      mislabels;
+  int                      next_strobe[NUM_SLOTS];
+  int                      slow_reads;
+
+  function automatic logic [READ_OFFSET_W-1:0] sat8(input int value);
+    if (value > 127) return 8'd127;
+    if (value < -128) return 8'h80;
+    return READ_OFFSET_W'(value);
+  endfunction
+
+  task automatic check_command(input lsh_rcmd_t command);
+    int         tag;
+    int         slot;
+    lsh_stage_t entry;
+    int         delta;
+    int         multiple;
+    slot  = int'(command.tag.slot);
+    tag   = slot_tag[slot];
+    entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
+    if (!slot_live[slot]) fail("read command for a free slot");
+    if (command.channel != job_desc[tag].channel || command.die != job_desc[tag].die
+        || command.block != job_desc[tag].block || command.page != job_desc[tag].page
+        || command.codeword != job_desc[tag].codeword
+        || command.page_type != job_desc[tag].page_type || command.reserved != '0) begin
+      fail($sformatf("read command fields of job %0d", tag));
+    end
+    // a stopped stage may clear its expectation while its commands drain
+    if (exp_epoch[slot] != command.tag.epoch || next_strobe[slot] < 0) begin
+      fail("read command before its expectation");
+    end
+    if (int'(command.strobe) != next_strobe[slot]) begin
+      fail($sformatf("strobe order of job %0d: %0d", tag, command.strobe));
+    end
+    if (int'(command.strobe) > 2 * int'(entry.strobe_code)) fail("strobe beyond the stage");
+    multiple = (int'(command.strobe) + 1) / 2;
+    delta = (command.strobe % 2 == 1) ? -multiple * int'(entry.step) : multiple * int'(entry.step);
+    if (command.offset != sat8(int'($signed(entry.offset)) + delta)) begin
+      fail($sformatf(
+           "offset of job %0d strobe %0d: %0d", tag, command.strobe, $signed(command.offset)));
+    end
+    next_strobe[slot]++;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axis_rcmd_tready <= 1'b0;
+    end else begin
+      m_axis_rcmd_tready <= $urandom_range(99) < 70;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && retry_assembler_expect_valid) begin
+      int slot;
+      slot = int'(retry_assembler_expect.jid.slot);
+      if (retry_assembler_expect.strobe_mask == '0) begin
+        exp_valid[slot] = 1'b0;
+      end else begin
+        if (exp_valid[slot] && exp_returns[slot] != $countones(exp_mask[slot])) begin
+          fail("expectation replaced early");
+        end
+        exp_valid[slot]   = 1'b1;
+        exp_epoch[slot]   = retry_assembler_expect.jid.epoch;
+        exp_mask[slot]    = retry_assembler_expect.strobe_mask;
+        exp_got[slot]     = '0;
+        exp_returns[slot] = 0;
+        next_strobe[slot] = 0;
+      end
+    end
+    if (rst_n && m_axis_rcmd_tvalid && m_axis_rcmd_tready) begin
+      lsh_rcmd_t command;
+      packet_t   packet;
+      command = lsh_rcmd_t'(m_axis_rcmd_tdata);
+      check_command(command);
+      packet.jid    = command.tag;
+      packet.strobe = int'(command.strobe);
+      packet.due    = cycle + int'($urandom_range(4, 120));
+      if (stress != 0 && $urandom_range(99) < 3) begin
+        packet.due = cycle + int'($urandom_range(400, 2000));
+        slow_reads++;
+      end
+
+      // a channel may return a read under the strobe index of another one
+      if (stress != 0 && command.strobe != 0 && $urandom_range(99) < 2) begin
+        packet.strobe = int'(command.strobe) - 1;
+        mislabels++;
+      end
+      packets.push_back(packet);
+    end
+  end
+
+  // one packet end per cycle, earliest due first, and done with the last one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assembler_retry_pkt_valid  <= 1'b0;
+      assembler_retry_done_valid <= 1'b0;
+    end else begin
+      int best;
+      assembler_retry_pkt_valid  <= 1'b0;
+      assembler_retry_done_valid <= 1'b0;
+      best = -1;
+      foreach (packets[i]) begin
+        if (packets[i].due <= cycle && (best < 0 || packets[i].due < packets[best].due)) best = i;
+      end
+      if (best >= 0) begin
+        packet_t packet;
+        int      slot;
+        packet = packets[best];
+        packets.delete(best);
+        slot = int'(packet.jid.slot);
+        assembler_retry_pkt_valid  <= 1'b1;
+        assembler_retry_pkt.jid    <= packet.jid;
+        assembler_retry_pkt.strobe <= STROBE_W'(packet.strobe);
+        // every packet of the present epoch is a return until all have come
+        if (!exp_valid[slot] || exp_epoch[slot] != packet.jid.epoch
+            || exp_returns[slot] == $countones(
+                exp_mask[slot]
+            )) begin
+          assembler_retry_pkt.kind <= PKT_STALE;
+        end else begin
+          exp_returns[slot]++;
+          if (!exp_mask[slot][packet.strobe]) begin
+            assembler_retry_pkt.kind <= PKT_STALE;
+          end else if (exp_got[slot][packet.strobe]) begin
+            assembler_retry_pkt.kind <= PKT_DUPLICATE;
+          end else begin
+            assembler_retry_pkt.kind <= PKT_MERGED;
+            exp_got[slot][packet.strobe] = 1'b1;
+          end
+          if (exp_returns[slot] == $countones(exp_mask[slot])) begin
+            assembler_retry_done_valid <= 1'b1;
+            assembler_retry_done.jid   <= packet.jid;
+            assembler_retry_done.error <= 1'b0;
+            assembler_retry_done.fault <= 1'b0;
+            if (faults != 0 && upset_allowed(slot_tag[slot]) && $urandom_range(99) < 5) begin
+              note_upset(slot_tag[slot]);
+              assembler_retry_done.fault <= 1'b1;
+            end else if (faults != 0 && !job_faulted[slot_tag[slot]] && $urandom_range(
+                    99
+                ) < 2) begin
+              // a malformed packet somewhere in the stage
+              job_sense_error[slot_tag[slot]] = 1'b1;
+              assembler_retry_done.error <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Engine models, one job at a time each
+  // ===========================================================================
+
+  logic         engine_busy [ENGINES];
+  lsh_job_ctx_t engine_job  [ENGINES];
+  int           engine_due  [ENGINES];
+  bit           engine_stop [ENGINES];
+  int           engine_event[ENGINES];
+  int           engine_start[ENGINES];
+  int           share_queue [      $];
+  int           share_cycles[      $];
+
+  typedef struct {
+    int       due;
+    lsh_jid_t jid;
+    int       tag;
+    int       event_code;
+  } verdict_t;
+
+  verdict_t verdicts[$];
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    assign engine_sched_dispatch_ready[e]   = !engine_busy[e];
+    assign engine_sched_revoke_ack_valid[e] = 1'b0;
+    assign engine_sched_revoke_ack_hit[e]   = 1'b0;
+    assign engine_sched_start_valid[e]      = 1'b0;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        engine_busy[e]               <= 1'b0;
+        engine_retry_result_valid[e] <= 1'b0;
+        engine_retry_result[e]       <= '0;
+        engine_sched_end_valid[e]    <= 1'b0;
+        engine_sched_end_cycles[e]   <= '0;
+      end else begin
+        engine_sched_end_valid[e] <= 1'b0;
+        if (engine_retry_result_valid[e] && retry_engine_result_ready[e]) begin
+          engine_retry_result_valid[e] <= 1'b0;
+          engine_busy[e]               <= 1'b0;
+        end
+        if (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) begin
+          int tag;
+          tag = slot_tag[sched_engine_dispatch[e].jid.slot];
+          if (!slot_live[sched_engine_dispatch[e].jid.slot]) fail("dispatch of a free slot");
+          if (sched_engine_dispatch[e].queue != job_desc[tag].queue
+              || sched_engine_dispatch[e].dest_addr != job_desc[tag].dest_addr
+              || sched_engine_dispatch[e].profile != job_desc[tag].profile
+              || sched_engine_dispatch[e].page_type != job_desc[tag].page_type
+              || sched_engine_dispatch[e].llr_class
+                 != retry_table[job_desc[tag].page_type][job_stage[tag]].llr_class) begin
+            fail($sformatf("dispatch context of job %0d", tag));
+          end
+          engine_busy[e]  <= 1'b1;
+          engine_job[e]   <= sched_engine_dispatch[e];
+          engine_start[e] <= cycle;
+          if (fair != 0) begin
+            engine_due[e] <= cycle + (job_desc[tag].queue == 0 ? FAIR_HEAVY : FAIR_LIGHT);
+          end else begin
+            engine_due[e] <= cycle + int'($urandom_range(10, 90));
+          end
+          engine_stop[e] <= 1'b0;
+          if (job_dispatches[tag] >= MAX_EVENTS)
+            fail($sformatf("job %0d dispatched too often", tag));
+          engine_event[e] <= job_event[tag][job_dispatches[tag]];
+          job_dispatches[tag]++;
+        end
+        if (retry_engine_stop_valid && engine_busy[e] && !engine_retry_result_valid[e]
+            && engine_job[e].jid == retry_engine_stop_jid) begin
+          engine_stop[e] <= 1'b1;
+          engine_due[e]  <= cycle + 2;
+        end
+        if (engine_busy[e] && !engine_retry_result_valid[e] && cycle >= engine_due[e]) begin
+          int tag;
+          int k;
+          tag = slot_tag[engine_job[e].jid.slot];
+          k   = job_dispatches[tag] - 1;
+          engine_retry_result_valid[e] <= 1'b1;
+          engine_retry_result[e] <= '0;
+          engine_retry_result[e].jid <= engine_job[e].jid;
+          engine_retry_result[e].aborted <= engine_stop[e];
+          engine_retry_result[e].parity_error <= !engine_stop[e] && engine_event[e] == EV_PARITY;
+          engine_retry_result[e].converged     <= !engine_stop[e]
+              && engine_event[e] != EV_PARITY && engine_event[e] != EV_FAIL;
+          engine_retry_result[e].iterations <= ITER_W'(job_iters[tag][k]);
+          engine_sched_end_valid[e] <= 1'b1;
+          engine_sched_end_cycles[e] <= CYCLE_W'(cycle - engine_start[e]);
+          if (fair != 0 && queue_fifo[0].size() != 0 && queue_fifo[1].size() != 0) begin
+            share_queue.push_back(int'(job_desc[tag].queue));
+            share_cycles.push_back(cycle - engine_start[e]);
+          end
+          if (!engine_stop[e] && faults != 0 && upset_allowed(
+                  tag
+              ) && $urandom_range(
+                  99
+              ) < (job_faulted[tag] ? 60 : 5)) begin
+            // a control fault on the engine gives the job back undecoded
+            note_upset(tag);
+            job_dispatches[tag]--;
+            engine_retry_result[e].fault        <= 1'b1;
+            engine_retry_result[e].parity_error <= 1'b0;
+            engine_retry_result[e].converged    <= 1'b0;
+          end else if (!engine_stop[e]) begin
+            if (engine_event[e] == EV_FAIL) begin
+              job_stage[tag] = (job_stage[tag] + 1) % table_length[job_desc[tag].page_type];
+            end else if (engine_event[e] != EV_PARITY) begin
+              verdict_t verdict;
+              verdict.due        = cycle + int'($urandom_range(5, 60));
+              verdict.jid        = engine_job[e].jid;
+              verdict.tag        = tag;
+              verdict.event_code = engine_event[e];
+              verdicts.push_back(verdict);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output model: verdicts, job ends and records
+  // ===========================================================================
+
+  logic record_pending;
+  int   record_due;
+  int   record_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_retry_verdict_valid  <= 1'b0;
+      output_retry_end_done_valid <= 1'b0;
+      retry_output_end_ready      <= 1'b0;
+      record_pending              <= 1'b0;
+    end else begin
+      output_retry_verdict_valid  <= 1'b0;
+      output_retry_end_done_valid <= 1'b0;
+
+      if (verdicts.size() != 0 && verdicts[0].due <= cycle) begin
+        verdict_t verdict;
+        verdict = verdicts.pop_front();
+        output_retry_verdict_valid <= 1'b1;
+        output_retry_verdict.jid   <= verdict.jid;
+        case (verdict.event_code)
+          EV_CONV_OK: begin
+            output_retry_verdict.verdict <= VERDICT_OK;
+            job_written[verdict.tag] = 1'b1;
+          end
+          EV_CONV_DMA: begin
+            output_retry_verdict.verdict <= VERDICT_DMA;
+            job_written[verdict.tag] = 1'b1;
+          end
+          default: begin
+            output_retry_verdict.verdict <= VERDICT_CRC;
+            job_stage[verdict.tag] = (job_stage[verdict.tag] + 1)
+                % table_length[job_desc[verdict.tag].page_type];
+          end
+        endcase
+      end
+
+      if (retry_output_end_valid && retry_output_end_ready) begin
+        check_record(retry_output_end);
+        record_pending <= 1'b1;
+        record_due     <= cycle + int'($urandom_range(2, 12));
+        record_slot    <= int'(retry_output_end.jid.slot);
+      end
+      retry_output_end_ready <= !record_pending && !(retry_output_end_valid && retry_output_end_ready)
+          && $urandom_range(
+          99
+      ) < 60;
+      if (record_pending && cycle >= record_due) begin
+        record_pending              <= 1'b0;
+        retry_output_end_ready      <= 1'b0;
+        output_retry_end_done_valid <= 1'b1;
+        output_retry_end_done_slot  <= SLOT_W'(record_slot);
+      end
+    end
+  end
+
+  task automatic check_record(input lsh_job_end_t record);
+    int tag;
+    bit stopped;
+    tag = int'(record.tag);
+    if (slot_tag[record.jid.slot] != tag) fail("record tag does not match its slot");
+    job_records[tag]++;
+    records_seen++;
+    status_count[record.status]++;
+    if (job_records[tag] != 1) fail($sformatf("second record of job %0d", tag));
+    if (record.queue != job_desc[tag].queue) fail("record queue");
+    if (job_sense_error[tag]) begin
+      if (record.status != ST_SENSE_ERROR && !(record.status == ST_TIMEOUT && stress != 0)
+          && !(record.status == ST_ABORTED && queue_aborted[record.queue])) begin
+        fail($sformatf("job %0d with a malformed packet ended with status %0d", tag, record.status
+             ));
+      end
+      return;
+    end
+    if (job_double[tag]) begin
+      if (record.status != ST_CTRL_FAULT && record.status != exp_status[tag]
+          && !(record.status == ST_TIMEOUT && stress != 0)
+          && !(record.status == ST_ABORTED && queue_aborted[record.queue])) begin
+        fail($sformatf("job %0d with two upsets ended with status %0d", tag, record.status));
+      end
+      if (int'(record.decodes) > exp_decodes[tag]) fail("upset job ran extra decodes");
+      return;
+    end
+    stopped = (record.status == ST_TIMEOUT && stress != 0)
+        || (record.status == ST_ABORTED && queue_aborted[record.queue]);
+    if (stopped) begin
+      if (int'(record.decodes) > exp_decodes[tag]) fail("stopped job ran extra decodes");
+      if (job_written[tag]) fail("stopped job had written its data");
+    end else if (record.status != exp_status[tag] || int'(record.decodes) != exp_decodes[tag]
+        || (exp_decodes[tag] != 0 && (int'(record.stage) != exp_stage[tag]
+                                       || int'(record.iterations) != exp_iters[tag]))) begin
+      fail($sformatf(
+           "job %0d record status %0d decodes %0d stage %0d iters %0d, expected %0d %0d %0d %0d",
+           tag,
+           record.status,
+           record.decodes,
+           record.stage,
+           record.iterations,
+           exp_status[tag],
+           exp_decodes[tag],
+           exp_stage[tag],
+           exp_iters[tag]
+           ));
+    end
+  endtask
+
+  // engine cycles of each queue over every window of decodes, equal weights
+  task automatic check_shares();
+    int  windows;
+    real share_min;
+    real share_max;
+    windows   = 0;
+    share_min = 1.0;
+    share_max = 0.0;
+    for (int start = 0; start + FAIR_WINDOW <= share_queue.size(); start += FAIR_WINDOW / 4) begin
+      longint cycles_queue[2];
+      real    share;
+      cycles_queue[0] = 0;
+      cycles_queue[1] = 0;
+      for (int k = start; k < start + FAIR_WINDOW; k++) begin
+        cycles_queue[share_queue[k]] += share_cycles[k];
+      end
+      share = real'(cycles_queue[0]) / real'(cycles_queue[0] + cycles_queue[1]);
+      if (share < 0.45 || share > 0.55) begin
+        fail($sformatf("heavy queue share %0.3f in the window at decode %0d", share, start));
+      end
+      if (share < share_min) share_min = share;
+      if (share > share_max) share_max = share;
+      windows++;
+    end
+    if (windows < 4) fail($sformatf("only %0d fairness windows", windows));
+    $display("fairness windows %0d, heavy share %0.3f to %0.3f", windows, share_min, share_max);
+  endtask
+
+  // ===========================================================================
+  // Control-state upsets
+  // ===========================================================================
+
+  // One job in eight may take a second upset, which ends it with CTRL_FAULT.
+  function automatic bit upset_allowed(input int tag);
+    return !draining && !job_double[tag] && (!job_faulted[tag] || tag % 8 == 0);
+  endfunction
+
+  function automatic void note_upset(input int tag);
+    if (job_faulted[tag]) job_double[tag] = 1'b1;
+    job_faulted[tag] = 1'b1;
+  endfunction
+
+  // Dead encodings are written between clock edges, at most one upset per job
+  // so that its record stays predictable.
+  always @(negedge clk) begin
+    if (rst_n && faults != 0) begin
+      if (cycle % 997 == 0) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (u_retry.slot_q[s].phase == lsh_retry_pkg::PH_SENSE && slot_live[s] && upset_allowed(
+                  slot_tag[s]
+              ) && !u_retry.slot_q[s].stop_pending) begin
+            note_upset(slot_tag[s]);
+            u_retry.slot_q[s].phase = 7'b0011000;
+            injected_retry++;
+            break;
+          end
+        end
+      end
+      if (cycle % 1499 == 0 && u_retry.u_issue.issue_state_q == 4'b1000 && upset_allowed(
+              slot_tag[u_retry.u_issue.issue_slot_q]
+          )) begin
+        note_upset(slot_tag[u_retry.u_issue.issue_slot_q]);
+        u_retry.u_issue.issue_state_q = 4'b1100;
+        injected_retry++;
+      end
+      if (cycle % 1703 == 0 && !draining) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (u_retry.slot_q[s].phase == lsh_retry_pkg::PH_ENDED) begin
+            u_retry.slot_q[s].phase = 7'b1000001;
+            injected_retry++;
+            break;
+          end
+        end
+      end
+      if (cycle % 1301 == 0 && !draining) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (u_retry.slot_q[s].phase == lsh_retry_pkg::PH_IDLE && !slot_live[s]
+              && !(sched_retry_admit_valid && sched_retry_admit.slot == s)) begin
+            u_retry.slot_q[s].phase = 7'b0000000;
+            injected_retry++;
+            break;
+          end
+        end
+      end
+      if (cycle % 773 == 0 && !draining) begin
+        u_sched.admit_state_q = 3'b000;
+        injected_sched++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && retry_regs_event_valid && retry_regs_event.code == EV_FSM_ILLEGAL) events_retry++;
+    if (rst_n && sched_regs_event_valid && sched_regs_event.code == EV_FSM_ILLEGAL) events_sched++;
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  task automatic table_write(input lsh_table_e table_id, input int index, input int data);
+    @(posedge clk);
+    regs_all_tbl_wr_valid    <= 1'b1;
+    regs_all_tbl_wr.table_id <= table_id;
+    regs_all_tbl_wr.bank     <= 1'b0;
+    regs_all_tbl_wr.index    <= 10'(index);
+    regs_all_tbl_wr.data     <= 32'(data);
+    @(posedge clk);
+    regs_all_tbl_wr_valid <= 1'b0;
+  endtask
+
+  initial begin
+    int abort_queue;
+    int abort_cycle;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 400;
+    if (!$value$plusargs("stress=%d", stress)) stress = 0;
+    if (!$value$plusargs("fair=%d", fair)) fair = 0;
+    if (!$value$plusargs("faults=%d", faults)) faults = 0;
+    draining       = 1'b0;
+    injected_retry = 0;
+    injected_sched = 0;
+    events_retry   = 0;
+    events_sched   = 0;
+    for (int tag = 0; tag < MAX_JOBS; tag++) begin
+      job_faulted[tag] = 1'b0;
+      job_double[tag] = 1'b0;
+      job_sense_error[tag] = 1'b0;
+    end
+    void'($urandom(seed));
+    errors                  = 0;
+    records_seen            = 0;
+    slow_reads              = 0;
+    mislabels               = 0;
+
+    rst_n                   = 1'b0;
+    regs_all_enable         = 1'b0;
+    regs_all_active_bank    = 1'b0;
+    regs_sched_queue_enable = '0;
+    regs_sched_quantum      = 16'd64;
+    regs_sched_abort_set    = '0;
+    regs_all_tbl_wr_valid   = 1'b0;
+    regs_all_tbl_wr         = '0;
+    regs_retry_watchdog     = '0;
+    regs_retry_commit       = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      regs_sched_qcfg[q].weight      = 8'd1;
+      regs_sched_qcfg[q].reservation = '0;
+      regs_sched_qcfg[q].cap         = SLOT_CNT_W'(32);
+      queue_live[q]                  = 0;
+      queue_aborted[q]               = 1'b0;
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_live[s]   = 1'b0;
+      exp_valid[s]   = 1'b0;
+      next_strobe[s] = -1;
+    end
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    // retry tables: one long table so that epochs wrap within a job
+    for (int p = 0; p < NUM_PAGE_TYPES; p++) begin
+      table_length[p] = (p == 3) ? MAX_STAGES : int'($urandom_range(1, 5));
+      table_write(TBL_RETRY_LEN, p, table_length[p]);
+      for (int s = 0; s < MAX_STAGES; s++) begin
+        retry_table[p][s] = lsh_stage_t'($urandom);
+        table_write(TBL_RETRY, 16 * p + s, int'(retry_table[p][s]));
+      end
+    end
+
+    // queue settings: tight caps and reservations on a few queues
+    regs_sched_qcfg[0].cap         = SLOT_CNT_W'(3);
+    regs_sched_qcfg[1].reservation = SLOT_CNT_W'(6);
+    regs_sched_qcfg[2].cap         = SLOT_CNT_W'(1);
+    regs_sched_qcfg[3].reservation = SLOT_CNT_W'(4);
+    regs_sched_qcfg[3].cap         = SLOT_CNT_W'(8);
+    if (stress != 0) regs_retry_watchdog = 32'd1500;
+
+    // fairness: one single-stage table, a small cap, both queues backlogged
+    if (fair != 0) begin
+      for (int p = 0; p < NUM_PAGE_TYPES; p++) begin
+        table_length[p] = 1;
+        table_write(TBL_RETRY_LEN, p, 1);
+      end
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        table_write(TBL_PROFILE, 4 * p, FAIR_CAP);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        regs_sched_qcfg[q].cap         = SLOT_CNT_W'(32);
+        regs_sched_qcfg[q].reservation = '0;
+      end
+      regs_sched_qcfg[1].reservation = SLOT_CNT_W'(12);
+    end
+
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      make_job(tag);
+      queue_fifo[job_desc[tag].queue].push_back(tag);
+    end
+
+    @(posedge clk);
+    regs_all_enable         <= 1'b1;
+    regs_sched_queue_enable <= '1;
+
+    abort_queue = 4;
+    abort_cycle = cycle + 3000;
+    while (records_seen < num_jobs || sched_regs_slots_used != '0) begin
+      @(posedge clk);
+      if (stress != 0 && cycle == abort_cycle) begin
+        queue_aborted[abort_queue] = 1'b1;
+        regs_sched_abort_set[abort_queue] <= 1'b1;
+        regs_sched_queue_enable[abort_queue] <= 1'b0;
+      end else begin
+        regs_sched_abort_set <= '0;
+      end
+      if (sched_retry_drop_valid) drops_seen++;
+      if (retry_sched_stop_valid) stops_seen++;
+      if (sched_regs_abort_done[abort_queue]) begin
+        abort_done_seen++;
+        if (queue_live[abort_queue] != 0 || queue_fifo[abort_queue].size() != 0) begin
+          fail("abort done with jobs left");
+        end
+      end
+    end
+    draining = 1'b1;
+    repeat (200) @(posedge clk);
+    if (records_seen != num_jobs) fail("extra records");
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      if (job_records[tag] != 1) fail($sformatf("job %0d has %0d records", tag, job_records[tag]));
+    end
+    if (packets.size() != 0) fail("reads still in flight");
+    if (stress != 0 && abort_done_seen != 1) fail("queue abort did not finish once");
+    if (fair != 0) check_shares();
+    if (events_retry != injected_retry || events_sched != injected_sched) begin
+      fail($sformatf(
+           "upsets %0d and %0d, events %0d and %0d",
+           injected_retry,
+           injected_sched,
+           events_retry,
+           events_sched
+           ));
+    end
+    if (faults != 0) begin
+      $display("upsets: retry %0d, scheduler %0d", injected_retry, injected_sched);
+      if (status_count[ST_SENSE_ERROR] == 0) fail("no job ended with SENSE_ERROR");
+      if (status_count[ST_CTRL_FAULT] == 0) fail("no job ended with CTRL_FAULT");
+    end
+    $display("jobs %0d, slow reads %0d, mislabelled %0d, cycles %0d, stops %0d, drops %0d",
+             num_jobs, slow_reads, mislabels, cycle, stops_seen, drops_seen);
+    for (int k = 0; k < 12; k++) begin
+      if (status_count[k] != 0) $display("  status %0d: %0d records", k, status_count[k]);
+    end
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  // cycle count and hang watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        $display("slot %0d phase %b out %b flags e%0d ep%0d rd%0d rp%0d cp%0d sp%0d ss%0d tag %0d",
+                 s, u_retry.slot_q[s].phase, u_retry.slot_q[s].outstanding, u_retry.slot_q[s].ended,
+                 u_retry.slot_q[s].end_pending, u_retry.slot_q[s].record_done,
+                 u_retry.slot_q[s].ready_pending, u_retry.slot_q[s].clear_pending,
+                 u_retry.slot_q[s].stop_pending, u_retry.slot_q[s].stop_sent, slot_tag[s]);
+      end
+      for (int q = 0; q < TEST_QUEUES; q++) begin
+        $display("queue %0d fifo %0d live %0d held %0d list %0d", q, queue_fifo[q].size(),
+                 queue_live[q], u_sched.queue_held_q[q], u_sched.list_valid_q[q]);
+      end
+      $display("free %b used %0d engines %0d %0d packets %0d", u_sched.slot_free_q,
+               sched_regs_slots_used, engine_busy[0], engine_busy[1], packets.size());
+      $error("cycle limit: %0d records of %0d", records_seen, num_jobs);
+      $fatal(1, "tb_sched_retry: hang");
+    end
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+# =============================================================================
+# tests.mk : scheduler and retry sequencer tests
+# =============================================================================
+
+TESTS += sched_retry
+sched_retry_FILES := dv/sched_retry/sched_retry.f
+sched_retry_TOP   := tb_sched_retry
+sched_retry_ARGS  := +seed=1 +jobs=400
+
+TESTS += sched_retry_stress
+sched_retry_stress_FILES := dv/sched_retry/sched_retry.f
+sched_retry_stress_TOP   := tb_sched_retry
+sched_retry_stress_ARGS  := +seed=5 +jobs=400 +stress=1
+
+TESTS += sched_retry_faults
+sched_retry_faults_FILES := dv/sched_retry/sched_retry.f
+sched_retry_faults_TOP   := tb_sched_retry
+sched_retry_faults_ARGS  := +seed=3 +jobs=600 +faults=1
+
+TESTS += sched_retry_fair
+sched_retry_fair_FILES := dv/sched_retry/sched_retry.f
+sched_retry_fair_TOP   := tb_sched_retry
+sched_retry_fair_ARGS  := +seed=1 +jobs=1200 +fair=1

@@ -1,0 +1,130 @@
+// =============================================================================
+// lsh_retry_checker.sv : retry sequencer assertions
+// =============================================================================
+
+module lsh_retry_checker
+  import lsh_pkg::*;
+  import lsh_retry_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      sched_retry_admit_valid,
+    input lsh_admit_t                sched_retry_admit,
+    input logic                      retry_sched_release_valid,
+    input logic         [SLOT_W-1:0] retry_sched_release_slot,
+    input logic         [RCMD_W-1:0] m_axis_rcmd_tdata,
+    input logic                      m_axis_rcmd_tvalid,
+    input logic                      m_axis_rcmd_tready,
+    input logic                      retry_output_end_valid,
+    input logic                      retry_output_end_ready,
+    input lsh_job_end_t              retry_output_end,
+    input logic                      output_retry_end_done_valid,
+    input logic         [SLOT_W-1:0] output_retry_end_done_slot,
+    input slot_state_t               slot_q                     [NUM_SLOTS],
+    input logic                      release_pick_valid,
+    input logic         [SLOT_W-1:0] release_pick_slot,
+    input logic                      end_pick_fire,
+    input logic         [SLOT_W-1:0] end_pick_slot
+);
+
+  // ===========================================================================
+  // Ghost slot ownership and job ends
+  // ===========================================================================
+
+  logic [NUM_SLOTS-1:0] live_q;
+  logic [NUM_SLOTS-1:0] end_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q     <= '0;
+      end_sent_q <= '0;
+    end else begin
+      if (sched_retry_admit_valid) begin
+        live_q[sched_retry_admit.slot]     <= 1'b1;
+        end_sent_q[sched_retry_admit.slot] <= 1'b0;
+      end
+      if (end_pick_fire) begin
+        end_sent_q[end_pick_slot] <= 1'b1;
+      end
+      if (retry_sched_release_valid) begin
+        live_q[retry_sched_release_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_admit_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_retry_admit_valid |-> !live_q[sched_retry_admit.slot]
+        && slot_q[sched_retry_admit.slot].phase == PH_IDLE);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_sched_release_valid |-> live_q[retry_sched_release_slot]);
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_pick_fire |-> live_q[end_pick_slot] && !end_sent_q[end_pick_slot]);
+
+  a_release_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_pick_valid |-> end_sent_q[release_pick_slot]
+        && slot_q[release_pick_slot].phase == PH_ENDED
+        && slot_q[release_pick_slot].record_done);
+
+  a_release_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_pick_valid |-> slot_q[release_pick_slot].outstanding == '0);
+
+  a_record_of_ended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    output_retry_end_done_valid |-> end_sent_q[output_retry_end_done_slot]);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    // the release pulse trails the phase change by one cycle
+    a_idle_not_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].phase == PH_IDLE && !(retry_sched_release_valid && retry_sched_release_slot == s)
+        |-> !live_q[s]);
+
+    a_idle_no_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].phase == PH_IDLE |-> slot_q[s].outstanding == '0);
+
+    // an upset phase is left out, its recovery is checked on the records
+    a_ended_phase :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_q[s].ended && $onehot(
+        slot_q[s].phase
+    ) |-> slot_q[s].phase == PH_ENDED);
+  end
+
+  // ===========================================================================
+  // Read commands
+  // ===========================================================================
+
+  lsh_rcmd_t command;
+  assign command = lsh_rcmd_t'(m_axis_rcmd_tdata);
+
+  a_rcmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_rcmd_tvalid && !m_axis_rcmd_tready |=> m_axis_rcmd_tvalid && $stable(
+      m_axis_rcmd_tdata
+  ));
+
+  // the expectation of a stage goes out before its commands
+  a_rcmd_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_rcmd_tvalid |-> slot_q[command.tag.slot].epoch == command.tag.epoch
+        && slot_q[command.tag.slot].outstanding != '0);
+
+  // ===========================================================================
+  // Job end handshake
+  // ===========================================================================
+
+  a_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_output_end_valid && !retry_output_end_ready |=>
+      retry_output_end_valid && $stable(
+      retry_output_end
+  ));
+
+endmodule

@@ -1,0 +1,332 @@
+// =============================================================================
+// lsh_retry_issue.sv : stage start, retry table and read commands
+// =============================================================================
+
+module lsh_retry_issue
+  import lsh_pkg::*;
+  import lsh_retry_pkg::MASK_W;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Table writes
+    input logic        regs_all_tbl_wr_valid,
+    input lsh_tbl_wr_t regs_all_tbl_wr,
+
+    // Slots ready to start a stage, and their state
+    input logic [NUM_SLOTS-1:0]                    slot_start_request,
+    input logic [NUM_SLOTS-1:0]                    slot_bank,
+    input logic [NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type,
+    input logic [NUM_SLOTS-1:0][      STAGE_W-1:0] slot_stage,
+    input logic [NUM_SLOTS-1:0][      EPOCH_W-1:0] slot_epoch,
+    input logic [NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset,
+
+    // Job table read port, shared with the ready path
+    input  logic                   desc_port_busy,
+    output logic                   desc_ren,
+    output logic      [SLOT_W-1:0] desc_raddr,
+    input  lsh_rcmd_t              desc_rdata,
+
+    // Slot updates
+    output logic                       issue_pick_valid,
+    output logic        [  SLOT_W-1:0] issue_pick_slot,
+    output logic                       issue_stage_valid,
+    output logic        [  SLOT_W-1:0] issue_stage_slot,
+    output logic        [ EPOCH_W-1:0] issue_stage_epoch,
+    output logic        [  MASK_W-1:0] issue_stage_mask,
+    output logic        [LLRCLS_W-1:0] issue_stage_llr_class,
+    output logic                       issue_fault_valid,
+    output logic        [  SLOT_W-1:0] issue_fault_slot,
+    output logic        [  MASK_W-1:0] issue_fault_unsent,
+    output logic                       issue_expect_valid,
+    output lsh_expect_t                issue_expect,
+
+    // Read commands
+    output logic [RCMD_W-1:0] m_axis_rcmd_tdata,
+    output logic              m_axis_rcmd_tvalid,
+    input  logic              m_axis_rcmd_tready
+);
+
+  // ===========================================================================
+  // Sizes and states
+  // ===========================================================================
+
+  localparam int TABLE_DEPTH = 2 * NUM_PAGE_TYPES * MAX_STAGES;
+  localparam int TABLE_ADDR_W = $clog2(TABLE_DEPTH);
+  localparam int TABLE_INDEX_W = PTYPE_W + STAGE_W;
+  localparam int STAGE_ENTRY_W = $bits(lsh_stage_t);
+  localparam int SUM_W = READ_OFFSET_W + 2;
+
+  // one-hot issue states
+  localparam int ISSUE_STATE_W = 4;
+  localparam logic [ISSUE_STATE_W-1:0] ISSUE_IDLE = 4'b0001;
+  localparam logic [ISSUE_STATE_W-1:0] ISSUE_TABLE = 4'b0010;
+  localparam logic [ISSUE_STATE_W-1:0] ISSUE_EXPECT = 4'b0100;
+  localparam logic [ISSUE_STATE_W-1:0] ISSUE_EMIT = 4'b1000;
+
+  // ===========================================================================
+  // Retry table, both banks
+  // ===========================================================================
+
+  logic                     table_wen;
+  logic [ TABLE_ADDR_W-1:0] table_waddr;
+  logic                     table_ren;
+  logic [ TABLE_ADDR_W-1:0] table_raddr;
+  logic [STAGE_ENTRY_W-1:0] table_rdata;
+
+  assign table_wen   = regs_all_tbl_wr_valid && regs_all_tbl_wr.table_id == TBL_RETRY;
+  assign table_waddr = {regs_all_tbl_wr.bank, regs_all_tbl_wr.index[TABLE_INDEX_W-1:0]};
+
+  lsh_ram_1r1w #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH(STAGE_ENTRY_W)
+  ) u_table_ram (
+      .clk  (clk),
+      .ren  (table_ren),
+      .raddr(table_raddr),
+      .rdata(table_rdata),
+      .wen  (table_wen),
+      .waddr(table_waddr),
+      .wdata(regs_all_tbl_wr.data[STAGE_ENTRY_W-1:0])
+  );
+
+  // ===========================================================================
+  // Issue sequence
+  // ===========================================================================
+
+  logic        [ISSUE_STATE_W-1:0] issue_state_q;
+  logic        [ISSUE_STATE_W-1:0] issue_state_next;
+  logic                            issue_state_illegal;
+  logic        [       SLOT_W-1:0] issue_slot_q;
+  logic        [      EPOCH_W-1:0] issue_epoch_q;
+  lsh_rcmd_t                       issue_desc_q;
+  logic        [       MASK_W-1:0] issue_unsent_q;
+  logic        [     STROBE_W-1:0] issue_strobe_q;
+  logic        [     STROBE_W-1:0] issue_last_strobe_q;
+  logic signed [        SUM_W-1:0] issue_base_q;
+  logic        [STROBE_STEP_W-1:0] issue_step_q;
+  logic                            pick_grant_valid;
+  logic        [       SLOT_W-1:0] pick_grant_slot;
+  logic                            pick_fire;
+  logic                            command_push;
+  logic                            command_ready;
+  lsh_stage_t                      stage_entry;
+  logic        [     STROBE_W-1:0] stage_last_strobe;
+  logic        [       MASK_W-1:0] stage_mask;
+
+  lsh_fsm_check #(
+      .WIDTH(ISSUE_STATE_W)
+  ) u_issue_state_check (
+      .state  (issue_state_q),
+      .illegal(issue_state_illegal)
+  );
+
+  lsh_sched_rr #(
+      .N(NUM_SLOTS)
+  ) u_pick_rr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (slot_start_request),
+      .advance    (pick_fire),
+      .grant_valid(pick_grant_valid),
+      .grant_index(pick_grant_slot)
+  );
+
+  assign pick_fire = (issue_state_q == ISSUE_IDLE) && pick_grant_valid && !desc_port_busy;
+
+  // stage entry and the reads it asks for
+  assign stage_entry = lsh_stage_t'(table_rdata);
+  assign stage_last_strobe = STROBE_W'({stage_entry.strobe_code, 1'b0});
+
+  always_comb begin
+    for (int k = 0; k < MASK_W; k++) begin
+      stage_mask[k] = k <= int'(stage_last_strobe);
+    end
+  end
+
+  assign command_push = (issue_state_q == ISSUE_EMIT) && command_ready;
+
+  always_comb begin
+    issue_state_next = issue_state_q;
+    unique case (issue_state_q)
+      ISSUE_IDLE: begin
+        if (pick_fire) begin
+          issue_state_next = ISSUE_TABLE;
+        end
+      end
+      ISSUE_TABLE: begin
+        issue_state_next = ISSUE_EXPECT;
+      end
+      ISSUE_EXPECT: begin
+        issue_state_next = ISSUE_EMIT;
+      end
+      ISSUE_EMIT: begin
+        if (command_push && issue_strobe_q == issue_last_strobe_q) begin
+          issue_state_next = ISSUE_IDLE;
+        end
+      end
+      default: begin
+        issue_state_next = ISSUE_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_state_q <= ISSUE_IDLE;
+    end else if (issue_state_illegal) begin
+      issue_state_q <= ISSUE_IDLE;
+    end else begin
+      issue_state_q <= issue_state_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_slot_q        <= '0;
+      issue_epoch_q       <= '0;
+      issue_desc_q        <= '0;
+      issue_unsent_q      <= '0;
+      issue_strobe_q      <= '0;
+      issue_last_strobe_q <= '0;
+      issue_base_q        <= '0;
+      issue_step_q        <= '0;
+    end else begin
+      if (pick_fire) begin
+        issue_slot_q  <= pick_grant_slot;
+        issue_epoch_q <= slot_epoch[pick_grant_slot] + 1'b1;
+      end
+      if (issue_state_q == ISSUE_TABLE) begin
+        issue_desc_q <= desc_rdata;
+      end
+      if (issue_state_q == ISSUE_EXPECT) begin
+        issue_unsent_q <= stage_mask;
+        issue_strobe_q <= '0;
+        issue_last_strobe_q <= stage_last_strobe;
+        issue_base_q <= SUM_W'($signed(
+            stage_entry.offset
+        )) + SUM_W'($signed(
+            slot_tracked_offset[issue_slot_q]
+        ));
+        issue_step_q <= stage_entry.step;
+      end else if (command_push) begin
+        issue_unsent_q[issue_strobe_q] <= 1'b0;
+        issue_strobe_q                 <= issue_strobe_q + 1'b1;
+      end
+      if (issue_state_illegal) begin
+        issue_unsent_q <= '0;
+      end
+    end
+  end
+
+  // job table and retry table reads
+  assign desc_ren = pick_fire;
+  assign desc_raddr = pick_grant_slot;
+  assign table_ren = issue_state_q == ISSUE_TABLE;
+  assign table_raddr = {
+    slot_bank[issue_slot_q], slot_page_type[issue_slot_q], slot_stage[issue_slot_q]
+  };
+
+  // ===========================================================================
+  // Slot updates and expectation
+  // ===========================================================================
+
+  assign issue_pick_valid = pick_fire;
+  assign issue_pick_slot = pick_grant_slot;
+
+  assign issue_stage_valid = issue_state_q == ISSUE_EXPECT;
+  assign issue_stage_slot = issue_slot_q;
+  assign issue_stage_epoch = issue_epoch_q;
+  assign issue_stage_mask = stage_mask;
+  assign issue_stage_llr_class = stage_entry.llr_class;
+
+  // The expectation leaves one cycle before the first command can.
+  assign issue_expect_valid = issue_state_q == ISSUE_EXPECT;
+  assign issue_expect.jid.epoch = issue_epoch_q;
+  assign issue_expect.jid.slot = issue_slot_q;
+  assign issue_expect.strobe_mask = stage_mask;
+
+  // A dead issue state gives back the reads that never left.
+  assign issue_fault_valid = issue_state_illegal;
+  assign issue_fault_slot = issue_slot_q;
+  assign issue_fault_unsent = issue_unsent_q;
+
+  // ===========================================================================
+  // Read command offsets
+  // ===========================================================================
+
+  logic signed [SUM_W-1:0] strobe_delta;
+  logic signed [SUM_W-1:0] command_sum;
+  lsh_rcmd_t               command;
+
+  // strobes step out as -1, +1, -2, +2, -3, +3 times the step
+  always_comb begin
+    unique case (issue_strobe_q)
+      3'd1: strobe_delta = -SUM_W'(issue_step_q);
+      3'd2: strobe_delta = SUM_W'(issue_step_q);
+      3'd3: strobe_delta = -SUM_W'({issue_step_q, 1'b0});
+      3'd4: strobe_delta = SUM_W'({issue_step_q, 1'b0});
+      3'd5: strobe_delta = -(SUM_W'({issue_step_q, 1'b0}) + SUM_W'(issue_step_q));
+      3'd6: strobe_delta = SUM_W'({issue_step_q, 1'b0}) + SUM_W'(issue_step_q);
+      default: strobe_delta = '0;
+    endcase
+  end
+
+  assign command_sum = issue_base_q + strobe_delta;
+
+  always_comb begin
+    command           = issue_desc_q;
+    command.reserved  = '0;
+    command.strobe    = issue_strobe_q;
+    command.tag.epoch = issue_epoch_q;
+    command.tag.slot  = issue_slot_q;
+    if (command_sum > SUM_W'(127)) begin
+      command.offset = 8'sd127;
+    end else if (command_sum < -SUM_W'(128)) begin
+      command.offset = -8'sd128;
+    end else begin
+      command.offset = command_sum[READ_OFFSET_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Command skid buffer
+  // ===========================================================================
+
+  logic              out_valid_q;
+  logic [RCMD_W-1:0] out_data_q;
+  logic              skid_valid_q;
+  logic [RCMD_W-1:0] skid_data_q;
+
+  assign command_ready = !skid_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_data_q   <= '0;
+      skid_valid_q <= 1'b0;
+      skid_data_q  <= '0;
+    end else if (out_valid_q && m_axis_rcmd_tready) begin
+      if (skid_valid_q) begin
+        out_data_q   <= skid_data_q;
+        skid_valid_q <= 1'b0;
+      end else if (command_push) begin
+        out_data_q <= command;
+      end else begin
+        out_valid_q <= 1'b0;
+      end
+    end else if (!out_valid_q) begin
+      if (command_push) begin
+        out_valid_q <= 1'b1;
+        out_data_q  <= command;
+      end
+    end else if (command_push) begin
+      skid_valid_q <= 1'b1;
+      skid_data_q  <= command;
+    end
+  end
+
+  assign m_axis_rcmd_tvalid = out_valid_q;
+  assign m_axis_rcmd_tdata  = out_data_q;
+
+endmodule

@@ -1,0 +1,62 @@
+// =============================================================================
+// lsh_retry_pkg.sv : retry sequencer slot state
+// =============================================================================
+
+package lsh_retry_pkg;
+
+  import lsh_pkg::*;
+
+  localparam int MASK_W = MAX_STROBES + 1;
+  localparam int READS_W = $clog2(MASK_W + 1);
+  localparam int WATCHDOG_W = 32;
+
+  // ===========================================================================
+  // One-hot slot phases
+  // ===========================================================================
+
+  localparam int PHASE_W = 7;
+  localparam logic [PHASE_W-1:0] PH_IDLE = 7'b0000001;
+  localparam logic [PHASE_W-1:0] PH_START = 7'b0000010;
+  localparam logic [PHASE_W-1:0] PH_ISSUE = 7'b0000100;
+  localparam logic [PHASE_W-1:0] PH_SENSE = 7'b0001000;
+  localparam logic [PHASE_W-1:0] PH_QUEUED = 7'b0010000;
+  localparam logic [PHASE_W-1:0] PH_VERDICT = 7'b0100000;
+  localparam logic [PHASE_W-1:0] PH_ENDED = 7'b1000000;
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [PHASE_W-1:0]       phase;
+    logic                     owned;
+    logic                     ended;
+    logic                     end_pending;
+    logic                     record_done;
+    logic                     ready_pending;
+    logic                     clear_pending;
+    logic                     stop_pending;
+    logic                     stop_sent;
+    logic                     parity_seen;
+    logic                     fault_seen;
+    logic                     armed;
+    lsh_status_e              stop_status;
+    lsh_status_e              end_status;
+    logic [EPOCH_W-1:0]       epoch;
+    logic [READS_W-1:0]       outstanding;
+    logic [STAGE_W-1:0]       stage;
+    logic [STAGE_CNT_W-1:0]   length;
+    logic [STAGE_CNT_W-1:0]   decodes;
+    logic [ITER_W-1:0]        iterations;
+    logic [STAGE_W-1:0]       last_stage;
+    logic [LLRCLS_W-1:0]      llr_class;
+    logic [READ_OFFSET_W-1:0] tracked_offset;
+    logic [TAG_W-1:0]         tag;
+    logic [QUEUE_W-1:0]       job_queue;
+    logic [PROFILE_W-1:0]     profile;
+    logic [PTYPE_W-1:0]       page_type;
+    logic                     bank;
+    logic [WATCHDOG_W-1:0]    deadline;
+  } slot_state_t;
+
+endpackage

@@ -1,0 +1,349 @@
+// =============================================================================
+// lsh_retry_slot.sv : next state of one job-table slot
+// =============================================================================
+
+module lsh_retry_slot
+  import lsh_pkg::*;
+  import lsh_retry_pkg::*;
+#(
+    parameter int SLOT = 0
+) (
+    input  slot_state_t state_q,
+    output slot_state_t state_next,
+    output logic        expire,
+    output logic        fault_event,
+
+    // Registers and time
+    input logic [WATCHDOG_W-1:0] now_q,
+    input logic [          31:0] regs_retry_watchdog,
+
+    // Admission and abort
+    input logic                         sched_retry_admit_valid,
+    input lsh_admit_t                   sched_retry_admit,
+    input logic                         sched_retry_admit_abort,
+    input logic       [STAGE_CNT_W-1:0] admit_length,
+    input logic       [ NUM_QUEUES-1:0] sched_retry_abort,
+
+    // Stage issue
+    input logic                issue_pick_valid,
+    input logic [  SLOT_W-1:0] issue_pick_slot,
+    input logic                issue_stage_valid,
+    input logic [  SLOT_W-1:0] issue_stage_slot,
+    input logic [ EPOCH_W-1:0] issue_stage_epoch,
+    input logic [  MASK_W-1:0] issue_stage_mask,
+    input logic [LLRCLS_W-1:0] issue_stage_llr_class,
+    input logic                issue_fault_valid,
+    input logic [  SLOT_W-1:0] issue_fault_slot,
+    input logic [  MASK_W-1:0] issue_fault_unsent,
+
+    // Sense, decode and verdict
+    input logic                         assembler_retry_pkt_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the assembler logs the packet kind, a return is counted by its epoch
+    input lsh_pkt_report_t              assembler_retry_pkt,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         assembler_retry_done_valid,
+    input lsh_sense_done_t              assembler_retry_done,
+    input logic                         result_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the histogram and cycle count feed threshold tracking and the scheduler
+    input lsh_dec_result_t              result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         output_retry_verdict_valid,
+    input lsh_verdict_t                 output_retry_verdict,
+    input logic                         sched_retry_drop_valid,
+    input logic            [SLOT_W-1:0] sched_retry_drop_slot,
+
+    // Work handed on
+    input logic              ready_pick_fire,
+    input logic [SLOT_W-1:0] ready_pick_slot,
+    input logic              stop_pick_fire,
+    input logic [SLOT_W-1:0] stop_pick_slot,
+    input logic              clear_pick_fire,
+    input logic [SLOT_W-1:0] clear_pick_slot,
+    input logic              end_pick_fire,
+    input logic [SLOT_W-1:0] end_pick_slot,
+    input logic              output_retry_end_done_valid,
+    input logic [SLOT_W-1:0] output_retry_end_done_slot,
+    input logic              release_pick_valid,
+    input logic [SLOT_W-1:0] release_pick_slot
+);
+
+  localparam logic [SLOT_W-1:0] SLOT_ID = SLOT_W'(SLOT);
+
+  // ===========================================================================
+  // Slot-state helpers
+  // ===========================================================================
+
+  function automatic slot_state_t end_job(input slot_state_t state, input lsh_status_e status);
+    slot_state_t next;
+    next = state;
+    if (!state.ended) begin
+      if (state.phase == PH_SENSE) begin
+        next.clear_pending = 1'b1;
+      end
+      next.phase         = PH_ENDED;
+      next.ended         = 1'b1;
+      next.end_pending   = 1'b1;
+      next.record_done   = 1'b0;
+      next.ready_pending = 1'b0;
+      next.armed         = 1'b0;
+      next.end_status    = status;
+    end
+    return next;
+  endfunction
+
+  // a control fault restarts the stage once and ends the job the second time
+  function automatic slot_state_t fault_job(input slot_state_t state);
+    slot_state_t next;
+    next = state;
+    if (state.ended) begin
+      next.phase = PH_ENDED;
+    end else if (state.fault_seen || state.stop_pending) begin
+      next = end_job(state, state.stop_pending ? state.stop_status : ST_CTRL_FAULT);
+    end else begin
+      if (state.phase == PH_SENSE) begin
+        next.clear_pending = 1'b1;
+      end
+      next.fault_seen    = 1'b1;
+      next.ready_pending = 1'b0;
+      next.phase         = PH_START;
+    end
+    return next;
+  endfunction
+
+  // after a decode that did not end the job
+  function automatic slot_state_t next_stage(input slot_state_t state, input lsh_status_e status);
+    slot_state_t next;
+    next = state;
+    if (state.stop_pending) begin
+      next = end_job(state, state.stop_status);
+    end else if (state.decodes >= state.length) begin
+      next = end_job(state, status);
+    end else begin
+      if (STAGE_CNT_W'(state.stage) + 1'b1 >= state.length) begin
+        next.stage = '0;
+      end else begin
+        next.stage = state.stage + 1'b1;
+      end
+      next.phase = PH_START;
+    end
+    return next;
+  endfunction
+
+  function automatic slot_state_t stop_job(input slot_state_t state, input lsh_status_e status);
+    slot_state_t next;
+    next = state;
+    if (!state.ended && !state.stop_pending && state.phase != PH_IDLE) begin
+      next.stop_pending = 1'b1;
+      next.stop_status  = status;
+    end
+    return next;
+  endfunction
+
+  // ===========================================================================
+  // Phase check
+  // ===========================================================================
+
+  logic phase_illegal;
+
+  lsh_fsm_check #(
+      .WIDTH(PHASE_W)
+  ) u_phase_check (
+      .state  (state_q.phase),
+      .illegal(phase_illegal)
+  );
+
+  // ===========================================================================
+  // Decisions, in the order the events apply
+  // ===========================================================================
+
+  slot_state_t state;
+
+  always_comb begin
+    state = state_q;
+
+    expire = state.armed && now_q == state.deadline && !phase_illegal;
+    fault_event = phase_illegal
+        || (issue_fault_valid && issue_fault_slot == SLOT_ID
+            && (state.phase == PH_ISSUE || issue_fault_unsent != '0));
+
+    // dead phase
+    // A dead phase of a free slot goes back to idle. In an owned slot the
+    // expectation is cleared as well, because the phase it left is unknown.
+    if (phase_illegal && !state.owned) begin
+      state.phase = PH_IDLE;
+    end else if (phase_illegal) begin
+      state = fault_job(state);
+      state.clear_pending = 1'b1;
+    end
+
+    // pending stop where nobody holds the job
+    if (state.stop_pending && !state.ended) begin
+      if (state.phase == PH_START || state.phase == PH_SENSE
+          || (state.phase == PH_QUEUED && state.ready_pending)) begin
+        state = end_job(state, state.stop_status);
+      end
+    end
+
+    // admission
+    if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_ID) begin
+      state.phase          = PH_START;
+      state.owned          = 1'b1;
+      state.ended          = 1'b0;
+      state.end_pending    = 1'b0;
+      state.record_done    = 1'b0;
+      state.ready_pending  = 1'b0;
+      state.clear_pending  = 1'b0;
+      state.stop_pending   = 1'b0;
+      state.stop_sent      = 1'b0;
+      state.parity_seen    = 1'b0;
+      state.fault_seen     = 1'b0;
+      state.stop_status    = ST_ABORTED;
+      state.end_status     = ST_OK;
+      state.stage          = '0;
+      state.length         = admit_length;
+      state.decodes        = '0;
+      state.iterations     = '0;
+      state.last_stage     = '0;
+      state.llr_class      = '0;
+      state.tracked_offset = '0;
+      state.tag            = sched_retry_admit.desc.tag;
+      state.job_queue      = sched_retry_admit.desc.queue;
+      state.profile        = sched_retry_admit.desc.profile;
+      state.page_type      = sched_retry_admit.desc.page_type;
+      state.bank           = sched_retry_admit.bank;
+      state.armed          = regs_retry_watchdog != '0;
+      state.deadline       = now_q + regs_retry_watchdog;
+      if (sched_retry_admit_abort) begin
+        state = end_job(state, ST_ABORTED);
+      end
+    end
+
+    // stage issue
+    if (issue_pick_valid && issue_pick_slot == SLOT_ID) begin
+      state.phase = PH_ISSUE;
+    end
+    // A slot that left the issue phase early still owns the reads that
+    // go out, and its expectation is cleared behind them.
+    if (issue_stage_valid && issue_stage_slot == SLOT_ID) begin
+      state.epoch       = issue_stage_epoch;
+      state.outstanding = state.outstanding + READS_W'($countones(issue_stage_mask));
+      state.llr_class   = issue_stage_llr_class;
+      if (state.phase == PH_ISSUE) begin
+        state.phase = PH_SENSE;
+      end else begin
+        state.clear_pending = 1'b1;
+      end
+    end
+    if (issue_fault_valid && issue_fault_slot == SLOT_ID
+        && (state.phase == PH_ISSUE || issue_fault_unsent != '0)) begin
+      state.outstanding = state.outstanding - READS_W'($countones(issue_fault_unsent));
+      state = fault_job(state);
+    end
+
+    // every packet of the present epoch counts as a return while reads
+    // are outstanding, a repeated strobe included
+    if (assembler_retry_pkt_valid && assembler_retry_pkt.jid.slot == SLOT_ID
+        && assembler_retry_pkt.jid.epoch == state.epoch && state.outstanding != '0) begin
+      state.outstanding = state.outstanding - 1'b1;
+    end
+
+    // sense done
+    if (assembler_retry_done_valid && assembler_retry_done.jid.slot == SLOT_ID
+        && assembler_retry_done.jid.epoch == state.epoch && state.phase == PH_SENSE) begin
+      if (assembler_retry_done.fault) begin
+        state = fault_job(state);
+      end else if (assembler_retry_done.error) begin
+        state = end_job(state, ST_SENSE_ERROR);
+      end else begin
+        state.phase         = PH_QUEUED;
+        state.ready_pending = 1'b1;
+        state.stop_sent     = 1'b0;
+      end
+    end
+
+    // decode result
+    if (result_valid && result.jid.slot == SLOT_ID && result.jid.epoch == state.epoch
+        && state.phase == PH_QUEUED) begin
+      if (result.aborted) begin
+        state = end_job(state, state.stop_pending ? state.stop_status : ST_ABORTED);
+      end else if (result.fault) begin
+        if (state.stop_pending || state.fault_seen) begin
+          state = fault_job(state);
+        end else begin
+          state.fault_seen    = 1'b1;
+          state.ready_pending = 1'b1;
+        end
+      end else if (result.parity_error) begin
+        if (state.stop_pending) begin
+          state = end_job(state, state.stop_status);
+        end else if (state.parity_seen) begin
+          state = end_job(state, ST_BUF_PARITY);
+        end else begin
+          state.parity_seen = 1'b1;
+          state.phase       = PH_START;
+        end
+      end else begin
+        state.decodes    = state.decodes + 1'b1;
+        state.iterations = result.iterations;
+        state.last_stage = state.stage;
+        if (result.converged) begin
+          state.phase = PH_VERDICT;
+        end else begin
+          state = next_stage(state, ST_UNCORRECTABLE);
+        end
+      end
+    end
+
+    // verdict of a converged decode
+    if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_ID
+        && output_retry_verdict.jid.epoch == state.epoch && state.phase == PH_VERDICT) begin
+      unique case (output_retry_verdict.verdict)
+        VERDICT_OK:  state = end_job(state, ST_OK);
+        VERDICT_DMA: state = end_job(state, ST_DMA_ERROR);
+        default:     state = next_stage(state, ST_CRC_MISMATCH);
+      endcase
+    end
+
+    // stopped ready entry dropped by the scheduler
+    if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID && state.phase == PH_QUEUED
+        && state.stop_pending) begin
+      state = end_job(state, state.stop_status);
+    end
+
+    // watchdog and queue abort
+    if (expire) begin
+      state.armed = 1'b0;
+      state = stop_job(state, ST_TIMEOUT);
+    end
+    if (sched_retry_abort[state.job_queue]) begin
+      state = stop_job(state, ST_ABORTED);
+    end
+
+    // work handed on
+    if (ready_pick_fire && ready_pick_slot == SLOT_ID) begin
+      state.ready_pending = 1'b0;
+    end
+    if (stop_pick_fire && stop_pick_slot == SLOT_ID) begin
+      state.stop_sent = 1'b1;
+    end
+    if (clear_pick_fire && clear_pick_slot == SLOT_ID) begin
+      state.clear_pending = 1'b0;
+    end
+    if (end_pick_fire && end_pick_slot == SLOT_ID) begin
+      state.end_pending = 1'b0;
+    end
+    if (output_retry_end_done_valid && output_retry_end_done_slot == SLOT_ID && state.ended) begin
+      state.record_done = 1'b1;
+    end
+    if (release_pick_valid && release_pick_slot == SLOT_ID) begin
+      state.phase = PH_IDLE;
+      state.ended = 1'b0;
+      state.owned = 1'b0;
+    end
+
+    state_next = state;
+  end
+
+endmodule

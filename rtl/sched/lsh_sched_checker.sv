@@ -1,0 +1,123 @@
+// =============================================================================
+// lsh_sched_checker.sv : scheduler assertions
+// =============================================================================
+
+module lsh_sched_checker
+  import lsh_pkg::*;
+#(
+    parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          sched_intake_pop,
+    input logic                          sched_retry_admit_valid,
+    input lsh_admit_t                    sched_retry_admit,
+    input logic                          retry_sched_ready_valid,
+    input lsh_job_ctx_t                  retry_sched_ready,
+    input logic                          retry_sched_release_valid,
+    input logic         [    SLOT_W-1:0] retry_sched_release_slot,
+    input logic                          sched_engine_dispatch_valid[NUM_ENGINES],
+    input logic                          engine_sched_dispatch_ready[NUM_ENGINES],
+    input lsh_job_ctx_t                  sched_engine_dispatch      [NUM_ENGINES],
+    input logic         [SLOT_CNT_W-1:0] sched_regs_slots_used,
+    input logic         [ NUM_SLOTS-1:0] slot_free_q,
+    input logic                          admit_commit,
+    input logic         [    SLOT_W-1:0] admit_slot,
+    input logic         [ NUM_SLOTS-1:0] on_list_q,
+    input logic         [ NUM_SLOTS-1:0] cancelled_q,
+    input logic         [NUM_QUEUES-1:0] list_valid_q,
+    input logic         [    SLOT_W-1:0] list_head_q                [ NUM_QUEUES],
+    input logic         [    SLOT_W-1:0] list_tail_q                [ NUM_QUEUES],
+    input logic         [SLOT_CNT_W-1:0] queue_held_q               [ NUM_QUEUES],
+    input lsh_qcfg_t                     regs_sched_qcfg            [ NUM_QUEUES]
+);
+
+  // ===========================================================================
+  // Slot allocation
+  // ===========================================================================
+
+  a_admit_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) admit_commit |-> slot_free_q[admit_slot]);
+
+  a_release_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_sched_release_valid |-> !slot_free_q[retry_sched_release_slot]);
+
+  a_pop_with_admit :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_intake_pop == sched_retry_admit_valid);
+
+  a_slots_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_regs_slots_used == SLOT_CNT_W'(NUM_SLOTS - $countones(
+      slot_free_q
+  )));
+
+  logic [SLOT_CNT_W-1:0] held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held_total = held_total + queue_held_q[q];
+    end
+  end
+
+  a_held_total :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total == sched_regs_slots_used);
+
+  // ===========================================================================
+  // Ready lists
+  // ===========================================================================
+
+  a_ready_of_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_sched_ready_valid |-> !slot_free_q[retry_sched_ready.jid.slot]
+        && !on_list_q[retry_sched_ready.jid.slot]);
+
+  a_cancel_on_list :
+  assert property (@(posedge clk) disable iff (!rst_n) (cancelled_q & ~on_list_q) == '0);
+
+  a_listed_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (on_list_q & slot_free_q) == '0);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    a_list_ends_listed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      list_valid_q[q] |-> on_list_q[list_head_q[q]] && on_list_q[list_tail_q[q]]);
+  end
+
+  // ===========================================================================
+  // Dispatch handshake
+  // ===========================================================================
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    lsh_job_ctx_t dispatch_ctx;
+    assign dispatch_ctx = sched_engine_dispatch[e];
+
+    a_dispatch_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_engine_dispatch_valid[e] && !engine_sched_dispatch_ready[e] |=>
+        sched_engine_dispatch_valid[e] && $stable(
+        dispatch_ctx
+    ));
+
+    a_dispatch_held_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_engine_dispatch_valid[e] |-> !slot_free_q[dispatch_ctx.jid.slot]);
+  end
+
+  // ===========================================================================
+  // Caps
+  // ===========================================================================
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_cap
+    c_queue_at_cap :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      queue_held_q[q] != '0 && queue_held_q[q] == regs_sched_qcfg[q].cap);
+  end
+
+  // admission message fields stay within range
+  a_admit_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_retry_admit_valid |-> int'(sched_retry_admit.slot) < NUM_SLOTS);
+
+endmodule

@@ -1,0 +1,298 @@
+// =============================================================================
+// lsh_sched_wdrr.sv : deficit round robin charged in engine cycles
+// =============================================================================
+
+module lsh_sched_wdrr
+  import lsh_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // overrides the package size for reduced builds
+    parameter  int NUM_ENGINES  = lsh_pkg::NUM_ENGINES,
+    /* verilator lint_on VARHIDDEN */
+    parameter  int ITER_CYCLES  = 512,
+    parameter  int FILL_CYCLES  = 256,
+    localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Settings
+    input logic               regs_all_tbl_wr_valid,
+    input lsh_tbl_wr_t        regs_all_tbl_wr,
+    input logic               regs_all_active_bank,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // caps and reservations belong to admission
+    input lsh_qcfg_t          regs_sched_qcfg      [NUM_QUEUES],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [15:0] regs_sched_quantum,
+
+    // Queues with a job to dispatch, and queues holding any ready entry
+    input logic [NUM_QUEUES-1:0] queue_backlog,
+    input logic [NUM_QUEUES-1:0] queue_listed,
+
+    // Pick
+    input  logic               pick_enable,
+    output logic               grant_valid,
+    output logic [QUEUE_W-1:0] grant_queue,
+
+    // Charge when the job's context is read, refund when its decode ends
+    input logic                            fetch_valid,
+    input logic         [ENGINE_IDX_W-1:0] fetch_engine,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the charge needs only the queue, bank and profile
+    input lsh_job_ctx_t                    fetch_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                            engine_sched_end_valid [NUM_ENGINES],
+    input logic         [     CYCLE_W-1:0] engine_sched_end_cycles[NUM_ENGINES]
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int NUM_BANKS = 2;
+  localparam int CHARGE_W = CYCLE_W;
+  localparam int CREDIT_W = 8 + 16;
+  localparam int DEFICIT_W = CREDIT_W + 2;
+  localparam int PENDING_DEPTH = 4;
+  localparam int PENDING_W = $clog2(PENDING_DEPTH);
+  localparam int PROFILE_WORDS_W = 2;
+
+  // ===========================================================================
+  // Capped-decode charge of every profile
+  // ===========================================================================
+
+  logic [   ITER_W-1:0] profile_cap_q     [NUM_BANKS][NUM_PROFILES];
+  logic [ CHARGE_W-1:0] charge_max_q;
+  logic                 cap_write;
+  logic [PROFILE_W-1:0] cap_write_profile;
+
+  assign cap_write = regs_all_tbl_wr_valid && regs_all_tbl_wr.table_id == TBL_PROFILE
+      && regs_all_tbl_wr.index[PROFILE_WORDS_W-1:0] == '0;
+  assign cap_write_profile = regs_all_tbl_wr.index[PROFILE_WORDS_W+:PROFILE_W];
+
+  // Caps start at the largest value so that a charge is never too small.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int p = 0; p < NUM_PROFILES; p++) begin
+          profile_cap_q[b][p] <= ITER_W'(MAX_ITER);
+        end
+      end
+    end else if (cap_write) begin
+      profile_cap_q[regs_all_tbl_wr.bank][cap_write_profile] <= regs_all_tbl_wr.data[ITER_W-1:0];
+    end
+  end
+
+  function automatic logic [CHARGE_W-1:0] capped_decode(input logic [ITER_W-1:0] cap);
+    return CHARGE_W'(cap) * CHARGE_W'(ITER_CYCLES) + CHARGE_W'(FILL_CYCLES);
+  endfunction
+
+  // longest profile of the active bank
+  logic [ITER_W-1:0] cap_max;
+
+  always_comb begin
+    cap_max = '0;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      if (profile_cap_q[regs_all_active_bank][p] > cap_max) begin
+        cap_max = profile_cap_q[regs_all_active_bank][p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_max_q <= capped_decode(ITER_W'(MAX_ITER));
+    end else begin
+      charge_max_q <= capped_decode(cap_max);
+    end
+  end
+
+  // ===========================================================================
+  // Charge and refund
+  // ===========================================================================
+
+  logic                  charge_valid_q;
+  logic [   QUEUE_W-1:0] charge_queue_q;
+  logic [  CHARGE_W-1:0] charge_q;
+  logic [NUM_QUEUES-1:0] charge_pending;
+  logic [NUM_QUEUES-1:0] picked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid_q <= 1'b0;
+      charge_queue_q <= '0;
+      charge_q       <= '0;
+    end else begin
+      charge_valid_q <= fetch_valid;
+      if (fetch_valid) begin
+        charge_queue_q <= fetch_ctx.queue;
+        charge_q       <= capped_decode(profile_cap_q[fetch_ctx.bank][fetch_ctx.profile]);
+      end
+    end
+  end
+
+  // A queue sits out the picks until its charge has landed, so one credit
+  // can never start two decodes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked_q <= '0;
+    end else begin
+      picked_q <= '0;
+      if (grant_valid && pick_enable) begin
+        picked_q[grant_queue] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    charge_pending = picked_q;
+    if (fetch_valid) begin
+      charge_pending[fetch_ctx.queue] = 1'b1;
+    end
+    if (charge_valid_q) begin
+      charge_pending[charge_queue_q] = 1'b1;
+    end
+  end
+
+  logic [ENGINE_IDX_W-1:0] fetch_engine_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_engine_q <= '0;
+    end else if (fetch_valid) begin
+      fetch_engine_q <= fetch_engine;
+    end
+  end
+
+  // charges in flight per engine, oldest first, one per dispatched job
+  logic [ QUEUE_W-1:0] pending_queue_q [NUM_ENGINES] [PENDING_DEPTH];
+  logic [CHARGE_W-1:0] pending_charge_q[NUM_ENGINES] [PENDING_DEPTH];
+  logic [ PENDING_W:0] pending_count_q [NUM_ENGINES];
+  logic [ QUEUE_W-1:0] refund_queue    [NUM_ENGINES];
+  logic [CHARGE_W-1:0] refund          [NUM_ENGINES];
+  logic                refund_valid    [NUM_ENGINES];
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    logic                 push;
+    logic                 pop;
+    logic [PENDING_W-1:0] write_index;
+
+    assign push = charge_valid_q && fetch_engine_q == ENGINE_IDX_W'(e);
+    assign pop = engine_sched_end_valid[e] && pending_count_q[e] != '0;
+    assign write_index = PENDING_W'(pending_count_q[e] - (PENDING_W + 1)'(pop));
+
+    // unused part of the charge
+    assign refund_valid[e] = pop;
+    assign refund_queue[e] = pending_queue_q[e][0];
+    assign refund[e] = (engine_sched_end_cycles[e] < pending_charge_q[e][0])
+        ? pending_charge_q[e][0] - engine_sched_end_cycles[e] : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_count_q[e] <= '0;
+        for (int k = 0; k < PENDING_DEPTH; k++) begin
+          pending_queue_q[e][k]  <= '0;
+          pending_charge_q[e][k] <= '0;
+        end
+      end else begin
+        if (pop) begin
+          for (int k = 0; k < PENDING_DEPTH - 1; k++) begin
+            pending_queue_q[e][k]  <= pending_queue_q[e][k+1];
+            pending_charge_q[e][k] <= pending_charge_q[e][k+1];
+          end
+        end
+        if (push) begin
+          pending_queue_q[e][write_index]  <= charge_queue_q;
+          pending_charge_q[e][write_index] <= charge_q;
+        end
+        pending_count_q[e] <= pending_count_q[e] + (PENDING_W + 1)'(push) - (PENDING_W + 1)'(pop);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Deficits
+  // ===========================================================================
+
+  logic signed [ DEFICIT_W-1:0] deficit_q [NUM_QUEUES];
+  logic        [  CREDIT_W-1:0] credit_q  [NUM_QUEUES];
+  logic        [NUM_QUEUES-1:0] eligible;
+  logic                         replenish;
+
+  // weight times quantum, one cycle behind the registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_q[q] <= CREDIT_W'(regs_sched_qcfg[q].weight) * CREDIT_W'(regs_sched_quantum);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      eligible[q] = queue_backlog[q] && !deficit_q[q][DEFICIT_W-1] && !charge_pending[q];
+    end
+  end
+
+  // every backlogged queue gains its credit when none of them may go
+  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending);
+
+  logic signed [DEFICIT_W-1:0] deficit_next[NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      deficit_next[q] = deficit_q[q];
+      if (charge_valid_q && charge_queue_q == QUEUE_W'(q)) begin
+        deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (refund_valid[e] && refund_queue[e] == QUEUE_W'(q)) begin
+          deficit_next[q] = deficit_next[q] + DEFICIT_W'(refund[e]);
+        end
+      end
+      if (replenish && queue_backlog[q]) begin
+        deficit_next[q] = deficit_next[q] + DEFICIT_W'(credit_q[q]);
+      end
+
+      // an empty queue keeps only a debt, and credit never passes one decode
+      if (!queue_listed[q] && !charge_pending[q] && deficit_next[q] > 0) begin
+        deficit_next[q] = '0;
+      end else if (deficit_next[q] > $signed(DEFICIT_W'(charge_max_q))) begin
+        deficit_next[q] = DEFICIT_W'(charge_max_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        deficit_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        deficit_q[q] <= deficit_next[q];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pick among eligible queues
+  // ===========================================================================
+
+  lsh_sched_rr #(
+      .N(NUM_QUEUES)
+  ) u_rr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible),
+      .advance    (pick_enable),
+      .grant_valid(grant_valid),
+      .grant_index(grant_queue)
+  );
+
+endmodule

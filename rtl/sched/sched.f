@@ -1,0 +1,3 @@
+rtl/sched/lsh_sched_rr.sv
+rtl/sched/lsh_sched_wdrr.sv
+rtl/sched/lsh_sched.sv
