@@ -13,7 +13,7 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab sim mutants model synth clean FORCE
+.PHONY: all lint test elab sim mutants model synth accuracy clean FORCE
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -73,6 +73,10 @@ $(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
 	      +verilator+rand+reset+2 $($*_ARGS) > $@.log 2>&1 \
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* verilator: $$(cat $@)"
+
+# Decoding accuracy of the bit-exact model against the floating-point bar
+accuracy:
+	$(PYTHON) dv/model/accuracy.py --count 2000
 
 # =============================================================================
 # Mutants: deliberate one-line faults, each applied to a copy of the RTL
