@@ -262,7 +262,7 @@ module tb_sched_retry;
     return EV_CONV_DMA;
   endfunction
 
-  // walk a script the way the specification describes it
+  // expected record: walk the script through the retry table
   task automatic make_job(input int tag);
     int length;
     int stage;

@@ -9,7 +9,10 @@ module lsh_retry_checker
     input logic                      clk,
     input logic                      rst_n,
     input logic                      sched_retry_admit_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the slot is all the checker needs
     input lsh_admit_t                sched_retry_admit,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                      retry_sched_release_valid,
     input logic         [SLOT_W-1:0] retry_sched_release_slot,
     input logic         [RCMD_W-1:0] m_axis_rcmd_tdata,
@@ -101,7 +104,10 @@ module lsh_retry_checker
   // Read commands
   // ===========================================================================
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the tag and strobe are checked here
   lsh_rcmd_t command;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign command = lsh_rcmd_t'(m_axis_rcmd_tdata);
 
   a_rcmd_stable :

@@ -72,7 +72,7 @@ module lsh_retry_slot
   localparam logic [SLOT_W-1:0] SLOT_ID = SLOT_W'(SLOT);
 
   // ===========================================================================
-  // Slot-state helpers
+  // Slot-state functions
   // ===========================================================================
 
   function automatic slot_state_t end_job(input slot_state_t state, input lsh_status_e status);
