@@ -5,7 +5,7 @@
 module lsh_top
   import lsh_pkg::*;
 #(
-    parameter int NUM_ENGINES_BUILT = 1
+    parameter int NUM_ENGINES_BUILT = 2
 ) (
     input logic clk,
     input logic rst_n,
