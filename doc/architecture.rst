@@ -52,38 +52,38 @@ data appears one cycle after the read enable.
 lsh_regs decodes s_axil and holds the control registers. Table writes leave
 on one broadcast bus, taken by every receiver in the cycle it is valid.
 
-============================== ===== ===================== =====================================
-Signal                         Dir   Type                  Meaning
-============================== ===== ===================== =====================================
-regs_all_tbl_wr_valid          out   logic                 table write
-regs_all_tbl_wr                out   lsh_tbl_wr_t          table, bank, index, data
-regs_all_enable                out   logic                 CTRL.ENABLE
-regs_all_disabled              out   logic                 STATUS.DISABLED
-regs_all_active_bank           out   logic                 ACTIVE_BANK
-regs_sched_queue_enable        out   [NUM_QUEUES-1:0]      QUEUE_ENABLE
-regs_sched_qcfg                out   lsh_qcfg_t [NUM_QUEUES] QCFG
-regs_sched_quantum             out   [15:0]                QUANTUM
-regs_retry_watchdog            out   [31:0]                WATCHDOG
-regs_intake_ring_base          out   [ADDR_W-1:0]          RING_BASE
-regs_intake_ring_size          out   [3:0]                 RING_SIZE
-regs_intake_ring_cons          out   [15:0]                RING_CONS
-regs_intake_ring_clear         out   logic                 pulse: RING_BASE or RING_SIZE written
-regs_intake_coalesce           out   [31:0]                IRQ_COALESCE
-intake_regs_ring_prod          in    [15:0]                RING_PROD
-intake_regs_irq_completion     in    logic                 pulse: set IRQ_STATUS.COMPLETION
-intake_regs_busy               in    logic                 a rejected descriptor awaits its record
-sched_regs_slots_used          in    [SLOT_CNT_W-1:0]      slots allocated
-retry_regs_bank_use            in    [SLOT_CNT_W-1:0] [2]  jobs holding each bank
-output_regs_busy               in    logic                 a record is waiting or in flight
-output_regs_count_valid        in    logic                 a record was written
-output_regs_count              in    lsh_count_t           queue, iterations, decodes, failed
-regs_sched_abort_set           out   [NUM_QUEUES-1:0]      pulse: QUEUE_ABORT bit written
-sched_regs_abort_done          in    [NUM_QUEUES-1:0]      pulse: abort of the queue finished
-regs_retry_commit              out   logic                 pulse: ACTIVE_BANK flipped
-regs_intake_queue_enable       out   [NUM_QUEUES-1:0]      QUEUE_ENABLE less queues under abort
-<unit>_regs_event_valid        in    logic                 one per unit, an array for the engines
-<unit>_regs_event              in    lsh_event_t           unit, slot, code
-============================== ===== ===================== =====================================
+============================== ===== ============================ =======================================
+Signal                         Dir   Type                         Meaning
+============================== ===== ============================ =======================================
+regs_all_tbl_wr_valid          out   logic                        table write
+regs_all_tbl_wr                out   lsh_tbl_wr_t                 table, bank, index, data
+regs_all_enable                out   logic                        CTRL.ENABLE
+regs_all_disabled              out   logic                        STATUS.DISABLED
+regs_all_active_bank           out   logic                        ACTIVE_BANK
+regs_sched_queue_enable        out   [NUM_QUEUES-1:0]             QUEUE_ENABLE
+regs_sched_qcfg                out   lsh_qcfg_t [NUM_QUEUES]      QCFG
+regs_sched_quantum             out   [15:0]                       QUANTUM
+regs_retry_watchdog            out   [31:0]                       WATCHDOG
+regs_intake_ring_base          out   [ADDR_W-1:0]                 RING_BASE
+regs_intake_ring_size          out   [3:0]                        RING_SIZE
+regs_intake_ring_cons          out   [15:0]                       RING_CONS
+regs_intake_ring_clear         out   logic                        pulse: RING_BASE or RING_SIZE written
+regs_intake_coalesce           out   [31:0]                       IRQ_COALESCE
+intake_regs_ring_prod          in    [15:0]                       RING_PROD
+intake_regs_irq_completion     in    logic                        pulse: set IRQ_STATUS.COMPLETION
+intake_regs_busy               in    logic                        a rejected descriptor awaits its record
+sched_regs_slots_used          in    [SLOT_CNT_W-1:0]             slots allocated
+retry_regs_bank_use            in    [SLOT_CNT_W-1:0] [2]         jobs holding each bank
+output_regs_busy               in    logic                        a record is waiting or in flight
+output_regs_count_valid        in    logic                        a record was written
+output_regs_count              in    lsh_count_t                  queue, iterations, decodes, failed
+regs_sched_abort_set           out   [NUM_QUEUES-1:0]             pulse: QUEUE_ABORT bit written
+sched_regs_abort_done          in    [NUM_QUEUES-1:0]             pulse: abort of the queue finished
+regs_retry_commit              out   logic                        pulse: ACTIVE_BANK flipped
+regs_intake_queue_enable       out   [NUM_QUEUES-1:0]             QUEUE_ENABLE less queues under abort
+<unit>_regs_event_valid        in    logic                        one per unit, an array for the engines
+<unit>_regs_event              in    lsh_event_t                  unit, slot, code
+============================== ===== ============================ =======================================
 
 3.2 Intake
 ----------
@@ -118,22 +118,34 @@ lsh_sched owns the free slots. Admission pops the descriptor and the slot and
 sends the job-table write in one cycle. Ready jobs wait on per-queue lists
 until an engine takes them.
 
-============================== ===== ===================== =====================================
-Signal                         Dir   Type                  Meaning
-============================== ===== ===================== =====================================
-sched_retry_admit_valid        out   logic                 pulse: job admitted
-sched_retry_admit              out   lsh_admit_t           slot, bank, descriptor
-retry_sched_ready_valid        in    logic                 pulse: job ready for decode
+============================== ===== =========================== =======================================
+Signal                         Dir   Type                        Meaning
+============================== ===== =========================== =======================================
+sched_retry_admit_valid        out   logic                       pulse: job admitted
+sched_retry_admit              out   lsh_admit_t                 slot, bank, descriptor
+retry_sched_ready_valid        in    logic                       pulse: job ready for decode
 retry_sched_ready              in    lsh_job_ctx_t
-retry_sched_release_valid      in    logic                 pulse: slot free
+retry_sched_release_valid      in    logic                       pulse: slot free
 retry_sched_release_slot       in    [SLOT_W-1:0]
-sched_engine_dispatch_valid    out   logic [NUM_ENGINES]   job into the engine's idle bank
+sched_engine_dispatch_valid    out   logic [NUM_ENGINES]         job into the engine's idle bank
 engine_sched_dispatch_ready    in    logic [NUM_ENGINES]
 sched_engine_dispatch          out   lsh_job_ctx_t [NUM_ENGINES]
-engine_sched_start_valid       in    logic [NUM_ENGINES]   pulse: decode started
-engine_sched_end_valid         in    logic [NUM_ENGINES]   pulse: decode ended
+engine_sched_start_valid       in    logic [NUM_ENGINES]         pulse: decode started
+engine_sched_end_valid         in    logic [NUM_ENGINES]         pulse: decode ended
 engine_sched_end_cycles        in    [CYCLE_W-1:0] [NUM_ENGINES]
-============================== ===== ===================== =====================================
+sched_retry_admit_abort        out   logic                       with admit: end the job ABORTED at once
+sched_retry_abort              out   [NUM_QUEUES-1:0]            queues under abort
+retry_sched_stop_valid         in    logic                       pulse: stop the job on a ready list
+retry_sched_stop_slot          in    [SLOT_W-1:0]
+sched_retry_drop_valid         out   logic                       pulse: stopped ready entry removed
+sched_retry_drop_slot          out   [SLOT_W-1:0]
+============================== ===== =========================== =======================================
+
+Dispatch is weighted deficit round robin. A dispatch charges the queue
+cap x ITER_CYCLES + FILL_CYCLES engine cycles (parameters of lsh_sched, 512
+and 256), and the unused part is refunded at engine_sched_end. The scheduler
+keeps its own copy of the profile caps from the table bus. Revocation is not
+built, so sched_engine_revoke_valid is held low.
 
 3.4 Retry sequencer
 -------------------
@@ -143,26 +155,26 @@ decides every stage outcome. It releases a slot when the job has ended, the
 record is written, the engines and the assembler have let it go and no read
 is outstanding.
 
-============================== ===== ===================== =====================================
-Signal                         Dir   Type                  Meaning
-============================== ===== ===================== =====================================
-retry_assembler_expect_valid   out   logic                 pulse: stage reads issued
-retry_assembler_expect         out   lsh_expect_t          {epoch, slot}, strobe mask
-assembler_retry_pkt_valid      in    logic                 pulse: a packet ended
+============================== ===== ============================== =====================================
+Signal                         Dir   Type                           Meaning
+============================== ===== ============================== =====================================
+retry_assembler_expect_valid   out   logic                          pulse: stage reads issued
+retry_assembler_expect         out   lsh_expect_t                   {epoch, slot}, strobe mask
+assembler_retry_pkt_valid      in    logic                          pulse: a packet ended
 assembler_retry_pkt            in    lsh_pkt_report_t
-assembler_retry_done_valid     in    logic                 pulse: all expected packets ended
+assembler_retry_done_valid     in    logic                          pulse: all expected packets ended
 assembler_retry_done           in    lsh_sense_done_t
 engine_retry_result_valid      in    logic [NUM_ENGINES]
 retry_engine_result_ready      out   logic [NUM_ENGINES]
 engine_retry_result            in    lsh_dec_result_t [NUM_ENGINES]
-output_retry_verdict_valid     in    logic                 pulse: CRC and write outcome
+output_retry_verdict_valid     in    logic                          pulse: CRC and write outcome
 output_retry_verdict           in    lsh_verdict_t
-retry_output_end_valid         out   logic                 job end for its record
+retry_output_end_valid         out   logic                          job end for its record
 retry_output_end_ready         in    logic
 retry_output_end               out   lsh_job_end_t
-output_retry_end_done_valid    in    logic                 pulse: record written
+output_retry_end_done_valid    in    logic                          pulse: record written
 output_retry_end_done_slot     in    [SLOT_W-1:0]
-============================== ===== ===================== =====================================
+============================== ===== ============================== =====================================
 
 3.5 Assembler and codeword buffer
 ---------------------------------
@@ -176,23 +188,23 @@ before it. In each bank the write lane wins, then the assembler read, then
 the engines in turn. A row whose merge read failed its parity check is
 written back poisoned, so the engine load reports the error.
 
-============================== ===== ===================== =====================================
-Signal                         Dir   Type                  Meaning
-============================== ===== ===================== =====================================
-assembler_cwbuf_req_valid      out   logic                 merge read of one row
+============================== ===== =========================== =====================================
+Signal                         Dir   Type                        Meaning
+============================== ===== =========================== =====================================
+assembler_cwbuf_req_valid      out   logic                       merge read of one row
 cwbuf_assembler_req_ready      in    logic
-assembler_cwbuf_req            out   lsh_buf_req_t         write is 0 on this lane
-assembler_cwbuf_wr_valid       out   logic                 write of one row, never stalled
+assembler_cwbuf_req            out   lsh_buf_req_t               write is 0 on this lane
+assembler_cwbuf_wr_valid       out   logic                       write of one row, never stalled
 assembler_cwbuf_wr             out   lsh_buf_req_t
-assembler_cwbuf_wr_poison      out   logic                 store the row with bad parity
-cwbuf_assembler_rsp_valid      in    logic                 read data
+assembler_cwbuf_wr_poison      out   logic                       store the row with bad parity
+cwbuf_assembler_rsp_valid      in    logic                       read data
 cwbuf_assembler_rsp            in    lsh_buf_rsp_t
-engine_cwbuf_req_valid         in    logic [NUM_ENGINES]   read of one row
+engine_cwbuf_req_valid         in    logic [NUM_ENGINES]         read of one row
 cwbuf_engine_req_ready         out   logic [NUM_ENGINES]
 engine_cwbuf_req               in    lsh_buf_req_t [NUM_ENGINES]
 cwbuf_engine_rsp_valid         out   logic [NUM_ENGINES]
 cwbuf_engine_rsp               out   lsh_buf_rsp_t [NUM_ENGINES]
-============================== ===== ===================== =====================================
+============================== ===== =========================== =====================================
 
 3.6 Engine
 ----------
@@ -201,9 +213,9 @@ lsh_engine takes a job into its idle APP bank, loads it, decodes it when the
 active bank is free, reports the result and unloads the hard decisions of a
 converged decode. Its table copies are written from the register bus.
 
-============================== ===== ===================== =====================================
+============================== ===== ===================== ==========================================
 Signal                         Dir   Type                  Meaning
-============================== ===== ===================== =====================================
+============================== ===== ===================== ==========================================
 regs_all_tbl_wr_valid          in    logic                 table write (code, LLR, schedule, profile)
 regs_all_tbl_wr                in    lsh_tbl_wr_t
 sched_engine_dispatch_valid    in    logic                 job into the idle bank
@@ -232,7 +244,7 @@ engine_output_unload_last      out   logic                 column 131
 engine_output_unload_hdr       out   lsh_unload_hdr_t      job, with every beat
 engine_regs_event_valid        out   logic
 engine_regs_event              out   lsh_event_t
-============================== ===== ===================== =====================================
+============================== ===== ===================== ==========================================
 
 The result of a decode is sent when the decode ends. Its unsat field is U of
 the last iteration that ran all 16 layers (0 for a stop on layer 15), and
@@ -256,4 +268,11 @@ decode end drains the pipeline for at least three cycles plus the Q FIFO.
 
 lsh_output stages each unload, checks the CRC, writes the data of a good
 decode and returns the verdict after the last B response. It then writes
-the record of every job end and every rejected descriptor.
+the record of every job end and every rejected descriptor. Every unloaded job
+gets a verdict, and a job end is held while its slot still has data staged
+or in flight. Records are written one at a time, each after the B response of
+the one before.
+
+The output's connections are listed in the tables of sections 3.2, 3.4 and
+3.6. Its own ports to the register block are output_regs_count,
+output_regs_busy and its event port.

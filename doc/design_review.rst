@@ -17,13 +17,13 @@ R1   A pair stalled by the interlock had         high     Each APP bank keeps it
      taken its column rotation before the                 and the shift is formed when the interlock
      stall, and shifted data written since                releases the pair.
      in another rotation.
-R2   After an early stop the next decode         high     Every decode end clears the pending bits     engine_early_stop
+R2   After an early stop the next decode         high     Every decode end clears the pending bits     engine_midstop
      stalled on pending bits, or popped Q                 and flushes the Q FIFO and the reads in
      values left by squashed writes.                      flight.
-R3   A watchdog expiry freed the slot while      high     Expiry acts as an abort of the one job,      not yet covered
+R3   A watchdog expiry freed the slot while      high     Expiry acts as an abort of the one job,      top_cex_ready_timeout
      a ready entry or a decode still named                messages carry {epoch, slot}, and a slot is
      it, so the next job got a stale result.              freed only when every unit has released it.
-R4   A slot freed with reads outstanding took    high     A slot leaves the free set only when its     top_late_sense
+R4   A slot freed with reads outstanding took    high     A slot leaves the free set only when its     top_cex_packet_in_flight
      a late packet into the next job once the             outstanding read count is zero. Sense data
      epoch had wrapped.                                   is dropped while the block is disabled.
 R5   Two pointer copies that differ cannot       high     Each FIFO also keeps its occupancy count,    fifo_dup
@@ -33,11 +33,11 @@ R6   A history-cache stage from another page     high     Entries carry the page
      type's table pointed past the job's                  limited to the last stage and the walk
      table, and a hit skipped early stages                wraps, with one decode per stage.
      for good.
-R7   A restart from the stage checkpoint         high     Each FSM recovers only its job in hand from  not yet covered
+R7   A restart from the stage checkpoint         high     Each FSM recovers only its job in hand from  sched_retry_faults
      after the job had ended wrote its data               a per-unit checkpoint, admission commits in
      twice, and an interrupted admission                  one cycle, and the job end is idempotent.
      lost its job.
-R8   An uncharged prefetch let one credit        medium   A dispatch into the idle bank charges one    not yet covered
+R8   An uncharged prefetch let one credit        medium   A dispatch into the idle bank charges one    sched_retry_fair
      start two decodes.                                   capped decode, refunded on revoke.
 R9   Holding writes until a layer's status       medium   Flips are found in the Update stage and      engine_throughput
      was known cost a bubble per layer.                   writes pass a fixed delay, so a stop
