@@ -6,6 +6,7 @@ BUILD   ?= build
 SEED    ?= 1
 PYTHON  ?= python3
 SIMS    ?= poppy verilator
+MUTANT_JOBS ?= 4
 RESULTS := $(BUILD)/results
 TOP_F   := rtl/top/lsh_top.f
 
@@ -83,7 +84,8 @@ accuracy:
 # =============================================================================
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS) --known dv/known_issues.txt
 
 # =============================================================================
 # Elaboration and synthesis

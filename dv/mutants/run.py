@@ -18,6 +18,7 @@ import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 # =============================================================================
 # Table and test lookup
@@ -170,6 +171,8 @@ def main():
     parser.add_argument("--unit", help="only the mutants of this unit")
     parser.add_argument("--work-dir", default="build/mutants")
     parser.add_argument("--timeout", type=float, default=900.0, help="seconds per mutant")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--known", help="known-issues list whose 'mutant NNN:' lines are open survivors")
     args = parser.parse_args()
 
     rows = read_table(args.csv)
@@ -183,11 +186,13 @@ def main():
     file_lists = test_file_lists()
     os.makedirs(args.work_dir, exist_ok=True)
     outcomes = []
-    for row in rows:
-        outcome, elapsed = run_one(row, args, file_lists)
-        outcomes.append((row, outcome))
-        print(f"{row['id']} {row['unit']:12} {row['test']:20} {outcome:9} {elapsed:6.1f} s",
-              flush=True)
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        runs = [(row, pool.submit(run_one, row, args, file_lists)) for row in rows]
+        for row, future in runs:
+            outcome, elapsed = future.result()
+            outcomes.append((row, outcome))
+            print(f"{row['id']} {row['unit']:12} {row['test']:20} {outcome:9} {elapsed:6.1f} s",
+                  flush=True)
 
     summary = os.path.join(args.work_dir, f"results.{args.sim}.csv")
     with open(summary, "w", encoding="utf-8", newline="") as handle:
@@ -200,7 +205,24 @@ def main():
     for _, outcome in outcomes:
         counts[outcome] = counts.get(outcome, 0) + 1
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    sys.exit(0 if counts.get("killed", 0) == len(outcomes) else 1)
+
+    # A survivor listed as a known issue is reported, not failed; anything
+    # that did not run to a verdict always fails.
+    known = set()
+    if args.known:
+        with open(args.known, encoding="utf-8") as handle:
+            for line in handle:
+                match = re.match(r"^mutant (\d+):", line)
+                if match:
+                    known.add(match.group(1))
+    unexpected = [row["id"] for row, outcome in outcomes
+                  if outcome != "killed" and not (outcome == "survived" and row["id"] in known)]
+    for row, outcome in outcomes:
+        if outcome == "survived" and row["id"] in known:
+            print(f"known survivor: {row['id']}")
+    if unexpected:
+        print("not killed: " + " ".join(unexpected))
+    sys.exit(1 if unexpected else 0)
 
 
 if __name__ == "__main__":
