@@ -402,6 +402,302 @@ module tb_regs_map;
   endfunction
 
   // ===========================================================================
+  // Register model for split write channels
+  // ===========================================================================
+
+  localparam int MODEL_REGS = 4 + NUM_QUEUES;
+  localparam int MAX_BATCH = 8;
+
+  logic [31:0] model_value[MODEL_REGS];
+
+  // index of a modelled read-write register, -1 for any other address
+  function automatic int model_index(input logic [15:0] addr);
+    logic [15:0] offset;
+    offset = addr - A_QCFG;
+    case (addr)
+      A_WATCHDOG:     return 0;
+      A_QUANTUM:      return 1;
+      A_IRQ_COALESCE: return 2;
+      A_IRQ_ENABLE:   return 3;
+      default: begin
+        if ((addr >= A_QCFG) && (addr < A_QCFG + 16'(4 * NUM_QUEUES)) && (addr[1:0] == 2'b00)) begin
+          return 4 + int'(offset[15:2]);
+        end
+        return -1;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [31:0] model_field_mask(input int index);
+    case (index)
+      0:       return 32'hFFFF_FFFF;
+      1:       return 32'h0000_FFFF;
+      2:       return 32'hFFFF_FFFF;
+      3:       return 32'h0000_000F;
+      default: return 32'h003F_3FFF;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] model_address(input int index);
+    case (index)
+      0:       return A_WATCHDOG;
+      1:       return A_QUANTUM;
+      2:       return A_IRQ_COALESCE;
+      3:       return A_IRQ_ENABLE;
+      default: return A_QCFG + 16'(4 * (index - 4));
+    endcase
+  endfunction
+
+  task automatic model_reset();
+    model_value[0] = 32'h0;
+    model_value[1] = 32'd64;
+    model_value[2] = 32'h1;
+    model_value[3] = 32'h0;
+    for (int q = 0; q < NUM_QUEUES; q++) model_value[4+q] = 32'h0020_0001;
+  endtask
+
+  // applies one write to the model and returns the response it must get
+  function automatic logic [1:0] model_write(input logic [15:0] addr, input logic [31:0] data,
+                                             input logic [3:0] strb);
+    int          index;
+    logic [31:0] byte_mask;
+    logic [31:0] merged;
+    index = model_index(addr);
+    if (index < 0) return SLVERR;
+    for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = {8{strb[b]}};
+    merged = ((model_value[index] & ~byte_mask) | (data & byte_mask)) & model_field_mask(index);
+    if ((index >= 4) && ((merged[21:16] > 6'd32) || (merged[13:8] > 6'd32))) return SLVERR;
+    model_value[index] = merged;
+    return OKAY;
+  endfunction
+
+  // ===========================================================================
+  // Split write channels
+  // ===========================================================================
+
+  typedef enum int {
+    ORDER_TOGETHER,
+    ORDER_AW_FIRST,
+    ORDER_W_FIRST,
+    ORDER_RANDOM
+  } order_e;
+
+  typedef enum int {
+    BREADY_ALWAYS,
+    BREADY_RANDOM,
+    BREADY_STALL
+  } bready_e;
+
+  logic    [15:0] split_addr    [MAX_BATCH];
+  logic    [31:0] split_data    [MAX_BATCH];
+  logic    [ 3:0] split_strb    [MAX_BATCH];
+  logic    [ 1:0] split_resp    [MAX_BATCH];
+  int             split_aw_gap  [MAX_BATCH];
+  int             split_w_gap   [MAX_BATCH];
+  int             split_count;
+  bready_e        split_bready;
+  int             split_checked;
+
+  // Every response must follow both handshakes of its own write. The counts
+  // are taken at the sample point, so a handshake seen there is counted only
+  // after the response check of the same point.
+  int             aw_accepted;
+  int             w_accepted;
+  int             b_accepted;
+  logic           b_waiting;
+
+  always begin
+    @(negedge clk);
+    #0.5;
+    if (!rst_n) begin
+      aw_accepted = 0;
+      w_accepted  = 0;
+      b_accepted  = 0;
+      b_waiting   = 1'b0;
+    end else begin
+      if (s_axil_bvalid && !b_waiting) begin
+        if ((aw_accepted <= b_accepted) || (w_accepted <= b_accepted)) begin
+          fail($sformatf(
+               "write response %0d before its handshakes: %0d addresses, %0d data",
+               b_accepted,
+               aw_accepted,
+               w_accepted
+               ));
+        end
+      end
+      b_waiting = s_axil_bvalid && !s_axil_bready;
+      if (s_axil_awvalid && s_axil_awready) aw_accepted++;
+      if (s_axil_wvalid && s_axil_wready) w_accepted++;
+      if (s_axil_bvalid && s_axil_bready) b_accepted++;
+    end
+  end
+
+  task automatic split_drive_aw();
+    int   index;
+    int   wait_left;
+    logic taken;
+    index     = 0;
+    wait_left = split_aw_gap[0];
+    taken     = 1'b0;
+    while (index < split_count) begin
+      @(negedge clk);
+      if (taken) begin
+        s_axil_awvalid = 1'b0;
+        index++;
+        if (index < split_count) wait_left = split_aw_gap[index];
+      end
+      if ((index < split_count) && !s_axil_awvalid) begin
+        if (wait_left == 0) begin
+          s_axil_awaddr  = split_addr[index];
+          s_axil_awvalid = 1'b1;
+        end else begin
+          wait_left--;
+        end
+      end
+      #0.5;
+      taken = s_axil_awvalid && s_axil_awready;
+    end
+  endtask
+
+  task automatic split_drive_w();
+    int   index;
+    int   wait_left;
+    logic taken;
+    index     = 0;
+    wait_left = split_w_gap[0];
+    taken     = 1'b0;
+    while (index < split_count) begin
+      @(negedge clk);
+      if (taken) begin
+        s_axil_wvalid = 1'b0;
+        index++;
+        if (index < split_count) wait_left = split_w_gap[index];
+      end
+      if ((index < split_count) && !s_axil_wvalid) begin
+        if (wait_left == 0) begin
+          s_axil_wdata  = split_data[index];
+          s_axil_wstrb  = split_strb[index];
+          s_axil_wvalid = 1'b1;
+        end else begin
+          wait_left--;
+        end
+      end
+      #0.5;
+      taken = s_axil_wvalid && s_axil_wready;
+    end
+  endtask
+
+  task automatic split_take_b();
+    int stalled;
+    int stall_target;
+    stalled       = 0;
+    stall_target  = $urandom_range(3, 10);
+    split_checked = 0;
+    while (split_checked < split_count) begin
+      @(negedge clk);
+      case (split_bready)
+        BREADY_ALWAYS: s_axil_bready = 1'b1;
+        BREADY_RANDOM: s_axil_bready = 1'($urandom_range(0, 1));
+        default:       s_axil_bready = stalled >= stall_target;
+      endcase
+      #0.5;
+      if (s_axil_bvalid && !s_axil_bready) stalled++;
+      if (s_axil_bvalid && s_axil_bready) begin
+        if (s_axil_bresp !== split_resp[split_checked]) begin
+          fail($sformatf(
+               "split write %0d to 0x%04h: resp %b, expected %b",
+               split_checked,
+               split_addr[split_checked],
+               s_axil_bresp,
+               split_resp[split_checked]
+               ));
+        end
+        split_checked++;
+        stalled      = 0;
+        stall_target = $urandom_range(3, 10);
+      end
+    end
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  // one batch of writes with its own channel order and response backpressure
+  task automatic split_batch(input order_e order, input bready_e bready);
+    split_count  = $urandom_range(1, MAX_BATCH);
+    split_bready = bready;
+    for (int i = 0; i < split_count; i++) begin
+      int pick;
+      pick = $urandom_range(0, 19);
+      if (pick == 0) begin
+        split_addr[i] = (i % 2 == 0) ? 16'h002C : A_ID;
+      end else if (pick < 8) begin
+        split_addr[i] = model_address($urandom_range(0, 3));
+      end else begin
+        split_addr[i] = model_address(4 + $urandom_range(0, NUM_QUEUES - 1));
+      end
+      split_data[i] = $urandom();
+      if (model_index(split_addr[i]) >= 4) begin
+        // keep most QCFG values in range so that they land
+        split_data[i][21:16] = 6'($urandom_range(0, 34));
+        split_data[i][13:8]  = 6'($urandom_range(0, 34));
+      end
+      split_strb[i] = ($urandom_range(0, 2) == 0) ? 4'($urandom()) : 4'hF;
+      split_resp[i] = model_write(split_addr[i], split_data[i], split_strb[i]);
+      case (order)
+        ORDER_TOGETHER: begin
+          split_aw_gap[i] = 0;
+          split_w_gap[i]  = 0;
+        end
+        ORDER_AW_FIRST: begin
+          split_aw_gap[i] = 0;
+          split_w_gap[i]  = $urandom_range(3, 8);
+        end
+        ORDER_W_FIRST: begin
+          split_aw_gap[i] = $urandom_range(3, 8);
+          split_w_gap[i]  = 0;
+        end
+        default: begin
+          split_aw_gap[i] = $urandom_range(0, 6);
+          split_w_gap[i]  = $urandom_range(0, 6);
+        end
+      endcase
+    end
+
+    fork
+      split_drive_aw();
+      split_drive_w();
+      split_take_b();
+    join
+
+    // no response may follow the last one
+    repeat (6) begin
+      sample_point();
+      if (s_axil_bvalid) fail("write response without a write");
+    end
+    if ((aw_accepted != b_accepted) || (w_accepted != b_accepted)) begin
+      fail($sformatf(
+           "handshake counts: %0d addresses, %0d data, %0d responses",
+           aw_accepted,
+           w_accepted,
+           b_accepted
+           ));
+    end
+  endtask
+
+  task automatic model_check();
+    for (int index = 0; index < MODEL_REGS; index++) begin
+      rd(model_address(index), model_value[index]);
+    end
+    if (regs_retry_watchdog !== model_value[0]) fail("watchdog output after split writes");
+    if (regs_sched_quantum !== model_value[1][15:0]) fail("quantum output after split writes");
+    if (regs_intake_coalesce !== model_value[2]) fail("coalesce output after split writes");
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (regs_sched_qcfg[q] !== {model_value[4+q][21:16], model_value[4+q][13:8], model_value[4+q][7:0]})
+        fail($sformatf("qcfg %0d output after split writes", q));
+    end
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -765,6 +1061,20 @@ module tb_regs_map;
     rd(A_WATCHDOG, 32'h0);
     rd(A_ERR_COUNT, 32'h0);
     rd(A_QCOUNT + 16'h70, 32'h0);
+
+    // write address and data on their own schedules
+    model_reset();
+    model_check();
+    for (int batch = 0; batch < 48; batch++) begin
+      order_e  order;
+      bready_e bready;
+      order  = order_e'(batch % 4);
+      bready = bready_e'((batch / 4) % 3);
+      split_batch(order, bready);
+      model_check();
+    end
+    $display("split write channels: ok");
+
 
     if (errors == 0) $display("TEST PASSED");
     $finish;

@@ -1,0 +1,599 @@
+# =============================================================================
+# lsh_system.py : end-to-end transaction model of the block
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import lsh_code
+import lsh_decoder
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+NUM_QUEUES = 32
+QUEUE_DEPTH = 16
+NUM_SLOTS = 32
+NUM_PAGE_TYPES = 4
+NUM_PROFILES = 8
+MAX_STAGES = 16
+STROBES_OF_CODE = (0, 2, 4, 6)
+RECORD_BYTES = 32
+RESULT_BYTES = lsh_code.INFO_BYTES
+
+OK = 0
+UNCORRECTABLE = 1
+CRC_MISMATCH = 2
+ABORTED = 3
+QUEUE_FULL = 4
+QUEUE_DISABLED = 5
+BAD_DESCRIPTOR = 6
+TIMEOUT = 7
+SENSE_ERROR = 8
+BUF_PARITY = 9
+CTRL_FAULT = 10
+DMA_ERROR = 11
+
+STATUS_NAMES = {
+    OK: "OK",
+    UNCORRECTABLE: "UNCORRECTABLE",
+    CRC_MISMATCH: "CRC_MISMATCH",
+    ABORTED: "ABORTED",
+    QUEUE_FULL: "QUEUE_FULL",
+    QUEUE_DISABLED: "QUEUE_DISABLED",
+    BAD_DESCRIPTOR: "BAD_DESCRIPTOR",
+    TIMEOUT: "TIMEOUT",
+    SENSE_ERROR: "SENSE_ERROR",
+    BUF_PARITY: "BUF_PARITY",
+    CTRL_FAULT: "CTRL_FAULT",
+    DMA_ERROR: "DMA_ERROR",
+}
+
+# register map
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_COMMIT = 0x010
+REG_BANK_USE = 0x014
+REG_WATCHDOG = 0x018
+REG_QUANTUM = 0x01C
+REG_QUEUE_ENABLE = 0x020
+REG_QUEUE_ABORT = 0x024
+REG_ABORT_DONE = 0x028
+REG_IRQ_STATUS = 0x030
+REG_IRQ_ENABLE = 0x034
+REG_IRQ_COALESCE = 0x038
+REG_RING_BASE_LO = 0x040
+REG_RING_BASE_HI = 0x044
+REG_RING_SIZE = 0x048
+REG_RING_PROD = 0x04C
+REG_RING_CONS = 0x050
+REG_ERRLOG = 0x060
+REG_ERR_COUNT = 0x064
+REG_QCFG = 0x100
+REG_QCOUNT = 0x200
+WIN_LLR = 0x1000
+WIN_PROFILE = 0x1400
+WIN_RETRY = 0x1800
+WIN_RETRY_LEN = 0x1900
+WIN_SCHED = 0x2000
+WIN_CODE_PAIR = 0x4000
+WIN_CODE_LAYER = 0x4800
+
+ID_VALUE = 0x4C534831
+VERSION_VALUE = 0x00010000
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+# event codes and units
+EV_SENSE_STALE = 4
+EV_SENSE_DUPLICATE = 5
+EV_SENSE_MALFORMED = 6
+EV_DMA_ERROR = 8
+EV_WATCHDOG = 9
+EV_RING_WRITE_ERR = 11
+UNIT_RETRY = 3
+UNIT_ASSEMBLER = 4
+UNIT_OUTPUT = 8
+
+
+def sat8(value):
+    return max(-128, min(127, int(value)))
+
+
+# =============================================================================
+# Tables
+# =============================================================================
+
+
+@dataclass
+class Stage:
+    offset: int
+    strobe_code: int
+    step: int
+    llr_class: int
+
+    def word(self):
+        return (
+            (self.offset & 0xFF)
+            | (self.strobe_code << 8)
+            | (self.step << 10)
+            | (self.llr_class << 14)
+        )
+
+    def strobe_offsets(self, tracked):
+        """Offsets of the hard read and the strobes, in issue order."""
+        base = self.offset + tracked
+        deltas = [0]
+        for j in range(1, STROBES_OF_CODE[self.strobe_code] + 1):
+            size = (j + 1) // 2
+            deltas.append(-size * self.step if j % 2 else size * self.step)
+        return [sat8(base + d) for d in deltas]
+
+
+def soft_llr(reads, scale, bias=0):
+    """Channel values of bins 0..reads for a read count, positive for bin 0."""
+    values = []
+    centre = reads / 2.0
+    for b in range(8):
+        if b > reads:
+            values.append(0)
+            continue
+        value = int(round((centre - b) * scale)) + bias
+        values.append(max(-16, min(15, value)))
+    return values
+
+
+def default_llr_tables():
+    tables = []
+    for ptype in range(NUM_PAGE_TYPES):
+        extra = ptype % 2
+        tables.append(soft_llr(1, 14 + extra))
+        tables.append(soft_llr(3, 7 + extra))
+        tables.append(soft_llr(5, 5))
+        tables.append(soft_llr(7, 4 + extra / 2))
+    return tables
+
+
+def default_profile(cap=20):
+    sched = []
+    for i in range(1, 33):
+        row = []
+        for band in range(4):
+            k = [16, 14, 13, 12][band]
+            offset = [0, 0, 1, 0][band] if i > 1 else 0
+            if i > 24:
+                k = 13
+            row.append((k, offset))
+        sched.append(row)
+    return lsh_decoder.Profile(cap, 40, 300, 1500, sched)
+
+
+@dataclass
+class Tables:
+    code: lsh_code.CodeTable
+    llr: list
+    profiles: list
+    retry: list
+
+    def copy(self):
+        return Tables(
+            self.code,
+            [list(t) for t in self.llr],
+            [lsh_decoder.Profile(p.cap, p.t1, p.t2, p.t3, [list(r) for r in p.sched]) for p in self.profiles],
+            [list(r) for r in self.retry],
+        )
+
+    def llr_table(self, ptype, llr_class):
+        return self.llr[4 * ptype + llr_class]
+
+    def code_writes(self):
+        words = self.code.words()
+        writes = [(WIN_CODE_PAIR + 4 * n, w) for n, w in enumerate(words[: sum(self.code.layer_pairs)])]
+        writes += [(WIN_CODE_LAYER + 4 * l, n) for l, n in enumerate(self.code.layer_pairs)]
+        return writes
+
+    def banked_writes(self):
+        writes = []
+        for t, table in enumerate(self.llr):
+            for b, value in enumerate(table):
+                writes.append((WIN_LLR + 4 * (8 * t + b), value & 0x1F))
+        for p, profile in enumerate(self.profiles):
+            writes.append((WIN_PROFILE + 16 * p, profile.cap))
+            writes.append((WIN_PROFILE + 16 * p + 4, profile.t1))
+            writes.append((WIN_PROFILE + 16 * p + 8, profile.t2))
+            writes.append((WIN_PROFILE + 16 * p + 12, profile.t3))
+        for ptype, stages in enumerate(self.retry):
+            for s, stage in enumerate(stages):
+                writes.append((WIN_RETRY + 4 * (16 * ptype + s), stage.word()))
+            writes.append((WIN_RETRY_LEN + 4 * ptype, len(stages)))
+        for p, profile in enumerate(self.profiles):
+            for i in range(1, 33):
+                for band in range(4):
+                    k, offset = profile.sched[i - 1][band]
+                    writes.append((WIN_SCHED + 4 * (128 * p + 4 * (i - 1) + band), (k << 2) | offset))
+        return writes
+
+
+# =============================================================================
+# NAND cells
+# =============================================================================
+
+
+@dataclass
+class CellSetting:
+    """Threshold-voltage distributions of one block, in read-offset steps.
+
+    Bit-1 cells sit below the page's read level and bit-0 cells above it.
+    Wear widens both distributions and retention moves the programmed
+    (bit-0) distribution down towards the level.
+    """
+
+    name: str
+    wear: float
+    retention: float
+    mean: float = 30.0
+    sigma: float = 9.0
+
+    def sample(self, rng, bits):
+        sigma1 = self.sigma * (1.0 + self.wear)
+        sigma0 = self.sigma * (1.0 + 1.3 * self.wear + 0.02 * self.retention)
+        low = rng.normal(-self.mean, sigma1, bits.size)
+        high = rng.normal(self.mean - self.retention, sigma0, bits.size)
+        volts = np.where(bits == 1, low, high)
+        return np.clip(np.rint(volts), -127, 127).astype(np.int8)
+
+
+def read_cells(volts, offset):
+    """A read at offset returns 1 for a cell below level + offset."""
+    return (volts.astype(np.int32) < offset).astype(np.uint8)
+
+
+# =============================================================================
+# Descriptors
+# =============================================================================
+
+
+@dataclass
+class Descriptor:
+    queue: int
+    profile: int
+    ptype: int
+    tag: int
+    channel: int
+    die: int
+    block: int
+    page: int
+    cw: int
+    dest: int
+    opcode: int = 1
+    reserved_lo: int = 0
+    reserved_hi: int = 0
+
+    def pack(self):
+        value = self.opcode & 0xF
+        value |= (self.queue & 0x1F) << 4
+        value |= (self.profile & 0x7) << 9
+        value |= (self.ptype & 0x3) << 12
+        value |= (self.reserved_lo & 0x3) << 14
+        value |= (self.tag & 0xFFFF) << 16
+        value |= (self.channel & 0xF) << 32
+        value |= (self.die & 0xF) << 36
+        value |= (self.block & 0xFFFF) << 40
+        value |= (self.page & 0xFFF) << 56
+        value |= (self.cw & 0xF) << 68
+        value |= (self.reserved_hi & 0xFFFF) << 72
+        value |= (self.dest & ((1 << 40) - 1)) << 88
+        return value
+
+    def legal(self):
+        return self.opcode == 1 and self.reserved_lo == 0 and self.reserved_hi == 0 and self.dest % 32 == 0
+
+    def address_key(self):
+        return (self.channel, self.die, self.block, self.page, self.cw, self.ptype)
+
+    def cache_index(self):
+        return (self.block & 0xFFF) ^ (self.channel << 8) ^ (self.die << 4)
+
+    def cache_tag(self):
+        return (self.channel, self.die, self.block >> 12, self.ptype)
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+
+
+@dataclass
+class Job:
+    desc: Descriptor
+    volts: np.ndarray = None
+    info: np.ndarray = None
+    setting: str = ""
+    dma_error: bool = False
+    record_error: bool = False
+    dup: tuple = None
+    malformed: tuple = None
+    optional: bool = False
+    may_stop: bool = False
+    status: int = None
+    iters: int = 0
+    stage: int = 0
+    decodes: int = 0
+    data: np.ndarray = None
+    reads: list = field(default_factory=list)
+    runs: list = field(default_factory=list)
+
+    @property
+    def writes_data(self):
+        return self.status in (OK, DMA_ERROR)
+
+
+class HistoryCache:
+    def __init__(self):
+        self.entries = {}
+
+    def clear(self):
+        self.entries = {}
+
+    def lookup(self, desc):
+        entry = self.entries.get(desc.cache_index())
+        if entry and entry[0] == desc.cache_tag():
+            return entry[1], entry[2]
+        return None
+
+    def write(self, desc, stage, tracked):
+        self.entries[desc.cache_index()] = (desc.cache_tag(), stage, tracked)
+
+    def invalidate(self, desc):
+        self.entries.pop(desc.cache_index(), None)
+
+
+def stage_bins(job, run, offsets):
+    """Bins of one stage run, with the sense injections of the job applied."""
+    bins = np.zeros(lsh_code.N_BITS, dtype=np.int64)
+    skipped = None
+    if job.dup is not None and job.dup[0] == run:
+        skipped = job.dup[1]
+    for strobe, offset in enumerate(offsets):
+        if strobe == skipped:
+            continue
+        bins += read_cells(job.volts, offset)
+    return bins
+
+
+def tracked_update(tracked, stage, histogram):
+    strobes = STROBES_OF_CODE[stage.strobe_code]
+    if strobes == 0:
+        return tracked
+    low = histogram[strobes // 2 + 1]
+    high = histogram[strobes // 2]
+    if low > high:
+        return sat8(tracked + stage.step)
+    if high > low:
+        return sat8(tracked - stage.step)
+    return tracked
+
+
+def run_job(job, tables, cache):
+    """Walk the retry table of one admitted job and fill its expectation."""
+    desc = job.desc
+    stages = tables.retry[desc.ptype]
+    profile = tables.profiles[desc.profile]
+    hit = cache.lookup(desc)
+    start, tracked = (min(hit[0], len(stages) - 1), hit[1]) if hit else (0, 0)
+    job.reads = []
+    job.runs = []
+    job.decodes = 0
+    job.iters = 0
+    job.stage = 0
+    job.data = None
+
+    for run in range(len(stages)):
+        index = (start + run) % len(stages)
+        stage = stages[index]
+        offsets = stage.strobe_offsets(tracked)
+        for strobe, offset in enumerate(offsets):
+            job.reads.append((run, strobe, offset))
+        if job.malformed is not None and job.malformed[0] == run:
+            job.status = SENSE_ERROR
+            return job
+        bins = stage_bins(job, run, offsets)
+        llr = tables.llr_table(desc.ptype, stage.llr_class)
+        result = lsh_decoder.decode(tables.code, llr, bins, profile)
+        job.decodes += 1
+        job.iters = result.iterations
+        job.stage = index
+        job.runs.append((index, result.converged, result.iterations))
+        last = run == len(stages) - 1
+        if result.converged:
+            info = result.hard[: lsh_code.K_BITS]
+            if not lsh_code.is_codeword(tables.code, result.hard):
+                raise AssertionError("decoder reports convergence on a non-codeword")
+            if lsh_code.crc_ok(info):
+                job.data = info.copy()
+                if job.dma_error:
+                    job.status = DMA_ERROR
+                    return job
+                job.status = OK
+                cache.write(desc, index, tracked_update(tracked, stage, result.histogram))
+                return job
+            if last:
+                job.status = CRC_MISMATCH
+                cache.invalidate(desc)
+                return job
+        elif last:
+            job.status = UNCORRECTABLE
+            cache.invalidate(desc)
+            return job
+    raise AssertionError("retry walk ended without a status")
+
+
+def end_waiting(job, tables, cache, status):
+    """A job ended (abort, watchdog) while its first stage waits for sense data."""
+    desc = job.desc
+    stages = tables.retry[desc.ptype]
+    hit = cache.lookup(desc)
+    start, tracked = (min(hit[0], len(stages) - 1), hit[1]) if hit else (0, 0)
+    job.reads = [(0, strobe, offset) for strobe, offset in enumerate(stages[start].strobe_offsets(tracked))]
+    job.status = status
+    job.iters = job.stage = job.decodes = 0
+    return job
+
+
+def stop_after_decode(job, tables, cache, status):
+    """A job stopped after its first decode, before the next stage decodes.
+
+    The next stage's reads may or may not have been issued, so they are
+    listed as allowed.
+    """
+    saved = job.malformed
+    run_job(job, tables, HistoryCache() if cache is None else cache)
+    job.malformed = saved
+    first = job.runs[0]
+    stages = tables.retry[job.desc.ptype]
+    keep = [r for r in job.reads if r[0] <= 1]
+    job.reads = keep
+    job.status = status
+    job.iters = first[2]
+    job.stage = first[0]
+    job.decodes = 1
+    job.data = None
+    job.runs = job.runs[:1]
+    if len(stages) < 2:
+        job.reads = [r for r in keep if r[0] == 0]
+    return job
+
+
+def reject(job, status):
+    job.status = status
+    job.iters = job.stage = job.decodes = 0
+    job.reads = []
+    return job
+
+
+# =============================================================================
+# Per-queue counters
+# =============================================================================
+
+
+def queue_counters(jobs):
+    counters = {}
+    for job in jobs:
+        if job.status is None or job.optional:
+            continue
+        done, fail, iters, retries = counters.get(job.desc.queue, (0, 0, 0, 0))
+        done += 1
+        fail += int(job.status != OK)
+        iters += job.iters
+        retries += max(0, job.decodes - 1)
+        counters[job.desc.queue] = (done, fail, iters, retries)
+    return counters
+
+
+# =============================================================================
+# Vector files
+# =============================================================================
+
+
+def column_hex(bits_row):
+    """One 256-bit column, lane 0 in bit 0."""
+    packed = np.packbits(np.asarray(bits_row, dtype=np.uint8), bitorder="little")
+    return packed[::-1].tobytes().hex()
+
+
+def volts_hex(volts_row):
+    return volts_row.astype(np.int8).view(np.uint8)[::-1].tobytes().hex()
+
+
+class Program:
+    """Command list that the testbench runs in order."""
+
+    def __init__(self):
+        self.lines = []
+
+    def add(self, *words):
+        self.lines.append(" ".join(str(w) for w in words))
+
+    def write(self, addr, data, resp=RESP_OKAY):
+        self.add("W", f"{addr:04x}", f"{data & 0xFFFFFFFF:08x}", resp)
+
+    def read(self, addr, value, mask=0xFFFFFFFF):
+        self.add("R", f"{addr:04x}", f"{value & mask:08x}", f"{mask:08x}")
+
+    def comment(self, text):
+        self.add("#", text)
+
+
+def write_vectors(out_dir, jobs, program, note=""):
+    import os
+
+    os.makedirs(out_dir, exist_ok=True)
+    codewords = [j for j in jobs if j.volts is not None]
+    cw_index = {id(j): n for n, j in enumerate(codewords)}
+
+    with open(os.path.join(out_dir, "cells.hex"), "w") as handle:
+        for job in codewords:
+            rows = job.volts.reshape(lsh_code.BASE_COLS, lsh_code.Z)
+            for row in rows:
+                handle.write(volts_hex(row) + "\n")
+
+    zero_column = "0" * 64
+    with open(os.path.join(out_dir, "data.hex"), "w") as data_file, open(
+        os.path.join(out_dir, "orig.hex"), "w"
+    ) as orig_file:
+        for job in jobs:
+            data = job.data.reshape(lsh_code.INFO_COLS, lsh_code.Z) if job.data is not None else None
+            orig = job.info.reshape(lsh_code.INFO_COLS, lsh_code.Z) if job.info is not None else None
+            for c in range(lsh_code.INFO_COLS):
+                data_file.write((column_hex(data[c]) if data is not None else zero_column) + "\n")
+                orig_file.write((column_hex(orig[c]) if orig is not None else zero_column) + "\n")
+
+    with open(os.path.join(out_dir, "jobs.txt"), "w") as handle:
+        handle.write(f"{len(jobs)}\n")
+        for n, job in enumerate(jobs):
+            dup = job.dup if job.dup is not None else (-1, 0, 0)
+            mal = job.malformed if job.malformed is not None else (-1, 0, 0)
+            flags = (
+                int(job.writes_data and job.status is not None)
+                | (int(job.dma_error) << 1)
+                | (int(job.record_error) << 2)
+                | (int(job.optional) << 3)
+                | (int(job.status is not None) << 4)
+                | (int(job.may_stop) << 5)
+            )
+            status = job.status if job.status is not None else 15
+            handle.write(
+                f"{n} {job.desc.pack():032x} {status} {job.iters} {job.stage} {job.decodes} "
+                f"{cw_index.get(id(job), -1)} {flags} {len(job.reads)} "
+                f"{dup[0]} {dup[1]} {dup[2]} {mal[0]} {mal[1]} {mal[2]}\n"
+            )
+
+    with open(os.path.join(out_dir, "reads.txt"), "w") as handle:
+        for n, job in enumerate(jobs):
+            for run, strobe, offset in job.reads:
+                handle.write(f"{n} {run} {strobe} {offset}\n")
+        handle.write("-1 0 0 0\n")
+
+    with open(os.path.join(out_dir, "program.txt"), "w") as handle:
+        for line in program.lines:
+            handle.write(line + "\n")
+        handle.write("END\n")
+
+    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+        if note:
+            handle.write(note + "\n")
+        counts = {}
+        for job in jobs:
+            key = STATUS_NAMES.get(job.status, "none")
+            counts[key] = counts.get(key, 0) + 1
+        handle.write(" ".join(f"{k}={v}" for k, v in sorted(counts.items())) + "\n")
+        for n, job in enumerate(jobs):
+            handle.write(
+                f"job {n} q{job.desc.queue} p{job.desc.profile} t{job.desc.ptype} {job.setting} "
+                f"{STATUS_NAMES.get(job.status, 'none')} iters {job.iters} stage {job.stage} "
+                f"decodes {job.decodes} runs {job.runs}\n"
+            )

@@ -1,0 +1,751 @@
+#!/usr/bin/env python3
+# =============================================================================
+# lsh_top_tests.py : stimulus and expectations of the top-level tests
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lsh_code  # noqa: E402
+import lsh_decoder  # noqa: E402
+import lsh_system as m  # noqa: E402
+
+# =============================================================================
+# Address map, shared with lsh_tb_pkg.sv
+# =============================================================================
+
+DATA_BASE = 0x80_0000_0000
+JOB_STRIDE = 0x2000
+RING_BASE = 0x40_0001_0000
+CODE_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "code_table.hex")
+
+# =============================================================================
+# Cell settings
+# =============================================================================
+
+FRESH = m.CellSetting("fresh", 0.0, 0)
+WORN = m.CellSetting("worn", 0.3, 0)
+RETAINED = m.CellSetting("retained", 0.0, 8)
+WORN_RETAINED = m.CellSetting("worn_retained", 0.3, 4)
+LONG_RETAINED = m.CellSetting("long_retained", 0.2, 10)
+SOFT_EIGHT = m.CellSetting("soft_eight", 0.38, 3)
+DEAD = m.CellSetting("dead", 0.6, 14)
+
+# =============================================================================
+# Tables
+# =============================================================================
+
+
+def base_tables():
+    code = lsh_code.load(CODE_TABLE)
+    caps = [16, 12, 20, 8, 14, 18, 10, 16]
+    profiles = [m.default_profile(cap) for cap in caps]
+    retry = [
+        [m.Stage(0, 0, 0, 0), m.Stage(0, 3, 4, 3), m.Stage(-8, 3, 5, 3), m.Stage(-6, 2, 5, 2)],
+        [m.Stage(0, 3, 4, 3), m.Stage(-6, 3, 5, 3), m.Stage(-12, 1, 5, 1)],
+        [m.Stage(0, 0, 0, 0), m.Stage(-6, 0, 0, 0), m.Stage(-10, 1, 4, 1), m.Stage(4, 0, 0, 0)],
+        [m.Stage(0, 1, 4, 1), m.Stage(-8, 3, 4, 3)],
+    ]
+    return m.Tables(code, m.default_llr_tables(), profiles, retry)
+
+
+# =============================================================================
+# Test builder
+# =============================================================================
+
+
+class TopTest:
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.tables = base_tables()
+        self.jobs = []
+        self.program = m.Program()
+        self.cache = m.HistoryCache()
+        self.enabled = set()
+        self.note = ""
+
+    # -------------------------------------------------------------------------
+    # jobs
+    # -------------------------------------------------------------------------
+
+    def new_job(self, queue, profile, ptype, setting, block_of=None, **extra):
+        n = len(self.jobs)
+        channel = n % 16
+        die = (n // 16) % 16
+        if block_of is not None:
+            # same cache entry as an earlier job, another page
+            ref = block_of.desc
+            channel, die, block = ref.channel, ref.die, ref.block
+        else:
+            block = ((int(self.rng.integers(0, 16)) << 12) | (n ^ (channel << 8) ^ (die << 4))) & 0xFFFF
+        dest = DATA_BASE + n * JOB_STRIDE + 32 * int(self.rng.integers(0, 125))
+        desc = m.Descriptor(
+            queue=queue,
+            profile=profile,
+            ptype=ptype,
+            tag=n,
+            channel=channel,
+            die=die,
+            block=block,
+            page=n & 0xFFF,
+            cw=int(self.rng.integers(0, 16)),
+            dest=dest,
+        )
+        for key in ("opcode", "reserved_lo", "reserved_hi"):
+            if key in extra:
+                setattr(desc, key, extra.pop(key))
+        if "dest_offset" in extra:
+            desc.dest += extra.pop("dest_offset")
+        job = m.Job(desc=desc, setting=setting.name if setting else "", **extra)
+        if setting is not None:
+            job.info = lsh_code.make_info(self.rng)
+            word = lsh_code.encode(self.tables.code, job.info)
+            job.volts = setting.sample(self.rng, word)
+        self.jobs.append(job)
+        return job
+
+    def run(self, job):
+        m.run_job(job, self.tables, self.cache)
+        return job
+
+    def reject(self, job, status):
+        return m.reject(job, status)
+
+    # -------------------------------------------------------------------------
+    # register programming
+    # -------------------------------------------------------------------------
+
+    def setup(self, queues, ring_log2=4, watchdog=0, qcfg=None, enable=True, check_reset=True):
+        p = self.program
+        if check_reset:
+            p.read(m.REG_ID, m.ID_VALUE)
+            p.read(m.REG_VERSION, m.VERSION_VALUE)
+            p.read(m.REG_STATUS, 0x1, 0x3F07)
+        for addr, data in self.tables.code_writes():
+            p.write(addr, data)
+        for addr, data in self.tables.banked_writes():
+            p.write(addr, data)
+        p.write(m.REG_COMMIT, 1)
+        p.read(m.REG_STATUS, 0x2, 0x2)
+        for q in queues:
+            weight, reservation, cap = (qcfg or {}).get(q, (1, 0, 32))
+            p.write(m.REG_QCFG + 4 * q, weight | (reservation << 8) | (cap << 16))
+        mask = 0
+        for q in queues:
+            mask |= 1 << q
+        self.enabled = set(queues)
+        p.write(m.REG_QUEUE_ENABLE, mask)
+        p.write(m.REG_RING_BASE_LO, RING_BASE & 0xFFFFFFFF)
+        p.write(m.REG_RING_BASE_HI, RING_BASE >> 32)
+        p.write(m.REG_RING_SIZE, ring_log2)
+        p.read(m.REG_RING_PROD, 0)
+        p.write(m.REG_WATCHDOG, watchdog)
+        p.write(m.REG_IRQ_ENABLE, 1)
+        if enable:
+            p.write(m.REG_CTRL, 1)
+
+    def send(self, jobs):
+        first = self.jobs.index(jobs[0])
+        for offset, job in enumerate(jobs):
+            assert self.jobs[first + offset] is job
+        self.program.add("D", first, len(jobs))
+
+    def finish(self, counters=True, irq=True):
+        p = self.program
+        p.add("WAIT_IDLE")
+        p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+        if counters:
+            for q, (done, fail, iters, retries) in sorted(m.queue_counters(self.jobs).items()):
+                base = m.REG_QCOUNT + 16 * q
+                p.read(base, done)
+                p.read(base + 4, fail)
+                p.read(base + 8, iters)
+                p.read(base + 12, retries)
+        if irq:
+            p.read(m.REG_IRQ_STATUS, 1, 1)
+            p.add("IRQ", 1)
+            p.write(m.REG_IRQ_STATUS, 0xF)
+            p.add("IRQ", 0)
+        p.write(m.REG_CTRL, 0)
+        p.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00003f01", 2000)
+
+    def drain_log(self, expected=None):
+        """Read the event log empty, checking (code, unit) in order when given.
+
+        A code of None checks the unit only, for events whose order is free.
+        """
+        p = self.program
+        if expected is None:
+            p.add("DRAIN")
+            return
+        for code, unit in expected:
+            mask = 0x800F0000 | (0xF if code is not None else 0)
+            p.read(m.REG_ERRLOG, (1 << 31) | (unit << 16) | (code or 0), mask)
+        p.read(m.REG_ERRLOG, 0, 0x80000000)
+
+    def write(self, out_dir):
+        m.write_vectors(out_dir, self.jobs, self.program, self.note)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+MIX = [
+    (FRESH, 0, 5),
+    (WORN, 0, 5),
+    (RETAINED, 0, 4),
+    (WORN_RETAINED, 0, 3),
+    (WORN_RETAINED, 1, 3),
+    (LONG_RETAINED, 1, 2),
+    (FRESH, 2, 3),
+    (WORN, 2, 2),
+    (RETAINED, 2, 2),
+    (DEAD, 2, 1),
+]
+
+
+def mixed_jobs(test, count, queues, bp_profiles=range(8)):
+    weights = np.array([w for _, _, w in MIX], dtype=float)
+    weights /= weights.sum()
+    for n in range(count):
+        setting, ptype, _ = MIX[int(test.rng.choice(len(MIX), p=weights))]
+        profile = int(test.rng.choice(list(bp_profiles)))
+        queue = int(test.rng.choice(queues))
+        test.run(test.new_job(queue, profile, ptype, setting))
+
+
+def test_smoke(test):
+    test.setup(queues=[0, 1, 2, 3])
+    for n, (setting, ptype) in enumerate(
+        [(FRESH, 0), (FRESH, 0), (WORN, 0), (FRESH, 2), (WORN_RETAINED, 1), (FRESH, 0), (RETAINED, 0), (WORN, 2)]
+    ):
+        test.run(test.new_job(n % 4, n % 8, ptype, setting))
+    test.program.add("BP", 0)
+    test.send(test.jobs)
+    test.finish()
+
+
+def test_e2e_wear(test, count=200):
+    queues = list(range(8))
+    test.setup(queues=queues, ring_log2=4)
+    mixed_jobs(test, count, queues)
+    test.program.add("BP", 1)
+    test.program.add("NAND", 40, 1500)
+    test.program.add("LIMIT", m.QUEUE_DEPTH)
+    test.send(test.jobs)
+    test.finish()
+
+
+def test_backpressure(test, count=40):
+    queues = [0, 3, 17, 31]
+    test.setup(queues=queues, ring_log2=3)
+    mixed_jobs(test, count, queues)
+    test.program.add("BP", 3)
+    test.program.add("NAND", 10, 3000)
+    test.program.add("LIMIT", m.QUEUE_DEPTH)
+    test.send(test.jobs)
+    test.finish()
+
+
+def converging_at(test, setting, ptype, stage, wanted):
+    """A job whose first-stage decode converges in exactly `wanted` iterations with cap 32."""
+    probe = m.default_profile(32)
+    llr = test.tables.llr_table(ptype, stage.llr_class)
+    for _ in range(200):
+        info = lsh_code.make_info(test.rng)
+        word = lsh_code.encode(test.tables.code, info)
+        volts = setting.sample(test.rng, word)
+        bins = sum(m.read_cells(volts, o) for o in stage.strobe_offsets(0))
+        result = lsh_decoder.decode(test.tables.code, llr, bins, probe)
+        if result.converged and result.iterations in wanted:
+            return info, volts, result.iterations
+    raise RuntimeError("no codeword with the wanted iteration count")
+
+
+def test_decode_corners(test):
+    tables = test.tables
+    # profile 6 caps at the iteration count of one chosen codeword
+    info, volts, iters = converging_at(test, WORN, 2, tables.retry[2][0], range(5, 12))
+    tables.profiles[6] = m.default_profile(iters)
+    # all-erasure tables for page type 3
+    for llr_class in range(4):
+        tables.llr[4 * 3 + llr_class] = [0] * 8
+    test.setup(queues=[0, 1, 2, 4])
+
+    last_iteration = test.new_job(0, 6, 2, None)
+    last_iteration.info, last_iteration.volts, last_iteration.setting = info, volts, "worn"
+    test.run(last_iteration)
+    assert last_iteration.status == m.OK and last_iteration.iters == iters, "last-iteration case"
+
+    info2, volts2, _ = converging_at(test, WORN, 2, tables.retry[2][0], range(iters + 1, 33))
+    over_cap = test.new_job(1, 6, 2, None)
+    over_cap.info, over_cap.volts, over_cap.setting = info2, volts2, "worn"
+    test.run(over_cap)
+
+    dead = [test.run(test.new_job(2, 3, 2, DEAD)) for _ in range(2)]
+    dead += [test.run(test.new_job(2, 1, 0, DEAD))]
+    erasure = [test.run(test.new_job(4, 0, 3, FRESH)) for _ in range(2)]
+    for job in dead:
+        assert job.status == m.UNCORRECTABLE
+    for job in erasure:
+        assert job.status == m.CRC_MISMATCH and job.iters == 1
+    test.send(test.jobs)
+    test.finish()
+    test.note = f"last-iteration cap {iters}; over-cap job {status_text(over_cap)}"
+
+
+def test_history_cache(test):
+    test.setup(queues=[0, 1, 2])
+    first = [test.run(test.new_job(0, 2, 1, LONG_RETAINED)) for _ in range(3)]
+    first += [test.run(test.new_job(1, 0, 0, RETAINED)) for _ in range(3)]
+    anchor = test.run(test.new_job(1, 0, 0, RETAINED))
+    test.send(test.jobs)
+    test.program.add("WAIT_IDLE")
+
+    # hits on the same blocks, other pages
+    second = []
+    for job in first:
+        if job.status == m.OK:
+            second.append(
+                test.run(test.new_job(job.desc.queue, job.desc.profile, job.desc.ptype, LONG_RETAINED, block_of=job))
+            )
+    # a failed job clears its entry, so the next job on the block misses
+    cleared = test.run(test.new_job(2, 3, 2, DEAD, block_of=anchor))
+    test.send(second + [cleared])
+    test.program.add("WAIT_IDLE")
+    after = test.run(test.new_job(1, 0, 0, RETAINED, block_of=anchor))
+    test.send([after])
+    test.finish()
+
+
+def status_text(job):
+    return f"{m.STATUS_NAMES[job.status]} runs {job.runs}"
+
+
+def test_intake_errors(test):
+    # queue 5 admits nothing until its cap is raised, queue 9 stays disabled
+    test.setup(queues=[0, 5], qcfg={5: (1, 0, 0)})
+    bad = [
+        dict(opcode=0),
+        dict(opcode=2),
+        dict(reserved_lo=1),
+        dict(reserved_hi=0x100),
+        dict(dest_offset=16),
+    ]
+    jobs = []
+    for fields in bad:
+        jobs.append(test.reject(test.new_job(0, 0, 0, None, **fields), m.BAD_DESCRIPTOR))
+    jobs.append(test.reject(test.new_job(9, 0, 0, None), m.QUEUE_DISABLED))
+    jobs.append(test.reject(test.new_job(9, 0, 0, None, opcode=3), m.BAD_DESCRIPTOR))
+    full = []
+    for n in range(20):
+        job = test.new_job(5, n % 8, 0, FRESH)
+        if n < 16:
+            full.append(job)
+        else:
+            test.reject(job, m.QUEUE_FULL)
+    good = [test.run(test.new_job(0, 0, 0, FRESH)) for _ in range(2)]
+    test.send(test.jobs)
+    test.program.add("WAIT_DONE", 7 + 4 + 2)
+    # the queue holds 16 and has admitted none
+    test.program.add("CYCLES", 2000)
+    test.program.write(m.REG_QCFG + 4 * 5, 1 | (32 << 16))
+    for job in full:
+        test.run(job)
+    # intake stops while ENABLE is clear
+    test.program.add("WAIT_IDLE")
+    test.program.write(m.REG_CTRL, 0)
+    test.program.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00000001", 2000)
+    late = test.run(test.new_job(0, 1, 0, FRESH))
+    test.send([late])
+    test.program.add("CYCLES", 500)
+    test.program.write(m.REG_CTRL, 1)
+    test.finish()
+
+
+def test_ring_full(test):
+    test.setup(queues=[0, 1], ring_log2=2)
+    jobs = [test.run(test.new_job(n % 2, 0, 0, FRESH)) for n in range(12)]
+    p = test.program
+    p.add("CONS", 0)
+    test.send(jobs)
+    p.add("CYCLES", 30000)
+    p.read(m.REG_RING_PROD, 3)
+    p.add("CONS", 1)
+    test.finish()
+
+
+def test_dma_error(test):
+    test.setup(queues=[0, 1, 2])
+    jobs = []
+    for n in range(10):
+        flags = {}
+        if n in (2, 6):
+            flags["dma_error"] = True
+        if n == 4:
+            flags["record_error"] = True
+        jobs.append(test.run(test.new_job(n % 3, 0, 0, FRESH, **flags)))
+    test.send(jobs)
+    test.program.add("WAIT_IDLE")
+    test.program.read(m.REG_ERR_COUNT, 3)
+    test.drain_log([(None, m.UNIT_OUTPUT)] * 3)
+    test.finish()
+
+
+def test_sense_errors(test):
+    p = test.program
+    test.setup(queues=[0, 1, 12])
+
+    # one strobe answered twice and another never
+    dup = test.run(test.new_job(0, 0, 1, WORN, dup=(0, 5, 2)))
+    p.comment("duplicate strobe")
+    test.send([dup])
+    p.add("WAIT_IDLE")
+    p.read(m.REG_ERR_COUNT, 1)
+    test.drain_log([(m.EV_SENSE_DUPLICATE, m.UNIT_ASSEMBLER)])
+
+    # packets of the wrong length
+    short = test.run(test.new_job(0, 0, 1, FRESH, malformed=(0, 3, 100)))
+    long_packet = test.run(test.new_job(1, 0, 0, LONG_RETAINED, malformed=(1, 0, 160)))
+    p.comment("malformed packets")
+    test.send([short, long_packet])
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_SENSE_MALFORMED, m.UNIT_ASSEMBLER)] * 2)
+
+    # a packet for a slot with no read outstanding
+    p.comment("stale packet")
+    p.add("STALE", "05")
+    p.add("CYCLES", 400)
+    test.drain_log([(m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
+
+    # abort while the reads are out, then the late packets
+    p.comment("abort with reads outstanding")
+    held = test.new_job(12, 0, 1, FRESH)
+    m.end_waiting(held, test.tables, test.cache, m.ABORTED)
+    p.add("HOLD", len(test.jobs) - 1)
+    test.send([held])
+    p.add("WAIT_READS", len(test.jobs) - 1, 7)
+    p.write(m.REG_QUEUE_ABORT, 1 << 12)
+    p.add("WAIT_IDLE")
+    p.add("RELEASE", len(test.jobs) - 1)
+    p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 12:08x}", f"{1 << 12:08x}", 2000)
+    p.write(m.REG_ABORT_DONE, 1 << 12)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    test.drain_log([(m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)] * 7)
+
+    # watchdog expiry, then the late packets
+    p.comment("watchdog")
+    p.write(m.REG_WATCHDOG, 20000)
+    timed = test.new_job(1, 0, 0, FRESH)
+    m.end_waiting(timed, test.tables, test.cache, m.TIMEOUT)
+    p.add("HOLD", len(test.jobs) - 1)
+    test.send([timed])
+    p.add("WAIT_IDLE")
+    p.add("RELEASE", len(test.jobs) - 1)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    p.write(m.REG_WATCHDOG, 0)
+    test.drain_log([(m.EV_WATCHDOG, m.UNIT_RETRY), (m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
+
+    # the block still works
+    after = [test.run(test.new_job(n % 2, 0, 0, WORN)) for n in range(4)]
+    test.send(after)
+    test.finish()
+
+
+def test_reset_traffic(test):
+    p = test.program
+    test.setup(queues=[0, 1, 2, 3])
+    before = []
+    for n in range(24):
+        job = test.run(test.new_job(n % 4, n % 8, n % 3, [FRESH, WORN, RETAINED][n % 3]))
+        job.optional = True
+        before.append(job)
+    p.add("BP", 1)
+    test.send(before)
+    p.add("CYCLES", 9000)
+    p.add("RESET", 6)
+    p.add("BP", 0)
+    test.setup(queues=[0, 1, 2, 3], enable=False)
+    after = [test.run(test.new_job(n % 4, n % 8, n % 3, [FRESH, WORN, RETAINED][n % 3])) for n in range(16)]
+    p.add("DESC_ARM")
+    test.send(after[:1])
+    p.write(m.REG_CTRL, 1)
+    p.add("DESC_FIRST")
+    p.add("BP", 1)
+    test.send(after[1:])
+    test.finish()
+
+
+def test_random_init(test):
+    test_smoke(test)
+
+
+def test_throughput(test, count=48):
+    queues = [0, 1, 2, 3]
+    test.setup(queues=queues, ring_log2=6)
+    iterations = []
+    for n in range(count):
+        job = test.run(test.new_job(queues[n % 4], 2, 1, SOFT_EIGHT))
+        iterations += [r[2] for r in job.runs]
+    p = test.program
+    p.add("BP", 0)
+    p.add("NAND", 20, 300)
+    p.add("LIMIT", m.QUEUE_DEPTH)
+    p.add("TP_START")
+    test.send(test.jobs)
+    p.add("WAIT_IDLE")
+    p.add("TP_STOP", 500)
+    test.finish()
+    test.note = f"mean iterations per decode {np.mean(iterations):.2f}, decodes {len(iterations)}"
+
+
+# =============================================================================
+# Slot-protocol counterexamples
+# =============================================================================
+
+
+def test_cex_packet_in_flight(test):
+    """A stage left while one of its packets is still arriving."""
+    p = test.program
+    test.setup(queues=[0, 7])
+    p.add("NAND", 100, 100)
+    victim = test.new_job(7, 0, 0, FRESH)
+    m.end_waiting(victim, test.tables, test.cache, m.ABORTED)
+    test.send([victim])
+    p.add("WAIT_BEATS", len(test.jobs) - 1, 40)
+    p.write(m.REG_QUEUE_ABORT, 1 << 7)
+    p.add("WAIT_IDLE")
+    p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 7:08x}", f"{1 << 7:08x}", 2000)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    test.drain_log([(m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
+    p.add("NAND", 20, 400)
+    after = [test.run(test.new_job(0, n % 8, 0, WORN)) for n in range(12)]
+    test.send(after)
+    test.finish()
+
+
+def test_cex_ready_timeout(test):
+    """Watchdog expiry while the job waits for the engine."""
+    p = test.program
+    test.tables.profiles[7] = m.default_profile(32)
+    test.setup(queues=[1, 2])
+    p.add("NAND", 100, 300)
+    busy = test.run(test.new_job(1, 7, 2, DEAD))
+    test.send([busy])
+    p.add("WAIT_READS", len(test.jobs) - 1, 1)
+    p.add("CYCLES", 1500)
+    p.write(m.REG_WATCHDOG, 3000)
+    waiting = test.new_job(2, 0, 0, FRESH)
+    m.end_waiting(waiting, test.tables, test.cache, m.TIMEOUT)
+    test.send([waiting])
+    p.add("WAIT_DONE", 1)
+    p.write(m.REG_WATCHDOG, 0)
+    after = [test.run(test.new_job(2, 0, 0, WORN)) for _ in range(6)]
+    test.send(after)
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_WATCHDOG, m.UNIT_RETRY)])
+    test.finish()
+
+
+def test_cex_result_race(test):
+    """Watchdog expiry swept across the cycle the decode result is taken."""
+    p = test.program
+    test.setup(queues=[0, 3])
+    p.add("NAND", 200, 200)
+    info = lsh_code.make_info(test.rng)
+    volts = WORN.sample(test.rng, lsh_code.encode(test.tables.code, info))
+
+    def same_codeword(queue):
+        job = test.new_job(queue, 0, 0, None)
+        job.info, job.volts, job.setting = info, volts, "worn"
+        return test.run(job)
+
+    probe = same_codeword(3)
+    test.send([probe])
+    p.add("WAIT_IDLE")
+    p.add("MEASURE", len(test.jobs) - 1)
+    for delta in range(-4, 5):
+        racer = same_codeword(3)
+        racer.may_stop = True
+        p.add("WATCHDOG_REL", delta)
+        test.send([racer])
+        p.add("WAIT_IDLE")
+        p.write(m.REG_WATCHDOG, 0)
+        follow = [test.run(test.new_job(0, 0, 0, FRESH)) for _ in range(2)]
+        test.send(follow)
+        p.add("WAIT_IDLE")
+    test.drain_log()
+    test.finish(counters=False)
+
+
+def test_cex_abort_unload(test):
+    """Abort while a converged decode unloads."""
+    p = test.program
+    for llr_class in range(4):
+        test.tables.llr[4 * 3 + llr_class] = [0] * 8
+    test.setup(queues=[0, 5, 6, 9])
+    good = test.run(test.new_job(5, 0, 0, FRESH))
+    test.send([good])
+    p.add("WAIT_UNLOAD", len(test.jobs) - 1)
+    p.write(m.REG_QUEUE_ABORT, 1 << 5)
+    p.add("WAIT_IDLE")
+    erased = test.new_job(6, 0, 3, FRESH)
+    m.stop_after_decode(erased, test.tables, test.cache, m.ABORTED)
+    test.send([erased])
+    p.add("WAIT_UNLOAD", len(test.jobs) - 1)
+    p.write(m.REG_QUEUE_ABORT, 1 << 6)
+    p.add("WAIT_IDLE")
+    failed_write = test.run(test.new_job(9, 0, 0, FRESH, dma_error=True))
+    test.send([failed_write])
+    p.add("WAIT_UNLOAD", len(test.jobs) - 1)
+    p.write(m.REG_QUEUE_ABORT, 1 << 9)
+    p.add("WAIT_IDLE")
+    for q in (5, 6, 9):
+        p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << q:08x}", f"{1 << q:08x}", 2000)
+    p.write(m.REG_ABORT_DONE, (1 << 5) | (1 << 6) | (1 << 9))
+    test.drain_log()
+    after = [test.run(test.new_job(0, 0, 0, WORN)) for _ in range(6)]
+    test.send(after)
+    test.finish()
+
+
+def test_cex_stage_drain(test):
+    """Slot phase upset while its reads are held, then the restart."""
+    p = test.program
+    test.setup(queues=[0, 1, 2])
+
+    hard = test.run(test.new_job(0, 0, 0, FRESH))
+    n = len(test.jobs) - 1
+    p.add("HOLD", n)
+    test.send([hard])
+    p.add("WAIT_READS", n, 1)
+    p.add("RESTART", n, 1)
+    p.add("UPSET_SLOT", n)
+    p.add("CYCLES", 1000)
+    p.add("READS_EQ", n, 1)
+    p.add("RELEASE", n)
+    p.add("WAIT_IDLE")
+    test.drain_log([(1, m.UNIT_RETRY), (m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
+
+    soft = test.run(test.new_job(1, 0, 1, WORN))
+    n = len(test.jobs) - 1
+    p.add("HOLD", n)
+    test.send([soft])
+    p.add("WAIT_READS", n, 7)
+    p.add("RESTART", n, 7)
+    p.add("UPSET_SLOT", n)
+    p.add("CYCLES", 1000)
+    p.add("READS_EQ", n, 7)
+    p.add("RELEASE", n)
+    p.add("WAIT_IDLE")
+    test.drain_log([(1, m.UNIT_RETRY)] + [(m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)] * 7)
+
+    # a second upset of the same job ends it
+    twice = test.new_job(2, 0, 0, FRESH)
+    m.end_waiting(twice, test.tables, test.cache, m.CTRL_FAULT)
+    n = len(test.jobs) - 1
+    p.add("NAND", 3000, 3000)
+    p.add("HOLD", n)
+    test.send([twice])
+    p.add("WAIT_READS", n, 1)
+    p.add("RESTART", n, 1)
+    p.add("UPSET_SLOT", n)
+    p.add("RELEASE", n)
+    p.add("WAIT_READS", n, 2)
+    p.add("HOLD", n)
+    p.add("UPSET_SLOT", n)
+    p.add("WAIT_IDLE")
+    p.add("RELEASE", n)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    test.drain_log([(1, m.UNIT_RETRY), (m.EV_SENSE_STALE, m.UNIT_ASSEMBLER), (1, m.UNIT_RETRY), (m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
+    p.add("NAND", 20, 400)
+
+    after = [test.run(test.new_job(k % 3, 0, 0, WORN)) for k in range(6)]
+    test.send(after)
+    test.finish()
+
+
+def test_cex_sensing_upset(test):
+    """Slot phase upset while packets of the stage are arriving."""
+    p = test.program
+    test.setup(queues=[0, 1])
+    job = test.run(test.new_job(0, 0, 1, WORN))
+    n = len(test.jobs) - 1
+    test.send([job])
+    p.add("WAIT_READS", n, 7)
+    p.add("RESTART", n, 7)
+    p.add("WAIT_BEATS", n, 60)
+    p.add("UPSET_SLOT", n)
+    p.add("WAIT_IDLE")
+    test.drain_log()
+    after = [test.run(test.new_job(k % 2, 0, 1, WORN)) for k in range(4)]
+    test.send(after)
+    test.finish()
+
+
+def test_cex_issue_upset(test):
+    """Stage-issue state upset while read commands are held back."""
+    p = test.program
+    test.setup(queues=[0, 1])
+    job = test.run(test.new_job(0, 0, 1, WORN))
+    p.add("RCMD_HOLD", 1)
+    test.send([job])
+    p.add("UPSET_ISSUE")
+    p.add("RCMD_HOLD", 0)
+    p.add("WAIT_IDLE")
+    test.drain_log([(1, m.UNIT_RETRY)])
+    after = [test.run(test.new_job(k % 2, 0, 0, WORN)) for k in range(4)]
+    test.send(after)
+    test.finish()
+
+
+TESTS = {
+    "top_smoke": (test_smoke, 11),
+    "top_e2e_wear": (test_e2e_wear, 12),
+    "top_backpressure": (test_backpressure, 13),
+    "top_decode_corners": (test_decode_corners, 14),
+    "top_intake_errors": (test_intake_errors, 15),
+    "top_ring_full": (test_ring_full, 16),
+    "top_dma_error": (test_dma_error, 17),
+    "top_sense_errors": (test_sense_errors, 18),
+    "top_reset_traffic": (test_reset_traffic, 19),
+    "top_random_init": (test_random_init, 20),
+    "top_throughput": (test_throughput, 21),
+    "top_history_cache": (test_history_cache, 24),
+    "top_cex_stage_drain": (test_cex_stage_drain, 35),
+    "top_cex_sensing_upset": (test_cex_sensing_upset, 36),
+    "top_cex_issue_upset": (test_cex_issue_upset, 37),
+    "top_cex_packet_in_flight": (test_cex_packet_in_flight, 31),
+    "top_cex_ready_timeout": (test_cex_ready_timeout, 32),
+    "top_cex_result_race": (test_cex_result_race, 33),
+    "top_cex_abort_unload": (test_cex_abort_unload, 34),
+    "top_throughput_long": (lambda t: test_throughput(t, 400), 22),
+    "top_e2e_long": (lambda t: test_e2e_wear(t, 700), 23),
+    "top_e2e_long_2": (lambda t: test_e2e_wear(t, 700), 25),
+    "top_e2e_long_3": (lambda t: test_e2e_wear(t, 700), 26),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="write the vectors of one top-level test")
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("out", help="output folder")
+    args = parser.parse_args(argv)
+    build, seed = TESTS[args.test]
+    test = TopTest(args.test, seed)
+    build(test)
+    test.write(args.out)
+    with open(os.path.join(args.out, "summary.txt")) as handle:
+        print(args.test + ": " + "".join(handle.readlines()[:2]).strip().replace("\n", "; "))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

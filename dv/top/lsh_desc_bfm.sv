@@ -1,0 +1,71 @@
+// =============================================================================
+// lsh_desc_bfm.sv : descriptor source with random valid gaps
+// =============================================================================
+
+// Models keep their bookkeeping in blocking variables, updated in clock order
+/* verilator lint_off BLKSEQ */
+// Random streams are passed by reference, which lint counts as unused
+/* verilator lint_off UNUSEDSIGNAL */
+
+module lsh_desc_bfm
+  import lsh_tb_pkg::*;
+#(
+    parameter int unsigned SEED = 32'h0f1e_2d3c
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    output logic [127:0] tdata,
+    output logic         tvalid,
+    input  logic         tready
+);
+
+  int unsigned random_state;
+  int current;
+  longint first_accept_cycle;
+  bit first_accept_armed;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random_state = (SEED ^ (seed * 32'd2654435761)) | 32'h1;
+    desc_head = 0;
+    desc_tail = 0;
+    queue_limit = 1 << 30;
+    for (int q = 0; q < 32; q++) queue_outstanding[q] = 0;
+    first_accept_armed = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tvalid <= 1'b0;
+      tdata  <= '0;
+      desc_head = desc_tail;
+    end else if (!(tvalid && !tready)) begin
+      // accepted
+      if (tvalid) begin
+        job_sent[current] = 1'b1;
+        if (!job_flags[current][FLAG_OPTIONAL]) required_sent++;
+        queue_outstanding[desc_queue_of(current)]++;
+        if (first_accept_armed) begin
+          first_accept_cycle = cycle;
+          first_accept_armed = 1'b0;
+        end
+      end
+
+      // next descriptor
+      if (desc_head != desc_tail && queue_outstanding[desc_queue_of(
+              desc_queue[desc_head%MAX_JOBS]
+          )] < queue_limit && !stall(
+              random_state
+          )) begin
+        current = desc_queue[desc_head%MAX_JOBS];
+        desc_head++;
+        tdata  <= job_desc[current];
+        tvalid <= 1'b1;
+      end else begin
+        tvalid <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,308 @@
+// =============================================================================
+// lsh_nand_bfm.sv : NAND channel model answering reads from cell voltages
+// =============================================================================
+
+// Models keep their bookkeeping in blocking variables, updated in clock order
+/* verilator lint_off BLKSEQ */
+// Random streams are passed by reference, which lint counts as unused
+/* verilator lint_off UNUSEDSIGNAL */
+
+module lsh_nand_bfm
+  import lsh_tb_pkg::*;
+#(
+    parameter int unsigned SEED = 32'h1234_5678
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [ 63:0] rcmd_tdata,
+    input  logic         rcmd_tvalid,
+    output logic         rcmd_tready,
+    output logic [255:0] sense_tdata,
+    output logic [  7:0] sense_tid,
+    output logic [  2:0] sense_tuser,
+    output logic         sense_tlast,
+    output logic         sense_tvalid,
+    input  logic         sense_tready
+);
+
+  // ===========================================================================
+  // Pending reads
+  // ===========================================================================
+
+  localparam int MAX_PENDING = 1024;
+  localparam int NUM_SLOTS = 32;
+
+  typedef struct {
+    int         job;
+    int         run;
+    int         strobe;
+    int         offset;
+    int         codeword;
+    logic [7:0] tag;
+    longint     ready_cycle;
+  } read_t;
+
+  read_t pending[MAX_PENDING];
+  int pending_count;
+  int unsigned random_state;
+  int unsigned sense_random;
+  int key_job[longint unsigned];
+  int job_run[MAX_JOBS];
+  int job_last_strobe[MAX_JOBS];
+  int job_epoch[MAX_JOBS];
+  int job_slot[MAX_JOBS];
+  int job_outstanding[MAX_JOBS];
+  bit job_restart[MAX_JOBS];
+  int slot_owner[NUM_SLOTS];
+  int packets_sent;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random_state  = (SEED ^ (seed * 32'd2654435761)) | 32'h1;
+    sense_random  = (SEED ^ (seed * 32'd40503)) | 32'h2;
+    pending_count = 0;
+    packets_sent  = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) slot_owner[s] = -1;
+  end
+
+  function automatic void build_map();
+    key_job.delete();
+    for (int j = 0; j < num_jobs; j++) begin
+      job_run[j] = -1;
+      job_last_strobe[j] = -1;
+      job_epoch[j] = -1;
+      job_slot[j] = -1;
+      job_outstanding[j] = 0;
+      job_restart[j] = 1'b0;
+      if (job_codeword[j] >= 0) key_job[desc_key(job_desc[j])] = j;
+    end
+  endfunction
+
+  function automatic void clear_slots();
+    for (int s = 0; s < NUM_SLOTS; s++) slot_owner[s] = -1;
+  endfunction
+
+  // ===========================================================================
+  // Read commands
+  // ===========================================================================
+
+  function automatic void accept_command(logic [63:0] command);
+    longint unsigned key;
+    int job;
+    int strobe;
+    int offset;
+    int expected;
+    int slot;
+    int epoch;
+    read_t read;
+
+    key = {
+      22'd0,
+      command[3:0],
+      command[7:4],
+      command[23:8],
+      command[35:24],
+      command[39:36],
+      command[41:40]
+    };
+    strobe = int'(command[44:42]);
+    offset = int'($signed(command[52:45]));
+    slot = int'(command[57:53]);
+    epoch = int'(command[60:58]);
+    if (command[63:61] != 3'd0) begin
+      $error("read command with reserved bits set: %h", command);
+      errors++;
+    end
+    if (!key_job.exists(key)) begin
+      $error("read command for an address no job holds: %h", command);
+      errors++;
+      return;
+    end
+    job = key_job[key];
+    reads_seen[job]++;
+
+    // stage order: hard read first, strobes in index order
+    if (strobe == 0) begin
+      // a stage restarted after a control fault reads the same offsets again
+      if (job_restart[job]) job_restart[job] = 1'b0;
+      else job_run[job]++;
+      if (job_run[job] > 0 && job_last_strobe[job] >= 0 && epoch != ((job_epoch[job] + 1) % 8)) begin
+        $error("job %0d stage run %0d uses epoch %0d after epoch %0d", job, job_run[job], epoch,
+               job_epoch[job]);
+        errors++;
+      end
+      job_epoch[job] = epoch;
+    end else if (strobe != job_last_strobe[job] + 1 || epoch != job_epoch[job]) begin
+      $error("job %0d read with strobe %0d epoch %0d after strobe %0d epoch %0d", job, strobe,
+             epoch, job_last_strobe[job], job_epoch[job]);
+      errors++;
+    end
+    job_last_strobe[job] = strobe;
+
+    // slot ownership
+    if (job_slot[job] < 0) begin
+      if (slot_owner[slot] >= 0 && slot_owner[slot] != job) begin
+        if (!record_landed[slot_owner[slot]] || job_outstanding[slot_owner[slot]] != 0) begin
+          $error("job %0d given slot %0d while job %0d still holds it", job, slot,
+                 slot_owner[slot]);
+          errors++;
+        end
+      end
+      slot_owner[slot] = job;
+      job_slot[job] = slot;
+    end else if (job_slot[job] != slot) begin
+      $error("job %0d moved from slot %0d to slot %0d", job, job_slot[job], slot);
+      errors++;
+    end
+
+    // offset against the model walk
+    if (job_run[job] < 0 || job_run[job] >= MAX_RUNS || strobe >= MAX_READS) begin
+      $error("job %0d read outside the model walk: run %0d strobe %0d", job, job_run[job], strobe);
+      errors++;
+      return;
+    end
+    expected = read_offset[job][job_run[job]][strobe];
+    if (expected == NO_OFFSET) begin
+      $error("job %0d issued read run %0d strobe %0d that the model does not expect", job,
+             job_run[job], strobe);
+      errors++;
+    end else if (expected != offset) begin
+      $error("job %0d run %0d strobe %0d offset %0d, expected %0d", job, job_run[job], strobe,
+             offset, expected);
+      errors++;
+    end
+
+    if (pending_count >= MAX_PENDING) $fatal(1, "NAND model pending list overflow");
+    read.job = job;
+    read.run = job_run[job];
+    read.strobe = strobe;
+    read.offset = offset;
+    read.codeword = job_codeword[job];
+    read.tag = command[60:53];
+    read.ready_cycle = cycle +
+        longint'(random_range(random_state, nand_latency_min, nand_latency_max));
+
+    // a mislabelled copy of another strobe replaces this read
+    if (job_run[job] == dup_run[job] && strobe == dup_strobe[job]) begin
+      read.strobe = dup_copy[job];
+      read.offset = read_offset[job][job_run[job]][dup_copy[job]];
+    end
+    pending[pending_count] = read;
+    pending_count++;
+    job_outstanding[job]++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcmd_tready <= 1'b0;
+    end else begin
+      if (rcmd_tvalid && rcmd_tready) accept_command(rcmd_tdata);
+      rcmd_tready <= !rcmd_hold && !stall(random_state);
+    end
+  end
+
+  // ===========================================================================
+  // Sense packets
+  // ===========================================================================
+
+  function automatic logic [255:0] sense_column(int codeword, int column, int offset);
+    logic [2047:0] volts;
+    logic [ 255:0] bits;
+    volts = cells[codeword*COLUMNS+column];
+    for (int z = 0; z < 256; z++) bits[z] = int'($signed(volts[8*z+:8])) < offset;
+    return bits;
+  endfunction
+
+  function automatic int pick_ready();
+    int candidates[$];
+    for (int n = 0; n < pending_count; n++) begin
+      if (pending[n].ready_cycle <= cycle && !job_hold[pending[n].job]) candidates.push_back(n);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[random_range(sense_random, 0, candidates.size()-1)];
+  endfunction
+
+  read_t current;
+  int current_beat;
+  int current_beats;
+  bit current_active;
+  bit current_stale;
+
+  task automatic drive_beat();
+    if (current_stale) sense_tdata <= {8{next_random(sense_random)}};
+    else if (current_beat < COLUMNS)
+      sense_tdata <= sense_column(current.codeword, current_beat, current.offset);
+    else sense_tdata <= {8{next_random(sense_random)}};
+    sense_tid   <= current.tag;
+    sense_tuser <= 3'(current.strobe);
+    sense_tlast <= current_beat == current_beats - 1;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sense_tvalid <= 1'b0;
+      sense_tlast <= 1'b0;
+      sense_tdata <= '0;
+      sense_tid <= '0;
+      sense_tuser <= '0;
+      current_active = 1'b0;
+      pending_count  = 0;
+      for (int j = 0; j < num_jobs; j++) job_outstanding[j] = 0;
+    end else if (!(sense_tvalid && !sense_tready)) begin
+      // beat taken
+      if (sense_tvalid) begin
+        current_beat++;
+        if (current_beat == current_beats) begin
+          current_active = 1'b0;
+          packets_sent++;
+          if (!current_stale) job_outstanding[current.job]--;
+        end
+      end
+
+      // next packet
+      if (!current_active) start_packet();
+
+      // next beat, with random gaps
+      if (current_active && !stall(sense_random)) begin
+        drive_beat();
+        sense_tvalid <= 1'b1;
+      end else begin
+        sense_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic void start_packet();
+    int index;
+    if (stale_request) begin
+      current = '{
+          job: -1,
+          run: 0,
+          strobe: 0,
+          offset: 0,
+          codeword: 0,
+          tag: stale_tid,
+          ready_cycle: 0
+      };
+      current_stale = 1'b1;
+      current_beats = COLUMNS;
+      current_beat = 0;
+      current_active = 1'b1;
+      stale_request = 1'b0;
+      return;
+    end
+    index = pick_ready();
+    if (index < 0) return;
+    current = pending[index];
+    pending[index] = pending[pending_count-1];
+    pending_count--;
+    current_stale = 1'b0;
+    current_beat  = 0;
+    current_beats = COLUMNS;
+    if (current.run == malformed_run[current.job] && current.strobe == malformed_strobe[current.job])
+      current_beats = malformed_beats[current.job];
+    current_active = 1'b1;
+  endfunction
+
+endmodule

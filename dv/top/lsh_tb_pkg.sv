@@ -1,0 +1,224 @@
+// =============================================================================
+// lsh_tb_pkg.sv : top-level testbench vectors and shared state
+// =============================================================================
+
+// Job indices and descriptor words are full-width ints and words used in part
+/* verilator lint_off UNUSEDSIGNAL */
+package lsh_tb_pkg;
+
+  // ===========================================================================
+  // Sizes and address map
+  // ===========================================================================
+
+  localparam int MAX_JOBS = 768;
+  localparam int MAX_CODEWORDS = 768;
+  localparam int COLUMNS = 148;
+  localparam int INFO_COLUMNS = 132;
+  localparam int MAX_RUNS = 16;
+  localparam int MAX_READS = 7;
+  localparam int RESULT_BYTES = 4224;
+  localparam int CRC_BYTES = 4220;
+  localparam longint unsigned DATA_BASE = 64'h80_0000_0000;
+  localparam longint unsigned JOB_STRIDE = 64'h2000;
+  localparam int NO_OFFSET = 9999;
+
+  // job flags
+  localparam int FLAG_DATA = 0;
+  localparam int FLAG_DMA_ERROR = 1;
+  localparam int FLAG_RECORD_ERROR = 2;
+  localparam int FLAG_OPTIONAL = 3;
+  localparam int FLAG_EXPECTED = 4;
+  localparam int FLAG_MAY_STOP = 5;
+
+  // ===========================================================================
+  // Vectors
+  // ===========================================================================
+
+  int num_jobs;
+  logic [127:0] job_desc[MAX_JOBS];
+  int job_status[MAX_JOBS];
+  int job_iters[MAX_JOBS];
+  int job_stage[MAX_JOBS];
+  int job_decodes[MAX_JOBS];
+  int job_codeword[MAX_JOBS];
+  int job_flags[MAX_JOBS];
+  int job_reads[MAX_JOBS];
+  int dup_run[MAX_JOBS];
+  int dup_strobe[MAX_JOBS];
+  int dup_copy[MAX_JOBS];
+  int malformed_run[MAX_JOBS];
+  int malformed_strobe[MAX_JOBS];
+  int malformed_beats[MAX_JOBS];
+  int read_offset[MAX_JOBS][MAX_RUNS][MAX_READS];
+  logic [2047:0] cells[MAX_CODEWORDS*COLUMNS];
+  logic [255:0] expected_data[MAX_JOBS*INFO_COLUMNS];
+  logic [255:0] original_data[MAX_JOBS*INFO_COLUMNS];
+
+  // ===========================================================================
+  // Shared state
+  // ===========================================================================
+
+  // stimulus settings
+  int backpressure;
+  int nand_latency_min;
+  int nand_latency_max;
+  bit job_hold[MAX_JOBS];
+
+  // descriptor source queue
+  int desc_queue[MAX_JOBS];
+  int desc_head;
+  int desc_tail;
+  bit job_sent[MAX_JOBS];
+  int required_sent;
+  int queue_outstanding[32];
+  int queue_limit;
+
+  // progress seen by the models
+  longint cycle;
+  int reads_seen[MAX_JOBS];
+  bit record_landed[MAX_JOBS];
+  bit data_written[MAX_JOBS];
+  int data_bursts_open[MAX_JOBS];
+  longint last_record_cycle;
+
+  // ring as programmed
+  longint unsigned ring_base;
+  int ring_size_log2;
+
+  // events seen inside the block by the probe, as cycles, -1 before
+  longint admit_cycle[MAX_JOBS];
+  longint result_cycle[MAX_JOBS];
+  longint unload_cycle[MAX_JOBS];
+  bit probe_present;
+
+  // upset requests (1 slot phase while sensing, 2 stage-issue state while sending)
+  int upset_request;
+  int upset_slot;
+  bit upset_present;
+  bit rcmd_hold;
+
+  // stale packet request to the NAND model
+  bit stale_request;
+  logic [7:0] stale_tid;
+
+  int errors;
+
+  // ===========================================================================
+  // Random streams
+  // ===========================================================================
+
+  function automatic int unsigned next_random(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function automatic int unsigned random_range(ref int unsigned state, input int unsigned low,
+                                               input int unsigned high);
+    if (high <= low) return low;
+    return low + next_random(state) % (high - low + 1);
+  endfunction
+
+  // percent chance of a stall cycle at each backpressure level
+  function automatic bit stall(ref int unsigned state);
+    int unsigned roll;
+    roll = next_random(state) % 100;
+    case (backpressure)
+      0: return 1'b0;
+      1: return roll < 25;
+      2: return roll < 60;
+      default: return roll < 85;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Descriptor fields
+  // ===========================================================================
+
+  function automatic longint unsigned desc_dest(int job);
+    return longint'(job_desc[job][127:88]);
+  endfunction
+
+  function automatic longint unsigned desc_key(logic [127:0] desc);
+    // channel, die, block, page, codeword and page type
+    return {22'd0, desc[35:32], desc[39:36], desc[55:40], desc[67:56], desc[71:68], desc[13:12]};
+  endfunction
+
+  function automatic int desc_queue_of(int job);
+    return int'(job_desc[job][8:4]);
+  endfunction
+
+  // ===========================================================================
+  // Loading
+  // ===========================================================================
+
+  function automatic void load_vectors(string dir);
+    int file;
+    int count;
+    int job;
+    int run;
+    int strobe;
+    int offset;
+    string path;
+
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      for (int r = 0; r < MAX_RUNS; r++) begin
+        for (int s = 0; s < MAX_READS; s++) read_offset[j][r][s] = NO_OFFSET;
+      end
+      job_hold[j] = 1'b0;
+      job_sent[j] = 1'b0;
+      reads_seen[j] = 0;
+      record_landed[j] = 1'b0;
+      data_written[j] = 1'b0;
+      data_bursts_open[j] = 0;
+      admit_cycle[j] = -1;
+      result_cycle[j] = -1;
+      unload_cycle[j] = -1;
+    end
+
+    path = {dir, "/jobs.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    count = $fscanf(file, "%d", num_jobs);
+    if (count != 1 || num_jobs > MAX_JOBS) $fatal(1, "bad job count in %s", path);
+    for (int n = 0; n < num_jobs; n++) begin
+      count = $fscanf(
+          file,
+          "%d %h %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          job,
+          job_desc[n],
+          job_status[n],
+          job_iters[n],
+          job_stage[n],
+          job_decodes[n],
+          job_codeword[n],
+          job_flags[n],
+          job_reads[n],
+          dup_run[n],
+          dup_strobe[n],
+          dup_copy[n],
+          malformed_run[n],
+          malformed_strobe[n],
+          malformed_beats[n]
+      );
+      if (count != 15 || job != n) $fatal(1, "bad line for job %0d in %s", n, path);
+    end
+    $fclose(file);
+
+    path = {dir, "/reads.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      count = $fscanf(file, "%d %d %d %d", job, run, strobe, offset);
+      if (count != 4 || job < 0) break;
+      read_offset[job][run][strobe] = offset;
+    end
+    $fclose(file);
+
+    $readmemh({dir, "/cells.hex"}, cells);
+    $readmemh({dir, "/data.hex"}, expected_data);
+    $readmemh({dir, "/orig.hex"}, original_data);
+  endfunction
+
+endpackage

@@ -1,0 +1,165 @@
+# =============================================================================
+# tests.mk : top-level tests
+# =============================================================================
+
+TOP_VECTORS := $(BUILD)/vectors/top
+TOP_MODEL   := dv/model/lsh_top_tests.py dv/model/lsh_system.py dv/model/lsh_code.py \
+               dv/model/lsh_decoder.py dv/tests/cases/code_table.hex
+
+$(TOP_VECTORS)/%/program.txt: $(TOP_MODEL)
+	$(PYTHON) dv/model/lsh_top_tests.py $* $(@D)
+
+# =============================================================================
+# CI set
+# =============================================================================
+
+TESTS += top_smoke
+top_smoke_FILES := dv/top/tb_lsh_top.f
+top_smoke_TOP   := tb_lsh_top
+top_smoke_ARGS  := +vectors=$(TOP_VECTORS)/top_smoke +seed=1
+top_smoke_DEPS  := $(TOP_VECTORS)/top_smoke/program.txt
+
+TESTS += top_e2e_wear
+top_e2e_wear_FILES := dv/top/tb_lsh_top.f
+top_e2e_wear_TOP   := tb_lsh_top
+top_e2e_wear_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_wear +seed=2
+top_e2e_wear_DEPS  := $(TOP_VECTORS)/top_e2e_wear/program.txt
+
+TESTS += top_backpressure
+top_backpressure_FILES := dv/top/tb_lsh_top.f
+top_backpressure_TOP   := tb_lsh_top
+top_backpressure_ARGS  := +vectors=$(TOP_VECTORS)/top_backpressure +seed=3
+top_backpressure_DEPS  := $(TOP_VECTORS)/top_backpressure/program.txt
+
+TESTS += top_decode_corners
+top_decode_corners_FILES := dv/top/tb_lsh_top.f
+top_decode_corners_TOP   := tb_lsh_top
+top_decode_corners_ARGS  := +vectors=$(TOP_VECTORS)/top_decode_corners +seed=4
+top_decode_corners_DEPS  := $(TOP_VECTORS)/top_decode_corners/program.txt
+
+# history cache hits, misses and clearing
+TESTS += top_history_cache
+top_history_cache_FILES := dv/top/tb_lsh_top.f
+top_history_cache_TOP   := tb_lsh_top
+top_history_cache_ARGS  := +vectors=$(TOP_VECTORS)/top_history_cache +seed=24
+top_history_cache_DEPS  := $(TOP_VECTORS)/top_history_cache/program.txt
+
+TESTS += top_intake_errors
+top_intake_errors_FILES := dv/top/tb_lsh_top.f
+top_intake_errors_TOP   := tb_lsh_top
+top_intake_errors_ARGS  := +vectors=$(TOP_VECTORS)/top_intake_errors +seed=5
+top_intake_errors_DEPS  := $(TOP_VECTORS)/top_intake_errors/program.txt
+
+TESTS += top_ring_full
+top_ring_full_FILES := dv/top/tb_lsh_top.f
+top_ring_full_TOP   := tb_lsh_top
+top_ring_full_ARGS  := +vectors=$(TOP_VECTORS)/top_ring_full +seed=6
+top_ring_full_DEPS  := $(TOP_VECTORS)/top_ring_full/program.txt
+
+TESTS += top_dma_error
+top_dma_error_FILES := dv/top/tb_lsh_top.f
+top_dma_error_TOP   := tb_lsh_top
+top_dma_error_ARGS  := +vectors=$(TOP_VECTORS)/top_dma_error +seed=7
+top_dma_error_DEPS  := $(TOP_VECTORS)/top_dma_error/program.txt
+
+TESTS += top_sense_errors
+top_sense_errors_FILES := dv/top/tb_lsh_top.f
+top_sense_errors_TOP   := tb_lsh_top
+top_sense_errors_ARGS  := +vectors=$(TOP_VECTORS)/top_sense_errors +seed=8
+top_sense_errors_DEPS  := $(TOP_VECTORS)/top_sense_errors/program.txt
+
+TESTS += top_reset_traffic
+top_reset_traffic_FILES := dv/top/tb_lsh_top.f
+top_reset_traffic_TOP   := tb_lsh_top
+top_reset_traffic_ARGS  := +vectors=$(TOP_VECTORS)/top_reset_traffic +seed=9
+top_reset_traffic_DEPS  := $(TOP_VECTORS)/top_reset_traffic/program.txt
+
+# starts every flop from a random two-state value
+TESTS += top_random_init
+top_random_init_FILES       := dv/top/tb_lsh_top.f
+top_random_init_TOP         := tb_lsh_top
+top_random_init_ARGS        := +vectors=$(TOP_VECTORS)/top_random_init +seed=10
+top_random_init_DEPS        := $(TOP_VECTORS)/top_random_init/program.txt
+top_random_init_RANDOM_INIT := lsh_top
+
+TESTS += top_throughput
+top_throughput_FILES := dv/top/tb_lsh_top.f
+top_throughput_TOP   := tb_lsh_top
+top_throughput_ARGS  := +vectors=$(TOP_VECTORS)/top_throughput +seed=11
+top_throughput_DEPS  := $(TOP_VECTORS)/top_throughput/program.txt
+
+# =============================================================================
+# Slot-protocol counterexamples, with the job probe (and the upsets) bound into lsh_top
+# =============================================================================
+
+TESTS += top_cex_packet_in_flight
+top_cex_packet_in_flight_FILES := dv/top/tb_lsh_top_cex.f
+top_cex_packet_in_flight_TOP   := tb_lsh_top
+top_cex_packet_in_flight_ARGS  := +vectors=$(TOP_VECTORS)/top_cex_packet_in_flight +seed=31
+top_cex_packet_in_flight_DEPS  := $(TOP_VECTORS)/top_cex_packet_in_flight/program.txt
+
+TESTS += top_cex_ready_timeout
+top_cex_ready_timeout_FILES := dv/top/tb_lsh_top_cex.f
+top_cex_ready_timeout_TOP   := tb_lsh_top
+top_cex_ready_timeout_ARGS  := +vectors=$(TOP_VECTORS)/top_cex_ready_timeout +seed=32
+top_cex_ready_timeout_DEPS  := $(TOP_VECTORS)/top_cex_ready_timeout/program.txt
+
+TESTS += top_cex_result_race
+top_cex_result_race_FILES := dv/top/tb_lsh_top_cex.f
+top_cex_result_race_TOP   := tb_lsh_top
+top_cex_result_race_ARGS  := +vectors=$(TOP_VECTORS)/top_cex_result_race +seed=33
+top_cex_result_race_DEPS  := $(TOP_VECTORS)/top_cex_result_race/program.txt
+
+TESTS += top_cex_abort_unload
+top_cex_abort_unload_FILES := dv/top/tb_lsh_top_cex.f
+top_cex_abort_unload_TOP   := tb_lsh_top
+top_cex_abort_unload_ARGS  := +vectors=$(TOP_VECTORS)/top_cex_abort_unload +seed=34
+top_cex_abort_unload_DEPS  := $(TOP_VECTORS)/top_cex_abort_unload/program.txt
+
+TESTS += top_cex_stage_drain
+top_cex_stage_drain_FILES := dv/top/tb_lsh_top_upset.f
+top_cex_stage_drain_TOP   := tb_lsh_top
+top_cex_stage_drain_ARGS  := +vectors=$(TOP_VECTORS)/top_cex_stage_drain +seed=35
+top_cex_stage_drain_DEPS  := $(TOP_VECTORS)/top_cex_stage_drain/program.txt
+
+TESTS += top_cex_sensing_upset
+top_cex_sensing_upset_FILES := dv/top/tb_lsh_top_upset.f
+top_cex_sensing_upset_TOP   := tb_lsh_top
+top_cex_sensing_upset_ARGS  := +vectors=$(TOP_VECTORS)/top_cex_sensing_upset +seed=36
+top_cex_sensing_upset_DEPS  := $(TOP_VECTORS)/top_cex_sensing_upset/program.txt
+
+TESTS += top_cex_issue_upset
+top_cex_issue_upset_FILES := dv/top/tb_lsh_top_upset.f
+top_cex_issue_upset_TOP   := tb_lsh_top
+top_cex_issue_upset_ARGS  := +vectors=$(TOP_VECTORS)/top_cex_issue_upset +seed=37
+top_cex_issue_upset_DEPS  := $(TOP_VECTORS)/top_cex_issue_upset/program.txt
+
+# =============================================================================
+# Long runs, with LONG=1
+# =============================================================================
+
+ifdef LONG
+TESTS += top_throughput_long
+top_throughput_long_FILES := dv/top/tb_lsh_top.f
+top_throughput_long_TOP   := tb_lsh_top
+top_throughput_long_ARGS  := +vectors=$(TOP_VECTORS)/top_throughput_long +seed=12 +watchdog=20000000
+top_throughput_long_DEPS  := $(TOP_VECTORS)/top_throughput_long/program.txt
+
+TESTS += top_e2e_long
+top_e2e_long_FILES := dv/top/tb_lsh_top.f
+top_e2e_long_TOP   := tb_lsh_top
+top_e2e_long_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_long +seed=13 +watchdog=20000000
+top_e2e_long_DEPS  := $(TOP_VECTORS)/top_e2e_long/program.txt
+
+TESTS += top_e2e_long_2
+top_e2e_long_2_FILES := dv/top/tb_lsh_top.f
+top_e2e_long_2_TOP   := tb_lsh_top
+top_e2e_long_2_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_long_2 +seed=14 +watchdog=20000000
+top_e2e_long_2_DEPS  := $(TOP_VECTORS)/top_e2e_long_2/program.txt
+
+TESTS += top_e2e_long_3
+top_e2e_long_3_FILES := dv/top/tb_lsh_top.f
+top_e2e_long_3_TOP   := tb_lsh_top
+top_e2e_long_3_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_long_3 +seed=15 +watchdog=20000000
+top_e2e_long_3_DEPS  := $(TOP_VECTORS)/top_e2e_long_3/program.txt
+endif
