@@ -7,9 +7,15 @@ GATESYN ?= gatesyn
 
 MACRO_MODELS = $(shell sed -e 's/\#.*//' rtl/macros/macros_sim.f 2>/dev/null)
 
-# $(1) file list, $(2) top, $(3) plusargs
-POPPY_RUN = $(POPPY) sim -f $(1) --top $(2) --seed $(SEED) $(3) \
-            $(if $(4),--two-state=random:$(SEED) --two-state-module $(4))
+# Main simulator: $(1) file list, $(2) top, $(3) plusargs, $(4) module
+# started from a random two-state value
+MAIN_SIM_RUN = $(POPPY) sim -f $(1) --top $(2) --seed $(SEED) $(3) \
+               $(if $(4),--two-state=random:$(SEED) --two-state-module $(4))
+
+# The simulator's own name works as SIM= too
+$(RESULTS)/%.poppy: $(RESULTS)/%.main
+	@cp $< $@
+	@cp $<.log $@.log
 
 # $(1) file list, $(2) top, $(3) output folder
 ELAB_RUN = $(GATESYN) lint --top $(2) --rules chip --no-latches \
