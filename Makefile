@@ -5,7 +5,7 @@
 BUILD   ?= build
 SEED    ?= 1
 PYTHON  ?= python3
-SIMS    ?= poppy verilator
+SIMS    ?= main verilator
 MUTANT_JOBS ?= 4
 RESULTS := $(BUILD)/results
 TOP_F   := rtl/top/lsh_top.f
@@ -52,11 +52,12 @@ $(RESULTS)/models.python: FORCE
 	  else echo fail > $@; fi
 	@echo "models python: $$(cat $@)"
 
-$(RESULTS)/%.poppy: FORCE $$($$*_DEPS)
+# The main simulator is named in tools/flow.mk
+$(RESULTS)/%.main: FORCE $$($$*_DEPS)
 	@mkdir -p $(@D)
-	@if $(call POPPY_RUN,$($*_FILES),$($*_TOP),$($*_ARGS),$($*_RANDOM_INIT)) > $@.log 2>&1 \
+	@if $(call MAIN_SIM_RUN,$($*_FILES),$($*_TOP),$($*_ARGS),$($*_RANDOM_INIT)) > $@.log 2>&1 \
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
-	@echo "$* poppy: $$(cat $@)"
+	@echo "$* main: $$(cat $@)"
 
 # Tests that share a file list and a top share one Verilator build
 VBIN = $(BUILD)/vbin/$($(1)_TOP)@$(subst /,+,$($(1)_FILES))

@@ -68,7 +68,7 @@ row, at the stated clock of 425 MHz. Targets are the customer's.
 | --- | --- | --- | --- |
 | Engine cycles per iteration, team code table | about 280 plus stalls | 284.4 | `make sim T=engine_throughput SIM=verilator` |
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
-| Block throughput, 3-bit soft mix, two engines | 1 GB/s | see below | `make sim T=top_throughput SIM=poppy` |
+| Block throughput, 3-bit soft mix, two engines | 1 GB/s | see below | `make sim T=top_throughput SIM=main` |
 | Decoding success at the float model's 90% point | 88% or more | 90.3% (model) | `make accuracy` |
 | Synthesis, whole block, slow corner | 2.353 ns met | see below | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 369,400 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
@@ -91,7 +91,7 @@ packages it needs and runs `make lint`, `make elab`, `make test` and
 | `make lint` | Verilator -Wall and slang on the shipped top, waivers in rtl/lint/waivers.vlt |
 | `make elab` | synthesis front end under chip rules: no latch, loop, undriven or multiply driven net |
 | `make test` | all tests, both simulators |
-| `make sim T=name SIM=poppy` | one test in one simulator |
+| `make sim T=name SIM=main` | one test in one simulator (main or verilator) |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.csv, each on a copy of the RTL |
 | `make model` | the Murphi slot protocol model (needs rumur) |
 | `make synth` | synthesis of the whole block at the slow corner |
