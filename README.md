@@ -70,7 +70,7 @@ row, at the stated clock of 425 MHz. Targets are the customer's.
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
 | Block throughput, 3-bit soft mix, two engines | 1 GB/s | see below | `make sim T=top_throughput SIM=main` |
 | Decoding success at the float model's 90% point | 88% or more | 90.3% (model) | `make accuracy` |
-| Synthesis, whole block, slow corner | 2.353 ns met | see below | `make synth` |
+| Synthesis, whole block, slow corner | 2.353 ns met | met, 17 ps spare, 927,777 cells | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 369,400 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 
