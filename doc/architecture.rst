@@ -142,10 +142,14 @@ sched_retry_drop_slot          out   [SLOT_W-1:0]
 ============================== ===== =========================== =======================================
 
 Dispatch is weighted deficit round robin. A dispatch charges the queue
-cap x ITER_CYCLES + FILL_CYCLES engine cycles (parameters of lsh_sched, 512
-and 256), and the unused part is refunded at engine_sched_end. The scheduler
-keeps its own copy of the profile caps from the table bus. Revocation is not
-built, so sched_engine_revoke_valid is held low.
+cap x ITER_CYCLES + FILL_CYCLES engine cycles (parameters of lsh_sched, 896
+and 128), and the unused part is refunded at engine_sched_end. ITER_CYCLES
+assumes that every layer waits for all writes of the layer before it, so the
+charge is never less than a real capped decode. The scheduler keeps its own
+copy of the profile caps from the table bus. At a decode end the loaded job
+is revoked when another eligible queue started its last decode earlier than
+the loaded job's queue, and it returns to the head of its ready list. One
+revoke is in flight at a time.
 
 3.4 Retry sequencer
 -------------------

@@ -56,7 +56,7 @@ held for the plan and is settled in the specification.
 ==== ========================================== ======== ============================================ ==========================
 Ref  Failing case                               Severity Fix                                          Covered by
 ==== ========================================== ======== ============================================ ==========================
-S1   The re-check at decode end revoked a        high     The re-check leaves out the loaded job's     not yet covered
+S1   The re-check at decode end revoked a        high     The re-check leaves out the loaded job's     sched_s1       
      loaded light job again and again in                  charge and revokes only for a queue whose
      favour of a heavy queue, until the                   last decode started earlier.
      light job timed out.

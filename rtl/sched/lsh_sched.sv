@@ -9,8 +9,16 @@ module lsh_sched
     // overrides the package size for reduced builds
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES,
     /* verilator lint_on VARHIDDEN */
-    parameter int ITER_CYCLES = 512,
-    parameter int FILL_CYCLES = 256
+    // A capped decode is charged cap x ITER_CYCLES + FILL_CYCLES. An iteration
+    // reads at most 320 pairs, and at worst each of the 16 layers first waits
+    // for all 20 writes of the layer before it plus up to 16 cycles from
+    // release to landed write, so 2 x 320 + 16 x 16 = 896 (the interlock
+    // stress table runs at 621.4 and the code table at 284.4). The 128 covers
+    // the last layer's writes, the drain, the 40-pair Q FIFO flush and the
+    // report. Time spent waiting on the result port is not covered and only
+    // shrinks the refund to zero.
+    parameter int ITER_CYCLES = 896,
+    parameter int FILL_CYCLES = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,13 +68,11 @@ module lsh_sched
     input  logic                       engine_sched_dispatch_ready  [NUM_ENGINES],
     output lsh_job_ctx_t               sched_engine_dispatch        [NUM_ENGINES],
     output logic                       sched_engine_revoke_valid    [NUM_ENGINES],
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                       engine_sched_revoke_ack_valid[NUM_ENGINES],
     input  logic                       engine_sched_revoke_ack_hit  [NUM_ENGINES],
     input  logic                       engine_sched_start_valid     [NUM_ENGINES],
     input  logic                       engine_sched_end_valid       [NUM_ENGINES],
     input  logic         [CYCLE_W-1:0] engine_sched_end_cycles      [NUM_ENGINES]
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ===========================================================================
@@ -378,9 +384,9 @@ module lsh_sched
   // Ready lists
   // ===========================================================================
 
-  logic [    SLOT_W-1:0] list_next_q  [ NUM_SLOTS];
-  logic [    SLOT_W-1:0] list_head_q  [NUM_QUEUES];
-  logic [    SLOT_W-1:0] list_tail_q  [NUM_QUEUES];
+  logic [    SLOT_W-1:0] list_next_q           [ NUM_SLOTS];
+  logic [    SLOT_W-1:0] list_head_q           [NUM_QUEUES];
+  logic [    SLOT_W-1:0] list_tail_q           [NUM_QUEUES];
   logic [NUM_QUEUES-1:0] list_valid_q;
   logic [ NUM_SLOTS-1:0] on_list_q;
   logic [ NUM_SLOTS-1:0] cancelled_q;
@@ -395,6 +401,14 @@ module lsh_sched
   logic [NUM_QUEUES-1:0] pop_here;
   logic [NUM_QUEUES-1:0] push_here;
   logic [NUM_QUEUES-1:0] last_entry;
+  logic [NUM_QUEUES-1:0] restore_here;
+
+  // revoked job back at the head
+  logic                  revoke_wait;
+  logic                  revoke_restore_valid;
+  logic [   QUEUE_W-1:0] revoke_restore_queue;
+  logic [    SLOT_W-1:0] revoke_restore_slot;
+  logic                  revoke_restore_cancel;
 
   assign push_valid = retry_sched_ready_valid;
   assign push_queue = retry_sched_ready.queue;
@@ -403,8 +417,9 @@ module lsh_sched
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      pop_here[q]   = pop_valid && pop_queue == QUEUE_W'(q);
-      push_here[q]  = push_valid && push_queue == QUEUE_W'(q);
+      pop_here[q] = pop_valid && pop_queue == QUEUE_W'(q);
+      push_here[q] = push_valid && push_queue == QUEUE_W'(q);
+      restore_here[q] = revoke_restore_valid && revoke_restore_queue == QUEUE_W'(q);
       last_entry[q] = list_head_q[q] == list_tail_q[q];
     end
   end
@@ -421,8 +436,10 @@ module lsh_sched
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        // head
-        if (push_here[q] && (!list_valid_q[q] || (pop_here[q] && last_entry[q]))) begin
+        // head, where a restore never meets a pop
+        if (restore_here[q]) begin
+          list_head_q[q] <= revoke_restore_slot;
+        end else if (push_here[q] && (!list_valid_q[q] || (pop_here[q] && last_entry[q]))) begin
           list_head_q[q] <= push_slot;
         end else if (pop_here[q]) begin
           list_head_q[q] <= list_next_q[list_head_q[q]];
@@ -431,10 +448,12 @@ module lsh_sched
         // tail
         if (push_here[q]) begin
           list_tail_q[q] <= push_slot;
+        end else if (restore_here[q] && !list_valid_q[q]) begin
+          list_tail_q[q] <= revoke_restore_slot;
         end
 
         // occupancy
-        if (push_here[q]) begin
+        if (push_here[q] || restore_here[q]) begin
           list_valid_q[q] <= 1'b1;
         end else if (pop_here[q] && last_entry[q]) begin
           list_valid_q[q] <= 1'b0;
@@ -446,6 +465,15 @@ module lsh_sched
           && !(pop_valid && pop_queue == push_queue
                && list_head_q[push_queue] == list_tail_q[push_queue])) begin
         list_next_q[list_tail_q[push_queue]] <= push_slot;
+      end
+
+      // link from the restored head
+      if (revoke_restore_valid) begin
+        if (list_valid_q[revoke_restore_queue]) begin
+          list_next_q[revoke_restore_slot] <= list_head_q[revoke_restore_queue];
+        end else begin
+          list_next_q[revoke_restore_slot] <= push_slot;
+        end
       end
     end
   end
@@ -466,6 +494,10 @@ module lsh_sched
       end
       if (push_valid) begin
         on_list_q[push_slot] <= 1'b1;
+      end
+      if (revoke_restore_valid) begin
+        on_list_q[revoke_restore_slot]   <= 1'b1;
+        cancelled_q[revoke_restore_slot] <= revoke_restore_cancel;
       end
     end
   end
@@ -508,6 +540,17 @@ module lsh_sched
   logic         [ NUM_ENGINES-1:0] dispatch_valid_q;
   logic         [ NUM_ENGINES-1:0] handshake_recent_q;
   lsh_job_ctx_t                    dispatch_ctx_q       [NUM_ENGINES];
+  logic                            pick_enable;
+  logic                            force_valid;
+  logic         [     QUEUE_W-1:0] force_queue;
+  logic         [  NUM_QUEUES-1:0] queue_eligible;
+  logic                            revoke_hit_valid     [NUM_ENGINES];
+  logic                            engine_active_valid  [NUM_ENGINES];
+  logic                            engine_loaded_valid  [NUM_ENGINES];
+  logic         [     QUEUE_W-1:0] engine_loaded_queue  [NUM_ENGINES];
+  logic         [      SLOT_W-1:0] engine_loaded_slot   [NUM_ENGINES];
+  logic                            engine_start_valid   [NUM_ENGINES];
+  logic         [     QUEUE_W-1:0] engine_start_queue   [NUM_ENGINES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -525,7 +568,8 @@ module lsh_sched
     end
   end
 
-  assign drop_any = |drop_request;
+  // pops wait for the cycle of a revoke answer, which may restore a head
+  assign drop_any = |drop_request && !revoke_wait;
 
   // an engine is free when its idle bank is and nothing is on the way to it
   always_comb begin
@@ -547,27 +591,69 @@ module lsh_sched
       .ITER_CYCLES(ITER_CYCLES),
       .FILL_CYCLES(FILL_CYCLES)
   ) u_wdrr (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .regs_all_tbl_wr_valid  (regs_all_tbl_wr_valid),
-      .regs_all_tbl_wr        (regs_all_tbl_wr),
-      .regs_all_active_bank   (regs_all_active_bank),
-      .regs_sched_qcfg        (regs_sched_qcfg),
-      .regs_sched_quantum     (regs_sched_quantum),
-      .queue_backlog          (dispatch_request),
-      .queue_listed           (list_valid_q),
-      .pick_enable            (!drop_any && engine_any),
-      .grant_valid            (dispatch_grant_valid),
-      .grant_queue            (dispatch_grant_queue),
-      .fetch_valid            (fetch_valid_q),
-      .fetch_engine           (fetch_engine_q),
-      .fetch_ctx              (ctx_rdata),
-      .engine_sched_end_valid (engine_sched_end_valid),
-      .engine_sched_end_cycles(engine_sched_end_cycles)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_all_tbl_wr_valid   (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr         (regs_all_tbl_wr),
+      .regs_all_active_bank    (regs_all_active_bank),
+      .regs_sched_qcfg         (regs_sched_qcfg),
+      .regs_sched_quantum      (regs_sched_quantum),
+      .queue_backlog           (dispatch_request),
+      .queue_listed            (list_valid_q),
+      .pick_enable             (pick_enable),
+      .force_valid             (force_valid),
+      .force_queue             (force_queue),
+      .grant_valid             (dispatch_grant_valid),
+      .grant_queue             (dispatch_grant_queue),
+      .eligible                (queue_eligible),
+      .fetch_valid             (fetch_valid_q),
+      .fetch_engine            (fetch_engine_q),
+      .fetch_ctx               (ctx_rdata),
+      .engine_sched_start_valid(engine_sched_start_valid),
+      .engine_sched_end_valid  (engine_sched_end_valid),
+      .engine_sched_end_cycles (engine_sched_end_cycles),
+      .revoke_hit_valid        (revoke_hit_valid),
+      .active_valid            (engine_active_valid),
+      .loaded_valid            (engine_loaded_valid),
+      .loaded_queue            (engine_loaded_queue),
+      .loaded_slot             (engine_loaded_slot),
+      .start_valid             (engine_start_valid),
+      .start_queue             (engine_start_queue)
+  );
+
+  lsh_sched_revoke #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_revoke (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .eligible                     (queue_eligible),
+      .active_valid                 (engine_active_valid),
+      .loaded_valid                 (engine_loaded_valid),
+      .loaded_queue                 (engine_loaded_queue),
+      .loaded_slot                  (engine_loaded_slot),
+      .start_valid                  (engine_start_valid),
+      .start_queue                  (engine_start_queue),
+      .dispatch_fire                (dispatch_fire),
+      .engine_sched_end_valid       (engine_sched_end_valid),
+      .engine_sched_end_cycles      (engine_sched_end_cycles),
+      .sched_engine_revoke_valid    (sched_engine_revoke_valid),
+      .engine_sched_revoke_ack_valid(engine_sched_revoke_ack_valid),
+      .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
+      .retry_sched_stop_valid       (retry_sched_stop_valid),
+      .retry_sched_stop_slot        (retry_sched_stop_slot),
+      .revoke_wait                  (revoke_wait),
+      .revoke_hit_valid             (revoke_hit_valid),
+      .revoke_restore_valid         (revoke_restore_valid),
+      .revoke_restore_queue         (revoke_restore_queue),
+      .revoke_restore_slot          (revoke_restore_slot),
+      .revoke_restore_cancel        (revoke_restore_cancel),
+      .force_valid                  (force_valid),
+      .force_queue                  (force_queue)
   );
 
   // one pop per cycle, a drop first
-  assign dispatch_fire = !drop_any && dispatch_grant_valid && engine_any;
+  assign pick_enable = !drop_any && engine_any && !revoke_wait;
+  assign dispatch_fire = pick_enable && dispatch_grant_valid;
   assign pop_is_drop = drop_any;
   assign pop_valid = drop_any || dispatch_fire;
   assign pop_queue = drop_any ? drop_queue : dispatch_grant_queue;
@@ -613,7 +699,6 @@ module lsh_sched
 
     assign sched_engine_dispatch_valid[e] = dispatch_valid_q[e];
     assign sched_engine_dispatch[e]       = dispatch_ctx_q[e];
-    assign sched_engine_revoke_valid[e]   = 1'b0;
   end
 
   // ===========================================================================

@@ -16,9 +16,9 @@ module lsh_sched_checker
     input lsh_job_ctx_t                  retry_sched_ready,
     input logic                          retry_sched_release_valid,
     input logic         [    SLOT_W-1:0] retry_sched_release_slot,
-    input logic                          sched_engine_dispatch_valid[NUM_ENGINES],
-    input logic                          engine_sched_dispatch_ready[NUM_ENGINES],
-    input lsh_job_ctx_t                  sched_engine_dispatch      [NUM_ENGINES],
+    input logic                          sched_engine_dispatch_valid  [NUM_ENGINES],
+    input logic                          engine_sched_dispatch_ready  [NUM_ENGINES],
+    input lsh_job_ctx_t                  sched_engine_dispatch        [NUM_ENGINES],
     input logic         [SLOT_CNT_W-1:0] sched_regs_slots_used,
     input logic         [ NUM_SLOTS-1:0] slot_free_q,
     input logic                          admit_commit,
@@ -26,10 +26,18 @@ module lsh_sched_checker
     input logic         [ NUM_SLOTS-1:0] on_list_q,
     input logic         [ NUM_SLOTS-1:0] cancelled_q,
     input logic         [NUM_QUEUES-1:0] list_valid_q,
-    input logic         [    SLOT_W-1:0] list_head_q                [ NUM_QUEUES],
-    input logic         [    SLOT_W-1:0] list_tail_q                [ NUM_QUEUES],
-    input logic         [SLOT_CNT_W-1:0] queue_held_q               [ NUM_QUEUES],
-    input lsh_qcfg_t                     regs_sched_qcfg            [ NUM_QUEUES]
+    input logic         [    SLOT_W-1:0] list_head_q                  [ NUM_QUEUES],
+    input logic         [    SLOT_W-1:0] list_tail_q                  [ NUM_QUEUES],
+    input logic         [SLOT_CNT_W-1:0] queue_held_q                 [ NUM_QUEUES],
+    input lsh_qcfg_t                     regs_sched_qcfg              [ NUM_QUEUES],
+    input logic                          sched_engine_revoke_valid    [NUM_ENGINES],
+    input logic                          engine_sched_revoke_ack_valid[NUM_ENGINES],
+    input logic                          engine_sched_revoke_ack_hit  [NUM_ENGINES],
+    input logic                          revoke_hit_valid             [NUM_ENGINES],
+    input logic                          revoke_wait,
+    input logic                          revoke_restore_valid,
+    input logic         [   QUEUE_W-1:0] revoke_restore_queue,
+    input logic         [    SLOT_W-1:0] revoke_restore_slot
 );
 
   // ===========================================================================
@@ -104,6 +112,55 @@ module lsh_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       sched_engine_dispatch_valid[e] |-> !slot_free_q[dispatch_ctx.jid.slot]);
   end
+
+  // ===========================================================================
+  // Revoke
+  // ===========================================================================
+
+  logic [NUM_ENGINES-1:0] revoke_pulse;
+  logic [NUM_ENGINES-1:0] revoke_hit;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_revoke
+    assign revoke_pulse[e] = sched_engine_revoke_valid[e];
+    assign revoke_hit[e]   = revoke_hit_valid[e];
+
+    a_revoke_hit_answered :
+    assert property (@(posedge clk) disable iff (!rst_n) revoke_hit_valid[e] |-> $past(
+        revoke_pulse[e]
+    ) && engine_sched_revoke_ack_valid[e] && engine_sched_revoke_ack_hit[e]);
+
+    a_revoke_hit_restored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      revoke_hit_valid[e] |-> revoke_restore_valid);
+
+    c_revoke_hit :
+    cover property (@(posedge clk) disable iff (!rst_n) revoke_hit_valid[e]);
+  end
+
+  a_revoke_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      revoke_pulse
+  ) && (!revoke_wait || revoke_pulse == '0));
+
+  a_restore_from_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) revoke_restore_valid |-> revoke_hit != '0);
+
+  // a revoked job is never lost: it is back at the head of its ready list
+  a_restore_off_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    revoke_restore_valid |-> !on_list_q[revoke_restore_slot]
+        && !slot_free_q[revoke_restore_slot]);
+
+  a_restore_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n) revoke_restore_valid |=> on_list_q[$past(
+      revoke_restore_slot
+  )] && list_valid_q[$past(
+      revoke_restore_queue
+  )] && list_head_q[$past(
+      revoke_restore_queue
+  )] == $past(
+      revoke_restore_slot
+  ));
 
   // ===========================================================================
   // Caps

@@ -9,8 +9,8 @@ module lsh_sched_wdrr
     // overrides the package size for reduced builds
     parameter  int NUM_ENGINES  = lsh_pkg::NUM_ENGINES,
     /* verilator lint_on VARHIDDEN */
-    parameter  int ITER_CYCLES  = 512,
-    parameter  int FILL_CYCLES  = 256,
+    parameter  int ITER_CYCLES  = 896,
+    parameter  int FILL_CYCLES  = 128,
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
 ) (
     input logic clk,
@@ -30,10 +30,13 @@ module lsh_sched_wdrr
     input logic [NUM_QUEUES-1:0] queue_backlog,
     input logic [NUM_QUEUES-1:0] queue_listed,
 
-    // Pick
-    input  logic               pick_enable,
-    output logic               grant_valid,
-    output logic [QUEUE_W-1:0] grant_queue,
+    // Pick, narrowed to one queue after a revoke
+    input  logic                  pick_enable,
+    input  logic                  force_valid,
+    input  logic [   QUEUE_W-1:0] force_queue,
+    output logic                  grant_valid,
+    output logic [   QUEUE_W-1:0] grant_queue,
+    output logic [NUM_QUEUES-1:0] eligible,
 
     // Charge when the job's context is read, refund when its decode ends
     input logic                            fetch_valid,
@@ -42,8 +45,18 @@ module lsh_sched_wdrr
     // the charge needs only the queue, bank and profile
     input lsh_job_ctx_t                    fetch_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                            engine_sched_end_valid [NUM_ENGINES],
-    input logic         [     CYCLE_W-1:0] engine_sched_end_cycles[NUM_ENGINES]
+    input logic                            engine_sched_start_valid[NUM_ENGINES],
+    input logic                            engine_sched_end_valid  [NUM_ENGINES],
+    input logic         [     CYCLE_W-1:0] engine_sched_end_cycles [NUM_ENGINES],
+    input logic                            revoke_hit_valid        [NUM_ENGINES],
+
+    // Jobs held by each engine
+    output logic               active_valid[NUM_ENGINES],
+    output logic               loaded_valid[NUM_ENGINES],
+    output logic [QUEUE_W-1:0] loaded_queue[NUM_ENGINES],
+    output logic [ SLOT_W-1:0] loaded_slot [NUM_ENGINES],
+    output logic               start_valid [NUM_ENGINES],
+    output logic [QUEUE_W-1:0] start_queue [NUM_ENGINES]
 );
 
   // ===========================================================================
@@ -54,8 +67,6 @@ module lsh_sched_wdrr
   localparam int CHARGE_W = CYCLE_W;
   localparam int CREDIT_W = 8 + 16;
   localparam int DEFICIT_W = CREDIT_W + 2;
-  localparam int PENDING_DEPTH = 4;
-  localparam int PENDING_W = $clog2(PENDING_DEPTH);
   localparam int PROFILE_WORDS_W = 2;
 
   // ===========================================================================
@@ -84,8 +95,16 @@ module lsh_sched_wdrr
     end
   end
 
+  // The engine runs a cap of zero as one iteration and limits larger caps.
   function automatic logic [CHARGE_W-1:0] capped_decode(input logic [ITER_W-1:0] cap);
-    return CHARGE_W'(cap) * CHARGE_W'(ITER_CYCLES) + CHARGE_W'(FILL_CYCLES);
+    logic [ITER_W-1:0] iterations;
+    iterations = cap;
+    if (cap == '0) begin
+      iterations = ITER_W'(1);
+    end else if (cap > ITER_W'(MAX_ITER)) begin
+      iterations = ITER_W'(MAX_ITER);
+    end
+    return CHARGE_W'(iterations) * CHARGE_W'(ITER_CYCLES) + CHARGE_W'(FILL_CYCLES);
   endfunction
 
   // longest profile of the active bank
@@ -165,60 +184,100 @@ module lsh_sched_wdrr
     end
   end
 
-  // charges in flight per engine, oldest first, one per dispatched job
-  logic [ QUEUE_W-1:0] pending_queue_q [NUM_ENGINES] [PENDING_DEPTH];
-  logic [CHARGE_W-1:0] pending_charge_q[NUM_ENGINES] [PENDING_DEPTH];
-  logic [ PENDING_W:0] pending_count_q [NUM_ENGINES];
-  logic [ QUEUE_W-1:0] refund_queue    [NUM_ENGINES];
-  logic [CHARGE_W-1:0] refund          [NUM_ENGINES];
-  logic                refund_valid    [NUM_ENGINES];
+  // ===========================================================================
+  // Jobs held by each engine: the loaded job and the decoding one
+  // ===========================================================================
+
+  logic                active_valid_q [NUM_ENGINES];
+  logic [ QUEUE_W-1:0] active_queue_q [NUM_ENGINES];
+  logic [CHARGE_W-1:0] active_charge_q[NUM_ENGINES];
+  logic                loaded_valid_q [NUM_ENGINES];
+  logic [ QUEUE_W-1:0] loaded_queue_q [NUM_ENGINES];
+  logic [  SLOT_W-1:0] loaded_slot_q  [NUM_ENGINES];
+  logic [CHARGE_W-1:0] loaded_charge_q[NUM_ENGINES];
+  logic [  SLOT_W-1:0] charge_slot_q;
+  logic [ QUEUE_W-1:0] refund_queue   [NUM_ENGINES];
+  logic [CHARGE_W-1:0] refund         [NUM_ENGINES];
+  logic                refund_valid   [NUM_ENGINES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_slot_q <= '0;
+    end else if (fetch_valid) begin
+      charge_slot_q <= fetch_ctx.jid.slot;
+    end
+  end
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    logic                 push;
-    logic                 pop;
-    logic [PENDING_W-1:0] write_index;
+    logic                push;
+    logic                start;
+    logic                end_active;
+    logic                end_loaded;
+    logic [CHARGE_W-1:0] end_charge;
+    logic [CHARGE_W-1:0] refund_end;
 
     assign push = charge_valid_q && fetch_engine_q == ENGINE_IDX_W'(e);
-    assign pop = engine_sched_end_valid[e] && pending_count_q[e] != '0;
-    assign write_index = PENDING_W'(pending_count_q[e] - (PENDING_W + 1)'(pop));
+    assign start = engine_sched_start_valid[e] && loaded_valid_q[e];
 
-    // unused part of the charge
-    assign refund_valid[e] = pop;
-    assign refund_queue[e] = pending_queue_q[e][0];
-    assign refund[e] = (engine_sched_end_cycles[e] < pending_charge_q[e][0])
-        ? pending_charge_q[e][0] - engine_sched_end_cycles[e] : '0;
+    // An end with zero cycles belongs to a loaded job that never decoded.
+    assign end_active = engine_sched_end_valid[e] && active_valid_q[e]
+        && (engine_sched_end_cycles[e] != '0 || !loaded_valid_q[e]);
+    assign end_loaded = engine_sched_end_valid[e] && !end_active && loaded_valid_q[e];
+    assign end_charge = end_active ? active_charge_q[e] : loaded_charge_q[e];
+    assign refund_end = (engine_sched_end_cycles[e] < end_charge)
+        ? end_charge - engine_sched_end_cycles[e] : '0;
+
+    // unused part at the end, the whole charge on a revoke
+    assign refund_valid[e] = end_active || end_loaded || revoke_hit_valid[e];
+    assign refund_queue[e] = end_active ? active_queue_q[e] : loaded_queue_q[e];
+    assign refund[e] = revoke_hit_valid[e] ? loaded_charge_q[e] : refund_end;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pending_count_q[e] <= '0;
-        for (int k = 0; k < PENDING_DEPTH; k++) begin
-          pending_queue_q[e][k]  <= '0;
-          pending_charge_q[e][k] <= '0;
-        end
+        active_valid_q[e]  <= 1'b0;
+        active_queue_q[e]  <= '0;
+        active_charge_q[e] <= '0;
+        loaded_valid_q[e]  <= 1'b0;
+        loaded_queue_q[e]  <= '0;
+        loaded_slot_q[e]   <= '0;
+        loaded_charge_q[e] <= '0;
       end else begin
-        if (pop) begin
-          for (int k = 0; k < PENDING_DEPTH - 1; k++) begin
-            pending_queue_q[e][k]  <= pending_queue_q[e][k+1];
-            pending_charge_q[e][k] <= pending_charge_q[e][k+1];
-          end
+        // decoding job
+        if (start) begin
+          active_valid_q[e]  <= 1'b1;
+          active_queue_q[e]  <= loaded_queue_q[e];
+          active_charge_q[e] <= loaded_charge_q[e];
+        end else if (end_active) begin
+          active_valid_q[e] <= 1'b0;
         end
+
+        // loaded job
         if (push) begin
-          pending_queue_q[e][write_index]  <= charge_queue_q;
-          pending_charge_q[e][write_index] <= charge_q;
+          loaded_valid_q[e]  <= 1'b1;
+          loaded_queue_q[e]  <= charge_queue_q;
+          loaded_slot_q[e]   <= charge_slot_q;
+          loaded_charge_q[e] <= charge_q;
+        end else if (start || end_loaded || revoke_hit_valid[e]) begin
+          loaded_valid_q[e] <= 1'b0;
         end
-        pending_count_q[e] <= pending_count_q[e] + (PENDING_W + 1)'(push) - (PENDING_W + 1)'(pop);
       end
     end
+
+    assign active_valid[e] = active_valid_q[e];
+    assign loaded_valid[e] = loaded_valid_q[e];
+    assign loaded_queue[e] = loaded_queue_q[e];
+    assign loaded_slot[e]  = loaded_slot_q[e];
+    assign start_valid[e]  = start;
+    assign start_queue[e]  = loaded_queue_q[e];
   end
 
   // ===========================================================================
   // Deficits
   // ===========================================================================
 
-  logic signed [ DEFICIT_W-1:0] deficit_q [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] credit_q  [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] eligible;
-  logic                         replenish;
+  logic signed [DEFICIT_W-1:0] deficit_q [NUM_QUEUES];
+  logic        [ CREDIT_W-1:0] credit_q  [NUM_QUEUES];
+  logic                        replenish;
 
   // weight times quantum, one cycle behind the registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,12 +343,22 @@ module lsh_sched_wdrr
   // Pick among eligible queues
   // ===========================================================================
 
+  logic [NUM_QUEUES-1:0] pick_request;
+
+  always_comb begin
+    pick_request = eligible;
+    if (force_valid && eligible[force_queue]) begin
+      pick_request = '0;
+      pick_request[force_queue] = 1'b1;
+    end
+  end
+
   lsh_sched_rr #(
       .N(NUM_QUEUES)
   ) u_rr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (eligible),
+      .request    (pick_request),
       .advance    (pick_enable),
       .grant_valid(grant_valid),
       .grant_index(grant_queue)

@@ -1,3 +1,4 @@
 rtl/sched/lsh_sched_rr.sv
 rtl/sched/lsh_sched_wdrr.sv
+rtl/sched/lsh_sched_revoke.sv
 rtl/sched/lsh_sched.sv

@@ -1,0 +1,11 @@
+// =============================================================================
+// lsh_sched_bind.sv : binds the scheduler checkers
+// =============================================================================
+
+bind lsh_sched lsh_sched_checker #(.NUM_ENGINES(NUM_ENGINES)) u_lsh_sched_checker (.*);
+bind lsh_sched_wdrr lsh_sched_wdrr_checker #(
+    .NUM_ENGINES(NUM_ENGINES),
+    .ITER_CYCLES(ITER_CYCLES),
+    .FILL_CYCLES(FILL_CYCLES),
+    .DEFICIT_W  (DEFICIT_W)
+) u_lsh_sched_wdrr_checker (.*);

@@ -1,0 +1,654 @@
+// =============================================================================
+// tb_lsh_sched.sv : scheduler dispatch, revoke and fairness testbench
+// =============================================================================
+
+module tb_lsh_sched;
+
+  import lsh_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int ENGINES = 2;
+  localparam int MAX_JOBS = 4096;
+  localparam int CYCLE_LIMIT = 4_000_000;
+
+  // engine model timing
+  localparam int ITER_MODEL = 300;
+  localparam int FILL_MODEL = 40;
+  localparam int LOAD_CYCLES = 152;
+  localparam int HEAVY_CAP = 8;
+  localparam int LIGHT_CAP = 3;
+  localparam int HEAVY_CYCLES = HEAVY_CAP * ITER_MODEL + FILL_MODEL;
+
+  // scheduler charge, as the specification sets it
+  localparam int ITER_CHARGE = 896;
+  localparam int FILL_CHARGE = 128;
+
+  // checks
+  localparam int FAIR_WINDOW = 256;
+  localparam real FAIR_TOLERANCE = 0.10;
+  localparam int S1_SLACK = 64;
+
+  localparam int MODE_S1 = 0;
+  localparam int MODE_FAIR = 1;
+  localparam int MODE_RACE = 2;
+
+  // ===========================================================================
+  // Clock, reset and failure
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "tb_lsh_sched: watchdog at cycle %0d", cycle);
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("tb_lsh_sched: %s", message);
+    $fatal(1, "tb_lsh_sched: %s", message);
+  endtask
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  logic                          regs_all_enable;
+  logic                          regs_all_active_bank;
+  logic                          regs_all_tbl_wr_valid;
+  lsh_tbl_wr_t                   regs_all_tbl_wr;
+  logic         [NUM_QUEUES-1:0] regs_sched_queue_enable;
+  lsh_qcfg_t                     regs_sched_qcfg              [NUM_QUEUES];
+  logic         [          15:0] regs_sched_quantum;
+  logic         [NUM_QUEUES-1:0] regs_sched_abort_set;
+  logic         [NUM_QUEUES-1:0] sched_regs_abort_done;
+  logic         [SLOT_CNT_W-1:0] sched_regs_slots_used;
+  logic                          sched_regs_event_valid;
+  lsh_event_t                    sched_regs_event;
+  logic         [NUM_QUEUES-1:0] intake_sched_nonempty;
+  logic                          sched_intake_peek_valid;
+  logic         [   QUEUE_W-1:0] sched_intake_peek_queue;
+  logic                          intake_sched_peek_ready;
+  logic                          intake_sched_head_valid;
+  lsh_desc_t                     intake_sched_head;
+  logic                          sched_intake_pop;
+  logic                          sched_retry_admit_valid;
+  lsh_admit_t                    sched_retry_admit;
+  logic                          sched_retry_admit_abort;
+  logic         [NUM_QUEUES-1:0] sched_retry_abort;
+  logic                          retry_sched_ready_valid;
+  lsh_job_ctx_t                  retry_sched_ready;
+  logic                          retry_sched_release_valid;
+  logic         [    SLOT_W-1:0] retry_sched_release_slot;
+  logic                          retry_sched_stop_valid;
+  logic         [    SLOT_W-1:0] retry_sched_stop_slot;
+  logic                          sched_retry_drop_valid;
+  logic         [    SLOT_W-1:0] sched_retry_drop_slot;
+  logic                          sched_engine_dispatch_valid  [   ENGINES];
+  logic                          engine_sched_dispatch_ready  [   ENGINES];
+  lsh_job_ctx_t                  sched_engine_dispatch        [   ENGINES];
+  logic                          sched_engine_revoke_valid    [   ENGINES];
+  logic                          engine_sched_revoke_ack_valid[   ENGINES];
+  logic                          engine_sched_revoke_ack_hit  [   ENGINES];
+  logic                          engine_sched_start_valid     [   ENGINES];
+  logic                          engine_sched_end_valid       [   ENGINES];
+  logic         [   CYCLE_W-1:0] engine_sched_end_cycles      [   ENGINES];
+
+  lsh_sched #(
+      .NUM_ENGINES(ENGINES),
+      .ITER_CYCLES(ITER_CHARGE),
+      .FILL_CYCLES(FILL_CHARGE)
+  ) u_sched (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .regs_all_enable              (regs_all_enable),
+      .regs_all_active_bank         (regs_all_active_bank),
+      .regs_all_tbl_wr_valid        (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr              (regs_all_tbl_wr),
+      .regs_sched_queue_enable      (regs_sched_queue_enable),
+      .regs_sched_qcfg              (regs_sched_qcfg),
+      .regs_sched_quantum           (regs_sched_quantum),
+      .regs_sched_abort_set         (regs_sched_abort_set),
+      .sched_regs_abort_done        (sched_regs_abort_done),
+      .sched_regs_slots_used        (sched_regs_slots_used),
+      .sched_regs_event_valid       (sched_regs_event_valid),
+      .sched_regs_event             (sched_regs_event),
+      .intake_sched_nonempty        (intake_sched_nonempty),
+      .sched_intake_peek_valid      (sched_intake_peek_valid),
+      .sched_intake_peek_queue      (sched_intake_peek_queue),
+      .intake_sched_peek_ready      (intake_sched_peek_ready),
+      .intake_sched_head_valid      (intake_sched_head_valid),
+      .intake_sched_head            (intake_sched_head),
+      .sched_intake_pop             (sched_intake_pop),
+      .sched_retry_admit_valid      (sched_retry_admit_valid),
+      .sched_retry_admit            (sched_retry_admit),
+      .sched_retry_admit_abort      (sched_retry_admit_abort),
+      .sched_retry_abort            (sched_retry_abort),
+      .retry_sched_ready_valid      (retry_sched_ready_valid),
+      .retry_sched_ready            (retry_sched_ready),
+      .retry_sched_release_valid    (retry_sched_release_valid),
+      .retry_sched_release_slot     (retry_sched_release_slot),
+      .retry_sched_stop_valid       (retry_sched_stop_valid),
+      .retry_sched_stop_slot        (retry_sched_stop_slot),
+      .sched_retry_drop_valid       (sched_retry_drop_valid),
+      .sched_retry_drop_slot        (sched_retry_drop_slot),
+      .sched_engine_dispatch_valid  (sched_engine_dispatch_valid),
+      .engine_sched_dispatch_ready  (engine_sched_dispatch_ready),
+      .sched_engine_dispatch        (sched_engine_dispatch),
+      .sched_engine_revoke_valid    (sched_engine_revoke_valid),
+      .engine_sched_revoke_ack_valid(engine_sched_revoke_ack_valid),
+      .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
+      .engine_sched_start_valid     (engine_sched_start_valid),
+      .engine_sched_end_valid       (engine_sched_end_valid),
+      .engine_sched_end_cycles      (engine_sched_end_cycles)
+  );
+
+  // ===========================================================================
+  // Job records
+  // ===========================================================================
+
+  int mode;
+  int num_jobs;
+  int engines_used;
+  int seed;
+
+  int job_queue     [  MAX_JOBS];
+  int job_cycles    [  MAX_JOBS];
+  int job_slot      [  MAX_JOBS];
+  int job_ready_at  [  MAX_JOBS];
+  int job_start_at  [  MAX_JOBS];
+  int job_loaded_at [  MAX_JOBS];
+  int job_decodes   [  MAX_JOBS];
+  int job_done      [  MAX_JOBS];
+  int job_revoked   [  MAX_JOBS];
+  bit job_stopped   [  MAX_JOBS];
+  int slot_tag      [ NUM_SLOTS];
+  bit slot_live     [ NUM_SLOTS];
+  int intake_fifo   [NUM_QUEUES] [$];
+  int admitted;
+  int completed;
+  int revokes;
+  int revoke_hits;
+  int drops;
+
+  // decode ends in order, for the fairness windows
+  int end_queue     [         $];
+  int end_cycles    [         $];
+  bit end_backlogged[         $];
+
+  function automatic lsh_desc_t job_desc(input int tag);
+    lsh_desc_t desc;
+    desc           = '0;
+    desc.queue     = QUEUE_W'(job_queue[tag]);
+    desc.profile   = PROFILE_W'(job_queue[tag] == 0 ? 0 : 1);
+    desc.page_type = PTYPE_W'(tag % 4);
+    desc.dest_addr = ADDR_W'(tag);
+    desc.tag       = TAG_W'(tag);
+    return desc;
+  endfunction
+
+  // ===========================================================================
+  // Intake model
+  // ===========================================================================
+
+  int peek_queue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_sched_nonempty   <= '0;
+      intake_sched_head_valid <= 1'b0;
+      intake_sched_head       <= '0;
+    end else begin
+      intake_sched_head_valid <= 1'b0;
+      if (sched_intake_peek_valid && intake_sched_peek_ready) begin
+        peek_queue = int'(sched_intake_peek_queue);
+        if (intake_fifo[peek_queue].size() != 0) begin
+          intake_sched_head_valid <= 1'b1;
+          intake_sched_head       <= job_desc(intake_fifo[peek_queue][0]);
+        end
+      end
+      if (sched_intake_pop) begin
+        int tag;
+        if (intake_fifo[peek_queue].size() == 0) fail("pop of an empty queue");
+        tag = intake_fifo[peek_queue].pop_front();
+        if (!sched_retry_admit_valid || sched_retry_admit.desc.tag != TAG_W'(tag)) begin
+          fail("admission does not match the popped head");
+        end
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        intake_sched_nonempty[q] <= intake_fifo[q].size() != 0;
+      end
+    end
+  end
+
+  assign intake_sched_peek_ready = 1'b1;
+
+  // ===========================================================================
+  // Retry model: ready after admission, release after the job ends
+  // ===========================================================================
+
+  int ready_list  [$];
+  int ready_due   [$];
+  int release_list[$];
+  int release_due [$];
+  int stop_request[$];
+
+  task automatic job_complete(input int tag);
+    if (job_done[tag] != 0) fail($sformatf("job %0d completed twice", tag));
+    job_done[tag] = 1;
+    completed++;
+    release_list.push_back(tag);
+    release_due.push_back(cycle + 3);
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_sched_ready_valid   <= 1'b0;
+      retry_sched_ready         <= '0;
+      retry_sched_release_valid <= 1'b0;
+      retry_sched_release_slot  <= '0;
+      retry_sched_stop_valid    <= 1'b0;
+      retry_sched_stop_slot     <= '0;
+    end else begin
+      retry_sched_ready_valid   <= 1'b0;
+      retry_sched_release_valid <= 1'b0;
+      retry_sched_stop_valid    <= 1'b0;
+
+      if (sched_retry_admit_valid) begin
+        int tag;
+        tag = int'(sched_retry_admit.desc.tag);
+        if (slot_live[sched_retry_admit.slot]) fail("admission into a live slot");
+        slot_live[sched_retry_admit.slot] = 1'b1;
+        slot_tag[sched_retry_admit.slot]  = tag;
+        job_slot[tag]                     = int'(sched_retry_admit.slot);
+        admitted++;
+        ready_list.push_back(tag);
+        // S1 holds the heavy job back so that the idle bank is often free
+        if (mode == MODE_S1 && job_queue[tag] == 0) begin
+          ready_due.push_back(cycle + int'($urandom_range(300, 600)));
+        end else begin
+          ready_due.push_back(cycle + int'($urandom_range(4, 24)));
+        end
+      end
+
+      // one ready per cycle
+      for (int k = 0; k < ready_list.size(); k++) begin
+        if (ready_due[k] <= cycle) begin
+          int tag;
+          tag = ready_list[k];
+          retry_sched_ready_valid     <= 1'b1;
+          retry_sched_ready           <= '0;
+          retry_sched_ready.jid.epoch <= EPOCH_W'(tag);
+          retry_sched_ready.jid.slot  <= SLOT_W'(job_slot[tag]);
+          retry_sched_ready.queue     <= QUEUE_W'(job_queue[tag]);
+          retry_sched_ready.profile   <= PROFILE_W'(job_queue[tag] == 0 ? 0 : 1);
+          retry_sched_ready.page_type <= PTYPE_W'(tag % 4);
+          retry_sched_ready.dest_addr <= ADDR_W'(tag);
+          job_ready_at[tag] = cycle + 1;
+          ready_list.delete(k);
+          ready_due.delete(k);
+          break;
+        end
+      end
+
+      // one release per cycle
+      if (release_list.size() != 0 && release_due[0] <= cycle) begin
+        int tag;
+        tag = release_list.pop_front();
+        void'(release_due.pop_front());
+        retry_sched_release_valid <= 1'b1;
+        retry_sched_release_slot  <= SLOT_W'(job_slot[tag]);
+        slot_live[job_slot[tag]] = 1'b0;
+      end
+
+      // stop pulse, seen by the scheduler and the engines
+      if (stop_request.size() != 0) begin
+        int tag;
+        tag = stop_request.pop_front();
+        if (!job_stopped[tag] && job_done[tag] == 0) begin
+          job_stopped[tag] = 1'b1;
+          retry_sched_stop_valid <= 1'b1;
+          retry_sched_stop_slot  <= SLOT_W'(job_slot[tag]);
+        end
+      end
+
+      if (sched_retry_drop_valid) begin
+        int tag;
+        tag = slot_tag[sched_retry_drop_slot];
+        if (!job_stopped[tag]) fail($sformatf("drop of job %0d that was not stopped", tag));
+        drops++;
+        job_complete(tag);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Engine models with a loaded and a decoding job
+  // ===========================================================================
+
+  logic engine_start_wins[ENGINES];
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    bit loaded_valid;
+    int loaded_tag;
+    int loaded_ready_at;
+    bit loaded_report;
+    bit active_valid;
+    int active_tag;
+    int active_start;
+    int active_end_at;
+    bit start_now;
+
+    assign engine_sched_dispatch_ready[e] = rst_n && !loaded_valid && e < engines_used;
+
+    always_comb begin
+      start_now = rst_n && !active_valid && loaded_valid && !loaded_report
+          && cycle >= loaded_ready_at && (!sched_engine_revoke_valid[e] || engine_start_wins[e]);
+    end
+
+    assign engine_sched_start_valid[e] = start_now;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loaded_valid                     <= 1'b0;
+        loaded_report                    <= 1'b0;
+        active_valid                     <= 1'b0;
+        engine_sched_revoke_ack_valid[e] <= 1'b0;
+        engine_sched_revoke_ack_hit[e]   <= 1'b0;
+        engine_sched_end_valid[e]        <= 1'b0;
+        engine_sched_end_cycles[e]       <= '0;
+        engine_start_wins[e]             <= 1'b0;
+      end else begin
+        bit revoke_hit;
+        bit end_now;
+        engine_sched_end_valid[e] <= 1'b0;
+        engine_start_wins[e]      <= mode == MODE_RACE && $urandom_range(3) == 0;
+
+        // revoke answer
+        revoke_hit = sched_engine_revoke_valid[e] && loaded_valid && !loaded_report && !start_now;
+        engine_sched_revoke_ack_valid[e] <= sched_engine_revoke_valid[e];
+        engine_sched_revoke_ack_hit[e]   <= revoke_hit;
+        if (sched_engine_revoke_valid[e]) begin
+          revokes++;
+          if (!loaded_valid && !active_valid) fail("revoke of an idle engine");
+        end
+        if (revoke_hit) begin
+          revoke_hits++;
+          job_revoked[loaded_tag]++;
+          loaded_valid <= 1'b0;
+        end
+
+        // stop of the loaded or the decoding job
+        if (retry_sched_stop_valid) begin
+          if (loaded_valid && !loaded_report && !revoke_hit && !start_now
+              && job_slot[loaded_tag] == int'(retry_sched_stop_slot)) begin
+            loaded_report <= 1'b1;
+          end
+          if (active_valid && job_slot[active_tag] == int'(retry_sched_stop_slot)
+              && active_end_at > cycle + 2) begin
+            active_end_at = cycle + 2;
+          end
+        end
+
+        // decode start
+        if (start_now) begin
+          if (job_decodes[loaded_tag] != 0) fail($sformatf("job %0d decoded twice", loaded_tag));
+          active_valid <= 1'b1;
+          active_tag   <= loaded_tag;
+          active_start <= cycle;
+          active_end_at = cycle + job_cycles[loaded_tag];
+          job_start_at[loaded_tag] = cycle;
+          loaded_valid <= 1'b0;
+        end
+
+        // decode end, then a loaded job that was stopped
+        end_now = active_valid && cycle >= active_end_at;
+        if (end_now) begin
+          active_valid               <= 1'b0;
+          engine_sched_end_valid[e]  <= 1'b1;
+          engine_sched_end_cycles[e] <= CYCLE_W'(cycle - active_start);
+          job_decodes[active_tag]++;
+          end_queue.push_back(job_queue[active_tag]);
+          end_cycles.push_back(cycle - active_start);
+          end_backlogged.push_back(intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0);
+          job_complete(active_tag);
+          if (mode == MODE_RACE && loaded_valid && !loaded_report && $urandom_range(3) == 0) begin
+            stop_request.push_back(loaded_tag);
+          end
+        end else if (loaded_valid && loaded_report && !revoke_hit) begin
+          engine_sched_end_valid[e]  <= 1'b1;
+          engine_sched_end_cycles[e] <= '0;
+          loaded_valid               <= 1'b0;
+          loaded_report              <= 1'b0;
+          job_complete(loaded_tag);
+        end
+
+        // dispatch into the idle bank
+        if (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) begin
+          int tag;
+          tag = slot_tag[sched_engine_dispatch[e].jid.slot];
+          if (!slot_live[sched_engine_dispatch[e].jid.slot]) fail("dispatch of a free slot");
+          if (int'(sched_engine_dispatch[e].queue) != job_queue[tag]
+              || int'(sched_engine_dispatch[e].dest_addr) != tag) begin
+            fail($sformatf("dispatch context of job %0d", tag));
+          end
+          if (job_done[tag] != 0) fail($sformatf("dispatch of finished job %0d", tag));
+          loaded_valid    <= 1'b1;
+          loaded_report   <= 1'b0;
+          loaded_tag      <= tag;
+          loaded_ready_at <= cycle + LOAD_CYCLES;
+          job_loaded_at[tag] = cycle;
+        end
+
+        // a stop close to a revoke, in the revoke cycle or the answer cycle
+        if (mode == MODE_RACE && sched_engine_revoke_valid[e] && $urandom_range(3) == 0) begin
+          stop_request.push_back(loaded_tag);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Light-job latency against the spec bound
+  // ===========================================================================
+
+  // A loaded light job decodes after the decode in front of it. From ready,
+  // a light queue that returns with a debt may also wait for the heavy job
+  // already loaded, because it is not eligible at that decode end.
+  task automatic check_s1();
+    int loaded_worst;
+    int ready_worst;
+    int behind;
+    loaded_worst = 0;
+    ready_worst  = 0;
+    behind       = 0;
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      if (job_queue[tag] != 1) continue;
+      if (job_revoked[tag] != 0) begin
+        fail($sformatf("light job %0d revoked %0d times", tag, job_revoked[tag]));
+      end
+      if (job_start_at[tag] - job_loaded_at[tag] > LOAD_CYCLES + 2) behind++;
+      if (job_start_at[tag] - job_loaded_at[tag] > loaded_worst) begin
+        loaded_worst = job_start_at[tag] - job_loaded_at[tag];
+      end
+      if (job_start_at[tag] - job_ready_at[tag] > ready_worst) begin
+        ready_worst = job_start_at[tag] - job_ready_at[tag];
+      end
+    end
+    $display("s1: %0d light jobs loaded behind a decode, worst %0d from load, %0d from ready",
+             behind, loaded_worst, ready_worst);
+    if (behind == 0) fail("no light job was loaded behind a heavy decode");
+    if (loaded_worst > HEAVY_CYCLES + S1_SLACK) begin
+      fail("loaded light job waited behind more than one capped decode");
+    end
+    if (ready_worst > 2 * HEAVY_CYCLES + LOAD_CYCLES + S1_SLACK) begin
+      fail("ready light job waited behind more than two capped decodes");
+    end
+  endtask
+
+  // ===========================================================================
+  // Fairness windows
+  // ===========================================================================
+
+  task automatic check_fair();
+    real worst_share;
+    int  windows;
+    worst_share = 0.5;
+    windows     = 0;
+    for (int first = 0; first + FAIR_WINDOW <= end_queue.size(); first++) begin
+      longint cycles_by_queue[2];
+      real share;
+      bit backlogged;
+      backlogged         = 1'b1;
+      cycles_by_queue[0] = 0;
+      cycles_by_queue[1] = 0;
+      for (int k = first; k < first + FAIR_WINDOW; k++) begin
+        backlogged = backlogged && end_backlogged[k];
+        cycles_by_queue[end_queue[k]] += longint'(end_cycles[k]);
+      end
+      if (!backlogged) continue;
+      windows++;
+      share = real'(cycles_by_queue[0]) / real'(cycles_by_queue[0] + cycles_by_queue[1]);
+      if ((share - 0.5) * (share - 0.5) > (worst_share - 0.5) * (worst_share - 0.5)) begin
+        worst_share = share;
+      end
+    end
+    $display("fair: %0d windows, worst heavy share %0.3f", windows, worst_share);
+    if (windows == 0) fail("no window with both queues backlogged");
+    if (worst_share > 0.5 * (1.0 + FAIR_TOLERANCE) || worst_share < 0.5 * (1.0 - FAIR_TOLERANCE)) begin
+      fail("engine cycles outside the weight share");
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  task automatic table_write(input int index, input int data);
+    @(posedge clk);
+    regs_all_tbl_wr_valid    <= 1'b1;
+    regs_all_tbl_wr.table_id <= TBL_PROFILE;
+    regs_all_tbl_wr.bank     <= 1'b0;
+    regs_all_tbl_wr.index    <= 10'(index);
+    regs_all_tbl_wr.data     <= 32'(data);
+    @(posedge clk);
+    regs_all_tbl_wr_valid <= 1'b0;
+  endtask
+
+  int light_next;
+  int light_tags [$];
+
+  initial begin
+    string mode_name;
+    cycle       = 0;
+    errors      = 0;
+    admitted    = 0;
+    completed   = 0;
+    revokes     = 0;
+    revoke_hits = 0;
+    drops       = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 600;
+    if (!$value$plusargs("engines=%d", engines_used)) engines_used = ENGINES;
+    if (!$value$plusargs("mode=%s", mode_name)) mode_name = "race";
+    mode = mode_name == "s1" ? MODE_S1 : mode_name == "fair" ? MODE_FAIR : MODE_RACE;
+    void'($urandom(seed));
+
+    rst_n                   = 1'b0;
+    regs_all_enable         = 1'b0;
+    regs_all_active_bank    = 1'b0;
+    regs_all_tbl_wr_valid   = 1'b0;
+    regs_all_tbl_wr         = '0;
+    regs_sched_queue_enable = '0;
+    regs_sched_quantum      = 16'd1024;
+    regs_sched_abort_set    = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      regs_sched_qcfg[q].weight      = 8'd1;
+      regs_sched_qcfg[q].reservation = '0;
+      regs_sched_qcfg[q].cap         = SLOT_CNT_W'(16);
+    end
+    regs_sched_qcfg[1].reservation = SLOT_CNT_W'(8);
+    if (mode == MODE_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(2 * engines_used);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_live[s] = 1'b0;
+      slot_tag[s]  = 0;
+    end
+
+    // jobs: queue 0 runs to the cap, the others converge within three iterations
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      if (mode == MODE_RACE) begin
+        job_queue[tag] = int'($urandom_range(0, 3));
+      end else if (mode == MODE_S1) begin
+        job_queue[tag] = (tag % 10 == 5) ? 1 : 0;
+      end else begin
+        job_queue[tag] = tag % 2;
+      end
+      job_cycles[tag] = job_queue[tag] == 0 ? HEAVY_CYCLES :
+          int'($urandom_range(1, LIGHT_CAP)) * ITER_MODEL + FILL_MODEL;
+      job_decodes[tag] = 0;
+      job_done[tag] = 0;
+      job_revoked[tag] = 0;
+      job_stopped[tag] = 1'b0;
+      job_start_at[tag] = 0;
+      job_ready_at[tag] = 0;
+      if (mode == MODE_S1 && job_queue[tag] == 1) begin
+        light_tags.push_back(tag);
+      end else begin
+        intake_fifo[job_queue[tag]].push_back(tag);
+      end
+    end
+
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    table_write(0, HEAVY_CAP);
+    table_write(4, LIGHT_CAP);
+    @(posedge clk);
+    regs_all_enable         <= 1'b1;
+    regs_sched_queue_enable <= '1;
+
+    // the light queue of S1 holds one job at a time
+    light_next = 0;
+    while (completed < num_jobs) begin
+      @(posedge clk);
+      if (mode == MODE_S1 && light_next < light_tags.size()
+          && (light_next == 0 || job_done[light_tags[light_next-1]] != 0)
+          && intake_fifo[1].size() == 0 && $urandom_range(
+              99
+          ) == 0) begin
+        intake_fifo[1].push_back(light_tags[light_next]);
+        light_next++;
+      end
+    end
+    repeat (20) @(posedge clk);
+
+    // every job decoded once unless its stop removed it
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      if (job_done[tag] != 1) fail($sformatf("job %0d completed %0d times", tag, job_done[tag]));
+      if (!job_stopped[tag] && job_decodes[tag] != 1) begin
+        fail($sformatf("job %0d decoded %0d times", tag, job_decodes[tag]));
+      end
+    end
+    if (sched_regs_slots_used != '0) fail("slots still in use");
+    $display("jobs %0d, revokes %0d, hits %0d, drops %0d, cycles %0d", num_jobs, revokes,
+             revoke_hits, drops, cycle);
+    if (mode == MODE_S1) check_s1();
+    if (mode == MODE_FAIR) check_fair();
+    if (mode == MODE_RACE && (revoke_hits == 0 || revokes == revoke_hits)) begin
+      fail("revoke races not reached");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+# =============================================================================
+# tests.mk : scheduler revoke, latency and fairness tests
+# =============================================================================
+
+TESTS += sched_s1
+sched_s1_FILES := dv/sched/sched.f
+sched_s1_TOP   := tb_lsh_sched
+sched_s1_ARGS  := +mode=s1 +engines=1 +jobs=400 +seed=1
+
+TESTS += sched_s1_dual
+sched_s1_dual_FILES := dv/sched/sched.f
+sched_s1_dual_TOP   := tb_lsh_sched
+sched_s1_dual_ARGS  := +mode=s1 +engines=2 +jobs=600 +seed=2
+
+TESTS += sched_fair
+sched_fair_FILES := dv/sched/sched.f
+sched_fair_TOP   := tb_lsh_sched
+sched_fair_ARGS  := +mode=fair +engines=2 +jobs=1400 +seed=3
+
+TESTS += sched_revoke_race
+sched_revoke_race_FILES := dv/sched/sched.f
+sched_revoke_race_TOP   := tb_lsh_sched
+sched_revoke_race_ARGS  := +mode=race +engines=2 +jobs=800 +seed=4
