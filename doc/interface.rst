@@ -353,7 +353,10 @@ duplicate, also after the stage has gone on to its decode. A stage whose
 packets have all returned, one of them malformed, ends the job with
 SENSE_ERROR. A slot whose job has ended stays allocated until its last
 outstanding read has returned, so a late packet never merges into a later
-job.
+job. A slot whose job has ended and which still has a read outstanding 2^20
+cycles after the end is quarantined until reset. It is not released, it no
+longer counts in BANK_USE, and READ_LOST is logged once with the slot. An
+abort of its queue therefore completes only after reset.
 
 5.4 Completion ring
 -------------------
@@ -395,7 +398,9 @@ tracked offset. For a stage with strobes, count n strobes, the histogram of
 its load has h_lo = h[n/2 + 1] and h_hi = h[n/2]. The new offset is
 sat8(t + step) when h_lo > h_hi, sat8(t - step) when h_hi > h_lo, and t
 otherwise. A stage without strobes keeps t. A job that ends UNCORRECTABLE or
-CRC_MISMATCH clears its entry, and COMMIT clears the whole cache.
+CRC_MISMATCH clears its entry, and COMMIT clears the whole cache. An entry is
+updated when the job's end is passed to the output, before its record is
+written, so a job admitted after a record has been seen finds that update.
 
 5.7 Engine scheduling
 ---------------------

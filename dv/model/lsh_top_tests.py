@@ -22,6 +22,7 @@ import lsh_system as m  # noqa: E402
 DATA_BASE = 0x80_0000_0000
 JOB_STRIDE = 0x2000
 RING_BASE = 0x40_0001_0000
+ENGINES = 2
 CODE_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "code_table.hex")
 
 # =============================================================================
@@ -394,7 +395,8 @@ def test_dma_error(test):
         jobs.append(test.run(test.new_job(n % 3, 0, 0, FRESH, **flags)))
     test.send(jobs)
     test.program.add("WAIT_IDLE")
-    test.program.read(m.REG_ERR_COUNT, 3)
+    # a record error is logged at its response, which can follow the record's data
+    test.program.add("POLL", f"{m.REG_ERR_COUNT:04x}", "00000003", "0000ffff", 200)
     test.drain_log([(None, m.UNIT_OUTPUT)] * 3)
     test.finish()
 
@@ -501,7 +503,7 @@ def test_throughput(test, count=48):
     p.add("TP_START")
     test.send(test.jobs)
     p.add("WAIT_IDLE")
-    p.add("TP_STOP", 500)
+    p.add("TP_STOP", ENGINES, 1000, 500)
     test.finish()
     test.note = f"mean iterations per decode {np.mean(iterations):.2f}, decodes {len(iterations)}"
 

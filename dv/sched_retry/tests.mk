@@ -21,3 +21,8 @@ TESTS += sched_retry_fair
 sched_retry_fair_FILES := dv/sched_retry/sched_retry.f
 sched_retry_fair_TOP   := tb_sched_retry
 sched_retry_fair_ARGS  := +seed=1 +jobs=1200 +fair=1
+
+TESTS += retry_hcache
+retry_hcache_FILES := dv/sched_retry/retry_hcache.f
+retry_hcache_TOP   := tb_retry_hcache
+retry_hcache_ARGS  := +seed=7 +jobs=600

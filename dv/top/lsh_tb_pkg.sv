@@ -10,7 +10,7 @@ package lsh_tb_pkg;
   // Sizes and address map
   // ===========================================================================
 
-  localparam int MAX_JOBS = 768;
+  localparam int MAX_JOBS = 2560;
   localparam int MAX_CODEWORDS = 768;
   localparam int COLUMNS = 148;
   localparam int INFO_COLUMNS = 132;
@@ -89,12 +89,12 @@ package lsh_tb_pkg;
   longint admit_cycle[MAX_JOBS];
   longint result_cycle[MAX_JOBS];
   longint unload_cycle[MAX_JOBS];
-  bit probe_present;
+  bit probe_present = 1'b0;
 
   // upset requests (1 slot phase while sensing, 2 stage-issue state while sending)
   int upset_request;
   int upset_slot;
-  bit upset_present;
+  bit upset_present = 1'b0;
   bit rcmd_hold;
 
   // stale packet request to the NAND model

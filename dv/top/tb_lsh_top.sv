@@ -287,6 +287,48 @@ module tb_lsh_top;
   end
 
   // ===========================================================================
+  // Valid held until taken, payload stable
+  // ===========================================================================
+
+  logic rcmd_waiting;
+  logic [63:0] rcmd_held;
+  logic aw_waiting;
+  logic [56:0] aw_held;
+  logic w_waiting;
+  logic [288:0] w_held;
+  logic b_waiting;
+  logic [1:0] b_held;
+  logic r_waiting;
+  logic [33:0] r_held;
+
+  always @(posedge clk) begin
+    if (rst_n && edges_since_release >= 2) begin
+      if (rcmd_waiting && !(m_axis_rcmd_tvalid && m_axis_rcmd_tdata == rcmd_held))
+        fail("m_axis_rcmd dropped or changed a command before it was taken");
+      if (aw_waiting && !(m_axi_awvalid && {
+              m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
+          } == aw_held))
+        fail("m_axi AW dropped or changed before it was taken");
+      if (w_waiting && !(m_axi_wvalid && {m_axi_wdata, m_axi_wstrb, m_axi_wlast} == w_held))
+        fail("m_axi W dropped or changed before it was taken");
+      if (b_waiting && !(s_axil_bvalid && s_axil_bresp == b_held))
+        fail("s_axil B dropped or changed before it was taken");
+      if (r_waiting && !(s_axil_rvalid && {s_axil_rdata, s_axil_rresp} == r_held))
+        fail("s_axil R dropped or changed before it was taken");
+    end
+    rcmd_waiting <= rst_n && m_axis_rcmd_tvalid && !m_axis_rcmd_tready;
+    rcmd_held <= m_axis_rcmd_tdata;
+    aw_waiting <= rst_n && m_axi_awvalid && !m_axi_awready;
+    aw_held <= {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst};
+    w_waiting <= rst_n && m_axi_wvalid && !m_axi_wready;
+    w_held <= {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+    b_waiting <= rst_n && s_axil_bvalid && !s_axil_bready;
+    b_held <= s_axil_bresp;
+    r_waiting <= rst_n && s_axil_rvalid && !s_axil_rready;
+    r_held <= {s_axil_rdata, s_axil_rresp};
+  end
+
+  // ===========================================================================
   // AXI4-Lite host
   // ===========================================================================
 
@@ -668,6 +710,7 @@ module tb_lsh_top;
     int count;
     int a;
     int b;
+    int c;
     logic [31:0] word;
     logic [31:0] mask;
     logic [31:0] data;
@@ -795,15 +838,21 @@ module tb_lsh_top;
           u_desc.first_accept_armed = 1'b1;
         end
         "TP_STOP": begin
-          real megabytes;
-          count = $sscanf(line, "TP_STOP %d", a);
+          real block_rate;
+          real engine_rate;
+          count = $sscanf(line, "TP_STOP %d %d %d", a, b, c);
           throughput_cycles = last_record_cycle - u_desc.first_accept_cycle;
-          megabytes = 4096.0 * ok_since_mark / (real'(throughput_cycles) * CLOCK_PERIOD_NS * 1.0e-9)
-              / 1.0e6;
-          $display("THROUGHPUT_MBPS %0.1f", megabytes);
-          $display("throughput: %0d jobs OK in %0d cycles", ok_since_mark, throughput_cycles);
-          if (megabytes < real'(a))
-            fail($sformatf("throughput %0.1f MB/s below %0d MB/s", megabytes, a));
+          block_rate = 4096.0 * ok_since_mark /
+              (real'(throughput_cycles) * CLOCK_PERIOD_NS * 1.0e-9) / 1.0e6;
+          engine_rate = block_rate / a;
+          $display("throughput: %0d jobs OK in %0d cycles on %0d engines", ok_since_mark,
+                   throughput_cycles, a);
+          $display("THROUGHPUT_MBPS %0.1f", block_rate);
+          $display("THROUGHPUT_PER_ENGINE_MBPS %0.1f", engine_rate);
+          if (block_rate < real'(b))
+            fail($sformatf("block throughput %0.1f MB/s below %0d MB/s", block_rate, b));
+          if (engine_rate < real'(c))
+            fail($sformatf("throughput per engine %0.1f MB/s below %0d MB/s", engine_rate, c));
         end
         "DRAIN": begin
           repeat (32) begin

@@ -18,10 +18,7 @@ module lsh_retry
     input  logic                         regs_all_tbl_wr_valid,
     input  lsh_tbl_wr_t                  regs_all_tbl_wr,
     input  logic        [          31:0] regs_retry_watchdog,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // clears the history cache, which this release does not hold
     input  logic                         regs_retry_commit,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [SLOT_CNT_W-1:0] retry_regs_bank_use   [2],
     output logic                         retry_regs_event_valid,
     output lsh_event_t                   retry_regs_event,
@@ -173,35 +170,37 @@ module lsh_retry
   // Stage issue
   // ===========================================================================
 
-  logic        [NUM_SLOTS-1:0]                    start_request;
-  logic        [NUM_SLOTS-1:0]                    slot_bank;
-  logic        [NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type;
-  logic        [NUM_SLOTS-1:0][      STAGE_W-1:0] slot_stage;
-  logic        [NUM_SLOTS-1:0][      EPOCH_W-1:0] slot_epoch;
-  logic        [NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset;
-  logic                                           issue_desc_ren;
-  logic        [   SLOT_W-1:0]                    issue_desc_raddr;
-  lsh_rcmd_t                                      issue_desc;
-  logic                                           issue_pick_valid;
-  logic        [   SLOT_W-1:0]                    issue_pick_slot;
-  logic                                           issue_stage_valid;
-  logic        [   SLOT_W-1:0]                    issue_stage_slot;
-  logic        [  EPOCH_W-1:0]                    issue_stage_epoch;
-  logic        [   MASK_W-1:0]                    issue_stage_mask;
-  logic        [ LLRCLS_W-1:0]                    issue_stage_llr_class;
-  logic                                           issue_fault_valid;
-  logic        [   SLOT_W-1:0]                    issue_fault_slot;
-  logic        [   MASK_W-1:0]                    issue_fault_unsent;
-  logic                                           issue_expect_valid;
-  lsh_expect_t                                    issue_expect;
-  logic                                           ready_pick_fire;
+  logic        [    NUM_SLOTS-1:0]                    start_request;
+  logic        [    NUM_SLOTS-1:0]                    slot_bank;
+  logic        [    NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type;
+  logic        [    NUM_SLOTS-1:0][      STAGE_W-1:0] slot_stage;
+  logic        [    NUM_SLOTS-1:0][      EPOCH_W-1:0] slot_epoch;
+  logic        [    NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset;
+  logic                                               issue_desc_ren;
+  logic        [       SLOT_W-1:0]                    issue_desc_raddr;
+  lsh_rcmd_t                                          issue_desc;
+  logic                                               issue_pick_valid;
+  logic        [       SLOT_W-1:0]                    issue_pick_slot;
+  logic                                               issue_stage_valid;
+  logic        [       SLOT_W-1:0]                    issue_stage_slot;
+  logic        [      EPOCH_W-1:0]                    issue_stage_epoch;
+  logic        [       MASK_W-1:0]                    issue_stage_mask;
+  logic        [     LLRCLS_W-1:0]                    issue_stage_llr_class;
+  logic        [              1:0]                    issue_stage_strobe_code;
+  logic        [STROBE_STEP_W-1:0]                    issue_stage_step;
+  logic                                               issue_fault_valid;
+  logic        [       SLOT_W-1:0]                    issue_fault_slot;
+  logic        [       MASK_W-1:0]                    issue_fault_unsent;
+  logic                                               issue_expect_valid;
+  lsh_expect_t                                        issue_expect;
+  logic                                               ready_pick_fire;
 
   // A stage starts only with no read of the slot outstanding and its old
   // expectation cleared, so no packet of an older epoch is ever in flight.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       start_request[s] = slot_q[s].phase == PH_START && slot_q[s].outstanding == '0
-          && !slot_q[s].clear_pending && !slot_q[s].stop_pending;
+          && !slot_q[s].clear_pending && !slot_q[s].stop_pending && !slot_q[s].lookup_pending;
       slot_bank[s] = slot_q[s].bank;
       slot_page_type[s] = slot_q[s].page_type;
       slot_stage[s] = slot_q[s].stage;
@@ -221,35 +220,37 @@ module lsh_retry
   end
 
   lsh_retry_issue u_issue (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_all_tbl_wr_valid(regs_all_tbl_wr_valid),
-      .regs_all_tbl_wr      (regs_all_tbl_wr),
-      .slot_start_request   (start_request),
-      .slot_bank            (slot_bank),
-      .slot_page_type       (slot_page_type),
-      .slot_stage           (slot_stage),
-      .slot_epoch           (slot_epoch),
-      .slot_tracked_offset  (slot_tracked_offset),
-      .desc_port_busy       (ready_pick_fire),
-      .desc_ren             (issue_desc_ren),
-      .desc_raddr           (issue_desc_raddr),
-      .desc_rdata           (issue_desc),
-      .issue_pick_valid     (issue_pick_valid),
-      .issue_pick_slot      (issue_pick_slot),
-      .issue_stage_valid    (issue_stage_valid),
-      .issue_stage_slot     (issue_stage_slot),
-      .issue_stage_epoch    (issue_stage_epoch),
-      .issue_stage_mask     (issue_stage_mask),
-      .issue_stage_llr_class(issue_stage_llr_class),
-      .issue_fault_valid    (issue_fault_valid),
-      .issue_fault_slot     (issue_fault_slot),
-      .issue_fault_unsent   (issue_fault_unsent),
-      .issue_expect_valid   (issue_expect_valid),
-      .issue_expect         (issue_expect),
-      .m_axis_rcmd_tdata    (m_axis_rcmd_tdata),
-      .m_axis_rcmd_tvalid   (m_axis_rcmd_tvalid),
-      .m_axis_rcmd_tready   (m_axis_rcmd_tready)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_all_tbl_wr_valid  (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr        (regs_all_tbl_wr),
+      .slot_start_request     (start_request),
+      .slot_bank              (slot_bank),
+      .slot_page_type         (slot_page_type),
+      .slot_stage             (slot_stage),
+      .slot_epoch             (slot_epoch),
+      .slot_tracked_offset    (slot_tracked_offset),
+      .desc_port_busy         (ready_pick_fire),
+      .desc_ren               (issue_desc_ren),
+      .desc_raddr             (issue_desc_raddr),
+      .desc_rdata             (issue_desc),
+      .issue_pick_valid       (issue_pick_valid),
+      .issue_pick_slot        (issue_pick_slot),
+      .issue_stage_valid      (issue_stage_valid),
+      .issue_stage_slot       (issue_stage_slot),
+      .issue_stage_epoch      (issue_stage_epoch),
+      .issue_stage_mask       (issue_stage_mask),
+      .issue_stage_llr_class  (issue_stage_llr_class),
+      .issue_stage_strobe_code(issue_stage_strobe_code),
+      .issue_stage_step       (issue_stage_step),
+      .issue_fault_valid      (issue_fault_valid),
+      .issue_fault_slot       (issue_fault_slot),
+      .issue_fault_unsent     (issue_fault_unsent),
+      .issue_expect_valid     (issue_expect_valid),
+      .issue_expect           (issue_expect),
+      .m_axis_rcmd_tdata      (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tvalid     (m_axis_rcmd_tvalid),
+      .m_axis_rcmd_tready     (m_axis_rcmd_tready)
   );
 
   // ===========================================================================
@@ -284,7 +285,8 @@ module lsh_retry
       clear_request[s] = slot_q[s].clear_pending;
       end_request[s] = slot_q[s].end_pending;
       release_request[s] = slot_q[s].phase == PH_ENDED && slot_q[s].record_done
-          && !slot_q[s].end_pending && !slot_q[s].clear_pending && slot_q[s].outstanding == '0;
+          && !slot_q[s].end_pending && !slot_q[s].clear_pending && slot_q[s].outstanding == '0
+          && !slot_q[s].quarantined;
     end
   end
 
@@ -358,9 +360,10 @@ module lsh_retry
 
   logic            result_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the histogram and cycle count feed threshold tracking and the scheduler
+  // the cycle count is the scheduler's
   lsh_dec_result_t result;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic            result_taken_valid;
 
   always_comb begin
     result_valid = 1'b0;
@@ -374,12 +377,66 @@ module lsh_retry
     end
   end
 
+  // a converged decode that its slot takes for the verdict
+  assign result_taken_valid = result_valid && result.converged && !result.aborted
+      && !result.fault && !result.parity_error && slot_q[result.jid.slot].phase == PH_QUEUED
+      && slot_q[result.jid.slot].epoch == result.jid.epoch;
+
+  // ===========================================================================
+  // History cache
+  // ===========================================================================
+
+  logic                      hcache_lookup_valid;
+  logic [        SLOT_W-1:0] hcache_lookup_slot;
+  logic                      hcache_lookup_hit;
+  logic [       STAGE_W-1:0] hcache_lookup_stage;
+  logic [ READ_OFFSET_W-1:0] hcache_lookup_offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the checker only
+  logic [HCACHE_INDEX_W-1:0] hcache_lookup_index;
+  logic                      hcache_update_valid;
+  logic                      hcache_update_write;
+  logic [        SLOT_W-1:0] hcache_update_slot;
+  logic [HCACHE_INDEX_W-1:0] hcache_update_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lsh_retry_hcache u_hcache (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_retry_commit      (regs_retry_commit),
+      .sched_retry_admit_valid(sched_retry_admit_valid),
+      .sched_retry_admit      (sched_retry_admit),
+      .issue_stage_valid      (issue_stage_valid),
+      .issue_stage_slot       (issue_stage_slot),
+      .issue_stage_strobe_code(issue_stage_strobe_code),
+      .issue_stage_step       (issue_stage_step),
+      .result_taken_valid     (result_taken_valid),
+      .result_taken_slot      (result.jid.slot),
+      .result_taken_histogram (result.histogram),
+      .end_pick_fire          (end_pick_fire),
+      .end_pick_slot          (end_pick_slot),
+      .end_pick_status        (slot_q[end_pick_slot].end_status),
+      .end_pick_stage         (slot_q[end_pick_slot].last_stage),
+      .end_pick_tracked_offset(slot_q[end_pick_slot].tracked_offset),
+      .hcache_lookup_valid    (hcache_lookup_valid),
+      .hcache_lookup_slot     (hcache_lookup_slot),
+      .hcache_lookup_hit      (hcache_lookup_hit),
+      .hcache_lookup_stage    (hcache_lookup_stage),
+      .hcache_lookup_offset   (hcache_lookup_offset),
+      .hcache_lookup_index    (hcache_lookup_index),
+      .hcache_update_valid    (hcache_update_valid),
+      .hcache_update_write    (hcache_update_write),
+      .hcache_update_slot     (hcache_update_slot),
+      .hcache_update_index    (hcache_update_index)
+  );
+
   // ===========================================================================
   // Slot decisions
   // ===========================================================================
 
   logic [  NUM_SLOTS-1:0] expire;
   logic [  NUM_SLOTS-1:0] fault_event;
+  logic [  NUM_SLOTS-1:0] lost;
   logic [STAGE_CNT_W-1:0] admit_length;
 
   assign admit_length = length_q[sched_retry_admit.bank][sched_retry_admit.desc.page_type];
@@ -392,6 +449,7 @@ module lsh_retry
         .state_next                 (slot_next[s]),
         .expire                     (expire[s]),
         .fault_event                (fault_event[s]),
+        .lost                       (lost[s]),
         .now_q                      (now_q),
         .regs_retry_watchdog        (regs_retry_watchdog),
         .sched_retry_admit_valid    (sched_retry_admit_valid),
@@ -399,6 +457,11 @@ module lsh_retry
         .sched_retry_admit_abort    (sched_retry_admit_abort),
         .admit_length               (admit_length),
         .sched_retry_abort          (sched_retry_abort),
+        .hcache_lookup_valid        (hcache_lookup_valid),
+        .hcache_lookup_slot         (hcache_lookup_slot),
+        .hcache_lookup_hit          (hcache_lookup_hit),
+        .hcache_lookup_stage        (hcache_lookup_stage),
+        .hcache_lookup_offset       (hcache_lookup_offset),
         .issue_pick_valid           (issue_pick_valid),
         .issue_pick_slot            (issue_pick_slot),
         .issue_stage_valid          (issue_stage_valid),
@@ -552,7 +615,8 @@ module lsh_retry
     logic [SLOT_CNT_W-1:0] count;
     count = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      count = count + SLOT_CNT_W'(slot_q[s].phase != PH_IDLE && slot_q[s].bank == bank);
+      count = count + SLOT_CNT_W'(slot_q[s].phase != PH_IDLE && slot_q[s].bank == bank
+          && !slot_q[s].quarantined);
     end
     return count;
   endfunction
@@ -561,52 +625,57 @@ module lsh_retry
   // Events
   // ===========================================================================
 
-  logic [NUM_SLOTS-1:0] fsm_event_q;
-  logic [NUM_SLOTS-1:0] watchdog_event_q;
-  logic [NUM_SLOTS-1:0] fsm_event_take;
-  logic [NUM_SLOTS-1:0] watchdog_event_take;
-  logic                 event_any;
-  logic                 event_is_fsm;
-  logic [   SLOT_W-1:0] event_slot;
+  // FSM faults first, then watchdog expiries, then lost reads
+  localparam int NUM_EVENT_KINDS = 3;
+  localparam lsh_event_e EVENT_CODE[NUM_EVENT_KINDS] = '{EV_FSM_ILLEGAL, EV_WATCHDOG, EV_READ_LOST};
+
+  logic       [NUM_SLOTS-1:0] event_pending_q[NUM_EVENT_KINDS];
+  logic       [NUM_SLOTS-1:0] event_raise    [NUM_EVENT_KINDS];
+  logic       [NUM_SLOTS-1:0] event_take     [NUM_EVENT_KINDS];
+  logic                       event_any;
+  lsh_event_e                 event_code;
+  logic       [   SLOT_W-1:0] event_slot;
+
+  assign event_raise[0] = fault_event;
+  assign event_raise[1] = expire;
+  assign event_raise[2] = lost;
 
   always_comb begin
-    event_any    = 1'b0;
-    event_is_fsm = 1'b0;
-    event_slot   = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (watchdog_event_q[s]) begin
-        event_any    = 1'b1;
-        event_is_fsm = 1'b0;
-        event_slot   = SLOT_W'(s);
+    event_any  = 1'b0;
+    event_code = EV_NONE;
+    event_slot = '0;
+    for (int k = NUM_EVENT_KINDS - 1; k >= 0; k--) begin
+      for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+        if (event_pending_q[k][s]) begin
+          event_any  = 1'b1;
+          event_code = EVENT_CODE[k];
+          event_slot = SLOT_W'(s);
+        end
       end
     end
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (fsm_event_q[s]) begin
-        event_any    = 1'b1;
-        event_is_fsm = 1'b1;
-        event_slot   = SLOT_W'(s);
+    for (int k = 0; k < NUM_EVENT_KINDS; k++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        event_take[k][s] = event_any && event_code == EVENT_CODE[k] && event_slot == SLOT_W'(s);
       end
-    end
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      fsm_event_take[s]      = event_any && event_is_fsm && event_slot == SLOT_W'(s);
-      watchdog_event_take[s] = event_any && !event_is_fsm && event_slot == SLOT_W'(s);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fsm_event_q            <= '0;
-      watchdog_event_q       <= '0;
+      for (int k = 0; k < NUM_EVENT_KINDS; k++) begin
+        event_pending_q[k] <= '0;
+      end
       retry_regs_event_valid <= 1'b0;
       retry_regs_event       <= '0;
     end else begin
-      fsm_event_q            <= (fsm_event_q & ~fsm_event_take) | fault_event;
-      watchdog_event_q       <= (watchdog_event_q & ~watchdog_event_take) | expire;
+      for (int k = 0; k < NUM_EVENT_KINDS; k++) begin
+        event_pending_q[k] <= (event_pending_q[k] & ~event_take[k]) | event_raise[k];
+      end
       retry_regs_event_valid <= event_any;
       if (event_any) begin
         retry_regs_event.unit <= UNIT_RETRY;
         retry_regs_event.slot <= event_slot;
-        retry_regs_event.code <= event_is_fsm ? EV_FSM_ILLEGAL : EV_WATCHDOG;
+        retry_regs_event.code <= event_code;
       end
     end
   end

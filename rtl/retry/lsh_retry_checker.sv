@@ -6,28 +6,37 @@ module lsh_retry_checker
   import lsh_pkg::*;
   import lsh_retry_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      sched_retry_admit_valid,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              sched_retry_admit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the slot is all the checker needs
-    input lsh_admit_t                sched_retry_admit,
+    input lsh_admit_t                        sched_retry_admit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      retry_sched_release_valid,
-    input logic         [SLOT_W-1:0] retry_sched_release_slot,
-    input logic         [RCMD_W-1:0] m_axis_rcmd_tdata,
-    input logic                      m_axis_rcmd_tvalid,
-    input logic                      m_axis_rcmd_tready,
-    input logic                      retry_output_end_valid,
-    input logic                      retry_output_end_ready,
-    input lsh_job_end_t              retry_output_end,
-    input logic                      output_retry_end_done_valid,
-    input logic         [SLOT_W-1:0] output_retry_end_done_slot,
-    input slot_state_t               slot_q                     [NUM_SLOTS],
-    input logic                      release_pick_valid,
-    input logic         [SLOT_W-1:0] release_pick_slot,
-    input logic                      end_pick_fire,
-    input logic         [SLOT_W-1:0] end_pick_slot
+    input logic                              retry_sched_release_valid,
+    input logic         [        SLOT_W-1:0] retry_sched_release_slot,
+    input logic         [        RCMD_W-1:0] m_axis_rcmd_tdata,
+    input logic                              m_axis_rcmd_tvalid,
+    input logic                              m_axis_rcmd_tready,
+    input logic                              retry_output_end_valid,
+    input logic                              retry_output_end_ready,
+    input lsh_job_end_t                      retry_output_end,
+    input logic                              output_retry_end_done_valid,
+    input logic         [        SLOT_W-1:0] output_retry_end_done_slot,
+    input slot_state_t                       slot_q                     [NUM_SLOTS],
+    input logic                              release_pick_valid,
+    input logic         [        SLOT_W-1:0] release_pick_slot,
+    input logic                              end_pick_fire,
+    input logic         [        SLOT_W-1:0] end_pick_slot,
+    input logic                              regs_retry_commit,
+    input logic                              hcache_lookup_valid,
+    input logic         [        SLOT_W-1:0] hcache_lookup_slot,
+    input logic                              hcache_lookup_hit,
+    input logic         [HCACHE_INDEX_W-1:0] hcache_lookup_index,
+    input logic                              hcache_update_valid,
+    input logic                              hcache_update_write,
+    input logic         [        SLOT_W-1:0] hcache_update_slot,
+    input logic         [HCACHE_INDEX_W-1:0] hcache_update_index
 );
 
   // ===========================================================================
@@ -121,6 +130,87 @@ module lsh_retry_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_rcmd_tvalid |-> slot_q[command.tag.slot].epoch == command.tag.epoch
         && slot_q[command.tag.slot].outstanding != '0);
+
+  // ===========================================================================
+  // History cache
+  // ===========================================================================
+
+  logic end_ok;
+  logic end_failed;
+
+  assign end_ok = end_pick_fire && slot_q[end_pick_slot].end_status == ST_OK;
+  assign end_failed = end_pick_fire && (slot_q[end_pick_slot].end_status == ST_UNCORRECTABLE
+      || slot_q[end_pick_slot].end_status == ST_CRC_MISMATCH);
+
+  a_hcache_write_per_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_ok |=> hcache_update_valid && hcache_update_write
+        && hcache_update_slot == $past(
+      end_pick_slot
+  ));
+
+  a_hcache_write_only_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hcache_update_valid && hcache_update_write |-> $past(
+      end_ok
+  ));
+
+  a_hcache_clear_per_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_failed |=> hcache_update_valid && !hcache_update_write
+        && hcache_update_slot == $past(
+      end_pick_slot
+  ));
+
+  a_hcache_clear_only_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hcache_update_valid && !hcache_update_write |-> $past(
+      end_failed
+  ));
+
+  a_hcache_answer_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hcache_lookup_valid |-> slot_q[hcache_lookup_slot].lookup_pending);
+
+  a_hcache_start_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_rcmd_tvalid |-> !slot_q[command.tag.slot].lookup_pending);
+
+  // Ghost valid bits, one cycle late to match the read of the answer. An
+  // entry cleared by a failure or a commit must never hit.
+  logic [HCACHE_ENTRIES-1:0] ghost_valid_q;
+  logic [HCACHE_ENTRIES-1:0] ghost_valid_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ghost_valid_q      <= '0;
+      ghost_valid_late_q <= '0;
+    end else begin
+      ghost_valid_late_q <= ghost_valid_q;
+      if (regs_retry_commit) begin
+        ghost_valid_q <= '0;
+      end else if (hcache_update_valid) begin
+        ghost_valid_q[hcache_update_index] <= hcache_update_write;
+      end
+    end
+  end
+
+  a_hcache_no_cleared_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hcache_lookup_valid && hcache_lookup_hit |-> ghost_valid_late_q[hcache_lookup_index]);
+
+  // ===========================================================================
+  // Lost reads
+  // ===========================================================================
+
+  a_quarantine_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_pick_valid |-> !slot_q[release_pick_slot].quarantined);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_quarantine
+    a_quarantine_ended :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_q[s].quarantined |-> slot_q[s].ended);
+  end
 
   // ===========================================================================
   // Job end handshake

@@ -28,18 +28,20 @@ module lsh_retry_issue
     input  lsh_rcmd_t              desc_rdata,
 
     // Slot updates
-    output logic                       issue_pick_valid,
-    output logic        [  SLOT_W-1:0] issue_pick_slot,
-    output logic                       issue_stage_valid,
-    output logic        [  SLOT_W-1:0] issue_stage_slot,
-    output logic        [ EPOCH_W-1:0] issue_stage_epoch,
-    output logic        [  MASK_W-1:0] issue_stage_mask,
-    output logic        [LLRCLS_W-1:0] issue_stage_llr_class,
-    output logic                       issue_fault_valid,
-    output logic        [  SLOT_W-1:0] issue_fault_slot,
-    output logic        [  MASK_W-1:0] issue_fault_unsent,
-    output logic                       issue_expect_valid,
-    output lsh_expect_t                issue_expect,
+    output logic                            issue_pick_valid,
+    output logic        [       SLOT_W-1:0] issue_pick_slot,
+    output logic                            issue_stage_valid,
+    output logic        [       SLOT_W-1:0] issue_stage_slot,
+    output logic        [      EPOCH_W-1:0] issue_stage_epoch,
+    output logic        [       MASK_W-1:0] issue_stage_mask,
+    output logic        [     LLRCLS_W-1:0] issue_stage_llr_class,
+    output logic        [              1:0] issue_stage_strobe_code,
+    output logic        [STROBE_STEP_W-1:0] issue_stage_step,
+    output logic                            issue_fault_valid,
+    output logic        [       SLOT_W-1:0] issue_fault_slot,
+    output logic        [       MASK_W-1:0] issue_fault_unsent,
+    output logic                            issue_expect_valid,
+    output lsh_expect_t                     issue_expect,
 
     // Read commands
     output logic [RCMD_W-1:0] m_axis_rcmd_tdata,
@@ -239,6 +241,8 @@ module lsh_retry_issue
   assign issue_stage_epoch = issue_epoch_q;
   assign issue_stage_mask = stage_mask;
   assign issue_stage_llr_class = stage_entry.llr_class;
+  assign issue_stage_strobe_code = stage_entry.strobe_code;
+  assign issue_stage_step = stage_entry.step;
 
   // The expectation leaves one cycle before the first command can.
   assign issue_expect_valid = issue_state_q == ISSUE_EXPECT;

@@ -10,6 +10,9 @@ package lsh_retry_pkg;
   localparam int READS_W = $clog2(MASK_W + 1);
   localparam int WATCHDOG_W = 32;
 
+  // an ended job whose read is still out after this long loses its slot
+  localparam int LOST_CYCLES = 1 << 20;
+
   // ===========================================================================
   // One-hot slot phases
   // ===========================================================================
@@ -40,6 +43,9 @@ package lsh_retry_pkg;
     logic                     parity_seen;
     logic                     fault_seen;
     logic                     armed;
+    logic                     lookup_pending;
+    logic                     lost_armed;
+    logic                     quarantined;
     lsh_status_e              stop_status;
     lsh_status_e              end_status;
     logic [EPOCH_W-1:0]       epoch;
@@ -58,5 +64,22 @@ package lsh_retry_pkg;
     logic                     bank;
     logic [WATCHDOG_W-1:0]    deadline;
   } slot_state_t;
+
+  // ===========================================================================
+  // History cache entry
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [3:0]         channel;
+    logic [3:0]         die;
+    logic [3:0]         block_high;
+    logic [PTYPE_W-1:0] page_type;
+  } hcache_tag_t;
+
+  typedef struct packed {
+    hcache_tag_t              tag;
+    logic [STAGE_W-1:0]       stage;
+    logic [READ_OFFSET_W-1:0] tracked_offset;
+  } hcache_entry_t;
 
 endpackage

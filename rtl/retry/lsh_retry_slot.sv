@@ -12,6 +12,7 @@ module lsh_retry_slot
     output slot_state_t state_next,
     output logic        expire,
     output logic        fault_event,
+    output logic        lost,
 
     // Registers and time
     input logic [WATCHDOG_W-1:0] now_q,
@@ -23,6 +24,13 @@ module lsh_retry_slot
     input logic                         sched_retry_admit_abort,
     input logic       [STAGE_CNT_W-1:0] admit_length,
     input logic       [ NUM_QUEUES-1:0] sched_retry_abort,
+
+    // History cache answer
+    input logic                     hcache_lookup_valid,
+    input logic [       SLOT_W-1:0] hcache_lookup_slot,
+    input logic                     hcache_lookup_hit,
+    input logic [      STAGE_W-1:0] hcache_lookup_stage,
+    input logic [READ_OFFSET_W-1:0] hcache_lookup_offset,
 
     // Stage issue
     input logic                issue_pick_valid,
@@ -159,11 +167,15 @@ module lsh_retry_slot
   // ===========================================================================
 
   slot_state_t state;
+  logic        deadline_hit;
+
+  assign deadline_hit = now_q == state_q.deadline;
 
   always_comb begin
     state = state_q;
 
-    expire = state.armed && now_q == state.deadline && !phase_illegal;
+    expire = state.armed && deadline_hit && !phase_illegal;
+    lost = state.lost_armed && deadline_hit && state.ended && state.outstanding != '0;
     fault_event = phase_illegal
         || (issue_fault_valid && issue_fault_slot == SLOT_ID
             && (state.phase == PH_ISSUE || issue_fault_unsent != '0));
@@ -214,9 +226,25 @@ module lsh_retry_slot
       state.page_type      = sched_retry_admit.desc.page_type;
       state.bank           = sched_retry_admit.bank;
       state.armed          = regs_retry_watchdog != '0;
+      state.lookup_pending = 1'b1;
+      state.lost_armed     = 1'b0;
+      state.quarantined    = 1'b0;
       state.deadline       = now_q + regs_retry_watchdog;
       if (sched_retry_admit_abort) begin
         state = end_job(state, ST_ABORTED);
+      end
+    end
+
+    // history cache answer, the start stage limited to the table
+    if (hcache_lookup_valid && hcache_lookup_slot == SLOT_ID && state.lookup_pending) begin
+      state.lookup_pending = 1'b0;
+      if (hcache_lookup_hit) begin
+        state.tracked_offset = hcache_lookup_offset;
+        if (STAGE_CNT_W'(hcache_lookup_stage) >= state.length) begin
+          state.stage = STAGE_W'(state.length - 1'b1);
+        end else begin
+          state.stage = hcache_lookup_stage;
+        end
       end
     end
 
@@ -337,10 +365,21 @@ module lsh_retry_slot
     if (output_retry_end_done_valid && output_retry_end_done_slot == SLOT_ID && state.ended) begin
       state.record_done = 1'b1;
     end
+    // lost read: the slot is kept until reset
+    if (lost) begin
+      state.lost_armed  = 1'b0;
+      state.quarantined = 1'b1;
+    end
+    if (state.ended && !state_q.ended) begin
+      state.lost_armed = 1'b1;
+      state.deadline   = now_q + WATCHDOG_W'(LOST_CYCLES);
+    end
+
     if (release_pick_valid && release_pick_slot == SLOT_ID) begin
-      state.phase = PH_IDLE;
-      state.ended = 1'b0;
-      state.owned = 1'b0;
+      state.phase      = PH_IDLE;
+      state.ended      = 1'b0;
+      state.owned      = 1'b0;
+      state.lost_armed = 1'b0;
     end
 
     state_next = state;

@@ -1,0 +1,344 @@
+// =============================================================================
+// lsh_retry_hcache.sv : history cache and tracked read offset
+// =============================================================================
+
+module lsh_retry_hcache
+  import lsh_pkg::*;
+  import lsh_retry_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic regs_retry_commit,
+
+    // Admission
+    input logic       sched_retry_admit_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the slot and the block address are kept here
+    input lsh_admit_t sched_retry_admit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Stage entries as they are issued
+    input logic                     issue_stage_valid,
+    input logic [       SLOT_W-1:0] issue_stage_slot,
+    input logic [              1:0] issue_stage_strobe_code,
+    input logic [STROBE_STEP_W-1:0] issue_stage_step,
+
+    // Converged decodes taken by their slot
+    input logic                            result_taken_valid,
+    input logic [  SLOT_W-1:0]             result_taken_slot,
+    input logic [NUM_BINS-1:0][HIST_W-1:0] result_taken_histogram,
+
+    // Job ends
+    input logic                            end_pick_fire,
+    input logic        [       SLOT_W-1:0] end_pick_slot,
+    input lsh_status_e                     end_pick_status,
+    input logic        [      STAGE_W-1:0] end_pick_stage,
+    input logic        [READ_OFFSET_W-1:0] end_pick_tracked_offset,
+
+    // Lookup answers
+    output logic                      hcache_lookup_valid,
+    output logic [        SLOT_W-1:0] hcache_lookup_slot,
+    output logic                      hcache_lookup_hit,
+    output logic [       STAGE_W-1:0] hcache_lookup_stage,
+    output logic [ READ_OFFSET_W-1:0] hcache_lookup_offset,
+    output logic [HCACHE_INDEX_W-1:0] hcache_lookup_index,
+
+    // Entry updates
+    output logic                      hcache_update_valid,
+    output logic                      hcache_update_write,
+    output logic [        SLOT_W-1:0] hcache_update_slot,
+    output logic [HCACHE_INDEX_W-1:0] hcache_update_index
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int ENTRY_W = $bits(hcache_entry_t);
+  localparam int MOVE_W = READ_OFFSET_W + 2;
+
+  // ===========================================================================
+  // Per-slot key, stage entry and offset direction
+  // ===========================================================================
+
+  logic        [HCACHE_INDEX_W-1:0] slot_index_q      [NUM_SLOTS];
+  hcache_tag_t                      slot_tag_q        [NUM_SLOTS];
+  logic        [               1:0] slot_strobe_code_q[NUM_SLOTS];
+  logic        [ STROBE_STEP_W-1:0] slot_step_q       [NUM_SLOTS];
+  logic                             slot_raise_q      [NUM_SLOTS];
+  logic                             slot_lower_q      [NUM_SLOTS];
+  logic        [HCACHE_INDEX_W-1:0] admit_index;
+  hcache_tag_t                      admit_tag;
+
+  assign admit_index = sched_retry_admit.desc.block[HCACHE_INDEX_W-1:0]
+      ^ {sched_retry_admit.desc.channel, sched_retry_admit.desc.die, 4'b0000};
+
+  assign admit_tag.channel = sched_retry_admit.desc.channel;
+  assign admit_tag.die = sched_retry_admit.desc.die;
+  assign admit_tag.block_high = sched_retry_admit.desc.block[15:12];
+  assign admit_tag.page_type = sched_retry_admit.desc.page_type;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_index_q[s]       <= '0;
+        slot_tag_q[s]         <= '0;
+        slot_strobe_code_q[s] <= '0;
+        slot_step_q[s]        <= '0;
+      end
+    end else begin
+      if (sched_retry_admit_valid) begin
+        slot_index_q[sched_retry_admit.slot] <= admit_index;
+        slot_tag_q[sched_retry_admit.slot]   <= admit_tag;
+      end
+      if (issue_stage_valid) begin
+        slot_strobe_code_q[issue_stage_slot] <= issue_stage_strobe_code;
+        slot_step_q[issue_stage_slot]        <= issue_stage_step;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Offset direction of a converged decode
+  // ===========================================================================
+
+  // The two bins either side of the hard-read level are picked in the cycle
+  // of the result and compared in the next one.
+  logic                        direction_valid_q;
+  logic [          SLOT_W-1:0] direction_slot_q;
+  logic                        direction_strobes_q;
+  logic [          HIST_W-1:0] direction_high_q;
+  logic [          HIST_W-1:0] direction_low_q;
+  logic [                 1:0] result_strobe_code;
+  logic [$clog2(NUM_BINS)-1:0] result_high_bin;
+
+  assign result_strobe_code = slot_strobe_code_q[result_taken_slot];
+  assign result_high_bin    = $bits(result_high_bin)'(result_strobe_code);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direction_valid_q   <= 1'b0;
+      direction_slot_q    <= '0;
+      direction_strobes_q <= 1'b0;
+      direction_high_q    <= '0;
+      direction_low_q     <= '0;
+    end else begin
+      direction_valid_q <= result_taken_valid;
+      if (result_taken_valid) begin
+        direction_slot_q    <= result_taken_slot;
+        direction_strobes_q <= result_strobe_code != '0;
+        direction_high_q    <= result_taken_histogram[result_high_bin];
+        direction_low_q     <= result_taken_histogram[result_high_bin+1'b1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_raise_q[s] <= 1'b0;
+        slot_lower_q[s] <= 1'b0;
+      end
+    end else if (direction_valid_q) begin
+      slot_raise_q[direction_slot_q] <= direction_strobes_q && direction_low_q > direction_high_q;
+      slot_lower_q[direction_slot_q] <= direction_strobes_q && direction_high_q > direction_low_q;
+    end
+  end
+
+  // ===========================================================================
+  // Entry updates
+  // ===========================================================================
+
+  // An update takes the RAM port the cycle after its end pick and never
+  // waits, so the job's slot still holds its key and stage entry.
+  logic                              update_valid_q;
+  logic                              update_write_q;
+  logic          [       SLOT_W-1:0] update_slot_q;
+  logic          [      STAGE_W-1:0] update_stage_q;
+  logic          [READ_OFFSET_W-1:0] update_offset_q;
+  logic                              update_take;
+  logic signed   [       MOVE_W-1:0] update_move;
+  logic signed   [       MOVE_W-1:0] update_sum;
+  logic          [READ_OFFSET_W-1:0] update_new_offset;
+  hcache_entry_t                     update_entry;
+
+  assign update_take = end_pick_fire
+      && (end_pick_status == ST_OK || end_pick_status == ST_UNCORRECTABLE
+          || end_pick_status == ST_CRC_MISMATCH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q  <= 1'b0;
+      update_write_q  <= 1'b0;
+      update_slot_q   <= '0;
+      update_stage_q  <= '0;
+      update_offset_q <= '0;
+    end else begin
+      update_valid_q <= update_take;
+      if (update_take) begin
+        update_write_q  <= end_pick_status == ST_OK;
+        update_slot_q   <= end_pick_slot;
+        update_stage_q  <= end_pick_stage;
+        update_offset_q <= end_pick_tracked_offset;
+      end
+    end
+  end
+
+  // new offset, one step toward the fuller bin and limited to 8 bits
+  always_comb begin
+    if (slot_raise_q[update_slot_q]) begin
+      update_move = MOVE_W'(slot_step_q[update_slot_q]);
+    end else if (slot_lower_q[update_slot_q]) begin
+      update_move = -MOVE_W'(slot_step_q[update_slot_q]);
+    end else begin
+      update_move = '0;
+    end
+    update_sum = MOVE_W'($signed(update_offset_q)) + update_move;
+    if (update_sum > MOVE_W'(127)) begin
+      update_new_offset = 8'sd127;
+    end else if (update_sum < -MOVE_W'(128)) begin
+      update_new_offset = -8'sd128;
+    end else begin
+      update_new_offset = update_sum[READ_OFFSET_W-1:0];
+    end
+  end
+
+  assign update_entry.tag            = slot_tag_q[update_slot_q];
+  assign update_entry.stage          = update_stage_q;
+  assign update_entry.tracked_offset = update_new_offset;
+
+  assign hcache_update_valid         = update_valid_q;
+  assign hcache_update_write         = update_write_q;
+  assign hcache_update_slot          = update_slot_q;
+  assign hcache_update_index         = slot_index_q[update_slot_q];
+
+  // ===========================================================================
+  // Valid bits
+  // ===========================================================================
+
+  // Valid bits sit in flops so that a commit clears every entry in one cycle.
+  // A commit in the cycle of an update wins.
+  logic [HCACHE_ENTRIES-1:0] entry_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+    end else if (regs_retry_commit) begin
+      entry_valid_q <= '0;
+    end else if (update_valid_q) begin
+      entry_valid_q[hcache_update_index] <= update_write_q;
+    end
+  end
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+
+  logic        [     NUM_SLOTS-1:0] lookup_pending_q;
+  logic                             lookup_grant_valid;
+  logic        [        SLOT_W-1:0] lookup_grant_slot;
+  logic                             lookup_fire;
+  logic                             lookup_valid_q;
+  logic        [        SLOT_W-1:0] lookup_slot_q;
+  logic        [HCACHE_INDEX_W-1:0] lookup_index_q;
+  hcache_tag_t                      lookup_tag_q;
+
+  lsh_sched_rr #(
+      .N(NUM_SLOTS)
+  ) u_lookup_rr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (lookup_pending_q),
+      .advance    (lookup_fire),
+      .grant_valid(lookup_grant_valid),
+      .grant_index(lookup_grant_slot)
+  );
+
+  // updates have the RAM port first
+  assign lookup_fire = lookup_grant_valid && !update_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_pending_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
+          lookup_pending_q[s] <= 1'b1;
+        end else if (lookup_fire && lookup_grant_slot == SLOT_W'(s)) begin
+          lookup_pending_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+      lookup_slot_q  <= '0;
+      lookup_index_q <= '0;
+      lookup_tag_q   <= '0;
+    end else begin
+      lookup_valid_q <= lookup_fire;
+      if (lookup_fire) begin
+        lookup_slot_q  <= lookup_grant_slot;
+        lookup_index_q <= slot_index_q[lookup_grant_slot];
+        lookup_tag_q   <= slot_tag_q[lookup_grant_slot];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Entry RAM
+  // ===========================================================================
+
+  logic                               ram_en;
+  logic                               ram_we;
+  logic          [HCACHE_INDEX_W-1:0] ram_addr;
+  logic          [       ENTRY_W-1:0] ram_rdata;
+  hcache_entry_t                      lookup_entry;
+
+  assign ram_we   = update_valid_q && update_write_q;
+  assign ram_en   = ram_we || lookup_fire;
+  assign ram_addr = ram_we ? hcache_update_index : slot_index_q[lookup_grant_slot];
+
+  lsh_ram_1rw #(
+      .DEPTH(HCACHE_ENTRIES),
+      .WIDTH(ENTRY_W)
+  ) u_entry_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(update_entry),
+      .rdata(ram_rdata)
+  );
+
+  assign lookup_entry = hcache_entry_t'(ram_rdata);
+
+  // ===========================================================================
+  // Lookup answer
+  // ===========================================================================
+
+  // The answer reflects every update and commit up to the cycle of the read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hcache_lookup_valid  <= 1'b0;
+      hcache_lookup_slot   <= '0;
+      hcache_lookup_hit    <= 1'b0;
+      hcache_lookup_stage  <= '0;
+      hcache_lookup_offset <= '0;
+      hcache_lookup_index  <= '0;
+    end else begin
+      hcache_lookup_valid <= lookup_valid_q;
+      if (lookup_valid_q) begin
+        hcache_lookup_slot   <= lookup_slot_q;
+        hcache_lookup_hit    <= entry_valid_q[lookup_index_q] && lookup_entry.tag == lookup_tag_q;
+        hcache_lookup_stage  <= lookup_entry.stage;
+        hcache_lookup_offset <= lookup_entry.tracked_offset;
+        hcache_lookup_index  <= lookup_index_q;
+      end
+    end
+  end
+
+endmodule
