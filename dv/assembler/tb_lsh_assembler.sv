@@ -699,6 +699,78 @@ module tb_lsh_assembler;
     @(posedge clk);
   endtask
 
+  // New stages start while other slots return reads at one head per cycle.
+  // Each started slot must count only its own packets.
+  task automatic overlap_round();
+    int busy_slots[$];
+    int new_slots[$];
+    packet_t short_packets[$];
+    packet_t stage_packets[$];
+
+    // busy slots, one full packet each
+    while (busy_slots.size() < 5) begin
+      int slot;
+      slot = $urandom_range(NUM_SLOTS - 1);
+      if (!(slot inside {busy_slots})) busy_slots.push_back(slot);
+    end
+    while (new_slots.size() < 8) begin
+      int slot;
+      slot = $urandom_range(NUM_SLOTS - 1);
+      if (!(slot inside {busy_slots}) && !(slot inside {new_slots})) new_slots.push_back(slot);
+    end
+    foreach (busy_slots[index]) begin
+      lsh_jid_t jid;
+      jid.slot  = SLOT_W'(busy_slots[index]);
+      jid.epoch = model_epoch[busy_slots[index]] + 1'b1;
+      send_expect(jid, 7'b111_1111);
+      model_packet('{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++});
+    end
+    send_packets();
+
+    // one-beat repeats, each counted as a return
+    for (int repeat_index = 0; repeat_index < MAX_STROBES; repeat_index++) begin
+      foreach (busy_slots[index]) begin
+        lsh_jid_t jid;
+        jid.slot  = SLOT_W'(busy_slots[index]);
+        jid.epoch = model_epoch[busy_slots[index]];
+        short_packets.push_back('{jid: jid, strobe: '0, length: 1, id: packet_count++});
+      end
+    end
+    foreach (short_packets[index]) model_packet(short_packets[index]);
+
+    fork
+      send_packets();
+      begin
+        repeat ($urandom_range(1, 4)) @(posedge clk);
+        foreach (new_slots[index]) begin
+          lsh_jid_t jid;
+          jid.slot  = SLOT_W'(new_slots[index]);
+          jid.epoch = model_epoch[new_slots[index]] + 1'b1;
+          send_expect(jid, random_mask());
+        end
+      end
+    join
+    wait_drained();
+
+    // the new stages return in full
+    foreach (new_slots[index]) begin
+      for (int strobe = 0; strobe <= MAX_STROBES; strobe++) begin
+        lsh_jid_t jid;
+        jid.slot  = SLOT_W'(new_slots[index]);
+        jid.epoch = model_epoch[new_slots[index]];
+        if (model_mask[new_slots[index]][strobe]) begin
+          stage_packets.push_back('{jid: jid, strobe: STROBE_W'(strobe), length: BASE_COLS,
+                                  id: packet_count++});
+        end
+      end
+    end
+    shuffle_packets(stage_packets);
+    foreach (stage_packets[index]) model_packet(stage_packets[index]);
+    send_packets();
+    wait_drained();
+    foreach (new_slots[index]) check_slot(new_slots[index]);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -775,11 +847,16 @@ module tb_lsh_assembler;
     parity_round();
     stream_gaps = 1'b1;
     disabled_round();
+    stream_gaps = 1'b0;
+    overlap_round();
     for (int round = 0; round < rounds; round++) begin
       stream_gaps = round[0];
       random_round(1'b0);
       if (round % 4 == 0) begin
         hazard_round();
+      end
+      if (round % 4 == 2) begin
+        overlap_round();
       end
     end
 
