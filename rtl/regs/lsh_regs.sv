@@ -438,13 +438,14 @@ module lsh_regs
   // Queue registers
   // ===========================================================================
 
-  // An abort clears the enable bit of its queue, and the bit stays masked
-  // while the abort runs even if software sets it again.
+  // An abort clears the enable bit of its queue, and the bit cannot be set
+  // again while the abort runs.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_enable_q <= '0;
     end else if ((wr_csr_commit && (wr_csr == CSR_QUEUE_ENABLE)) || (abort_write_bits != '0)) begin
-      queue_enable_q <= (wr_csr == CSR_QUEUE_ENABLE) ? wr_merged : (queue_enable_q & ~abort_write_bits);
+      queue_enable_q <= (wr_csr == CSR_QUEUE_ENABLE) ? (wr_merged & ~queue_abort_q) :
+          (queue_enable_q & ~abort_write_bits);
     end
   end
 
