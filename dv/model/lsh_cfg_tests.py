@@ -439,9 +439,15 @@ def test_abort_queue(test):
         p.add("WAIT_READS", test.jobs.index(job), len(job.reads))
     for job in long_walk:
         p.add("WAIT_RETURNED", test.jobs.index(job), 1)
+    p.add("SNAPSHOT", victim)
     p.write(m.REG_QUEUE_ABORT, 1 << victim)
     p.read(m.REG_QUEUE_ABORT, 1 << victim)
     p.read(m.REG_ABORT_DONE, 0, 1 << victim)
+
+    p.comment("the abort clears the queue's enable, which cannot be set during it")
+    p.read(m.REG_QUEUE_ENABLE, 1 << other)
+    p.write(m.REG_QUEUE_ENABLE, (1 << victim) | (1 << other))
+    p.read(m.REG_QUEUE_ENABLE, 1 << other)
 
     p.comment("a descriptor for the aborting queue is refused")
     refused = test.reject(test.new_job(victim, 0, 0, None), m.QUEUE_DISABLED)
@@ -457,9 +463,11 @@ def test_abort_queue(test):
     p.write(m.REG_ABORT_DONE, 1 << victim)
     p.read(m.REG_ABORT_DONE, 0, 1 << victim)
     p.read(m.REG_QUEUE_ABORT, 0, 1 << victim)
-    p.read(m.REG_QUEUE_ENABLE, (1 << victim) | (1 << other))
+    p.read(m.REG_QUEUE_ENABLE, 1 << other)
 
-    p.comment("the queue runs again")
+    p.comment("software enables the queue again and it runs")
+    p.write(m.REG_QUEUE_ENABLE, (1 << victim) | (1 << other))
+    p.read(m.REG_QUEUE_ENABLE, (1 << victim) | (1 << other))
     again = [test.job(victim, n % 8, n % 4, [WORN, FRESH][n % 2]) for n in range(4)]
     test.send(again)
     test.end([victim, other], done_only=(victim,), log_allowed=event_mask(m.EV_SENSE_STALE))

@@ -761,6 +761,34 @@ module tb_lsh_topcfg;
   endtask
 
   // ===========================================================================
+  // Job states of one queue, as seen at the ports and the probe
+  // ===========================================================================
+
+  task automatic snapshot(int queue);
+    int queued;
+    int sensing;
+    int decoding;
+    int decoded;
+    int ended;
+    queued = 0;
+    sensing = 0;
+    decoding = 0;
+    decoded = 0;
+    ended = 0;
+    for (int j = 0; j < num_jobs; j++) begin
+      if (!job_sent[j] || desc_queue_of(j) != queue || job_codeword[j] < 0) continue;
+      if (record_landed[j]) ended++;
+      else if (admit_cycle[j] < 0) queued++;
+      else if (u_nand.job_outstanding[j] > 0) sensing++;
+      else if (result_cycle[j] < 0) decoding++;
+      else decoded++;
+    end
+    $display(
+        "%0d: queue %0d: %0d queued, %0d sensing, %0d ready or decoding, %0d decoded, %0d ended",
+        cycle, queue, queued, sensing, decoding, decoded, ended);
+  endtask
+
+  // ===========================================================================
   // Event log
   // ===========================================================================
 
@@ -1117,6 +1145,10 @@ module tb_lsh_topcfg;
         "LOG_CHECK": begin
           count = $sscanf(line, "LOG_CHECK %h %h", a, mask);
           log_check(a, mask);
+        end
+        "SNAPSHOT": begin
+          count = $sscanf(line, "SNAPSHOT %d", a);
+          snapshot(a);
         end
         "UPSET": begin
           count = $sscanf(line, "UPSET %s %h", command, word);
