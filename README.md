@@ -56,8 +56,11 @@ on one 425 MHz clock in ASAP7.
   splitting, several bursts in flight and a write-error status.
 - One-hot control FSMs with illegal-state recovery of the job in hand.
 
-The history cache, revocation of a loaded job and the items in
-dv/known_issues.txt are not built yet.
+- History cache of 4,096 entries with threshold tracking, and quarantine of
+  a slot whose read never returns.
+
+What is not built, what fails and which targets are missed is listed in
+dv/known_issues.txt.
 
 ## Measured results
 
@@ -68,7 +71,9 @@ row, at the stated clock of 425 MHz. Targets are the customer's.
 | --- | --- | --- | --- |
 | Engine cycles per iteration, team code table | about 280 plus stalls | 284.4 | `make sim T=engine_throughput SIM=verilator` |
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
-| Block throughput, 3-bit soft mix, two engines | 1 GB/s | see below | `make sim T=top_throughput SIM=main` |
+| Block throughput, 3-bit soft mix, 48 jobs, two engines | 1 GB/s | 1,110.5 MB/s | `make sim T=top_throughput SIM=main` |
+| Per-engine throughput, same run | 500 MB/s | 555.3 MB/s | `make sim T=top_throughput SIM=main` |
+| Block throughput, 400 jobs | 1 GB/s | 1,561.2 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
 | Decoding success at the float model's 90% point | 88% or more | 90.3% (model) | `make accuracy` |
 | Synthesis, whole block, slow corner | 2.353 ns met | met, 17 ps spare, 927,777 cells | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 369,400 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
