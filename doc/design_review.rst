@@ -42,7 +42,7 @@ R8   An uncharged prefetch let one credit        medium   A dispatch into the id
 R9   Holding writes until a layer's status       medium   Flips are found in the Update stage and      engine_throughput
      was known cost a bubble per layer.                   writes pass a fixed delay, so a stop
                                                           squashes the next layer's writes in place.
-R10  The fairness test cannot keep a light       medium   The fairness and latency tests use hard      not yet covered
+R10  The fairness test cannot keep a light       medium   The fairness and latency tests use hard      top_fairness   
      queue backlogged on 3-bit reads, since               reads and a light-queue reservation and
      the sense stream runs out first.                     check that both queues stay backlogged.
 ==== ========================================== ======== ============================================ ==========================

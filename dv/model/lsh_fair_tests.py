@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+# =============================================================================
+# lsh_fair_tests.py : stimulus of the fairness and latency tests
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lsh_code  # noqa: E402
+import lsh_decoder  # noqa: E402
+import lsh_system as m  # noqa: E402
+from lsh_top_tests import DEAD, FRESH, WORN, TopTest  # noqa: E402
+
+# =============================================================================
+# Settings
+# =============================================================================
+
+LIGHT_QUEUE = 5
+HEAVY_QUEUE = 12
+PROFILE = 0
+PTYPE = 0
+LIGHT_ITERS = range(1, 4)
+LIGHT_RESERVATION = 12
+QUANTUM = 2048
+FEED_LIMIT = m.QUEUE_DEPTH
+WINDOW = 256
+
+# engine cycles per iteration and the share limits, for sizing the job lists only
+ITER_CYCLES = 282
+SHARE_LIMITS = (0.45, 0.55)
+
+# =============================================================================
+# Decode cache
+# =============================================================================
+
+# Jobs reuse a small pool of codewords, so each distinct load is decoded once.
+_plain_decode = lsh_decoder.decode
+_decoded = {}
+
+
+def _cached_decode(code, llr, bins, profile):
+    key = (np.asarray(bins).tobytes(), tuple(llr), id(profile))
+    if key not in _decoded:
+        _decoded[key] = _plain_decode(code, llr, bins, profile)
+    return _decoded[key]
+
+
+lsh_decoder.decode = _cached_decode
+
+# =============================================================================
+# Codeword pools
+# =============================================================================
+
+
+def light_pool(test, count):
+    """Codewords whose hard-read decode converges within three iterations."""
+    stage = test.tables.retry[PTYPE][0]
+    llr = test.tables.llr_table(PTYPE, stage.llr_class)
+    profile = test.tables.profiles[PROFILE]
+    pool = []
+    settings = [FRESH, WORN]
+    tries = 0
+    while len(pool) < count:
+        tries += 1
+        if tries > 50 * count:
+            raise RuntimeError("too few light codewords")
+        info = lsh_code.make_info(test.rng)
+        word = lsh_code.encode(test.tables.code, info)
+        volts = settings[tries % 2].sample(test.rng, word)
+        bins = m.read_cells(volts, stage.strobe_offsets(0)[0])
+        result = _cached_decode(test.tables.code, llr, bins, profile)
+        if result.converged and result.iterations in LIGHT_ITERS:
+            pool.append((info, volts, result.iterations))
+    return pool
+
+
+def heavy_pool(test, count):
+    """Codewords whose hard-read decode runs to the cap and fails."""
+    stage = test.tables.retry[PTYPE][0]
+    llr = test.tables.llr_table(PTYPE, stage.llr_class)
+    profile = test.tables.profiles[PROFILE]
+    pool = []
+    while len(pool) < count:
+        info = lsh_code.make_info(test.rng)
+        word = lsh_code.encode(test.tables.code, info)
+        volts = DEAD.sample(test.rng, word)
+        bins = m.read_cells(volts, stage.strobe_offsets(0)[0])
+        result = _cached_decode(test.tables.code, llr, bins, profile)
+        if not result.converged and result.iterations == profile.cap:
+            pool.append((info, volts, result.iterations))
+    return pool
+
+
+# =============================================================================
+# Test
+# =============================================================================
+
+
+def decode_cycles(iterations):
+    return ITER_CYCLES * iterations
+
+
+def build(test, isolated, windows, warmup, cap, light_count=16, heavy_count=6):
+    tables = test.tables
+    tables.profiles[PROFILE] = m.default_profile(cap)
+    tables.retry[PTYPE] = [m.Stage(0, 0, 0, 0)]
+
+    lights = light_pool(test, light_count)
+    heavies = heavy_pool(test, heavy_count)
+
+    # Both lists must outlast the measured run at either share limit. The
+    # testbench stops feeding once the run is measured, so the rest is unused.
+    light_mean = np.mean([decode_cycles(i) for _, _, i in lights])
+    heavy_mean = decode_cycles(cap)
+    decodes = warmup + windows * WINDOW
+    light_mixed = heavy_mixed = 0
+    for share in SHARE_LIMITS:
+        light_rate = share / light_mean
+        heavy_rate = (1.0 - share) / heavy_mean
+        light_fraction = light_rate / (light_rate + heavy_rate)
+        light_mixed = max(light_mixed, int(np.ceil(decodes * light_fraction * 1.05)) + 2 * FEED_LIMIT)
+        heavy_mixed = max(heavy_mixed, int(np.ceil(decodes * (1.0 - light_fraction) * 1.05)) + 2 * FEED_LIMIT)
+
+    test.setup(
+        queues=[LIGHT_QUEUE, HEAVY_QUEUE],
+        ring_log2=6,
+        qcfg={LIGHT_QUEUE: (1, LIGHT_RESERVATION, 32), HEAVY_QUEUE: (1, 0, 32)},
+    )
+    p = test.program
+    p.write(m.REG_QUANTUM, QUANTUM)
+    p.add("BP", 0)
+    p.add("NAND", 20, 120)
+
+    def add_job(queue, pool, index):
+        info, volts, _ = pool[index % len(pool)]
+        job = test.new_job(queue, PROFILE, PTYPE, None)
+        job.info, job.volts = info, volts
+        job.setting = "light" if queue == LIGHT_QUEUE else "heavy"
+        test.run(job)
+        return job
+
+    for n in range(isolated):
+        add_job(LIGHT_QUEUE, lights, n)
+    for n in range(heavy_mixed):
+        add_job(HEAVY_QUEUE, heavies, n)
+    # the last light job is sent last, and the program waits for its read
+    for n in range(light_mixed):
+        add_job(LIGHT_QUEUE, lights, n + isolated)
+
+    for job in test.jobs:
+        if job.desc.queue == LIGHT_QUEUE:
+            assert job.status == m.OK and job.iters in LIGHT_ITERS, "light job outside three iterations"
+        else:
+            assert job.status == m.UNCORRECTABLE and job.iters == cap, "heavy job below the cap"
+
+    # the testbench feeds the descriptors itself, so the program waits for the last one
+    p.add("WAIT_READS", len(test.jobs) - 1, 1)
+    test.finish(counters=False)
+    test.fair = dict(
+        light=LIGHT_QUEUE,
+        heavy=HEAVY_QUEUE,
+        isolated=isolated,
+        warmup=warmup,
+        window=WINDOW,
+        windows=windows,
+        feed=FEED_LIMIT,
+    )
+    test.note = (
+        f"isolated {isolated}, mixed lists light {light_mixed} heavy {heavy_mixed}, cap {cap}, "
+        f"light iterations {sorted(i for _, _, i in lights)}"
+    )
+
+
+def write(test, out_dir):
+    """Vectors with one copy of each pooled codeword."""
+    first = {}
+    shared = {}
+    for n, job in enumerate(test.jobs):
+        key = id(job.volts)
+        if key in first:
+            shared[n] = first[key]
+            job.volts = None
+        else:
+            first[key] = n
+    m.write_vectors(out_dir, test.jobs, test.program, test.note)
+
+    # point every job that shares a codeword at the first copy
+    owners = [n for n, job in enumerate(test.jobs) if job.volts is not None]
+    index_of = {n: k for k, n in enumerate(owners)}
+    path = os.path.join(out_dir, "jobs.txt")
+    with open(path) as handle:
+        lines = handle.readlines()
+    for n, owner in shared.items():
+        fields = lines[n + 1].split()
+        fields[6] = str(index_of[owner])
+        lines[n + 1] = " ".join(fields) + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+    with open(os.path.join(out_dir, "fair.txt"), "w") as handle:
+        f = test.fair
+        handle.write(
+            f"{f['light']} {f['heavy']} {f['isolated']} {f['warmup']} {f['window']} {f['windows']} {f['feed']}\n"
+        )
+
+
+TESTS = {
+    "top_fairness": (lambda t: build(t, isolated=32, windows=2, warmup=48, cap=16), 41),
+    "top_fairness_long": (lambda t: build(t, isolated=64, windows=8, warmup=64, cap=16), 42),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="write the vectors of one fairness test")
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("out", help="output folder")
+    args = parser.parse_args(argv)
+    builder, seed = TESTS[args.test]
+    test = TopTest(args.test, seed)
+    builder(test)
+    write(test, args.out)
+    with open(os.path.join(args.out, "summary.txt")) as handle:
+        print(args.test + ": " + "".join(handle.readlines()[:2]).strip().replace("\n", "; "))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
