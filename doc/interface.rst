@@ -595,7 +595,8 @@ Offset Window       Banked   Entry
 0x1900 RETRY_LEN    yes      0x1900 + 4 ptype: [4:0] stages, 1 to 16
 0x2000 SCHED        yes      0x2000 + 4(128p + 4(i - 1) + b): [6:2] k 1 to 16,
                              [1:0] offset
-0x4000 CODE_PAIR    no       0x4000 + 4n, n from 0 to 319: the pair of section 3.6
+0x4000 CODE_PAIR    no       0x4000 + 4n, n from 0 to 319: the pair of section 3.6,
+                             a present column index above 73 is out of range
 0x4800 CODE_LAYER   no       0x4800 + 4l: [4:0] pairs in layer l, 1 to 20
 ====== ============ ======== =========================================================
 

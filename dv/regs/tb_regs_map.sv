@@ -865,8 +865,11 @@ module tb_regs_map;
     table_refused(A_SCHED, {25'b0, 5'd0, 2'd1}, 4'hF);
     table_refused(A_SCHED, {25'b0, 5'd17, 2'd1}, 4'hF);
     table_refused(A_LLR, 32'h1, 4'b0111);
-    table_expect(A_CODE_PAIR + 16'(4 * 319), 32'h89AB_CDEF, TBL_CODE_PAIR, 319, 32'h89AB_CDEF,
+    table_expect(A_CODE_PAIR + 16'(4 * 319), 32'hC9AB_C9EF, TBL_CODE_PAIR, 319, 32'hC9AB_C9EF,
                  1'b0);
+    table_refused(A_CODE_PAIR, 32'h0000_CA00, 4'hF);
+    table_refused(A_CODE_PAIR, 32'hCA00_0000, 4'hF);
+    table_expect(A_CODE_PAIR + 16'h4, 32'h4A00_4A00, TBL_CODE_PAIR, 1, 32'h4A00_4A00, 1'b0);
     table_expect(A_CODE_LAYER + 16'(4 * 15), 32'd20, TBL_CODE_LAYER, 15, 32'd20, 1'b0);
     table_refused(A_CODE_LAYER, 32'd0, 4'hF);
     table_refused(A_CODE_LAYER, 32'd21, 4'hF);

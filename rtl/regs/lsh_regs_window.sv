@@ -71,12 +71,18 @@ module lsh_regs_window
   // Write mapping and field checks
   // ===========================================================================
 
-  window_e                      write_window;
-  lsh_table_e                   tbl_id;
-  logic                         tbl_banked;
-  logic       [TBL_INDEX_W-1:0] tbl_index;
-  logic       [AXIL_DATA_W-1:0] tbl_data;
-  logic                         range_error;
+  window_e                          write_window;
+  lsh_table_e                       tbl_id;
+  logic                             tbl_banked;
+  logic           [TBL_INDEX_W-1:0] tbl_index;
+  logic           [AXIL_DATA_W-1:0] tbl_data;
+  logic                             range_error;
+
+  // only the column fields are range checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  lsh_code_pair_t                   code_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign code_pair = lsh_code_pair_t'(write_data[$bits(lsh_code_pair_t)-1:0]);
 
   assign write_window = decode_window(write_word);
   assign write_hit = (write_window != WINDOW_NONE);
@@ -130,9 +136,11 @@ module lsh_regs_window
             (write_data[OFFSET_W+:NORM_W] > NORM_W'(NORM_MAX));
       end
       WINDOW_CODE_PAIR: begin
-        tbl_id    = TBL_CODE_PAIR;
+        tbl_id = TBL_CODE_PAIR;
         tbl_index = TBL_INDEX_W'(write_word[8:0]);
-        tbl_data  = AXIL_DATA_W'(write_data[$bits(lsh_code_pair_t)-1:0]);
+        tbl_data = AXIL_DATA_W'(write_data[$bits(lsh_code_pair_t)-1:0]);
+        range_error = (code_pair.a_valid && (code_pair.a_col >= SET_COL_W'(SET_COLS))) ||
+            (code_pair.b_valid && (code_pair.b_col >= SET_COL_W'(SET_COLS)));
       end
       WINDOW_CODE_LAYER: begin
         tbl_id = TBL_CODE_LAYER;
