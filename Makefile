@@ -84,9 +84,14 @@ accuracy:
 # Mutants: deliberate one-line faults, each applied to a copy of the RTL
 # =============================================================================
 
+# Survivors that equiv.py proves equivalent to the source in the same run
+MUTANT_PROVED := 007 012 013 021
+
 mutants:
+	$(PYTHON) dv/mutants/equiv.py --ids $(MUTANT_PROVED) --work-dir $(BUILD)/equiv \
+	  --jobs $(MUTANT_JOBS)
 	$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS) --known dv/known_issues.txt
+	  --jobs $(MUTANT_JOBS) --known dv/known_issues.txt --proved $(MUTANT_PROVED)
 
 # =============================================================================
 # Elaboration and synthesis

@@ -83,12 +83,16 @@ def apply_mutant(row, copy_root):
     target = os.path.join(copy_root, row["file"])
     with open(target, encoding="utf-8") as handle:
         lines = handle.readlines()
+    # A line that moved since the draw is found again by its text, taking the
+    # copy nearest to the drawn line number.
     number = int(row["line"])
-    if number > len(lines):
-        return False
+    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old_text"]:
+        matches = [index + 1 for index, line in enumerate(lines)
+                   if line.split("//")[0].strip() == row["old_text"]]
+        if not matches:
+            return False
+        number = min(matches, key=lambda match: abs(match - number))
     text = lines[number - 1]
-    if text.split("//")[0].strip() != row["old_text"]:
-        return False
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new_text"] + "\n"
     with open(target, "w", encoding="utf-8") as handle:
@@ -173,6 +177,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=900.0, help="seconds per mutant")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--known", help="known-issues list whose 'mutant NNN:' lines are open survivors")
+    parser.add_argument("--proved", nargs="*", default=[],
+                        help="survivors proved equivalent by equiv.py in the same run")
     args = parser.parse_args()
 
     rows = read_table(args.csv)
@@ -208,7 +214,7 @@ def main():
 
     # A survivor listed as a known issue is reported, not failed; anything
     # that did not run to a verdict always fails.
-    known = set()
+    known = set(args.proved)
     if args.known:
         with open(args.known, encoding="utf-8") as handle:
             for line in handle:
