@@ -147,9 +147,11 @@ and 128), and the unused part is refunded at engine_sched_end. ITER_CYCLES
 assumes that every layer waits for all writes of the layer before it, so the
 charge is never less than a real capped decode. The scheduler keeps its own
 copy of the profile caps from the table bus. At a decode end the loaded job
-is revoked when another eligible queue started its last decode earlier than
-the loaded job's queue, and it returns to the head of its ready list. One
-revoke is in flight at a time.
+is revoked when it follows a decode of its own queue and another eligible
+queue, with no job on the other engine, started its last decode earlier. It
+returns to the head of its ready list. A queue decoding on one engine is not
+loaded behind another queue's decode on the other. One revoke is in flight at
+a time.
 
 3.4 Retry sequencer
 -------------------

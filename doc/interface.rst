@@ -411,16 +411,19 @@ queue is eligible when it has a ready job and a deficit of zero or more. A
 dispatch charges the queue C, the engine cycles of one capped decode of the
 job's profile. The unused part of C is refunded when the decode ends, and all
 of it when the loaded job is revoked. When no backlogged queue is eligible,
-every backlogged queue gains weight x QUANTUM, and a positive deficit is
-limited to C of the longest profile. A queue that empties keeps a negative
-deficit and loses a positive one.
+every backlogged queue gains weight x QUANTUM, but a top-up never raises a
+deficit above C of the longest profile. Refunds are not limited, so a
+deficit can exceed that value by the charges the queue has in flight. A queue
+that empties keeps a negative deficit and loses a positive one.
 
-An engine holds at most one decoding job and one loaded job. When its decode
-ends, the loaded job is checked against the dispatch choice, leaving out the
-loaded job's own charge. It is revoked to the head of its ready list only for
-an eligible queue whose last decode started before the last decode of the
-loaded job's queue. A ready job therefore waits behind at most one decode it
-did not choose.
+An engine holds at most one decoding job and one loaded job. A queue that is
+decoding on one engine is not dispatched into the idle bank of an engine that
+is decoding another queue. When a decode ends and the loaded job belongs to
+the same queue as that decode, the loaded job is checked against the other
+queues. It is revoked to the head of its ready list only for an eligible
+queue that holds no job on another engine and whose last decode started
+before the last decode of the loaded job's queue. A ready job therefore
+waits behind at most one decode it did not choose.
 
 5.8 Abort and watchdog
 ----------------------

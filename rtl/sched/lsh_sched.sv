@@ -546,6 +546,7 @@ module lsh_sched
   logic         [  NUM_QUEUES-1:0] queue_eligible;
   logic                            revoke_hit_valid     [NUM_ENGINES];
   logic                            engine_active_valid  [NUM_ENGINES];
+  logic         [     QUEUE_W-1:0] engine_active_queue  [NUM_ENGINES];
   logic                            engine_loaded_valid  [NUM_ENGINES];
   logic         [     QUEUE_W-1:0] engine_loaded_queue  [NUM_ENGINES];
   logic         [      SLOT_W-1:0] engine_loaded_slot   [NUM_ENGINES];
@@ -601,6 +602,7 @@ module lsh_sched
       .queue_backlog           (dispatch_request),
       .queue_listed            (list_valid_q),
       .pick_enable             (pick_enable),
+      .pick_engine             (engine_pick),
       .force_valid             (force_valid),
       .force_queue             (force_queue),
       .grant_valid             (dispatch_grant_valid),
@@ -614,6 +616,7 @@ module lsh_sched
       .engine_sched_end_cycles (engine_sched_end_cycles),
       .revoke_hit_valid        (revoke_hit_valid),
       .active_valid            (engine_active_valid),
+      .active_queue            (engine_active_queue),
       .loaded_valid            (engine_loaded_valid),
       .loaded_queue            (engine_loaded_queue),
       .loaded_slot             (engine_loaded_slot),
@@ -628,6 +631,7 @@ module lsh_sched
       .rst_n                        (rst_n),
       .eligible                     (queue_eligible),
       .active_valid                 (engine_active_valid),
+      .active_queue                 (engine_active_queue),
       .loaded_valid                 (engine_loaded_valid),
       .loaded_queue                 (engine_loaded_queue),
       .loaded_slot                  (engine_loaded_slot),

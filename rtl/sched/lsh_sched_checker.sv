@@ -37,7 +37,9 @@ module lsh_sched_checker
     input logic                          revoke_wait,
     input logic                          revoke_restore_valid,
     input logic         [   QUEUE_W-1:0] revoke_restore_queue,
-    input logic         [    SLOT_W-1:0] revoke_restore_slot
+    input logic         [    SLOT_W-1:0] revoke_restore_slot,
+    input logic         [   QUEUE_W-1:0] engine_active_queue          [NUM_ENGINES],
+    input logic         [   QUEUE_W-1:0] engine_loaded_queue          [NUM_ENGINES]
 );
 
   // ===========================================================================
@@ -132,6 +134,11 @@ module lsh_sched_checker
     a_revoke_hit_restored :
     assert property (@(posedge clk) disable iff (!rst_n)
       revoke_hit_valid[e] |-> revoke_restore_valid);
+
+    // only a job that would follow a decode of its own queue is revoked
+    a_revoke_back_to_back :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      revoke_pulse[e] |-> engine_active_queue[e] == engine_loaded_queue[e]);
 
     c_revoke_hit :
     cover property (@(posedge clk) disable iff (!rst_n) revoke_hit_valid[e]);

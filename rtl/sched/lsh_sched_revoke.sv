@@ -17,6 +17,7 @@ module lsh_sched_revoke
     // Queue and engine state from the arbiter
     input logic [NUM_QUEUES-1:0] eligible,
     input logic                  active_valid [NUM_ENGINES],
+    input logic [   QUEUE_W-1:0] active_queue [NUM_ENGINES],
     input logic                  loaded_valid [NUM_ENGINES],
     input logic [   QUEUE_W-1:0] loaded_queue [NUM_ENGINES],
     input logic [    SLOT_W-1:0] loaded_slot  [NUM_ENGINES],
@@ -96,13 +97,30 @@ module lsh_sched_revoke
   logic [    QUEUE_W-1:0] target_q[NUM_ENGINES];
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_check
+    logic [NUM_QUEUES-1:0] held_elsewhere;
+    logic                  back_to_back;
     logic [NUM_QUEUES-1:0] candidate;
     logic [NUM_QUEUES-1:0] oldest;
     logic [   QUEUE_W-1:0] target;
 
-    // The loaded job's own charge plays no part, since only other queues
-    // that waited longer can take its place.
-    assign candidate = eligible & started_before_q[loaded_queue[e]];
+    always_comb begin
+      held_elsewhere = '0;
+      for (int other = 0; other < NUM_ENGINES; other++) begin
+        if (other != e && active_valid[other]) begin
+          held_elsewhere[active_queue[other]] = 1'b1;
+        end
+        if (other != e && loaded_valid[other]) begin
+          held_elsewhere[loaded_queue[other]] = 1'b1;
+        end
+      end
+    end
+
+    // Only a job loaded behind a decode of its own queue can be revoked, and
+    // only for a queue with no job on another engine. A job that already
+    // waited behind another queue would otherwise wait twice, and a queue
+    // that holds an engine gains no latency from a second one.
+    assign back_to_back = active_queue[e] == loaded_queue[e];
+    assign candidate = eligible & started_before_q[loaded_queue[e]] & ~held_elsewhere;
 
     always_comb begin
       target = '0;
@@ -119,7 +137,7 @@ module lsh_sched_revoke
         want_q[e]   <= 1'b0;
         target_q[e] <= '0;
       end else begin
-        want_q[e] <= active_valid[e] && loaded_valid[e] && (candidate != '0);
+        want_q[e] <= active_valid[e] && loaded_valid[e] && back_to_back && (candidate != '0);
         if (candidate != '0) begin
           target_q[e] <= target;
         end

@@ -31,12 +31,13 @@ module lsh_sched_wdrr
     input logic [NUM_QUEUES-1:0] queue_listed,
 
     // Pick, narrowed to one queue after a revoke
-    input  logic                  pick_enable,
-    input  logic                  force_valid,
-    input  logic [   QUEUE_W-1:0] force_queue,
-    output logic                  grant_valid,
-    output logic [   QUEUE_W-1:0] grant_queue,
-    output logic [NUM_QUEUES-1:0] eligible,
+    input  logic                    pick_enable,
+    input  logic [ENGINE_IDX_W-1:0] pick_engine,
+    input  logic                    force_valid,
+    input  logic [     QUEUE_W-1:0] force_queue,
+    output logic                    grant_valid,
+    output logic [     QUEUE_W-1:0] grant_queue,
+    output logic [  NUM_QUEUES-1:0] eligible,
 
     // Charge when the job's context is read, refund when its decode ends
     input logic                            fetch_valid,
@@ -52,6 +53,7 @@ module lsh_sched_wdrr
 
     // Jobs held by each engine
     output logic               active_valid[NUM_ENGINES],
+    output logic [QUEUE_W-1:0] active_queue[NUM_ENGINES],
     output logic               loaded_valid[NUM_ENGINES],
     output logic [QUEUE_W-1:0] loaded_queue[NUM_ENGINES],
     output logic [ SLOT_W-1:0] loaded_slot [NUM_ENGINES],
@@ -264,6 +266,7 @@ module lsh_sched_wdrr
     end
 
     assign active_valid[e] = active_valid_q[e];
+    assign active_queue[e] = active_queue_q[e];
     assign loaded_valid[e] = loaded_valid_q[e];
     assign loaded_queue[e] = loaded_queue_q[e];
     assign loaded_slot[e]  = loaded_slot_q[e];
@@ -302,6 +305,10 @@ module lsh_sched_wdrr
   assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending);
 
   logic signed [DEFICIT_W-1:0] deficit_next[NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] topped_up   [NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] deficit_max;
+
+  assign deficit_max = $signed(DEFICIT_W'(charge_max_q));
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -314,15 +321,21 @@ module lsh_sched_wdrr
           deficit_next[q] = deficit_next[q] + DEFICIT_W'(refund[e]);
         end
       end
+
+      // A top-up never lifts a deficit past one capped decode, but a refund
+      // may, because clipping a refund hands the queue's share to the others.
+      topped_up[q] = deficit_next[q] + DEFICIT_W'(credit_q[q]);
       if (replenish && queue_backlog[q]) begin
-        deficit_next[q] = deficit_next[q] + DEFICIT_W'(credit_q[q]);
+        if (topped_up[q] <= deficit_max) begin
+          deficit_next[q] = topped_up[q];
+        end else if (deficit_next[q] < deficit_max) begin
+          deficit_next[q] = deficit_max;
+        end
       end
 
-      // an empty queue keeps only a debt, and credit never passes one decode
+      // an empty queue keeps only a debt
       if (!queue_listed[q] && !charge_pending[q] && deficit_next[q] > 0) begin
         deficit_next[q] = '0;
-      end else if (deficit_next[q] > $signed(DEFICIT_W'(charge_max_q))) begin
-        deficit_next[q] = DEFICIT_W'(charge_max_q);
       end
     end
   end
@@ -343,10 +356,32 @@ module lsh_sched_wdrr
   // Pick among eligible queues
   // ===========================================================================
 
+  logic [NUM_QUEUES-1:0] decoding_any;
+  logic [NUM_QUEUES-1:0] pick_allowed;
   logic [NUM_QUEUES-1:0] pick_request;
 
   always_comb begin
-    pick_request = eligible;
+    decoding_any = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (active_valid_q[e]) begin
+        decoding_any[active_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // A queue that is decoding on one engine is not loaded behind another
+  // queue's decode on the other. Its own engine frees a bank sooner than a
+  // capped decode can end, and a job bound behind that decode would wait
+  // the whole of it.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      pick_allowed[q] = !active_valid_q[pick_engine] || active_queue_q[pick_engine] == QUEUE_W'(q)
+          || !decoding_any[q];
+    end
+  end
+
+  always_comb begin
+    pick_request = eligible & pick_allowed;
     if (force_valid && eligible[force_queue]) begin
       pick_request = '0;
       pick_request[force_queue] = 1'b1;

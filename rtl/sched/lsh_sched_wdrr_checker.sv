@@ -31,8 +31,10 @@ module lsh_sched_wdrr_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       longint'(deficit_q[q]) >= -CappedDecodeMax);
 
+    // refunds may add back every charge in flight on top of a full top-up
     a_deficit_ceiling :
-    assert property (@(posedge clk) disable iff (!rst_n) longint'(deficit_q[q]) <= CappedDecodeMax);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      longint'(deficit_q[q]) <= (2 * NUM_ENGINES + 1) * CappedDecodeMax);
   end
 
   // ===========================================================================
