@@ -40,8 +40,8 @@ on one 425 MHz clock in ASAP7.
   pointers that repair a corrupted copy, and a completion ring in DRAM with a
   phase bit.
 - Admission with per-queue reservations and caps, weighted deficit round
-  robin dispatch charged in engine cycles, queue abort and a per-job
-  watchdog.
+  robin dispatch charged in engine cycles with revocation of a loaded job,
+  queue abort and a per-job watchdog.
 - Retry walk over per-page-type tables of up to 16 stages, hard read plus 0,
   2, 4 or 6 strobes, and an epoch per stage so that late sense data never
   merges into a later stage.
@@ -74,6 +74,8 @@ row, at the stated clock of 425 MHz. Targets are the customer's.
 | Block throughput, 3-bit soft mix, 48 jobs, two engines | 1 GB/s | 1,110.5 MB/s | `make sim T=top_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 555.3 MB/s | `make sim T=top_throughput SIM=main` |
 | Block throughput, 400 jobs | 1 GB/s | 1,561.2 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
+| Light-queue share of engine cycles, every 256-job window | 45% to 55% | 50.5% to 51.5% | `make sim T=top_fairness SIM=main` |
+| Light-queue worst latency, NAND time excluded | 6,576 cycles (isolated worst plus one capped decode) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Decoding success at the float model's 90% point | 88% or more | 90.3% (model) | `make accuracy` |
 | Synthesis, whole block, slow corner | 2.353 ns met | met, 17 ps spare, 927,777 cells | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 369,400 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
