@@ -77,7 +77,8 @@ row, at the stated clock of 425 MHz. Targets are the customer's.
 | Light-queue share of engine cycles, every 256-job window | 45% to 55% | 50.5% to 51.5% | `make sim T=top_fairness SIM=main` |
 | Light-queue worst latency, NAND time excluded | 6,576 cycles (isolated worst plus one capped decode) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Decoding success at the float model's 90% point | 88% or more | 90.3% (model) | `make accuracy` |
-| Synthesis, whole block, slow corner | 2.353 ns met | met, 17 ps spare, 927,777 cells | `make synth` |
+| Synthesis, whole block, slow corner | 2.353 ns met | met, 10 ps spare, 976,858 cells | `make synth` |
+| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 (main simulator) | `make sim T=top_e2e_long SIM=main LONG=1`, with _2 and _3 |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 369,400 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 
