@@ -35,7 +35,13 @@ bind lsh_engine lsh_engine_checker #(
     .decode_write_enable          (ctrl_dp_write_enable),
     .decode_bank                  (ctrl_dp_dec_bank),
     .unload_read_valid            (unload_dp_rd_valid),
-    .unload_read_bank             (unload_dp_rd_bank)
+    .unload_read_bank             (unload_dp_rd_bank),
+    .record_write_start           (u_datapath.u_records.cnu_rec_wen),
+    .record_write_busy            (u_datapath.u_records.write_busy_q),
+    .record_advance               (u_datapath.u_records.advance),
+    .record_ready                 (u_datapath.u_records.ready_q),
+    .record_next_layer            (u_datapath.u_records.next_layer_q),
+    .release_layer                (lock_dp_pair.layer)
 );
 
 bind lsh_dec_interlock lsh_dec_interlock_checker u_lsh_dec_interlock_checker (
@@ -66,7 +72,5 @@ bind lsh_dec_update lsh_dec_update_checker u_lsh_dec_update_checker (
     .layer_count_q         (layer_count_q),
     .remaining_q           (remaining_q),
     .dp_ctrl_done_valid    (dp_ctrl_done_valid),
-    .u4_write              (u4_write),
-    .update_rec_ren        (update_rec_ren),
-    .dp_update_rec_busy    (dp_update_rec_busy)
+    .u4_write              (u4_write)
 );

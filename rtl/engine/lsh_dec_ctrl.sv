@@ -80,7 +80,8 @@ module lsh_dec_ctrl
     input lsh_dec_done_t  dp_ctrl_done,
     input logic           dp_ctrl_qfifo_empty,
     input logic           dp_ctrl_ptr_repaired,
-    input logic           dp_ctrl_ptr_fatal
+    input logic           dp_ctrl_ptr_fatal,
+    input logic           dp_lock_rec_ready
 );
 
   localparam int DrainCycles = 3;
@@ -685,7 +686,8 @@ module lsh_dec_ctrl
       .dp_lock_land_valid  (dp_lock_land_valid),
       .dp_lock_land        (dp_lock_land),
       .dp_lock_qfifo_pop   (dp_lock_qfifo_pop),
-      .dp_lock_layer_start (dp_lock_layer_start)
+      .dp_lock_layer_start (dp_lock_layer_start),
+      .dp_lock_rec_ready   (dp_lock_rec_ready)
   );
 
 endmodule

@@ -32,6 +32,7 @@ module lsh_dec_datapath
     output logic           dp_ctrl_qfifo_empty,
     output logic           dp_ctrl_ptr_repaired,
     output logic           dp_ctrl_ptr_fatal,
+    output logic           dp_lock_rec_ready,
 
     input logic                        llrmap_dp_wr_valid,
     input logic                        llrmap_dp_wr_bank,
@@ -48,7 +49,6 @@ module lsh_dec_datapath
 );
 
   localparam int AppWordW = LANES * APP_W;
-  localparam int RecWordW = LANES * REC_W;
   localparam int SetAddrW = $clog2(SET_COLS);
 
   // ===========================================================================
@@ -265,13 +265,7 @@ module lsh_dec_datapath
   // ===========================================================================
 
   logic                        a_fresh;
-  logic                        rec_read_side;
-  logic                        update_rec_ren;
-  logic         [ LAYER_W-1:0] update_rec_raddr;
-  logic                        rec_ren;
-  logic         [ LAYER_W-1:0] rec_raddr;
-  logic         [RecWordW-1:0] rec_rdata;
-  lsh_dec_rec_t [   LANES-1:0] rec_rdata_lanes;
+  lsh_dec_rec_t [   LANES-1:0] rec_next;
   lsh_dec_rec_t [   LANES-1:0] rec_old_q;
   logic                        cnu_rec_wen;
   logic         [ LAYER_W-1:0] cnu_rec_waddr;
@@ -283,25 +277,21 @@ module lsh_dec_datapath
   logic         [  PAIR_W-1:0] cnu_qsign_waddr;
   logic         [ 2*LANES-1:0] cnu_qsign_wdata;
 
-  always_comb begin
-    a_fresh         = (a_pair.iter == ITER_W'(1));
-    rec_read_side   = a_valid && a_pair.first && !a_fresh;
-    rec_ren         = rec_read_side || update_rec_ren;
-    rec_raddr       = rec_read_side ? a_pair.layer : update_rec_raddr;
-    rec_rdata_lanes = rec_rdata;
-  end
+  assign a_fresh = (a_pair.iter == ITER_W'(1));
 
-  lsh_ram_1r1w #(
-      .DEPTH(BASE_ROWS),
-      .WIDTH(RecWordW)
-  ) u_rec_ram (
-      .clk  (clk),
-      .ren  (rec_ren),
-      .raddr(rec_raddr),
-      .rdata(rec_rdata),
-      .wen  (cnu_rec_wen),
-      .waddr(cnu_rec_waddr),
-      .wdata(cnu_rec_wdata)
+  lsh_dec_records #(
+      .LANES(LANES)
+  ) u_records (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_dp_flush     (ctrl_dp_flush),
+      .lock_dp_pair_valid(lock_dp_pair_valid),
+      .lock_dp_pair_first(lock_dp_pair.first),
+      .cnu_rec_wen       (cnu_rec_wen),
+      .cnu_rec_waddr     (cnu_rec_waddr),
+      .cnu_rec_wdata     (cnu_rec_wdata),
+      .dp_lock_rec_ready (dp_lock_rec_ready),
+      .records_dp_next   (rec_next)
   );
 
   lsh_ram_1r1w #(
@@ -319,7 +309,7 @@ module lsh_dec_datapath
 
   always_ff @(posedge clk) begin
     if (s_valid && s_pair.first && (s_pair.iter != ITER_W'(1))) begin
-      rec_old_q <= rec_rdata_lanes;
+      rec_old_q <= rec_next;
     end
     if (s_valid && (s_pair.iter != ITER_W'(1))) begin
       qsign_q <= qsign_rdata;
@@ -387,10 +377,7 @@ module lsh_dec_datapath
       .cnu_update_push_read_sign_b(push_read_sign_b),
       .cnu_update_layer_valid     (layer_valid),
       .cnu_update_layer           (layer_info),
-      .dp_update_rec_busy         (rec_read_side),
-      .update_rec_ren             (update_rec_ren),
-      .update_rec_raddr           (update_rec_raddr),
-      .update_rec_rdata           (rec_rdata_lanes),
+      .cnu_update_rec             (cnu_rec_wdata),
       .dp_lock_qfifo_pop          (dp_lock_qfifo_pop),
       .dp_lock_layer_start        (dp_lock_layer_start),
       .update_app_wen_a           (update_app_wen_a),

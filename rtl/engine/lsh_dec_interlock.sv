@@ -23,7 +23,8 @@ module lsh_dec_interlock
     input logic          dp_lock_land_valid,
     input lsh_dec_land_t dp_lock_land,
     input logic          dp_lock_qfifo_pop,
-    input logic          dp_lock_layer_start
+    input logic          dp_lock_layer_start,
+    input logic          dp_lock_rec_ready
 );
 
   // ===========================================================================
@@ -40,6 +41,8 @@ module lsh_dec_interlock
   logic                     credit_ok;
   logic                     layer_ok;
   logic                     sched_ok;
+  logic                     record_ok;
+  logic                     tail_ok;
   logic                     release_pair;
 
   always_comb begin
@@ -52,8 +55,15 @@ module lsh_dec_interlock
     // it can finish.
     sched_ok = !(fetch_lock_pair.last && (fetch_lock_pair.layer == '0))
         || (ctrl_lock_sched_iter == fetch_lock_pair.iter);
+    // A layer starts once its old records are read ahead.
+    record_ok = !fetch_lock_pair.first || dp_lock_rec_ready;
+    // A layer's last pair waits until every earlier layer has begun its
+    // write-back, because the record of the layer before stays in the check
+    // node until this one finalizes.
+    tail_ok = !fetch_lock_pair.last
+        || (layers_open_q == LAYERS_OPEN_W'(!fetch_lock_pair.first));
     release_pair = ctrl_lock_run && !ctrl_lock_flush && fetch_lock_valid && !hazard_a && !hazard_b
-        && credit_ok && layer_ok && sched_ok;
+        && credit_ok && layer_ok && sched_ok && record_ok && tail_ok;
   end
 
   assign lock_fetch_pop     = release_pair;

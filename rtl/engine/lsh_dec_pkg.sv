@@ -89,6 +89,10 @@ package lsh_dec_pkg;
 
   localparam int REC_W = $bits(lsh_dec_rec_t);
 
+  // A layer's records are stored as REC_WORDS words of Z / REC_WORDS lanes.
+  localparam int REC_WORDS = 8;
+  localparam int REC_WORD_SEL_W = $clog2(REC_WORDS);
+
   // ===========================================================================
   // Per-layer status
   // ===========================================================================

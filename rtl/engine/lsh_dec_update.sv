@@ -24,10 +24,7 @@ module lsh_dec_update
     input logic           cnu_update_layer_valid,
     input lsh_dec_layer_t cnu_update_layer,
 
-    input  logic                       dp_update_rec_busy,
-    output logic                       update_rec_ren,
-    output logic         [LAYER_W-1:0] update_rec_raddr,
-    input  lsh_dec_rec_t [  LANES-1:0] update_rec_rdata,
+    input lsh_dec_rec_t [LANES-1:0] cnu_update_rec,
 
     output logic dp_lock_qfifo_pop,
     output logic dp_lock_layer_start,
@@ -218,7 +215,7 @@ module lsh_dec_update
 
   always_comb begin
     layer_begin = ctrl_dp_write_enable && !ctrl_dp_flush && (remaining_q == '0)
-        && (layer_count_q != '0) && !dp_update_rec_busy && !qfifo_empty;
+        && (layer_count_q != '0) && !qfifo_empty;
     layer_continue = ctrl_dp_write_enable && !ctrl_dp_flush && (remaining_q != '0) && !qfifo_empty;
     layer_pop = layer_begin;
     qfifo_pop = layer_begin || layer_continue;
@@ -258,14 +255,16 @@ module lsh_dec_update
     end
   end
 
-  assign update_rec_ren      = layer_begin;
-  assign update_rec_raddr    = layer_head.layer;
   assign dp_lock_qfifo_pop   = qfifo_pop;
   assign dp_lock_layer_start = layer_begin;
 
   // ===========================================================================
   // Read data stage
   // ===========================================================================
+
+  // The layer's record is taken from the check-node stage, which holds it
+  // until the next layer finalizes. The interlock keeps the next layer's last
+  // pair back until this layer has begun here.
 
   lsh_dec_rec_t [LANES-1:0] rec_q;
   logic                     u2_valid;
@@ -284,7 +283,7 @@ module lsh_dec_update
 
   always_ff @(posedge clk) begin
     if (u1_valid && u1_first) begin
-      rec_q <= update_rec_rdata;
+      rec_q <= cnu_update_rec;
     end
     if (u1_valid) begin
       u2_word <= qfifo_rdata;

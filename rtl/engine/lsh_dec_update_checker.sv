@@ -20,9 +20,7 @@ module lsh_dec_update_checker
     input logic [$clog2(LAYER_DEPTH):0] layer_count_q,
     input logic [     LAYER_PAIR_W-1:0] remaining_q,
     input logic                         dp_ctrl_done_valid,
-    input logic                         u4_write,
-    input logic                         update_rec_ren,
-    input logic                         dp_update_rec_busy
+    input logic                         u4_write
 );
 
   a_qfifo_no_overflow :
@@ -46,9 +44,6 @@ module lsh_dec_update_checker
 
   a_done_is_write :
   assert property (@(posedge clk) disable iff (!rst_n) dp_ctrl_done_valid |-> u4_write);
-
-  a_record_port_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) update_rec_ren |-> !dp_update_rec_busy);
 
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -166,6 +166,7 @@ module lsh_engine
   logic                               dp_ctrl_qfifo_empty;
   logic                               dp_ctrl_ptr_repaired;
   logic                               dp_ctrl_ptr_fatal;
+  logic                               dp_lock_rec_ready;
 
   lsh_dec_ctrl #(
       .ENGINE_ID(ENGINE_ID)
@@ -231,7 +232,8 @@ module lsh_engine
       .dp_ctrl_done                 (dp_ctrl_done),
       .dp_ctrl_qfifo_empty          (dp_ctrl_qfifo_empty),
       .dp_ctrl_ptr_repaired         (dp_ctrl_ptr_repaired),
-      .dp_ctrl_ptr_fatal            (dp_ctrl_ptr_fatal)
+      .dp_ctrl_ptr_fatal            (dp_ctrl_ptr_fatal),
+      .dp_lock_rec_ready            (dp_lock_rec_ready)
   );
 
   // ===========================================================================
@@ -267,6 +269,7 @@ module lsh_engine
       .dp_ctrl_qfifo_empty      (dp_ctrl_qfifo_empty),
       .dp_ctrl_ptr_repaired     (dp_ctrl_ptr_repaired),
       .dp_ctrl_ptr_fatal        (dp_ctrl_ptr_fatal),
+      .dp_lock_rec_ready        (dp_lock_rec_ready),
       .llrmap_dp_wr_valid       (llrmap_dp_wr_valid),
       .llrmap_dp_wr_bank        (llrmap_dp_wr_bank),
       .llrmap_dp_wr_row         (llrmap_dp_wr_row),

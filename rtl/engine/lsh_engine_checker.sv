@@ -49,7 +49,14 @@ module lsh_engine_checker
     input logic              decode_write_enable,
     input logic              decode_bank,
     input logic              unload_read_valid,
-    input logic              unload_read_bank
+    input logic              unload_read_bank,
+
+    input logic               record_write_start,
+    input logic               record_write_busy,
+    input logic               record_advance,
+    input logic               record_ready,
+    input logic [LAYER_W-1:0] record_next_layer,
+    input logic [LAYER_W-1:0] release_layer
 );
 
   localparam int JobsMax = 3;
@@ -219,6 +226,20 @@ module lsh_engine_checker
   a_unload_not_load_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     unload_read_valid && load_write_valid |-> unload_read_bank != load_write_bank);
+
+  // ===========================================================================
+  // Check records
+  // ===========================================================================
+
+  a_record_write_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) record_write_start |-> !record_write_busy);
+
+  a_record_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_advance |-> record_ready && (record_next_layer == release_layer));
+
+  c_record_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) !record_ready ##1 record_ready);
 
   c_revoke_hit :
   cover property (@(posedge clk) disable iff (!rst_n)
