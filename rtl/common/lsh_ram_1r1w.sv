@@ -101,8 +101,11 @@ module lsh_ram_1r1w #(
   // The $error alone only warns in a simulator build run with -Wno-fatal, so
   // a missing module stops that build as well.
   if (TILE_KIND == NUM_KINDS) begin : g_depth_check
-    $error("lsh_ram_1r1w %0d x %0d: every regfile tiling leaves over half its depth unused",
-           DEPTH, WIDTH);
+    $error(
+        "lsh_ram_1r1w %0d x %0d: every regfile tiling leaves over half its depth unused",
+        DEPTH,
+        WIDTH
+    );
     lsh_ram_1r1w_depth_refused u_refused ();
   end
 
@@ -223,7 +226,8 @@ module lsh_ram_1r1w #(
                 .wmask_in ({TILE_WIDTH{1'b1}})
             );
           end
-          default: begin : g_macro
+          default:
+          begin : g_macro
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_ren[r]),

@@ -264,18 +264,18 @@ module lsh_dec_datapath
   // Old check messages: record and Q-sign reads
   // ===========================================================================
 
-  logic                        a_fresh;
-  lsh_dec_rec_t [   LANES-1:0] rec_next;
-  lsh_dec_rec_t [   LANES-1:0] rec_old_q;
-  logic                        cnu_rec_wen;
-  logic         [ LAYER_W-1:0] cnu_rec_waddr;
-  lsh_dec_rec_t [   LANES-1:0] cnu_rec_wdata;
+  logic                       a_fresh;
+  lsh_dec_rec_t [  LANES-1:0] rec_next;
+  lsh_dec_rec_t [  LANES-1:0] rec_old_q;
+  logic                       cnu_rec_wen;
+  logic         [LAYER_W-1:0] cnu_rec_waddr;
+  lsh_dec_rec_t [  LANES-1:0] cnu_rec_wdata;
 
-  logic         [ 2*LANES-1:0] qsign_rdata;
-  logic         [ 2*LANES-1:0] qsign_q;
-  logic                        cnu_qsign_wen;
-  logic         [  PAIR_W-1:0] cnu_qsign_waddr;
-  logic         [ 2*LANES-1:0] cnu_qsign_wdata;
+  logic         [2*LANES-1:0] qsign_rdata;
+  logic         [2*LANES-1:0] qsign_q;
+  logic                       cnu_qsign_wen;
+  logic         [ PAIR_W-1:0] cnu_qsign_waddr;
+  logic         [2*LANES-1:0] cnu_qsign_wdata;
 
   assign a_fresh = (a_pair.iter == ITER_W'(1));
 

@@ -60,8 +60,7 @@ module lsh_dec_interlock
     // A layer's last pair waits until every earlier layer has begun its
     // write-back, because the record of the layer before stays in the check
     // node until this one finalizes.
-    tail_ok = !fetch_lock_pair.last
-        || (layers_open_q == LAYERS_OPEN_W'(!fetch_lock_pair.first));
+    tail_ok = !fetch_lock_pair.last || (layers_open_q == LAYERS_OPEN_W'(!fetch_lock_pair.first));
     release_pair = ctrl_lock_run && !ctrl_lock_flush && fetch_lock_valid && !hazard_a && !hazard_b
         && credit_ok && layer_ok && sched_ok && record_ok && tail_ok;
   end

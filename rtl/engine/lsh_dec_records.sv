@@ -41,13 +41,13 @@ module lsh_dec_records
   // REC_WORDS cycles, because the interlock holds the next layer's last pair
   // until this layer's write-back has begun.
 
-  logic                              write_busy_q;
-  logic [REC_WORD_SEL_W-1:0]         write_word_q;
-  logic                              ram_wen;
-  logic [REC_WORD_SEL_W-1:0]         write_word;
-  logic [         AddrW-1:0]         ram_waddr;
+  logic                                 write_busy_q;
+  logic [REC_WORD_SEL_W-1:0]            write_word_q;
+  logic                                 ram_wen;
+  logic [REC_WORD_SEL_W-1:0]            write_word;
+  logic [         AddrW-1:0]            ram_waddr;
   logic [     REC_WORDS-1:0][WordW-1:0] write_words;
-  logic [         WordW-1:0]         ram_wdata;
+  logic [         WordW-1:0]            ram_wdata;
 
   always_comb begin
     write_words = cnu_rec_wdata;
@@ -119,11 +119,10 @@ module lsh_dec_records
       capture_q      <= ram_ren;
       capture_word_q <= issued_q[REC_WORD_SEL_W-1:0];
       if (advance) begin
-        next_layer_q <= (next_layer_q == LAYER_W'(BASE_ROWS - 1)) ? '0
-            : next_layer_q + LAYER_W'(1);
-        next_old_q   <= advance_old;
-        issued_q     <= '0;
-        ready_q      <= !advance_old;
+        next_layer_q <= (next_layer_q == LAYER_W'(BASE_ROWS - 1)) ? '0 : next_layer_q + LAYER_W'(1);
+        next_old_q <= advance_old;
+        issued_q <= '0;
+        ready_q <= !advance_old;
       end else begin
         if (ram_ren) begin
           issued_q <= issued_q + IssueW'(1);
