@@ -269,6 +269,42 @@ The load takes one row per cycle with a four-cycle tail for the histogram, the
 unload one column per cycle through a four-entry output FIFO, and every
 decode end drains the pipeline for at least three cycles plus the Q FIFO.
 
+A layer's check records are stored as eight words of 32 lanes (672 bits), at
+address 8l + w for layer l and word w. The finalized record of a layer stays
+in the check-node stage, which writes it to the RAM one word per cycle and
+also hands it to the APP write-back when the layer's write-back begins. For
+every layer past the first iteration, the eight words are read into a
+read-ahead buffer while the layer before runs, starting in the cycle after
+the first pair of the layer before is released. The buffer is copied to the old-record
+register as the layer's first pair reaches the Q stage. A read-ahead waits
+while the same layer is being written.
+
+Two release rules of the interlock keep this order. A layer's first pair waits
+until its read-ahead is complete, ten cycles after the previous layer's first
+pair at the earliest. A layer's last pair waits until every earlier layer has
+begun its write-back, so a finalized record is still in place for its eight
+write cycles and for the write-back. The code table of the tests has 17 or 18
+pairs in every layer, so neither rule stalls a decode with it.
+
+The memories of one engine are listed below. Arrays up to 4,096 bits are
+flops and are not listed.
+
+=================== ======================= ================== ===== ======
+Memory              Words x bits            Macro              Tiles Depth
+=================== ======================= ================== ===== ======
+APP                 2 banks x 2 sets of     fakeregfile_128x64 128   58%
+                    74 x 2,048
+check records       128 x 672               fakeregfile_128x64 11    100%
+Q signs             320 x 512               fakeregfile_128x64 24    83%
+Q FIFO              40 x 4,645              fakeregfile_64x64  73    63%
+code table          320 x 32                fakeregfile_128x64 3     83%
+schedule table      2,048 x 7               fakeregfile_128x64 16    100%
+=================== ======================= ================== ===== ======
+
+An engine thus holds 182 fakeregfile_128x64 and 73 fakeregfile_64x64 tiles,
+255 in all, with 68,211 um^2 of macro footprint (113,455 um^2 with the 2 um
+halos). The read-ahead buffer adds 5,376 flops.
+
 3.7 Output
 ----------
 

@@ -57,12 +57,45 @@ until written and read. An address at or above DEPTH is illegal.
 ----------
 
 An array of DEPTH x WIDTH bits up to 4,096 bits is built from flops. A larger
-lsh_ram_1r1w is a grid of fakeregfile_128x64 tiles, ceil(DEPTH/128) rows by
-ceil(WIDTH/64) columns. A larger lsh_ram_1rw uses one kind of fakeram7 macro,
-chosen at elaboration as the kind whose grid covers the array in the least
-area, counting each macro with a 2 um placement halo on every side. A tie goes
-to the kind with fewer tiles. The candidates and the footprints used are
-listed below.
+array is a grid of one kind of macro, ceil(DEPTH/D) rows by ceil(WIDTH/W)
+columns for a macro of D words of W bits. The kind is chosen at elaboration
+as the candidate whose grid covers the array in the least area, counting each
+macro with a 2 um placement halo on every side. A tie goes to the kind with
+fewer tiles. lsh_ram_1rw chooses among fakeram7 macros and lsh_ram_1r1w among
+fakeregfile macros.
+
+In lsh_ram_1r1w a kind is a candidate only when the array fills at least half
+the depth of its rows of tiles, that is when 2 DEPTH >= D ceil(DEPTH/D). An
+array for which no kind qualifies stops elaboration with an error. The
+fakeregfile candidates are listed below, with their footprints before and
+after the halo.
+
+=================== ===== ===== ================ ==================
+Macro               Words Bits  Size (um)        Footprint (um^2)
+=================== ===== ===== ================ ==================
+fakeregfile_128x64  128   64    8.36 x 33.60     464.74
+fakeregfile_64x64   64    64    8.36 x 28.00     395.52
+fakeregfile_32x46   32    46    6.08 x 16.80     209.66
+=================== ===== ===== ================ ==================
+
+The lsh_ram_1r1w arrays of the block larger than 4,096 bits and their tiling
+are listed below, per instance. Each engine has four APP sets, and the block
+has two engines. Every other lsh_ram_1r1w array is built from flops.
+
+================================ ============ ================== ===== ======
+Array                            Words x bits Macro              Tiles Depth
+================================ ============ ================== ===== ======
+engine APP set (each of four)    74 x 2,048   fakeregfile_128x64 32    58%
+engine check records             128 x 672    fakeregfile_128x64 11    100%
+engine Q signs                   320 x 512    fakeregfile_128x64 24    83%
+engine Q FIFO                    40 x 4,645   fakeregfile_64x64  73    63%
+engine code table                320 x 32     fakeregfile_128x64 3     83%
+engine schedule table            2,048 x 7    fakeregfile_128x64 16    100%
+output staging                   264 x 256    fakeregfile_128x64 12    69%
+================================ ============ ================== ===== ======
+
+The fakeram7 candidates of lsh_ram_1rw and their footprints, halo included,
+are listed below.
 
 ================== ========= ==================
 Macro              Words     Footprint (um^2)
