@@ -82,6 +82,13 @@ engine_parity_TOP   := tb_lsh_engine
 engine_parity_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_parity +seed=11 +allow_events
 engine_parity_DEPS  := $(ENGINE_VECTORS)/engine_parity/meta.hex
 
+# layers of one to three pairs
+TESTS += engine_short_layers
+engine_short_layers_FILES := dv/engine/tb_lsh_engine.f
+engine_short_layers_TOP   := tb_lsh_engine
+engine_short_layers_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_short_layers +seed=14
+engine_short_layers_DEPS  := $(ENGINE_VECTORS)/engine_short_layers/meta.hex
+
 # cycle budget of an eight-iteration codeword
 TESTS += engine_throughput
 engine_throughput_FILES := dv/engine/tb_lsh_engine.f

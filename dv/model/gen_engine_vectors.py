@@ -555,6 +555,42 @@ def test_throughput(code, rng):
     return tables, jobs
 
 
+# Layers of one to three pairs between full ones, each a prefix of the
+# layer of the test table, so that the record read-ahead and the last-pair
+# rule of the interlock hold up the release.
+SHORT_LAYER_PAIRS = [17, 1, 18, 2, 1, 18, 1, 3, 18, 1, 1, 17, 2, 17, 1, 17]
+
+
+def short_layer_table(code):
+    pairs = []
+    counts = []
+    first = 0
+    for layer, count in enumerate(code.layer_pairs):
+        keep = min(count, SHORT_LAYER_PAIRS[layer])
+        pairs.extend(code.pairs[first : first + keep])
+        counts.append(keep)
+        first += count
+    return lsh_code.CodeTable(pairs, counts)
+
+
+# The all-zero word is the one codeword that every such table shares.
+def test_short_layers(code, rng):
+    short = short_layer_table(code)
+    tables = Tables(rng)
+    jobs = []
+    zero = np.zeros(lsh_code.N_BITS, np.uint8)
+    for n in range(12):
+        rate = [0.0002, 0.0005, 0.002, 0.004][n % 4]
+        bank, table = tables.tables_of("hard")[int(rng.integers(0, len(tables.tables_of("hard"))))]
+        job = Job(hard_bins(zero, rate, rng), zero, bank, table, int(rng.integers(0, NUM_PROFILES)),
+                  f"short_{rate:g}")
+        job.queue = int(rng.integers(0, 32))
+        job.dest = int(rng.integers(0, 1 << 35)) << 5
+        run_model(short, tables, job)
+        jobs.append(job)
+    return tables, jobs, short
+
+
 TESTS = {
     "engine_hard": (test_hard, 101, False),
     "engine_soft": (test_soft, 102, False),
@@ -569,6 +605,7 @@ TESTS = {
     "engine_parity": (test_parity, 111, False),
     "engine_throughput": (test_throughput, 112, False),
     "engine_fault": (test_fault, 113, False),
+    "engine_short_layers": (test_short_layers, 114, False),
 }
 
 
@@ -588,7 +625,10 @@ def main(argv=None):
     else:
         code = lsh_code.load(args.table)
     rng = np.random.default_rng(seed)
-    tables, jobs = build(code, rng)
+    built = build(code, rng)
+    tables, jobs = built[0], built[1]
+    if len(built) > 2:
+        code = built[2]
     write_vectors(args.out, code, tables, jobs)
     for job in jobs:
         r = job.result
