@@ -32,6 +32,11 @@ module tb_lsh_engine;
   localparam int ACT_FAULT_DECODE = 7;
   localparam int ACT_FAULT_LOAD = 8;
   localparam int ACT_PTR_UPSET = 9;
+  localparam int ACT_FAULT_DEC_STATE = 10;
+  localparam int ACT_FAULT_LOAD_STATE = 11;
+  localparam int ACT_FAULT_LOAD_BEHIND = 12;
+  localparam int ACT_FAULT_DEC_BEHIND = 13;
+  localparam int STATE_WAIT_LIMIT = 50_000;
 
   localparam logic [3:0] ILLEGAL_STATE = 4'b0110;
 
@@ -629,13 +634,14 @@ module tb_lsh_engine;
     $display("%0d: reset in mid-decode of job %0d", cycle, job);
   endtask
 
-  task automatic force_fault(int job, bit decode_fsm);
+  // at_once forces in the current low phase, else in the next one
+  task automatic force_fault(int job, bit decode_fsm, bit at_once = 1'b0);
     lsh_job_ctx_t ctx;
     int events;
     ctx = job_ctx(job);
     events = fsm_events[ctx.jid.slot];
     fault_armed[job] = 1'b1;
-    @(negedge clk);
+    if (!at_once) @(negedge clk);
     if (decode_fsm) force u_dut.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(ILLEGAL_STATE);
     else force u_dut.u_llrmap.state_q = lsh_dec_pkg::load_state_e'(ILLEGAL_STATE);
     @(negedge clk);
@@ -648,6 +654,46 @@ module tb_lsh_engine;
       fail($sformatf("job %0d: no FSM_ILLEGAL event for slot %0d", job, ctx.jid.slot));
     end
     dispatch(job, 1'b0);
+  endtask
+
+  // The FSM is upset once it holds the given state for the job. The job that
+  // the upset hits must end with a fault and is then dispatched again.
+  task automatic force_fault_in_state(int job, bit decode_fsm, logic [3:0] state);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > STATE_WAIT_LIMIT) begin
+        fail($sformatf(
+             "job %0d: %s state %b not reached", job, decode_fsm ? "decode" : "load", state));
+      end
+    end while ((decode_fsm ? 4'(u_dut.u_ctrl.dec_state_q) : 4'(u_dut.u_llrmap.state_q)) != state);
+    $display("%0d: job %0d: %s FSM upset in state %b", cycle, job, decode_fsm ? "decode" : "load",
+             state);
+    force_fault(job, decode_fsm, 1'b1);
+  endtask
+
+  // The job loads behind another job's decode. Once its load is done and the
+  // decode runs, the load FSM upset must fail the loaded job only, and the
+  // decode FSM upset the decoding job only.
+  task automatic force_fault_behind(int job, bit decode_fsm);
+    int waited;
+    int target;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > STATE_WAIT_LIMIT || decoding_job == job) begin
+        fail($sformatf("job %0d: no decode ran while the job waited loaded", job));
+      end
+    end while (!(u_dut.u_ctrl.loaded_valid_q && u_dut.u_ctrl.loaded_done_q &&
+                 !u_dut.u_ctrl.loaded_report_q && decoding_job >= 0 &&
+                 u_dut.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN));
+    target = decode_fsm ? decoding_job : job;
+    $display("%0d: job %0d waits loaded behind job %0d, %s FSM upset", cycle, job, decoding_job,
+             decode_fsm ? "decode" : "load");
+    force_fault(target, decode_fsm, 1'b1);
   endtask
 
   // One copy of a Q FIFO pointer is flipped for one cycle. The decode must
@@ -691,7 +737,8 @@ module tb_lsh_engine;
       action = job_action(job);
       if (!after_reset) begin
         if (action inside {ACT_STOP_DECODE, ACT_PARITY, ACT_RESET, ACT_SERIAL, ACT_FAULT_DECODE,
-                           ACT_FAULT_LOAD, ACT_PTR_UPSET}) begin
+                           ACT_FAULT_LOAD, ACT_PTR_UPSET, ACT_FAULT_DEC_STATE,
+                           ACT_FAULT_LOAD_STATE}) begin
           while (!all_complete(job)) @(posedge clk);
         end
         wait_cycles(int'(job_word(job, W_GAP)));
@@ -735,6 +782,19 @@ module tb_lsh_engine;
         ACT_FAULT_LOAD: begin
           wait_cycles(int'(job_word(job, W_DELAY)));
           force_fault(job, 1'b0);
+        end
+        ACT_FAULT_DEC_STATE: begin
+          while (start_count == starts) @(posedge clk);
+          force_fault_in_state(job, 1'b1, 4'(job_word(job, W_PARAM)));
+        end
+        ACT_FAULT_LOAD_STATE: begin
+          force_fault_in_state(job, 1'b0, 4'(job_word(job, W_PARAM)));
+        end
+        ACT_FAULT_LOAD_BEHIND: begin
+          force_fault_behind(job, 1'b0);
+        end
+        ACT_FAULT_DEC_BEHIND: begin
+          force_fault_behind(job, 1'b1);
         end
         ACT_PTR_UPSET: begin
           while (start_count == starts) @(posedge clk);

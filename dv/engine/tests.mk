@@ -104,3 +104,10 @@ engine_fault_FILES := dv/engine/tb_lsh_engine.f
 engine_fault_TOP   := tb_lsh_engine
 engine_fault_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_fault +seed=13 +allow_events
 engine_fault_DEPS  := $(ENGINE_VECTORS)/engine_fault/meta.hex
+
+# upsets of both FSMs in each busy state and behind a running decode
+TESTS += engine_fault_states
+engine_fault_states_FILES := dv/engine/tb_lsh_engine.f
+engine_fault_states_TOP   := tb_lsh_engine
+engine_fault_states_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_fault_states +seed=15 +allow_events
+engine_fault_states_DEPS  := $(ENGINE_VECTORS)/engine_fault_states/meta.hex

@@ -38,6 +38,15 @@ ACT_SERIAL = 6
 ACT_FAULT_DECODE = 7
 ACT_FAULT_LOAD = 8
 ACT_PTR_UPSET = 9
+ACT_FAULT_DEC_STATE = 10
+ACT_FAULT_LOAD_STATE = 11
+ACT_FAULT_LOAD_BEHIND = 12
+ACT_FAULT_DEC_BEHIND = 13
+
+# one-hot FSM states, as the engine encodes them
+DEC_DRAIN = 0b0100
+DEC_REPORT = 0b1000
+LOAD_TAIL = 0b0100
 
 # expected result kinds
 EXP_NORMAL = 0
@@ -547,6 +556,31 @@ def test_fault(code, rng):
     return tables, jobs
 
 
+def test_fault_states(code, rng):
+    tables = Tables(rng, caps=fixed_caps(12))
+
+    def job_of(condition):
+        return search_job(code, tables, rng, "soft", [0.014, 0.018], condition)
+
+    jobs = [job_of(lambda r: r.converged)]
+    for action, state, name in (
+        (ACT_FAULT_DEC_STATE, DEC_DRAIN, "fault_drain"),
+        (ACT_FAULT_DEC_STATE, DEC_REPORT, "fault_report"),
+        (ACT_FAULT_LOAD_STATE, LOAD_TAIL, "fault_tail"),
+    ):
+        job = job_of(lambda r: r.converged and r.iterations >= 3)
+        job.action, job.param, job.name = action, state, name
+        jobs.append(job)
+        jobs.append(job_of(lambda r: True))
+    for action, name in ((ACT_FAULT_LOAD_BEHIND, "fault_behind_l"), (ACT_FAULT_DEC_BEHIND, "fault_behind_d")):
+        jobs.append(job_of(lambda r: r.iterations >= 8))
+        job = job_of(lambda r: r.converged)
+        job.action, job.name = action, name
+        jobs.append(job)
+        jobs.append(job_of(lambda r: True))
+    return tables, jobs
+
+
 def test_throughput(code, rng):
     tables = Tables(rng, caps=fixed_caps(8))
     jobs = [search_job(code, tables, rng, "soft", [0.03, 0.035], lambda r: not r.converged) for _ in range(8)]
@@ -606,6 +640,7 @@ TESTS = {
     "engine_throughput": (test_throughput, 112, False),
     "engine_fault": (test_fault, 113, False),
     "engine_short_layers": (test_short_layers, 114, False),
+    "engine_fault_states": (test_fault_states, 115, False),
 }
 
 
