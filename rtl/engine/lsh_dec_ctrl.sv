@@ -151,8 +151,11 @@ module lsh_dec_ctrl
         && (retry_engine_stop_jid == loaded_job_q.ctx.jid) && !revoke_hit;
     stop_active = retry_engine_stop_valid && active_valid_q && (dec_state_q == DEC_RUN)
         && (retry_engine_stop_jid == active_job_q.ctx.jid);
+    // A loaded job starts only while the load FSM is idle, so that a load FSM
+    // upset in the start cycle fails the job rather than racing its start.
     start_decode = (dec_state_q == DEC_IDLE) && !decode_fault && loaded_valid_q && loaded_done_q
-        && !loaded_report_q && !loaded_kill_q && !sched_engine_revoke_valid && !stop_loaded;
+        && !loaded_report_q && !loaded_kill_q && !sched_engine_revoke_valid && !stop_loaded
+        && llrmap_ctrl_idle;
   end
 
   assign ctrl_llrmap_start = dispatch_fire;
