@@ -36,6 +36,7 @@ module tb_lsh_engine;
   localparam int ACT_FAULT_LOAD_STATE = 11;
   localparam int ACT_FAULT_LOAD_BEHIND = 12;
   localparam int ACT_FAULT_DEC_BEHIND = 13;
+  localparam int ACT_FAULT_LOAD_START = 14;
   localparam int STATE_WAIT_LIMIT = 50_000;
 
   localparam logic [3:0] ILLEGAL_STATE = 4'b0110;
@@ -696,6 +697,24 @@ module tb_lsh_engine;
     force_fault(target, decode_fsm, 1'b1);
   endtask
 
+  // The load FSM is upset in the cycle in which the job, loaded with the
+  // decode FSM idle, would start its decode.
+  task automatic force_fault_at_start(int job);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > STATE_WAIT_LIMIT || decoding_job == job) begin
+        fail($sformatf("job %0d: start cycle not reached", job));
+      end
+    end while (!(u_dut.u_ctrl.loaded_valid_q && u_dut.u_ctrl.loaded_done_q &&
+                 !u_dut.u_ctrl.loaded_report_q && u_dut.u_ctrl.dec_state_q ==
+                 lsh_dec_pkg::DEC_IDLE && u_dut.u_llrmap.state_q == lsh_dec_pkg::LOAD_IDLE));
+    $display("%0d: job %0d: load FSM upset as the decode would start", cycle, job);
+    force_fault(job, 1'b0, 1'b1);
+  endtask
+
   // One copy of a Q FIFO pointer is flipped for one cycle. The decode must
   // go on with its data intact and the repair must be logged.
   task automatic pointer_upset(int job, bit read_pointer);
@@ -738,7 +757,7 @@ module tb_lsh_engine;
       if (!after_reset) begin
         if (action inside {ACT_STOP_DECODE, ACT_PARITY, ACT_RESET, ACT_SERIAL, ACT_FAULT_DECODE,
                            ACT_FAULT_LOAD, ACT_PTR_UPSET, ACT_FAULT_DEC_STATE,
-                           ACT_FAULT_LOAD_STATE}) begin
+                           ACT_FAULT_LOAD_STATE, ACT_FAULT_LOAD_START}) begin
           while (!all_complete(job)) @(posedge clk);
         end
         wait_cycles(int'(job_word(job, W_GAP)));
@@ -795,6 +814,9 @@ module tb_lsh_engine;
         end
         ACT_FAULT_DEC_BEHIND: begin
           force_fault_behind(job, 1'b1);
+        end
+        ACT_FAULT_LOAD_START: begin
+          force_fault_at_start(job);
         end
         ACT_PTR_UPSET: begin
           while (start_count == starts) @(posedge clk);

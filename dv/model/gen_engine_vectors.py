@@ -42,6 +42,7 @@ ACT_FAULT_DEC_STATE = 10
 ACT_FAULT_LOAD_STATE = 11
 ACT_FAULT_LOAD_BEHIND = 12
 ACT_FAULT_DEC_BEHIND = 13
+ACT_FAULT_LOAD_START = 14
 
 # one-hot FSM states, as the engine encodes them
 DEC_DRAIN = 0b0100
@@ -567,6 +568,7 @@ def test_fault_states(code, rng):
         (ACT_FAULT_DEC_STATE, DEC_DRAIN, "fault_drain"),
         (ACT_FAULT_DEC_STATE, DEC_REPORT, "fault_report"),
         (ACT_FAULT_LOAD_STATE, LOAD_TAIL, "fault_tail"),
+        (ACT_FAULT_LOAD_START, 0, "fault_start"),
     ):
         job = job_of(lambda r: r.converged and r.iterations >= 3)
         job.action, job.param, job.name = action, state, name
