@@ -264,6 +264,14 @@ parity error on the load gives a result with parity_error set and no decode.
 A stop that arrives after the decode's last layer has completed is ignored,
 and the result reports the outcome of the decode.
 
+The decode and load FSMs are one-hot. An illegal value of the decode FSM
+drains the pipeline and ends the decode in hand with fault set in its result,
+and no unload. An illegal value of the load FSM drains the
+outstanding row reads and reports the loaded job with fault set, without a
+decode, also when its load had finished and it was waiting for the decode.
+A loaded job therefore starts its decode only while the load FSM is idle.
+Neither upset touches the job held by the other FSM.
+
 The engine keeps a Q FIFO of 40 pairs and at most eight layers open at once.
 The load takes one row per cycle with a four-cycle tail for the histogram, the
 unload one column per cycle through a four-entry output FIFO, and every
