@@ -151,8 +151,8 @@ module lsh_dec_ctrl
         && (retry_engine_stop_jid == loaded_job_q.ctx.jid) && !revoke_hit;
     stop_active = retry_engine_stop_valid && active_valid_q && (dec_state_q == DEC_RUN)
         && (retry_engine_stop_jid == active_job_q.ctx.jid);
-    // A loaded job starts only while the load FSM is idle, so that a load FSM
-    // upset in the start cycle fails the job rather than racing its start.
+    // A loaded job starts only while the load FSM is idle, so never in the
+    // cycles in which an upset load FSM drains.
     start_decode = (dec_state_q == DEC_IDLE) && !decode_fault && loaded_valid_q && loaded_done_q
         && !loaded_report_q && !loaded_kill_q && !sched_engine_revoke_valid && !stop_loaded
         && llrmap_ctrl_idle;
@@ -476,7 +476,9 @@ module lsh_dec_ctrl
           loaded_kill_q        <= 1'b1;
           loaded_kill_report_q <= 1'b1;
         end
-      end else if (llrmap_ctrl_drained_valid && loaded_valid_q) begin
+      end else if (llrmap_ctrl_drained_valid && loaded_valid_q && !loaded_done_q) begin
+        // A drain after the load has finished comes from an upset of the idle
+        // load FSM, which holds no job, so the loaded job keeps its load.
         if (loaded_kill_q && !loaded_kill_report_q) begin
           loaded_valid_q <= 1'b0;
         end else begin
