@@ -220,6 +220,7 @@ module tb_lsh_engine;
   bit          fault_armed      [ MAX_JOBS];
   bit          fault_seen       [ MAX_JOBS];
   int          fsm_events       [NUM_SLOTS];
+  int          fsm_event_total;
   int          repair_events    [NUM_SLOTS];
   int unsigned upset_pointer;
 
@@ -561,7 +562,10 @@ module tb_lsh_engine;
         $display("%0d: event unit %0d slot %0d code %0d", cycle, engine_regs_event.unit,
                  engine_regs_event.slot, engine_regs_event.code);
         if (!allow_events) fail("unexpected engine event");
-        if (engine_regs_event.code == EV_FSM_ILLEGAL) fsm_events[engine_regs_event.slot]++;
+        if (engine_regs_event.code == EV_FSM_ILLEGAL) begin
+          fsm_events[engine_regs_event.slot]++;
+          fsm_event_total++;
+        end
         if (engine_regs_event.code == EV_PTR_REPAIRED) repair_events[engine_regs_event.slot]++;
       end
     end
@@ -675,9 +679,22 @@ module tb_lsh_engine;
     force_fault(job, decode_fsm, 1'b1);
   endtask
 
+  // An idle load FSM holds no job. Its upset is logged and changes no job,
+  // also not one whose load has finished and that waits for its decode.
+  task automatic upset_idle_load(int job);
+    int events;
+    events = fsm_event_total;
+    force u_dut.u_llrmap.state_q = lsh_dec_pkg::load_state_e'(ILLEGAL_STATE);
+    @(negedge clk);
+    release u_dut.u_llrmap.state_q;
+    $display("%0d: job %0d: load state forced illegal while idle", cycle, job);
+    wait_cycles(8);
+    if (fsm_event_total == events) fail($sformatf("job %0d: no FSM_ILLEGAL event", job));
+  endtask
+
   // The job loads behind another job's decode. Once its load is done and the
-  // decode runs, the load FSM upset must fail the loaded job only, and the
-  // decode FSM upset the decoding job only.
+  // decode runs, a load FSM upset must change no job, and a decode FSM upset
+  // must fail the decoding job only.
   task automatic force_fault_behind(int job, bit decode_fsm);
     int waited;
     int target;
@@ -694,11 +711,12 @@ module tb_lsh_engine;
     target = decode_fsm ? decoding_job : job;
     $display("%0d: job %0d waits loaded behind job %0d, %s FSM upset", cycle, job, decoding_job,
              decode_fsm ? "decode" : "load");
-    force_fault(target, decode_fsm, 1'b1);
+    if (decode_fsm) force_fault(target, 1'b1, 1'b1);
+    else upset_idle_load(job);
   endtask
 
   // The load FSM is upset in the cycle in which the job, loaded with the
-  // decode FSM idle, would start its decode.
+  // decode FSM idle, would start its decode. The job must decode as usual.
   task automatic force_fault_at_start(int job);
     int waited;
     waited = 0;
@@ -712,7 +730,7 @@ module tb_lsh_engine;
                  !u_dut.u_ctrl.loaded_report_q && u_dut.u_ctrl.dec_state_q ==
                  lsh_dec_pkg::DEC_IDLE && u_dut.u_llrmap.state_q == lsh_dec_pkg::LOAD_IDLE));
     $display("%0d: job %0d: load FSM upset as the decode would start", cycle, job);
-    force_fault(job, 1'b0, 1'b1);
+    upset_idle_load(job);
   endtask
 
   // One copy of a Q FIFO pointer is flipped for one cycle. The decode must
@@ -916,6 +934,7 @@ module tb_lsh_engine;
     foreach (jid_job[n]) jid_job[n] = -1;
     foreach (slot_job[n]) slot_job[n] = -1;
     foreach (fsm_events[n]) fsm_events[n] = 0;
+    fsm_event_total = 0;
     foreach (repair_events[n]) repair_events[n] = 0;
     for (int job = 0; job < MAX_JOBS; job++) begin
       result_seen[job]  = 1'b0;
