@@ -266,11 +266,11 @@ and the result reports the outcome of the decode.
 
 The decode and load FSMs are one-hot. An illegal value of the decode FSM
 drains the pipeline and ends the decode in hand with fault set in its result,
-and no unload. An illegal value of the load FSM drains the
-outstanding row reads and reports the loaded job with fault set, without a
-decode, also when its load had finished and it was waiting for the decode.
-A loaded job therefore starts its decode only while the load FSM is idle.
-Neither upset touches the job held by the other FSM.
+and no unload. An illegal value of the load FSM during a load drains the
+outstanding row reads and reports the job with fault set, without a decode.
+The idle load FSM holds no job, so an upset there is only logged, and a job
+whose load has finished keeps it. Such a job starts its decode once the load
+FSM is idle again. Neither FSM's upset touches the job held by the other.
 
 The engine keeps a Q FIFO of 40 pairs and at most eight layers open at once.
 The load takes one row per cycle with a four-cycle tail for the histogram, the
