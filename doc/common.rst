@@ -67,8 +67,8 @@ fakeregfile macros.
 In lsh_ram_1r1w a kind is a candidate only when the array fills at least half
 the depth of its rows of tiles, that is when 2 DEPTH >= D ceil(DEPTH/D). An
 array for which no kind qualifies stops elaboration with an error. The
-fakeregfile candidates are listed below, with their footprints before and
-after the halo.
+fakeregfile candidates are listed below, with their size and their footprint
+with the halo.
 
 =================== ===== ===== ================ ==================
 Macro               Words Bits  Size (um)        Footprint (um^2)
