@@ -324,39 +324,56 @@ not converged                         next stage, or UNCORRECTABLE after the las
 5.3 Sense data
 --------------
 
-Each sense packet counts as the return of one read of the slot named by its
-TID, provided the slot has a read outstanding. The block trusts each channel
-to return every read exactly once. A repeated packet is counted as the
-return of the original, so a slot could be freed while the original is still
-in flight. A packet is handled as follows.
+A sense packet names a slot and an epoch in its TID and a strobe in its
+TUSER. It counts as the return of one read of the slot when it is the first
+packet of its strobe in the slot's current stage and the slot has a read
+outstanding. A strobe has been received in a stage once a packet of it has
+counted there. Any other packet is dropped without counting, so a repeated or
+late packet never stands in for a read that is still in flight.
 
-======================================== ===================================================
-Packet                                   Handling
-======================================== ===================================================
-block disabled (STATUS.DISABLED)         dropped, not counted
-slot has no read outstanding             dropped, STALE event logged
-epoch not current, or strobe not read    counted as a return, dropped, STALE event
-in the current stage
-strobe already received in the stage     counted as a return, dropped, DUPLICATE event
-length not 148 beats                     merged up to beat 148, the stage fails,
-                                         MALFORMED event
-otherwise                                merged into the slot
-======================================== ===================================================
+A packet is classified at its first beat by the first row of the table below
+that applies to it.
+
+=============================================== ==========================================
+Packet                                          Handling
+=============================================== ==========================================
+block disabled (STATUS.DISABLED)                dropped, not counted
+epoch not the slot's current epoch              dropped, not counted, STALE event
+strobe already received in the current stage    dropped, not counted, DUPLICATE event
+slot has no read outstanding                    dropped, not counted, STALE event
+stage left, or strobe not read in the stage     counted, dropped, STALE event
+length not 148 beats                            counted, merged up to beat 148, the stage
+                                                fails, MALFORMED event
+otherwise                                       counted, merged into the slot
+=============================================== ==========================================
 
 A stage issues its reads only when its slot has no read outstanding, so no
-read of an older epoch is ever in flight when a stage starts. A stage has
-returned when its packets of the current epoch number its reads.
-A repeated strobe or a strobe that the stage did not read counts as one of
-them, and the bins then hold the distinct strobes received. A packet for a
-slot whose job has ended, or whose stage has been left, is stale. A repeat of a strobe that the current stage has already received is a
-duplicate, also after the stage has gone on to its decode. A stage whose
-packets have all returned, one of them malformed, ends the job with
-SENSE_ERROR. A slot whose job has ended stays allocated until its last
-outstanding read has returned, so a late packet never merges into a later
-job. A slot whose job has ended and which still has a read outstanding 2^20
-cycles after the end is quarantined until reset. It is not released, it no
-longer counts in BANK_USE, and READ_LOST is logged once with the slot. An
-abort of its queue therefore completes only after reset.
+read of an older epoch is in flight when a stage starts and a packet of an
+older epoch is always a late copy. The strobes received in a stage are kept
+until the slot's next stage starts. A repeat of one of them is therefore a
+duplicate also after the stage has gone on to its decode, and also after its
+job has ended, until the slot starts another stage. Strobe indices 0 to 7 are
+all tracked, so a repeat of a strobe that the stage did not read is a
+duplicate as well.
+
+A stage has returned when the packets counted in it number its reads. The
+bins then hold the strobes merged. A strobe that the stage did not read counts
+in place of one that it did, so the last of the stage's reads to arrive finds
+no read outstanding and is dropped as STALE.
+
+A stage is left when its job ends, or a control fault restarts it, before all
+of its reads have returned. Its packets go on counting until its reads have
+returned, but none of them merges. A packet whose stage is left during its
+beats has counted at its first beat and is logged STALE at its end. A stage
+whose packets have all returned, one of them malformed, ends the job with
+SENSE_ERROR.
+
+A slot whose job has ended stays allocated until its last outstanding read
+has returned, so a late packet never merges into a later job. A slot whose
+job has ended and which still has a read outstanding 2^20 cycles after the
+end is quarantined until reset. It is not released, it no longer counts in
+BANK_USE, and READ_LOST is logged once with the slot. An abort of its queue
+therefore completes only after reset.
 
 5.4 Completion ring
 -------------------
@@ -637,7 +654,10 @@ COMMIT and an admission in one cycle     the admission latches the bank before t
 window write to a bank jobs hold         SLVERR, no effect
 abort and a job whose data write began   the job completes with its own status
 descriptor for a full or disabled queue  completed at once, nothing queued
-two packets of one strobe in a stage     the first merges, the second is dropped
+two packets of one strobe in a stage     the first counts and merges, the second is
+                                         dropped without counting
+sense packet and its slot's next stage   the packet is classified against the new
+start in one cycle                       stage
 RING_CONS write while a record waits     the record is written from the next cycle
 clearing ENABLE with jobs in flight      the jobs finish, DISABLED sets afterwards
 read and write of one register           the read returns the old value
