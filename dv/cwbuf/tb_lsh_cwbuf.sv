@@ -12,11 +12,23 @@ module tb_lsh_cwbuf;
   localparam int STREAM_SLACK = 16;
   localparam int WRITE_LAG = 3;
 
+  // Layout of a bank in the macro models: rows of 256-word tiles, data in
+  // 256-bit tile columns and the parity word in one tile column
+  localparam int NUM_BANKS = 4;
+  localparam int ROWS_PER_BANK = BASE_COLS / NUM_BANKS;
+  localparam int TILE_WORDS = 256;
+  localparam int TILE_ROWS = (NUM_SLOTS * ROWS_PER_BANK + TILE_WORDS - 1) / TILE_WORDS;
+  localparam int DATA_TILE_BITS = 256;
+  localparam int DATA_TILE_COLS = SENSE_ROW_W / DATA_TILE_BITS;
+  localparam int PARITY_BITS = 32;
+  localparam int FAULT_WAIT = 8;
+
   typedef enum int {
     PHASE_FILL,
     PHASE_RANDOM,
     PHASE_DRAIN,
     PHASE_STREAM,
+    PHASE_FAULT,
     PHASE_DONE
   } phase_e;
 
@@ -91,6 +103,7 @@ module tb_lsh_cwbuf;
   int                       stream_engine_done [  ENGINES];
   int                       stream_start;
   int                       seed;
+  int                       faults_seen = 0;
 
   function automatic logic [SENSE_ROW_W-1:0] random_row_data();
     logic [SENSE_ROW_W-1:0] data;
@@ -236,6 +249,12 @@ module tb_lsh_cwbuf;
           drive_stream();
         end
 
+        PHASE_FAULT: begin
+          if (fault_index > 0 || fault_step > 0 || phase_cycle > FAULT_WAIT) begin
+            drive_faults();
+          end
+        end
+
         default: begin
         end
       endcase
@@ -332,7 +351,114 @@ module tb_lsh_cwbuf;
     end
 
     if (done_count == ENGINES && phase_cycle > BASE_COLS + WRITE_LAG) begin
-      phase <= PHASE_DONE;
+      phase <= PHASE_FAULT;
+      phase_cycle = 0;
+      fault_index = 0;
+      fault_step = 0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Single-bit faults in the stored rows
+  // ===========================================================================
+
+  event fault_flip;
+  int   fault_bank;
+  int   fault_tile;
+  int   fault_word;
+  int   fault_bit;
+  bit   fault_in_parity;
+  int   fault_count;
+
+  // One bit of a tile is inverted in the macro model, as an upset would
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_fault_bank
+    for (genvar tile = 0; tile < TILE_ROWS; tile++) begin : g_fault_tile
+      for (genvar column = 0; column < DATA_TILE_COLS; column++) begin : g_fault_data
+        always @(fault_flip) begin
+          if (!fault_in_parity && fault_bank == bank && fault_tile == tile
+              && fault_bit / DATA_TILE_BITS == column) begin
+            u_dut.g_bank[bank].u_data_ram.g_tiles.g_row[tile].g_col[column].g_macro.u_macro
+                .mem_q[fault_word][fault_bit%DATA_TILE_BITS] ^= 1'b1;
+            fault_count++;
+          end
+        end
+      end
+      always @(fault_flip) begin
+        if (fault_in_parity && fault_bank == bank && fault_tile == tile) begin
+          u_dut.g_bank[bank].u_parity_ram.g_tiles.g_row[tile].g_col[0].g_macro.u_macro
+              .mem_q[fault_word][fault_bit] ^= 1'b1;
+          fault_count++;
+        end
+      end
+    end
+  end
+
+  task automatic flip_bit(input int slot, input int row, input int bit_index, input bit parity);
+    int word;
+    word = slot * ROWS_PER_BANK + row / NUM_BANKS;
+    fault_bank = row % NUM_BANKS;
+    fault_tile = word / TILE_WORDS;
+    fault_word = word % TILE_WORDS;
+    fault_bit = bit_index;
+    fault_in_parity = parity;
+    fault_count = 0;
+    ->fault_flip;
+    #0;
+    if (fault_count != 1) begin
+      fail($sformatf("fault deposit reached %0d tiles", fault_count));
+    end
+  endtask
+
+  // Every data bit and every parity bit of a row is inverted in turn, each
+  // in a random slot and row, and the engine read of that row must flag it.
+  // One fault takes FAULT_WAIT cycles: the deposit and the read, the wait
+  // for the response and the event, then the check and the repair.
+  int fault_index;
+  int fault_step;
+  int fault_slot;
+  int fault_row;
+  int fault_errors;
+  int fault_events;
+
+  task automatic drive_faults();
+    bit parity;
+    int bit_index;
+    parity = (fault_index >= SENSE_ROW_W);
+    bit_index = parity ? fault_index - SENSE_ROW_W : fault_index;
+    engine_cwbuf_req_valid[0] <= 1'b0;
+    if (fault_step == 0) begin
+      // a row stored poisoned already carries one fault
+      do begin
+        fault_slot = $urandom_range(NUM_SLOTS - 1);
+        fault_row  = $urandom_range(BASE_COLS - 1);
+      end while (model_poison[fault_slot][fault_row]);
+      fault_errors = parity_errors;
+      fault_events = parity_events;
+      flip_bit(fault_slot, fault_row, bit_index, parity);
+      model_poison[fault_slot][fault_row] = 1'b1;
+      engine_cwbuf_req_valid[0] <= 1'b1;
+      engine_cwbuf_req[0] <= '{slot: SLOT_W'(fault_slot), row: ROW_W'(fault_row), write: 1'b0,
+                               data: '0};
+    end
+    if (fault_step == 1 && !cwbuf_engine_req_ready[0]) begin
+      fail("fault read not taken");
+    end
+    if (fault_step == FAULT_WAIT) begin
+      if (parity_errors != fault_errors + 1 || parity_events != fault_events + 1) begin
+        fail($sformatf("%s bit %0d of slot %0d row %0d: %0d errors, %0d events",
+                       parity ? "parity" : "data", bit_index, fault_slot, fault_row,
+                       parity_errors - fault_errors, parity_events - fault_events));
+      end
+      flip_bit(fault_slot, fault_row, bit_index, parity);
+      model_poison[fault_slot][fault_row] = 1'b0;
+      faults_seen++;
+      fault_index++;
+      fault_step = 0;
+      if (fault_index == SENSE_ROW_W + PARITY_BITS) begin
+        phase <= PHASE_DONE;
+      end
+    end else begin
+      fault_step++;
     end
   endtask
 
@@ -389,6 +515,8 @@ module tb_lsh_cwbuf;
     $display("responses %0d, parity errors %0d, events %0d, engine loads %0d and %0d cycles",
              responses, parity_errors, parity_events, stream_engine_done[0] - stream_start,
              stream_engine_done[1] - stream_start);
+    $display("single-bit faults flagged: %0d data bits, %0d parity bits", SENSE_ROW_W,
+             faults_seen - SENSE_ROW_W);
     $display("TEST PASSED");
     $finish;
   end

@@ -46,7 +46,7 @@ module lsh_cwbuf
   localparam int ROWS_PER_BANK = BASE_COLS / NUM_BANKS;
   localparam int BANK_DEPTH = NUM_SLOTS * ROWS_PER_BANK;
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam int PARITY_W = 3;
+  localparam int PARITY_W = 32;
   localparam int PARITY_SPAN = SENSE_ROW_W / PARITY_W;
 
   // Port 0 is the assembler read lane, port 1 + e is engine e
@@ -63,10 +63,13 @@ module lsh_cwbuf
     return bank_addr_t'(slot) * bank_addr_t'(ROWS_PER_BANK) + (bank_addr_t'(row) >> BANK_W);
   endfunction
 
+  // Bit i of a row falls in parity group i mod PARITY_W. Adjacent bits sit in
+  // different groups, so a burst of up to PARITY_W flipped bits is still seen.
   function automatic parity_t row_parity(input logic [SENSE_ROW_W-1:0] data);
     parity_t parity;
-    for (int third = 0; third < PARITY_W; third++) begin
-      parity[third] = ^data[third*PARITY_SPAN+:PARITY_SPAN];
+    parity = '0;
+    for (int span = 0; span < PARITY_SPAN; span++) begin
+      parity = parity ^ data[span*PARITY_W+:PARITY_W];
     end
     return parity;
   endfunction
@@ -210,7 +213,7 @@ module lsh_cwbuf
   end
 
   // Only the write lane writes, so one data register feeds all four banks.
-  // A poisoned row is stored with third 0 of its parity inverted.
+  // A poisoned row is stored with parity bit 0 inverted.
   logic    [SENSE_ROW_W-1:0] write_data_s1;
   parity_t                   write_parity_s1;
 
