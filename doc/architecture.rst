@@ -41,7 +41,10 @@ that cycle. Payloads are the packed structs of lsh_pkg. Two-engine signals
 are unpacked arrays indexed by engine.
 
 Every module resets with rst_n from lsh_reset_sync in lsh_top. RAM read
-data appears one cycle after the read enable.
+data appears one cycle after the read enable. The RAM wrappers keep an array
+of up to 4,096 bits in flops and build a larger one from the macro that covers
+it in the least area. lsh_ram_1rw stops elaboration with an error when such an
+array would fill less than half the depth of its tiles.
 
 3 Unit connections
 ==================
@@ -166,7 +169,7 @@ Signal                         Dir   Type                           Meaning
 ============================== ===== ============================== =====================================
 retry_assembler_expect_valid   out   logic                          pulse: stage reads issued
 retry_assembler_expect         out   lsh_expect_t                   {epoch, slot}, strobe mask
-assembler_retry_pkt_valid      in    logic                          pulse: a packet ended
+assembler_retry_pkt_valid      in    logic                          pulse: a counted packet ended
 assembler_retry_pkt            in    lsh_pkt_report_t
 assembler_retry_done_valid     in    logic                          pulse: all expected packets ended
 assembler_retry_done           in    lsh_sense_done_t
@@ -193,6 +196,20 @@ accepted in cycle t returns in cycle t + 3 and sees every write accepted
 before it. In each bank the write lane wins, then the assembler read, then
 the engines in turn. A row whose merge read failed its parity check is
 written back poisoned, so the engine load reports the error.
+
+The assembler classifies a packet at its first beat and reports it to the
+retry sequencer at its last beat only when it counts as a return, so the
+sequencer's count of outstanding reads never drops for a repeated or late
+packet. Each slot keeps the strobes counted in its current stage. A clear
+from the sequencer empties the slot's strobe mask but keeps that record,
+because the reads of a stage that was left go on counting until they return.
+
+Each bank holds 1,184 rows (37 rows of each of the 32 slots). A row is
+stored as 768 data bits in an array of 256 x 256 macros, 5 deep and 3 wide,
+and 32 parity bits in an array of 256 x 32 macros, 5 deep, with the same
+address. Data bit i is covered by parity bit i mod 32, so each parity bit
+covers 24 bits and adjacent bits fall in different groups. A poisoned row is
+written with parity bit 0 inverted. Every read checks all 32 bits.
 
 ============================== ===== =========================== =====================================
 Signal                         Dir   Type                        Meaning

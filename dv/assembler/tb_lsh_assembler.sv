@@ -115,7 +115,8 @@ module tb_lsh_assembler;
   // Expectation of a slot as the specification defines it
   logic [EPOCH_W-1:0] model_epoch[NUM_SLOTS];
   logic [MAX_STROBES:0] model_mask[NUM_SLOTS];
-  logic [MAX_STROBES:0] model_got[NUM_SLOTS];
+  logic [2**STROBE_W-1:0] model_got[NUM_SLOTS];
+  bit model_written[NUM_SLOTS];
   int model_reads[NUM_SLOTS];
   int model_returned[NUM_SLOTS];
   bit model_error[NUM_SLOTS];
@@ -125,6 +126,7 @@ module tb_lsh_assembler;
   bit model_poison[NUM_SLOTS][BASE_COLS];
   bit model_disabled;
   bit trace;
+  bit only_duplicate;
 
   packet_t packets[$];
   lsh_pkt_report_t expect_reports[$];
@@ -139,6 +141,13 @@ module tb_lsh_assembler;
   int packet_count;
   int beat_count;
   int report_count;
+  int duplicate_events;
+  int stale_events;
+  int mark_reports;
+  int mark_duplicates;
+  int mark_stales;
+  int mark_dones;
+  int returns_expected;
   int done_count;
   int stall_count;
   bit stream_gaps;
@@ -163,15 +172,20 @@ module tb_lsh_assembler;
     return bits;
   endfunction
 
+  // A clear of the current stage leaves it, and its reads go on counting
   function automatic void model_expect(input lsh_jid_t jid, input logic [MAX_STROBES:0] mask);
-    model_epoch[jid.slot] = jid.epoch;
-    model_mask[jid.slot] = mask;
-    model_got[jid.slot] = '0;
-    model_reads[jid.slot] = $countones(mask);
-    model_returned[jid.slot] = 0;
     if (trace) begin
       $display("expect slot %0d epoch %0d mask %b at cycle %0d", jid.slot, jid.epoch, mask, cycle);
     end
+    model_mask[jid.slot] = mask;
+    if (mask == '0 && jid.epoch == model_epoch[jid.slot]) begin
+      return;
+    end
+    model_epoch[jid.slot] = jid.epoch;
+    model_got[jid.slot] = '0;
+    model_written[jid.slot] = 1'b0;
+    model_reads[jid.slot] = $countones(mask);
+    model_returned[jid.slot] = 0;
     model_error[jid.slot] = 1'b0;
     model_done[jid.slot]  = 1'b0;
   endfunction
@@ -218,31 +232,35 @@ module tb_lsh_assembler;
     counted       = 1'b0;
     if (packet.jid.epoch != model_epoch[slot]) begin
       report.kind = PKT_STALE;
-    end else if (int'(packet.strobe) <= MAX_STROBES && model_got[slot][packet.strobe]) begin
+    end else if (model_got[slot][packet.strobe]) begin
       report.kind = PKT_DUPLICATE;
-      counted = model_returned[slot] < model_reads[slot];
     end else if (model_returned[slot] >= model_reads[slot]) begin
       report.kind = PKT_STALE;
     end else if (int'(packet.strobe) > MAX_STROBES || !model_mask[slot][packet.strobe]) begin
       report.kind = PKT_STALE;
       counted = 1'b1;
     end else begin
-      model_merge(packet, model_got[slot] == '0);
-      model_got[slot][packet.strobe] = 1'b1;
+      model_merge(packet, !model_written[slot]);
+      model_written[slot] = 1'b1;
       report.kind = (packet.length == BASE_COLS) ? PKT_MERGED : PKT_MALFORMED;
       if (report.kind == PKT_MALFORMED) begin
         model_error[slot] = 1'b1;
       end
       counted = 1'b1;
     end
+
+    // Only a counted packet is reported as a return, and only a stage that
+    // was not left ends
     if (counted) begin
+      model_got[slot][packet.strobe] = 1'b1;
       model_returned[slot]++;
-      if (model_returned[slot] == model_reads[slot]) begin
+      if (model_returned[slot] == model_reads[slot] && model_mask[slot] != '0) begin
         expect_dones.push_back('{jid: packet.jid, error: model_error[slot], fault: 1'b0});
         model_done[slot] = 1'b1;
       end
+      expect_reports.push_back(report);
+      returns_expected++;
     end
-    expect_reports.push_back(report);
     if (trace) begin
       $display("packet %0d slot %0d epoch %0d strobe %0d length %0d kind %s got %b", packet.id,
                slot, packet.jid.epoch, packet.strobe, packet.length, report.kind.name(),
@@ -290,6 +308,8 @@ module tb_lsh_assembler;
         if (assembler_regs_event !== expected) begin
           fail($sformatf("event %p, expected %p", assembler_regs_event, expected));
         end
+        if (assembler_regs_event.code == EV_SENSE_DUPLICATE) duplicate_events++;
+        if (assembler_regs_event.code == EV_SENSE_STALE) stale_events++;
       end
       if (assembler_retry_done_valid) begin
         lsh_sense_done_t expected;
@@ -566,20 +586,62 @@ module tb_lsh_assembler;
     end
   endfunction
 
-  // A channel returns strobe 2 twice and strobe 5 never, and the repeat ends
-  // the stage in place of the missing read
-  task automatic duplicate_round();
-    lsh_jid_t jid;
-    int strobes[7] = '{0, 1, 2, 3, 4, 2, 6};
-    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
-    jid.epoch = model_epoch[jid.slot] + 1'b1;
-    send_expect(jid, 7'b111_1111);
+  // Counts of the reports and events seen since the last call
+  task automatic expect_counts(input string step, input int returns, input int duplicates,
+                               input int stales, input int dones);
+    if (report_count - mark_reports != returns || duplicate_events - mark_duplicates != duplicates
+        || stale_events - mark_stales != stales || done_count - mark_dones != dones) begin
+      fail($sformatf("%s: %0d returns, %0d duplicates, %0d stale, %0d done, expected %0d %0d %0d %0d",
+                     step, report_count - mark_reports, duplicate_events - mark_duplicates,
+                     stale_events - mark_stales, done_count - mark_dones, returns, duplicates,
+                     stales, dones));
+    end
+    mark_reports = report_count;
+    mark_duplicates = duplicate_events;
+    mark_stales = stale_events;
+    mark_dones = done_count;
+  endtask
+
+  task automatic send_strobes(input lsh_jid_t jid, input int strobes[$]);
     foreach (strobes[index]) begin
       model_packet('{jid: jid, strobe: STROBE_W'(strobes[index]), length: BASE_COLS,
                    id: packet_count++});
     end
     send_packets();
     wait_drained();
+  endtask
+
+  // A strobe repeated within its stage, during its decode and after the
+  // slot's next stage has started is never counted as a return
+  task automatic duplicate_round();
+    lsh_jid_t jid;
+    lsh_jid_t old_jid;
+    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    mark_reports = report_count;
+    mark_duplicates = duplicate_events;
+    mark_stales = stale_events;
+    mark_dones = done_count;
+    send_expect(jid, 7'b111_1111);
+
+    send_strobes(jid, '{0, 1, 2, 3, 2, 4, 5});
+    expect_counts("repeat within the stage", 6, 1, 0, 0);
+    send_strobes(jid, '{6});
+    expect_counts("last strobe of the stage", 1, 0, 0, 1);
+    check_slot(jid.slot);
+
+    send_strobes(jid, '{2, 6, 0});
+    expect_counts("repeats during the decode", 0, 3, 0, 0);
+
+    old_jid = jid;
+    jid.epoch = jid.epoch + 1'b1;
+    send_expect(jid, 7'b000_0111);
+    send_strobes(old_jid, '{2});
+    expect_counts("old copy in the next stage", 0, 0, 1, 0);
+    send_strobes(jid, '{1, 0});
+    send_strobes(old_jid, '{5});
+    send_strobes(jid, '{0, 2});
+    expect_counts("next stage", 3, 1, 1, 1);
     check_slot(jid.slot);
   endtask
 
@@ -618,8 +680,7 @@ module tb_lsh_assembler;
     expect_dones.push_back('{jid: jid, error: 1'b0, fault: 1'b1});
     expect_reports.push_back('{jid: jid, strobe: '0, kind: PKT_STALE});
     expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: jid.slot, code: EV_SENSE_STALE});
-    model_mask[jid.slot]  = '0;
-    model_reads[jid.slot] = 0;
+    model_mask[jid.slot] = '0;
     fork
       send_packets();
       begin
@@ -632,16 +693,38 @@ module tb_lsh_assembler;
     forget_slot(jid.slot);
   endtask
 
-  // A parity error on a merge read is written back poisoned
+  // A parity error on a merge read is written back poisoned. The fault is an
+  // inverted bit of the stored parity word in the bank's macro model.
+  localparam int BUF_BANKS = 4;
+  localparam int BUF_TILE_WORDS = 256;
+  localparam int BUF_TILE_ROWS = (NUM_SLOTS * BASE_COLS / BUF_BANKS + BUF_TILE_WORDS - 1)
+                                 / BUF_TILE_WORDS;
+
+  event parity_flip;
+  int   flip_bank;
+  int   flip_tile;
+  int   flip_word;
+  int   flip_bit;
+
+  for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_flip_bank
+    for (genvar tile = 0; tile < BUF_TILE_ROWS; tile++) begin : g_flip_tile
+      always @(parity_flip) begin
+        if (flip_bank == bank && flip_tile == tile) begin
+          u_cwbuf.g_bank[bank].u_parity_ram.g_tiles.g_row[tile].g_col[0].g_macro.u_macro
+              .mem_q[flip_word][flip_bit] ^= 1'b1;
+        end
+      end
+    end
+  end
+
   task automatic corrupt_parity(input int slot, input int row);
-    int address;
-    address = slot * (BASE_COLS / 4) + row / 4;
-    case (row % 4)
-      0: u_cwbuf.g_bank[0].u_parity_ram.g_flops.mem_q[address] ^= 3'b001;
-      1: u_cwbuf.g_bank[1].u_parity_ram.g_flops.mem_q[address] ^= 3'b010;
-      2: u_cwbuf.g_bank[2].u_parity_ram.g_flops.mem_q[address] ^= 3'b100;
-      default: u_cwbuf.g_bank[3].u_parity_ram.g_flops.mem_q[address] ^= 3'b001;
-    endcase
+    int word;
+    word = slot * (BASE_COLS / BUF_BANKS) + row / BUF_BANKS;
+    flip_bank = row % BUF_BANKS;
+    flip_tile = word / BUF_TILE_WORDS;
+    flip_word = word % BUF_TILE_WORDS;
+    flip_bit = $urandom_range(31);
+    ->parity_flip;
   endtask
 
   task automatic parity_round();
@@ -727,7 +810,7 @@ module tb_lsh_assembler;
     end
     send_packets();
 
-    // one-beat repeats, each counted as a return
+    // one-beat repeats, each classified and dropped as a duplicate
     for (int repeat_index = 0; repeat_index < MAX_STROBES; repeat_index++) begin
       foreach (busy_slots[index]) begin
         lsh_jid_t jid;
@@ -784,12 +867,14 @@ module tb_lsh_assembler;
     end
     void'($urandom(seed));
     trace = $test$plusargs("trace");
+    only_duplicate = $test$plusargs("duplicate_only");
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       model_epoch[slot] = EPOCH_W'($urandom);
       model_mask[slot] = '0;
       model_reads[slot] = 0;
       model_returned[slot] = 0;
       model_got[slot] = '0;
+      model_written[slot] = 1'b0;
       model_error[slot] = 1'b0;
       model_done[slot] = 1'b0;
       for (int row = 0; row < BASE_COLS; row++) begin
@@ -808,6 +893,13 @@ module tb_lsh_assembler;
     packet_count = 0;
     beat_count = 0;
     report_count = 0;
+    duplicate_events = 0;
+    stale_events = 0;
+    mark_reports = 0;
+    mark_duplicates = 0;
+    mark_stales = 0;
+    mark_dones = 0;
+    returns_expected = 0;
     done_count = 0;
     stall_count = 0;
     stream_gaps = 1'b1;
@@ -842,6 +934,12 @@ module tb_lsh_assembler;
     end
 
     duplicate_round();
+    if (only_duplicate) begin
+      $display("returns %0d, duplicates %0d, stale %0d, stages done %0d", report_count,
+               duplicate_events, stale_events, done_count);
+      $display("TEST PASSED");
+      $finish;
+    end
     cancel_round();
     fault_round();
     parity_round();

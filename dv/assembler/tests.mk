@@ -11,3 +11,8 @@ TESTS += assembler_long
 assembler_long_FILES := dv/assembler/tb_lsh_assembler.f
 assembler_long_TOP   := tb_lsh_assembler
 assembler_long_ARGS  := +seed=7 +rounds=40
+
+TESTS += assembler_duplicate
+assembler_duplicate_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_duplicate_TOP   := tb_lsh_assembler
+assembler_duplicate_ARGS  := +seed=3 +rounds=0 +duplicate_only

@@ -46,8 +46,10 @@ module lsh_assembler
   localparam int BEAT_COUNT_W = 8;
   localparam logic [BIN_W-1:0] BIN_MAX = '1;
   localparam int READ_CNT_W = $clog2(NUM_STROBES + 1);
+  localparam int STROBE_CODES = 2 ** STROBE_W;
 
   typedef logic [NUM_STROBES-1:0] strobe_mask_t;
+  typedef logic [STROBE_CODES-1:0] strobe_code_mask_t;
   typedef logic [READ_CNT_W-1:0] read_count_t;
 
   typedef struct packed {
@@ -102,6 +104,10 @@ module lsh_assembler
     return (int'(strobe) < NUM_STROBES) ? strobe_mask_t'(1) << strobe : '0;
   endfunction
 
+  function automatic strobe_code_mask_t strobe_code_bit(input logic [STROBE_W-1:0] strobe);
+    return strobe_code_mask_t'(1) << strobe;
+  endfunction
+
   // ===========================================================================
   // Input skid buffer
   // ===========================================================================
@@ -153,19 +159,42 @@ module lsh_assembler
   // Slot expectations
   // ===========================================================================
 
-  logic          [     EPOCH_W-1:0] slot_epoch_q     [NUM_SLOTS];
-  strobe_mask_t                     slot_mask_q      [NUM_SLOTS];
-  strobe_mask_t                     slot_received_q  [NUM_SLOTS];
-  read_count_t                      slot_reads_q     [NUM_SLOTS];
-  read_count_t                      slot_started_q   [NUM_SLOTS];
-  read_count_t                      slot_returned_q  [NUM_SLOTS];
-  logic                             slot_error_q     [NUM_SLOTS];
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    strobe_mask_t       mask;
+    read_count_t        reads;
+    strobe_code_mask_t  received;
+    logic               written;
+    read_count_t        started;
+    read_count_t        returned;
+    logic               error;
+  } slot_t;
+
+  // A stage start resets the slot. A clear of the current stage only empties
+  // its mask, because its reads still count until they have returned.
+  function automatic slot_t apply_expect(input slot_t slot, input lsh_expect_t expectation);
+    slot_t next;
+    if ((expectation.strobe_mask != '0) || (expectation.jid.epoch != slot.epoch)) begin
+      next       = '0;
+      next.epoch = expectation.jid.epoch;
+      next.mask  = expectation.strobe_mask;
+      next.reads = read_count(expectation.strobe_mask);
+    end else begin
+      next      = slot;
+      next.mask = '0;
+    end
+    return next;
+  endfunction
+
+  slot_t slot_q[NUM_SLOTS];
 
   // ===========================================================================
   // Packet state
   // ===========================================================================
 
-  // Plain bits, so that a fault can hold any value the enum does not name
+  // Plain bits, so that a fault can hold any value the enum does not name.
+  // The open flag repeats the body state, so that a fault in the middle of a
+  // counted packet can hand its return to the rest of its beats.
   logic          [             1:0] state_q;
   logic                             state_illegal;
   lsh_jid_t                         packet_jid_q;
@@ -173,6 +202,7 @@ module lsh_assembler
   packet_class_e                    packet_class_q;
   logic                             packet_counted_q;
   logic          [BEAT_COUNT_W-1:0] packet_beats_q;
+  logic                             packet_open_q;
 
   lsh_fsm_check #(
       .WIDTH(2)
@@ -185,61 +215,48 @@ module lsh_assembler
   // Classification at the first beat
   // ===========================================================================
 
-  logic                        load_s1;
-  logic                        head_s0;
-  logic          [ SLOT_W-1:0] head_slot_s0;
-  logic                        head_expect_hit_s0;
-  logic          [EPOCH_W-1:0] head_epoch_s0;
-  strobe_mask_t                head_mask_s0;
-  read_count_t                 head_reads_s0;
-  strobe_mask_t                head_received_s0;
-  read_count_t                 head_started_s0;
-  strobe_mask_t                head_strobe_bit_s0;
-  logic                        head_outstanding_s0;
-  packet_class_e               head_class_s0;
-  logic                        head_counted_s0;
+  logic                             load_s1;
+  logic                             head_s0;
+  logic          [SLOT_W-1:0]       head_slot_s0;
+  logic                             head_expect_hit_s0;
+  slot_t                            head_state_s0;
+  strobe_mask_t                     head_strobe_bit_s0;
+  strobe_code_mask_t                head_code_bit_s0;
+  logic                             head_outstanding_s0;
+  packet_class_e                    head_class_s0;
+  logic                             head_counted_s0;
 
   assign head_s0 = (state_q == ST_HEAD);
   assign head_slot_s0 = in_beat_s0.jid.slot;
   assign head_strobe_bit_s0 = strobe_bit(in_beat_s0.strobe);
+  assign head_code_bit_s0 = strobe_code_bit(in_beat_s0.strobe);
 
   // An expectation that arrives with the first beat applies to it
   assign head_expect_hit_s0 = retry_assembler_expect_valid
                               && (retry_assembler_expect.jid.slot == head_slot_s0);
 
-  // Every packet of the current epoch counts as the return of one read of the
-  // stage while reads are outstanding, so a repeated strobe ends the stage in
-  // place of the strobe that never came back.
+  // Only the first packet of a strobe in the current stage counts as a
+  // return, so a repeat never stands in for a read still in flight.
   always_comb begin
+    head_state_s0 = slot_q[head_slot_s0];
     if (head_expect_hit_s0) begin
-      head_epoch_s0    = retry_assembler_expect.jid.epoch;
-      head_mask_s0     = retry_assembler_expect.strobe_mask;
-      head_reads_s0    = read_count(retry_assembler_expect.strobe_mask);
-      head_received_s0 = '0;
-      head_started_s0  = '0;
-    end else begin
-      head_epoch_s0    = slot_epoch_q[head_slot_s0];
-      head_mask_s0     = slot_mask_q[head_slot_s0];
-      head_reads_s0    = slot_reads_q[head_slot_s0];
-      head_received_s0 = slot_received_q[head_slot_s0];
-      head_started_s0  = slot_started_q[head_slot_s0];
+      head_state_s0 = apply_expect(head_state_s0, retry_assembler_expect);
     end
-    head_outstanding_s0 = (head_started_s0 < head_reads_s0);
+    head_outstanding_s0 = (head_state_s0.started < head_state_s0.reads);
 
     head_counted_s0 = 1'b0;
     if (regs_all_disabled) begin
       head_class_s0 = CLASS_DROP;
-    end else if (in_beat_s0.jid.epoch != head_epoch_s0) begin
+    end else if (in_beat_s0.jid.epoch != head_state_s0.epoch) begin
       head_class_s0 = CLASS_STALE;
-    end else if ((head_received_s0 & head_strobe_bit_s0) != '0) begin
-      head_class_s0   = CLASS_DUPLICATE;
-      head_counted_s0 = head_outstanding_s0;
+    end else if ((head_state_s0.received & head_code_bit_s0) != '0) begin
+      head_class_s0 = CLASS_DUPLICATE;
     end else if (!head_outstanding_s0) begin
       head_class_s0 = CLASS_STALE;
-    end else if ((head_mask_s0 & head_strobe_bit_s0) == '0) begin
+    end else if ((head_state_s0.mask & head_strobe_bit_s0) == '0) begin
       head_class_s0   = CLASS_STALE;
       head_counted_s0 = 1'b1;
-    end else if (head_received_s0 == '0) begin
+    end else if (!head_state_s0.written) begin
       head_class_s0   = CLASS_WRITE;
       head_counted_s0 = 1'b1;
     end else begin
@@ -247,6 +264,7 @@ module lsh_assembler
       head_counted_s0 = 1'b1;
     end
   end
+
 
   // ===========================================================================
   // Beat decode
@@ -295,6 +313,7 @@ module lsh_assembler
   // Packet state update
   // ===========================================================================
 
+  // No beat is taken in the cycle that repairs the state
   assign in_pop_s0 = load_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -305,14 +324,17 @@ module lsh_assembler
       packet_class_q   <= CLASS_DROP;
       packet_counted_q <= 1'b0;
       packet_beats_q   <= '0;
+      packet_open_q    <= 1'b0;
     end else if (state_illegal) begin
-      state_q <= ST_HEAD;
+      state_q       <= ST_HEAD;
+      packet_open_q <= 1'b0;
     end else if (load_s1) begin
-      state_q <= in_beat_s0.last ? ST_HEAD : ST_BODY;
+      state_q       <= in_beat_s0.last ? ST_HEAD : ST_BODY;
+      packet_open_q <= !in_beat_s0.last;
       if (head_s0) begin
-        packet_jid_q    <= in_beat_s0.jid;
-        packet_strobe_q <= in_beat_s0.strobe;
-        packet_class_q  <= head_class_s0;
+        packet_jid_q     <= in_beat_s0.jid;
+        packet_strobe_q  <= in_beat_s0.strobe;
+        packet_class_q   <= head_class_s0;
         packet_counted_q <= head_counted_s0;
       end
       if (beat_index_s0 != '1) begin
@@ -322,6 +344,7 @@ module lsh_assembler
       end
     end
   end
+
 
   // ===========================================================================
   // Merge read issue
@@ -369,7 +392,7 @@ module lsh_assembler
 
   assign advance_s1 = beat_valid_s1
                       && ((beat_s1.op != OP_MERGE) || (cwbuf_assembler_req_ready && !hazard_s1));
-  assign load_s1 = in_valid_s0 && (!beat_valid_s1 || advance_s1);
+  assign load_s1 = in_valid_s0 && !state_illegal && (!beat_valid_s1 || advance_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,6 +477,7 @@ module lsh_assembler
   logic                     tail_expect_hit_s4;
   logic                     tail_current_s4;
   lsh_pkt_e                 tail_kind_s4;
+  logic                     tail_return_s4;
   logic                     tail_counted_s4;
   read_count_t              tail_returned_s4;
   logic                     tail_done_s4;
@@ -465,8 +489,8 @@ module lsh_assembler
 
   // A packet whose stage was left during its beats is stale at its end
   assign tail_current_s4 = !tail_expect_hit_s4
-                           && (slot_epoch_q[tail_slot_s4] == beat_s4.jid.epoch)
-                           && (slot_reads_q[tail_slot_s4] != '0);
+                           && (slot_q[tail_slot_s4].epoch == beat_s4.jid.epoch)
+                           && (slot_q[tail_slot_s4].mask != '0);
 
   always_comb begin
     tail_kind_s4 = beat_s4.kind;
@@ -475,10 +499,13 @@ module lsh_assembler
     end
   end
 
-  assign tail_counted_s4 = beat_valid_s4 && beat_s4.report && beat_s4.counted && tail_current_s4;
-  assign tail_returned_s4 = slot_returned_q[tail_slot_s4] + 1'b1;
-  assign tail_done_s4 = tail_counted_s4 && (tail_returned_s4 == slot_reads_q[tail_slot_s4]);
-  assign tail_error_s4 = slot_error_q[tail_slot_s4] || (tail_kind_s4 == PKT_MALFORMED);
+  // Every counted packet is a return for the retry sequencer, also one whose
+  // stage was left, and only the current stage's returns end a stage here.
+  assign tail_return_s4 = beat_valid_s4 && beat_s4.report && beat_s4.counted;
+  assign tail_counted_s4 = tail_return_s4 && tail_current_s4;
+  assign tail_returned_s4 = slot_q[tail_slot_s4].returned + 1'b1;
+  assign tail_done_s4 = tail_counted_s4 && (tail_returned_s4 == slot_q[tail_slot_s4].reads);
+  assign tail_error_s4 = slot_q[tail_slot_s4].error || (tail_kind_s4 == PKT_MALFORMED);
 
   // ===========================================================================
   // Slot expectation update
@@ -490,50 +517,45 @@ module lsh_assembler
   assign head_return_s0 = load_s1 && head_s0 && head_counted_s0;
   assign head_merge_s0  = head_return_s0 && (head_class_s0 inside {CLASS_WRITE, CLASS_MERGE});
 
-  // A control fault clears the expectation of the packet in hand, so the rest
-  // of its beats end as a stale packet and the stage is reissued.
+  // A control fault leaves the stage of the packet in hand, so the stage is
+  // reissued. A counted packet cut open by the fault gives its count back, and
+  // the rest of its beats count again as one stale packet.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        slot_epoch_q[slot]    <= '0;
-        slot_mask_q[slot]     <= '0;
-        slot_reads_q[slot]    <= '0;
-        slot_received_q[slot] <= '0;
-        slot_started_q[slot]  <= '0;
-        slot_returned_q[slot] <= '0;
-        slot_error_q[slot]    <= 1'b0;
+        slot_q[slot] <= '0;
       end
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        slot_t next;
+        next = slot_q[slot];
         if (retry_assembler_expect_valid && (int'(retry_assembler_expect.jid.slot) == slot)) begin
-          slot_epoch_q[slot] <= retry_assembler_expect.jid.epoch;
-          slot_mask_q[slot] <= retry_assembler_expect.strobe_mask;
-          slot_reads_q[slot] <= read_count(retry_assembler_expect.strobe_mask);
-          slot_received_q[slot] <=
-              (head_merge_s0 && (int'(head_slot_s0) == slot)) ? head_strobe_bit_s0 : '0;
-          slot_started_q[slot] <=
-              (head_return_s0 && (int'(head_slot_s0) == slot)) ? read_count_t'(1) : '0;
-          slot_returned_q[slot] <= '0;
-          slot_error_q[slot] <= 1'b0;
-        end else begin
-          if (state_illegal && (int'(packet_jid_q.slot) == slot)) begin
-            slot_mask_q[slot]     <= '0;
-            slot_reads_q[slot]    <= '0;
-            slot_received_q[slot] <= '0;
-          end else if (head_merge_s0 && (int'(head_slot_s0) == slot)) begin
-            slot_received_q[slot] <= slot_received_q[slot] | head_strobe_bit_s0;
-          end
-          if (head_return_s0 && (int'(head_slot_s0) == slot)) begin
-            slot_started_q[slot] <= slot_started_q[slot] + 1'b1;
-          end
-          if (tail_counted_s4 && (int'(tail_slot_s4) == slot)) begin
-            slot_returned_q[slot] <= tail_returned_s4;
-            slot_error_q[slot]    <= tail_error_s4;
+          next = apply_expect(next, retry_assembler_expect);
+        end
+        if (state_illegal && (int'(packet_jid_q.slot) == slot)
+            && (packet_jid_q.epoch == next.epoch)) begin
+          next.mask = '0;
+          if (packet_open_q && packet_counted_q && (next.started != '0)) begin
+            next.received = next.received & ~strobe_code_bit(packet_strobe_q);
+            next.started  = next.started - 1'b1;
           end
         end
+        if (head_return_s0 && (int'(head_slot_s0) == slot)) begin
+          next.received = next.received | head_code_bit_s0;
+          next.started  = next.started + 1'b1;
+        end
+        if (head_merge_s0 && (int'(head_slot_s0) == slot)) begin
+          next.written = 1'b1;
+        end
+        if (tail_counted_s4 && (int'(tail_slot_s4) == slot)) begin
+          next.returned = tail_returned_s4;
+          next.error    = tail_error_s4;
+        end
+        slot_q[slot] <= next;
       end
     end
   end
+
 
   // ===========================================================================
   // Reports and events
@@ -576,8 +598,8 @@ module lsh_assembler
       assembler_regs_event_valid <= 1'b0;
       assembler_regs_event       <= '{unit: UNIT_ASSEMBLER, slot: '0, code: EV_NONE};
     end else begin
-      assembler_retry_pkt_valid <= tail_report_s4;
-      if (tail_report_s4) begin
+      assembler_retry_pkt_valid <= tail_return_s4;
+      if (tail_return_s4) begin
         assembler_retry_pkt <= '{jid: beat_s4.jid, strobe: beat_s4.strobe, kind: tail_kind_s4};
       end
 

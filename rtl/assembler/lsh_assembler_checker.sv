@@ -128,6 +128,11 @@ module lsh_assembler_checker
     assembler_retry_pkt_valid && (assembler_retry_pkt.kind != PKT_MERGED)
     |-> assembler_regs_event_valid && (assembler_regs_event.slot == assembler_retry_pkt.jid.slot));
 
+  // Only a counted packet is reported, and a duplicate never counts
+  a_report_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_retry_pkt_valid |-> (assembler_retry_pkt.kind != PKT_DUPLICATE));
+
   // A stage ends with the report of the packet that returned its last read
   a_done_with_report :
   assert property (@(posedge clk) disable iff (!rst_n)
