@@ -187,7 +187,7 @@ module tb_lsh_assembler;
     model_reads[jid.slot] = $countones(mask);
     model_returned[jid.slot] = 0;
     model_error[jid.slot] = 1'b0;
-    model_done[jid.slot]  = 1'b0;
+    model_done[jid.slot] = 1'b0;
   endfunction
 
   function automatic void model_merge(input packet_t packet, input bit first);
@@ -591,10 +591,18 @@ module tb_lsh_assembler;
                                input int stales, input int dones);
     if (report_count - mark_reports != returns || duplicate_events - mark_duplicates != duplicates
         || stale_events - mark_stales != stales || done_count - mark_dones != dones) begin
-      fail($sformatf("%s: %0d returns, %0d duplicates, %0d stale, %0d done, expected %0d %0d %0d %0d",
-                     step, report_count - mark_reports, duplicate_events - mark_duplicates,
-                     stale_events - mark_stales, done_count - mark_dones, returns, duplicates,
-                     stales, dones));
+      fail($sformatf(
+           "%s: %0d returns, %0d duplicates, %0d stale, %0d done, expected %0d %0d %0d %0d",
+           step,
+           report_count - mark_reports,
+           duplicate_events - mark_duplicates,
+           stale_events - mark_stales,
+           done_count - mark_dones,
+           returns,
+           duplicates,
+           stales,
+           dones
+           ));
     end
     mark_reports = report_count;
     mark_duplicates = duplicate_events;
@@ -616,7 +624,7 @@ module tb_lsh_assembler;
   task automatic duplicate_round();
     lsh_jid_t jid;
     lsh_jid_t old_jid;
-    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.slot = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
     mark_reports = report_count;
     mark_duplicates = duplicate_events;
@@ -633,7 +641,7 @@ module tb_lsh_assembler;
     send_strobes(jid, '{2, 6, 0});
     expect_counts("repeats during the decode", 0, 3, 0, 0);
 
-    old_jid = jid;
+    old_jid   = jid;
     jid.epoch = jid.epoch + 1'b1;
     send_expect(jid, 7'b000_0111);
     send_strobes(old_jid, '{2});
@@ -667,8 +675,9 @@ module tb_lsh_assembler;
     forget_slot(jid.slot);
   endtask
 
-  // An upset of the packet state in the middle of a packet restarts the stage
-  task automatic fault_round();
+  // An upset of the packet state or class in the middle of a packet restarts
+  // the stage, and the rest of the packet still counts as its return
+  task automatic fault_round(input bit class_upset);
     lsh_jid_t jid;
     packet_t  packet;
     jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
@@ -686,7 +695,11 @@ module tb_lsh_assembler;
       begin
         repeat (40) @(posedge clk);
         @(negedge clk);
-        u_dut.state_q = 2'b11;
+        if (class_upset) begin
+          u_dut.packet_class_q = 3'b111;
+        end else begin
+          u_dut.state_q = 2'b11;
+        end
       end
     join
     wait_drained();
@@ -941,7 +954,8 @@ module tb_lsh_assembler;
       $finish;
     end
     cancel_round();
-    fault_round();
+    fault_round(1'b0);
+    fault_round(1'b1);
     parity_round();
     stream_gaps = 1'b1;
     disabled_round();

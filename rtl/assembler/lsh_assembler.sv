@@ -60,7 +60,9 @@ module lsh_assembler
   } sense_beat_t;
 
   // What a packet does, decided at its first beat
-  typedef enum logic [2:0] {
+  localparam int CLASS_W = 3;
+
+  typedef enum logic [CLASS_W-1:0] {
     CLASS_DROP,
     CLASS_STALE,
     CLASS_DUPLICATE,
@@ -186,23 +188,23 @@ module lsh_assembler
     return next;
   endfunction
 
-  slot_t slot_q[NUM_SLOTS];
+  slot_t                       slot_q           [NUM_SLOTS];
 
   // ===========================================================================
   // Packet state
   // ===========================================================================
 
-  // Plain bits, so that a fault can hold any value the enum does not name.
+  // Plain bits, so that a fault can hold any value the enums do not name.
   // The open flag repeats the body state, so that a fault in the middle of a
   // counted packet can hand its return to the rest of its beats.
-  logic          [             1:0] state_q;
-  logic                             state_illegal;
-  lsh_jid_t                         packet_jid_q;
-  logic          [    STROBE_W-1:0] packet_strobe_q;
-  packet_class_e                    packet_class_q;
-  logic                             packet_counted_q;
-  logic          [BEAT_COUNT_W-1:0] packet_beats_q;
-  logic                             packet_open_q;
+  logic     [             1:0] state_q;
+  logic                        state_illegal;
+  lsh_jid_t                    packet_jid_q;
+  logic     [    STROBE_W-1:0] packet_strobe_q;
+  logic     [     CLASS_W-1:0] packet_class_q;
+  logic                        packet_counted_q;
+  logic     [BEAT_COUNT_W-1:0] packet_beats_q;
+  logic                        packet_open_q;
 
   lsh_fsm_check #(
       .WIDTH(2)
@@ -211,20 +213,27 @@ module lsh_assembler
       .illegal(state_illegal)
   );
 
+  // A class that no packet can have, seen inside a packet, is handled as a
+  // fault of the packet state
+  logic packet_fault;
+
+  assign packet_fault = state_illegal
+                        || ((state_q == ST_BODY) && (packet_class_q > CLASS_W'(CLASS_MERGE)));
+
   // ===========================================================================
   // Classification at the first beat
   // ===========================================================================
 
-  logic                             load_s1;
-  logic                             head_s0;
-  logic          [SLOT_W-1:0]       head_slot_s0;
-  logic                             head_expect_hit_s0;
-  slot_t                            head_state_s0;
-  strobe_mask_t                     head_strobe_bit_s0;
-  strobe_code_mask_t                head_code_bit_s0;
-  logic                             head_outstanding_s0;
-  packet_class_e                    head_class_s0;
-  logic                             head_counted_s0;
+  logic                           load_s1;
+  logic                           head_s0;
+  logic              [SLOT_W-1:0] head_slot_s0;
+  logic                           head_expect_hit_s0;
+  slot_t                          head_state_s0;
+  strobe_mask_t                   head_strobe_bit_s0;
+  strobe_code_mask_t              head_code_bit_s0;
+  logic                           head_outstanding_s0;
+  packet_class_e                  head_class_s0;
+  logic                           head_counted_s0;
 
   assign head_s0 = (state_q == ST_HEAD);
   assign head_slot_s0 = in_beat_s0.jid.slot;
@@ -265,7 +274,6 @@ module lsh_assembler
     end
   end
 
-
   // ===========================================================================
   // Beat decode
   // ===========================================================================
@@ -277,7 +285,7 @@ module lsh_assembler
   beat_t                            beat_s0;
 
   always_comb begin
-    beat_class_s0  = head_s0 ? head_class_s0 : packet_class_q;
+    beat_class_s0  = head_s0 ? head_class_s0 : packet_class_e'(packet_class_q);
     beat_jid_s0    = head_s0 ? in_beat_s0.jid : packet_jid_q;
     beat_strobe_s0 = head_s0 ? in_beat_s0.strobe : packet_strobe_q;
     beat_index_s0  = head_s0 ? '0 : packet_beats_q;
@@ -321,11 +329,11 @@ module lsh_assembler
       state_q          <= ST_HEAD;
       packet_jid_q     <= '0;
       packet_strobe_q  <= '0;
-      packet_class_q   <= CLASS_DROP;
+      packet_class_q   <= CLASS_W'(CLASS_DROP);
       packet_counted_q <= 1'b0;
       packet_beats_q   <= '0;
       packet_open_q    <= 1'b0;
-    end else if (state_illegal) begin
+    end else if (packet_fault) begin
       state_q       <= ST_HEAD;
       packet_open_q <= 1'b0;
     end else if (load_s1) begin
@@ -334,7 +342,7 @@ module lsh_assembler
       if (head_s0) begin
         packet_jid_q     <= in_beat_s0.jid;
         packet_strobe_q  <= in_beat_s0.strobe;
-        packet_class_q   <= head_class_s0;
+        packet_class_q   <= CLASS_W'(head_class_s0);
         packet_counted_q <= head_counted_s0;
       end
       if (beat_index_s0 != '1) begin
@@ -392,7 +400,7 @@ module lsh_assembler
 
   assign advance_s1 = beat_valid_s1
                       && ((beat_s1.op != OP_MERGE) || (cwbuf_assembler_req_ready && !hazard_s1));
-  assign load_s1 = in_valid_s0 && !state_illegal && (!beat_valid_s1 || advance_s1);
+  assign load_s1 = in_valid_s0 && !packet_fault && (!beat_valid_s1 || advance_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -532,7 +540,7 @@ module lsh_assembler
         if (retry_assembler_expect_valid && (int'(retry_assembler_expect.jid.slot) == slot)) begin
           next = apply_expect(next, retry_assembler_expect);
         end
-        if (state_illegal && (int'(packet_jid_q.slot) == slot)
+        if (packet_fault && (int'(packet_jid_q.slot) == slot)
             && (packet_jid_q.epoch == next.epoch)) begin
           next.mask = '0;
           if (packet_open_q && packet_counted_q && (next.started != '0)) begin
@@ -575,7 +583,7 @@ module lsh_assembler
       fault_done_pending  <= 1'b0;
       fault_event_pending <= 1'b0;
       fault_jid           <= '0;
-    end else if (state_illegal) begin
+    end else if (packet_fault) begin
       fault_done_pending  <= 1'b1;
       fault_event_pending <= 1'b1;
       fault_jid           <= packet_jid_q;
