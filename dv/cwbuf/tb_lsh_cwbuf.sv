@@ -354,7 +354,7 @@ module tb_lsh_cwbuf;
       phase <= PHASE_FAULT;
       phase_cycle = 0;
       fault_index = 0;
-      fault_step = 0;
+      fault_step  = 0;
     end
   endtask
 
@@ -437,17 +437,27 @@ module tb_lsh_cwbuf;
       flip_bit(fault_slot, fault_row, bit_index, parity);
       model_poison[fault_slot][fault_row] = 1'b1;
       engine_cwbuf_req_valid[0] <= 1'b1;
-      engine_cwbuf_req[0] <= '{slot: SLOT_W'(fault_slot), row: ROW_W'(fault_row), write: 1'b0,
-                               data: '0};
+      engine_cwbuf_req[0] <= '{
+          slot: SLOT_W'(fault_slot),
+          row: ROW_W'(fault_row),
+          write: 1'b0,
+          data: '0
+      };
     end
     if (fault_step == 1 && !cwbuf_engine_req_ready[0]) begin
       fail("fault read not taken");
     end
     if (fault_step == FAULT_WAIT) begin
       if (parity_errors != fault_errors + 1 || parity_events != fault_events + 1) begin
-        fail($sformatf("%s bit %0d of slot %0d row %0d: %0d errors, %0d events",
-                       parity ? "parity" : "data", bit_index, fault_slot, fault_row,
-                       parity_errors - fault_errors, parity_events - fault_events));
+        fail($sformatf(
+             "%s bit %0d of slot %0d row %0d: %0d errors, %0d events",
+             parity ? "parity" : "data",
+             bit_index,
+             fault_slot,
+             fault_row,
+             parity_errors - fault_errors,
+             parity_events - fault_events
+             ));
       end
       flip_bit(fault_slot, fault_row, bit_index, parity);
       model_poison[fault_slot][fault_row] = 1'b0;

@@ -135,8 +135,13 @@ module lsh_ram_1rw #(
   // refused, because most of its macro area would sit unused. The Verilator
   // simulation build, run with -Wno-fatal, reports it as a warning only.
   if ((TILE_KIND != KIND_FLOPS) && (2 * DEPTH < ROWS * TILE_DEPTH)) begin : g_depth_rule
-    $fatal(1, "lsh_ram_1rw: %0d words use less than half of %0d tile rows of %0d words", DEPTH,
-           ROWS, TILE_DEPTH);
+    $fatal(
+        1,
+        "lsh_ram_1rw: %0d words use less than half of %0d tile rows of %0d words",
+        DEPTH,
+        ROWS,
+        TILE_DEPTH
+    );
   end
 
   // ===========================================================================
