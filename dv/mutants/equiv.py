@@ -28,7 +28,9 @@ RAM_WRAPPERS = ["rtl/common/lsh_ram_1rw.sv", "rtl/common/lsh_ram_1r1w.sv"]
 # boxes, so their pins are cut points that both sides share. Every register
 # named in "nomatch" stays inside its partition, which the proof then covers
 # sequentially. A payload named in "qualify" is compared only while its valid
-# is set, through a generated view of the unit.
+# is set, through a generated view of the unit. A "package" entry sets
+# parameters of lsh_pkg on both sides, so the same RTL is proved at a reduced
+# size.
 SETUPS = {
     "007": {
         "top": "lsh_intake",
@@ -67,13 +69,15 @@ SETUPS = {
         "nomatch": ["*assembler_regs_event*"],
         "script": [],
     },
+    # 96-bit rows (Z = 32), because the proof at 768 bits did not finish
     "022": {
         "top": "lsh_cwbuf",
         "list": "rtl/cwbuf/cwbuf.f",
         "boxes": RAM_WRAPPERS,
         "pack": True,
+        "package": {"Z": 32},
         "qualify": {},
-        "nomatch": ["*port_bank_s2*", "*port_slot_s2*", "*port_valid_s2*"],
+        "nomatch": ["*port_bank_s2*", "*port_slot_s2*", "*port_valid_s2*", "*port_rsp_s2*"],
         "script": ["memory_map", "opt_clean"],
     },
     "028": {
@@ -97,6 +101,7 @@ SETUPS = {
 }
 
 MACRO_LIST = "rtl/macros/macros_sim.f"
+PACKAGE = "rtl/common/lsh_pkg.sv"
 
 # =============================================================================
 # Configuration
@@ -208,8 +213,27 @@ def write_view(setup, folder):
     return name, path
 
 
-def read_commands(setup, root, box_paths, view):
+def write_package(setup, root, folder):
+    """lsh_pkg of root with the parameters of the set-up's package entry."""
+    source = os.path.join(root, PACKAGE)
+    with open(source, encoding="utf-8") as handle:
+        text = handle.read()
+    for name, value in setup["package"].items():
+        text, count = re.subn(rf"(localparam\s+int\s+{name}\s*=\s*)[^;]+;", rf"\g<1>{value};",
+                              text)
+        if count != 1:
+            sys.exit(f"package parameter {name} found {count} times in {source}")
+    os.makedirs(folder, exist_ok=True)
+    path = os.path.join(folder, os.path.basename(PACKAGE))
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    return path
+
+
+def read_commands(setup, root, box_paths, view, package=None):
     files = [os.path.join(root, name) for name in unit_files(setup)]
+    if package:
+        files = [package if name == os.path.join(root, PACKAGE) else name for name in files]
     top = setup["top"]
     if view:
         top = view[0]
@@ -229,8 +253,12 @@ def write_config(identifier, setup, work, gold_root, gate_root):
     box_paths = [write_box(path, boxes_dir) for path in macros + setup["boxes"]]
     view = write_view(setup, work) if setup["qualify"] or setup.get("pack") else None
 
-    lines = ["[gold]"] + read_commands(setup, gold_root, box_paths, view)
-    lines += ["", "[gate]"] + read_commands(setup, gate_root, box_paths, view)
+    packages = {"gold": None, "gate": None}
+    if "package" in setup:
+        packages = {side: write_package(setup, root, os.path.join(work, f"{side}_package"))
+                    for side, root in (("gold", gold_root), ("gate", gate_root))}
+    lines = ["[gold]"] + read_commands(setup, gold_root, box_paths, view, packages["gold"])
+    lines += ["", "[gate]"] + read_commands(setup, gate_root, box_paths, view, packages["gate"])
     lines += ["", "[match *]"]
     for pattern in setup["nomatch"]:
         lines += [f"gold-nomatch {pattern}", f"gate-nomatch {pattern}"]
