@@ -127,6 +127,7 @@ module tb_lsh_assembler;
   bit model_disabled;
   bit trace;
   bit only_duplicate;
+  bit only_short_merges;
 
   packet_t packets[$];
   lsh_pkt_report_t expect_reports[$];
@@ -797,6 +798,38 @@ module tb_lsh_assembler;
 
   // New stages start while other slots return reads at one head per cycle.
   // Each started slot must count only its own packets.
+  // One-beat packets of every strobe for several slots, back to back, all
+  // merging row 0, while engine port 1 reads at random. The merge reads and
+  // writes then hold bank 0 in every cycle of the run.
+  task automatic short_merge_round();
+    int busy_slots[$];
+    packet_t short_packets[$];
+    while (busy_slots.size() < 5) begin
+      int slot;
+      slot = $urandom_range(NUM_SLOTS - 1);
+      if (!(slot inside {busy_slots})) busy_slots.push_back(slot);
+    end
+    foreach (busy_slots[index]) begin
+      lsh_jid_t jid;
+      jid.slot  = SLOT_W'(busy_slots[index]);
+      jid.epoch = model_epoch[busy_slots[index]] + 1'b1;
+      send_expect(jid, 7'b111_1111);
+    end
+    for (int strobe = 0; strobe <= MAX_STROBES; strobe++) begin
+      foreach (busy_slots[index]) begin
+        lsh_jid_t jid;
+        jid.slot  = SLOT_W'(busy_slots[index]);
+        jid.epoch = model_epoch[busy_slots[index]];
+        short_packets.push_back('{jid: jid, strobe: STROBE_W'(strobe), length: 1,
+                                id: packet_count++});
+      end
+    end
+    foreach (short_packets[index]) model_packet(short_packets[index]);
+    send_packets();
+    wait_drained();
+    foreach (busy_slots[index]) check_slot(busy_slots[index]);
+  endtask
+
   task automatic overlap_round();
     int busy_slots[$];
     int new_slots[$];
@@ -881,6 +914,7 @@ module tb_lsh_assembler;
     void'($urandom(seed));
     trace = $test$plusargs("trace");
     only_duplicate = $test$plusargs("duplicate_only");
+    only_short_merges = $test$plusargs("short_merges_only");
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       model_epoch[slot] = EPOCH_W'($urandom);
       model_mask[slot] = '0;
@@ -944,6 +978,12 @@ module tb_lsh_assembler;
     count_stalls = 1'b0;
     if (stall_count != 0) begin
       fail($sformatf("clean stream stalled %0d cycles", stall_count));
+    end
+
+    if (only_short_merges) begin
+      short_merge_round();
+      $display("TEST PASSED");
+      $finish;
     end
 
     duplicate_round();

@@ -16,3 +16,8 @@ TESTS += assembler_duplicate
 assembler_duplicate_FILES := dv/assembler/tb_lsh_assembler.f
 assembler_duplicate_TOP   := tb_lsh_assembler
 assembler_duplicate_ARGS  := +seed=3 +rounds=0 +duplicate_only
+
+TESTS += assembler_short_merges
+assembler_short_merges_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_short_merges_TOP   := tb_lsh_assembler
+assembler_short_merges_ARGS  := +seed=5 +rounds=0 +short_merges_only
