@@ -205,7 +205,21 @@ module lsh_ram_1rw #(
         end
       end
 
-      assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+      // The mux has a zero entry for every row code past the last tile row,
+      // so a row count that is not a power of two leaves no undefined input.
+      localparam int ROW_CODES = 2 ** ROW_W;
+
+      logic [ROW_CODES-1:0][PAD_W-1:0] row_rdata_padded;
+
+      for (genvar r = 0; r < ROW_CODES; r++) begin : g_row_pad
+        if (r < ROWS) begin : g_used
+          assign row_rdata_padded[r] = row_rdata[r];
+        end else begin : g_unused
+          assign row_rdata_padded[r] = '0;
+        end
+      end
+
+      assign rdata = row_rdata_padded[read_row_q][WIDTH-1:0];
 
     end
 
