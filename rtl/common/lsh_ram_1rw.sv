@@ -128,6 +128,23 @@ module lsh_ram_1rw #(
   localparam int PAD_W = COLS * TILE_WIDTH;
 
   // ===========================================================================
+  // Depth rule
+  // ===========================================================================
+
+  // A macro array that fills less than half the depth of its tiles is
+  // refused, because most of its macro area would sit unused. The Verilator
+  // simulation build, run with -Wno-fatal, reports it as a warning only.
+  if ((TILE_KIND != KIND_FLOPS) && (2 * DEPTH < ROWS * TILE_DEPTH)) begin : g_depth_rule
+    $fatal(
+        1,
+        "lsh_ram_1rw: %0d words use less than half of %0d tile rows of %0d words",
+        DEPTH,
+        ROWS,
+        TILE_DEPTH
+    );
+  end
+
+  // ===========================================================================
   // Storage
   // ===========================================================================
 
@@ -188,7 +205,21 @@ module lsh_ram_1rw #(
         end
       end
 
-      assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+      // The mux has a zero entry for every row code past the last tile row,
+      // so a row count that is not a power of two leaves no undefined input.
+      localparam int ROW_CODES = 2 ** ROW_W;
+
+      logic [ROW_CODES-1:0][PAD_W-1:0] row_rdata_padded;
+
+      for (genvar r = 0; r < ROW_CODES; r++) begin : g_row_pad
+        if (r < ROWS) begin : g_used
+          assign row_rdata_padded[r] = row_rdata[r];
+        end else begin : g_unused
+          assign row_rdata_padded[r] = '0;
+        end
+      end
+
+      assign rdata = row_rdata_padded[read_row_q][WIDTH-1:0];
 
     end
 
