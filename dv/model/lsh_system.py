@@ -317,6 +317,8 @@ class Job:
     record_error: bool = False
     dup: tuple = None
     malformed: tuple = None
+    copy: tuple = None
+    late: tuple = None
     optional: bool = False
     may_stop: bool = False
     status: int = None
@@ -350,6 +352,107 @@ class HistoryCache:
 
     def invalidate(self, desc):
         self.entries.pop(desc.cache_index(), None)
+
+
+# =============================================================================
+# Sense packets
+# =============================================================================
+
+COPY_NONE = 0
+COPY_STAGE = 1
+COPY_DECODE = 2
+COPY_NEXT_STAGE = 3
+COPY_RELEASE = 4
+PACKET_BEATS = lsh_code.BASE_COLS
+
+
+class SenseSlot:
+    """Handling of the sense packets that name one slot.
+
+    A packet is classified at its first beat by the first rule that applies:
+    block disabled, epoch not current (STALE), strobe already received in the
+    current stage (DUPLICATE), no read outstanding (STALE), stage left or
+    strobe not read in it (counted, STALE), wrong length (counted, merged,
+    MALFORMED), otherwise counted and merged. The strobes received are kept
+    until the slot's next stage starts.
+    """
+
+    def __init__(self):
+        self.epoch = 0
+        self.outstanding = 0
+        self.received = set()
+        self.strobes = set()
+        self.left = False
+        self.disabled = False
+
+    def start_stage(self, strobes):
+        assert self.outstanding == 0, "a stage starts only with no read outstanding"
+        self.epoch = (self.epoch + 1) % 8
+        self.received = set()
+        self.strobes = set(strobes)
+        self.outstanding = len(self.strobes)
+        self.left = False
+        return self.epoch
+
+    def leave(self):
+        self.left = True
+
+    def returned(self):
+        return self.outstanding == 0
+
+    def packet(self, epoch, strobe, beats=PACKET_BEATS):
+        """Returns (counted, merged, event code or None)."""
+        if self.disabled:
+            return False, False, None
+        if epoch != self.epoch:
+            return False, False, EV_SENSE_STALE
+        if strobe in self.received:
+            return False, False, EV_SENSE_DUPLICATE
+        if self.outstanding == 0:
+            return False, False, EV_SENSE_STALE
+        self.received.add(strobe)
+        self.outstanding -= 1
+        if self.left or strobe not in self.strobes:
+            return True, False, EV_SENSE_STALE
+        if beats != PACKET_BEATS:
+            return True, True, EV_SENSE_MALFORMED
+        return True, True, None
+
+
+def sense_events(job):
+    """Events of the sense packets of one job that ran its walk to the end.
+
+    The originals of every stage arrive once each, in any order. A mislabelled
+    packet (job.dup) arrives in place of one original, and the copy of
+    job.copy = (run, strobe, mode) arrives at the point its mode names.
+    """
+    slot = SenseSlot()
+    events = []
+    runs = sorted({r for r, _, _ in job.reads})
+    copy = job.copy
+    copy_epoch = None
+    for run in runs:
+        strobes = [s for r, s, _ in job.reads if r == run]
+        epoch = slot.start_stage(strobes)
+        if copy is not None and copy[2] == COPY_NEXT_STAGE and copy[0] == run - 1:
+            events.append(slot.packet(copy_epoch, copy[1])[2])
+        for strobe in strobes:
+            label = strobe
+            if job.dup is not None and job.dup[0] == run and job.dup[1] == strobe:
+                label = job.dup[2]
+            beats = PACKET_BEATS
+            if job.malformed is not None and job.malformed[0] == run and job.malformed[1] == strobe:
+                beats = job.malformed[2]
+            events.append(slot.packet(epoch, label, beats)[2])
+            if copy is not None and copy[0] == run and copy[1] == strobe and copy[2] == COPY_STAGE:
+                events.append(slot.packet(epoch, strobe)[2])
+        if copy is not None and copy[0] == run:
+            copy_epoch = epoch
+            if copy[2] == COPY_DECODE:
+                events.append(slot.packet(epoch, copy[1])[2])
+    if copy is not None and copy[2] == COPY_RELEASE:
+        events.append(slot.packet(copy_epoch, copy[1])[2])
+    return [e for e in events if e is not None]
 
 
 def stage_bins(job, run, offsets):
@@ -577,6 +680,14 @@ def write_vectors(out_dir, jobs, program, note=""):
             for run, strobe, offset in job.reads:
                 handle.write(f"{n} {run} {strobe} {offset}\n")
         handle.write("-1 0 0 0\n")
+
+    with open(os.path.join(out_dir, "copies.txt"), "w") as handle:
+        for n, job in enumerate(jobs):
+            copy = job.copy if job.copy is not None else (-1, 0, COPY_NONE)
+            late = job.late if job.late is not None else (-1, 0, 0)
+            if job.copy is not None or job.late is not None:
+                handle.write(f"{n} {copy[0]} {copy[1]} {copy[2]} {late[0]} {late[1]} {late[2]}\n")
+        handle.write("-1 0 0 0 0 0 0\n")
 
     with open(os.path.join(out_dir, "program.txt"), "w") as handle:
         for line in program.lines:

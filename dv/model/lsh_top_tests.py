@@ -70,6 +70,7 @@ class TopTest:
         self.cache = m.HistoryCache()
         self.enabled = set()
         self.note = ""
+        self.logged = 0
 
     # -------------------------------------------------------------------------
     # jobs
@@ -114,6 +115,22 @@ class TopTest:
     def run(self, job):
         m.run_job(job, self.tables, self.cache)
         return job
+
+    def job_where(self, queue, profile, ptype, settings, accept, tries=60, **extra):
+        """A job on a fresh codeword whose model walk meets accept."""
+        job = self.new_job(queue, profile, ptype, None, **extra)
+        for n in range(tries):
+            setting = settings[n % len(settings)]
+            job.info = lsh_code.make_info(self.rng)
+            job.volts = setting.sample(self.rng, lsh_code.encode(self.tables.code, job.info))
+            job.setting = setting.name
+            trial = m.HistoryCache()
+            trial.entries = dict(self.cache.entries)
+            m.run_job(job, self.tables, trial)
+            if accept(job):
+                self.cache.entries = trial.entries
+                return job
+        raise RuntimeError("no codeword met the condition")
 
     def reject(self, job, status):
         return m.reject(job, status)
@@ -405,13 +422,14 @@ def test_sense_errors(test):
     p = test.program
     test.setup(queues=[0, 1, 12])
 
-    # one strobe answered twice and another never
-    dup = test.run(test.new_job(0, 0, 1, WORN, dup=(0, 5, 2)))
-    p.comment("duplicate strobe")
+    # one strobe answered with the index of a strobe the stage did not read
+    dup = test.run(test.new_job(0, 0, 1, WORN, dup=(0, 5, 7)))
+    p.comment("strobe not read in the stage")
     test.send([dup])
     p.add("WAIT_IDLE")
-    p.read(m.REG_ERR_COUNT, 1)
-    test.drain_log([(m.EV_SENSE_DUPLICATE, m.UNIT_ASSEMBLER)])
+    events = m.sense_events(dup)
+    p.read(m.REG_ERR_COUNT, len(events))
+    test.drain_log([(code, m.UNIT_ASSEMBLER) for code in events])
 
     # packets of the wrong length
     short = test.run(test.new_job(0, 0, 1, FRESH, malformed=(0, 3, 100)))
@@ -457,6 +475,80 @@ def test_sense_errors(test):
 
     # the block still works
     after = [test.run(test.new_job(n % 2, 0, 0, WORN)) for n in range(4)]
+    test.send(after)
+    test.finish()
+
+
+def one_copy(test, job, expect):
+    """Run one job with a packet copy alone, then check the copy's event."""
+    p = test.program
+    n = test.jobs.index(job)
+    events = m.sense_events(job)
+    assert events == [expect], (job.copy, events)
+    p.comment(f"job {n}: copy of run {job.copy[0]} strobe {job.copy[1]}, mode {job.copy[2]}")
+    test.send([job])
+    p.add("WAIT_IDLE")
+    if job.copy[2] == m.COPY_RELEASE:
+        p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+        p.add("COPY_SEND", n)
+    else:
+        p.add("WAIT_COPY", n)
+    p.add("CYCLES", 400)
+    test.logged += len(events)
+    p.read(m.REG_ERR_COUNT, test.logged)
+    test.drain_log([(code, m.UNIT_ASSEMBLER) for code in events])
+
+
+def walks_on(job):
+    return job.status == m.OK and len(job.runs) >= 2 and not job.runs[0][1]
+
+
+def test_sense_duplicate(test):
+    """A strobe answered twice in its stage, while a later read is held back."""
+    test.setup(queues=[0, 1, 2])
+    settings = [WORN, WORN_RETAINED, LONG_RETAINED]
+
+    # copy right after its original, with strobe 5 still in flight
+    early = test.job_where(0, 0, 1, [WORN], lambda j: j.status == m.OK)
+    early.copy, early.late = (0, 2, m.COPY_STAGE), (0, 5, 3000)
+    one_copy(test, early, m.EV_SENSE_DUPLICATE)
+
+    # copy of the hard read while the first stage decodes and fails
+    decoding = test.job_where(1, 0, 0, settings, walks_on)
+    decoding.copy = (0, 0, m.COPY_DECODE)
+    one_copy(test, decoding, m.EV_SENSE_DUPLICATE)
+
+    # copy in a later stage, with its last strobe held back
+    later = test.job_where(2, 0, 0, settings, walks_on)
+    later.copy, later.late = (1, 4, m.COPY_STAGE), (1, 6, 3000)
+    one_copy(test, later, m.EV_SENSE_DUPLICATE)
+
+    after = [test.run(test.new_job(n % 3, n % 8, n % 3, WORN)) for n in range(6)]
+    test.send(after)
+    test.finish()
+
+
+def test_sense_stale_copy(test):
+    """Copies that arrive after their stage has ended."""
+    test.setup(queues=[0, 1, 2])
+    settings = [WORN, WORN_RETAINED, LONG_RETAINED]
+
+    # first-stage copy held until the next stage has issued, whose last strobe is late
+    next_stage = test.job_where(0, 0, 0, settings, walks_on)
+    next_stage.copy, next_stage.late = (0, 0, m.COPY_NEXT_STAGE), (1, 6, 3000)
+    one_copy(test, next_stage, m.EV_SENSE_STALE)
+
+    # first-stage copy after the job has ended and its slot is free
+    ended = test.job_where(1, 0, 0, settings, walks_on)
+    ended.copy = (0, 0, m.COPY_RELEASE)
+    one_copy(test, ended, m.EV_SENSE_STALE)
+
+    # last-stage copy after the job has ended, no other stage in the slot since
+    last = test.job_where(2, 0, 1, [WORN], lambda j: j.status == m.OK and len(j.runs) == 1)
+    last.copy = (0, 3, m.COPY_RELEASE)
+    one_copy(test, last, m.sense_events(last)[0])
+
+    after = [test.run(test.new_job(n % 3, n % 8, n % 3, WORN)) for n in range(6)]
     test.send(after)
     test.finish()
 
@@ -721,6 +813,8 @@ TESTS = {
     "top_random_init": (test_random_init, 20),
     "top_throughput": (test_throughput, 21),
     "top_history_cache": (test_history_cache, 24),
+    "top_sense_duplicate": (test_sense_duplicate, 27),
+    "top_sense_stale_copy": (test_sense_stale_copy, 28),
     "top_cex_stage_drain": (test_cex_stage_drain, 35),
     "top_cex_sensing_upset": (test_cex_sensing_upset, 36),
     "top_cex_issue_upset": (test_cex_issue_upset, 37),

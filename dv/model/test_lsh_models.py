@@ -16,6 +16,7 @@ import gen_engine_vectors as vectors  # noqa: E402
 import lsh_code  # noqa: E402
 import lsh_decoder  # noqa: E402
 import lsh_float  # noqa: E402
+import lsh_system  # noqa: E402
 
 TABLE = os.path.join(HERE, "..", "tests", "cases", "code_table.hex")
 ALPHA_K = 13
@@ -125,6 +126,57 @@ def test_scaling_floors_and_offsets():
     assert lsh_decoder.scale(magnitude, 16, 0).tolist() == [0, 1, 15, 16, 127]
     assert lsh_decoder.scale(magnitude, 13, 1).tolist() == [0, 0, 11, 12, 102]
     assert lsh_decoder.scale(magnitude, 1, 3).tolist() == [0, 0, 0, 0, 4]
+
+
+# =============================================================================
+# Sense packets
+# =============================================================================
+
+STALE = lsh_system.EV_SENSE_STALE
+DUPLICATE = lsh_system.EV_SENSE_DUPLICATE
+
+
+def test_sense_repeat_is_not_counted():
+    slot = lsh_system.SenseSlot()
+    epoch = slot.start_stage([0, 1, 2])
+    assert slot.packet(epoch, 0) == (True, True, None)
+    assert slot.packet(epoch, 0) == (False, False, DUPLICATE)
+    assert not slot.returned()
+    assert slot.packet(epoch, 1) == (True, True, None)
+    assert slot.packet(epoch, 2) == (True, True, None)
+    assert slot.returned()
+    # still a duplicate once the stage has returned and decodes
+    assert slot.packet(epoch, 1) == (False, False, DUPLICATE)
+
+
+def test_sense_late_copy_is_stale():
+    slot = lsh_system.SenseSlot()
+    first = slot.start_stage([0, 1])
+    slot.packet(first, 0)
+    slot.packet(first, 1)
+    second = slot.start_stage([0, 1, 2])
+    assert slot.packet(first, 0) == (False, False, STALE)
+    assert slot.outstanding == 3
+    # a read the stage did not issue counts in place of one it did
+    assert slot.packet(second, 7) == (True, False, STALE)
+    assert slot.packet(second, 0) == (True, True, None)
+    assert slot.packet(second, 1) == (True, True, None)
+    assert slot.returned()
+    assert slot.packet(second, 2) == (False, False, STALE)
+
+
+def test_sense_events_of_a_walk():
+    job = lsh_system.Job(desc=None)
+    job.reads = [(0, 0, 0), (1, 0, 0), (1, 1, -4), (1, 2, 4)]
+    job.copy = (0, 0, lsh_system.COPY_STAGE)
+    assert lsh_system.sense_events(job) == [DUPLICATE]
+    job.copy = (0, 0, lsh_system.COPY_NEXT_STAGE)
+    assert lsh_system.sense_events(job) == [STALE]
+    job.copy = (0, 0, lsh_system.COPY_RELEASE)
+    assert lsh_system.sense_events(job) == [STALE]
+    job.copy = None
+    job.dup = (1, 2, 7)
+    assert lsh_system.sense_events(job) == [STALE]
 
 
 # =============================================================================

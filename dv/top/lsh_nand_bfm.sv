@@ -32,6 +32,9 @@ module lsh_nand_bfm
   localparam int MAX_PENDING = 1024;
   localparam int NUM_SLOTS = 32;
 
+  // a copy sent in the decode leaves time for the load to finish first
+  localparam int DECODE_COPY_DELAY = 400;
+
   typedef struct {
     int         job;
     int         run;
@@ -40,6 +43,7 @@ module lsh_nand_bfm
     int         codeword;
     logic [7:0] tag;
     longint     ready_cycle;
+    bit         copy;
   } read_t;
 
   read_t pending[MAX_PENDING];
@@ -55,6 +59,7 @@ module lsh_nand_bfm
   bit job_restart[MAX_JOBS];
   int slot_owner[NUM_SLOTS];
   int packets_sent;
+  longint job_last_packet[MAX_JOBS];
 
   initial begin
     int seed;
@@ -75,6 +80,7 @@ module lsh_nand_bfm
       job_slot[j] = -1;
       job_outstanding[j] = 0;
       job_restart[j] = 1'b0;
+      job_last_packet[j] = 0;
       if (job_codeword[j] >= 0) key_job[desc_key(job_desc[j])] = j;
     end
   endfunction
@@ -182,6 +188,20 @@ module lsh_nand_bfm
     read.tag = command[60:53];
     read.ready_cycle = cycle +
         longint'(random_range(random_state, nand_latency_min, nand_latency_max));
+    read.copy = 1'b0;
+
+    // one read held back behind the rest of its stage
+    if (job_run[job] == late_run[job] && strobe == late_strobe[job])
+      read.ready_cycle += longint'(late_delay[job]);
+
+    // a second packet of the same read, sent when its mode allows
+    if (copy_mode[job] != COPY_NONE && job_run[job] == copy_run[job] &&
+        strobe == copy_strobe[job]) begin
+      if (pending_count >= MAX_PENDING - 1) $fatal(1, "NAND model pending list overflow");
+      pending[pending_count] = read;
+      pending[pending_count].copy = 1'b1;
+      pending_count++;
+    end
 
     // a mislabelled copy of another strobe replaces this read
     if (job_run[job] == dup_run[job] && strobe == dup_strobe[job]) begin
@@ -217,7 +237,9 @@ module lsh_nand_bfm
   function automatic int pick_ready();
     int candidates[$];
     for (int n = 0; n < pending_count; n++) begin
-      if (pending[n].ready_cycle <= cycle && !job_hold[pending[n].job]) candidates.push_back(n);
+      if (pending[n].ready_cycle <= cycle && !job_hold[pending[n].job] &&
+          (!pending[n].copy || copy_due(pending[n])))
+        candidates.push_back(n);
     end
     if (candidates.size() == 0) return -1;
     return candidates[random_range(sense_random, 0, candidates.size()-1)];
@@ -228,6 +250,39 @@ module lsh_nand_bfm
   int current_beats;
   bit current_active;
   bit current_stale;
+
+  // ===========================================================================
+  // Copies
+  // ===========================================================================
+
+  function automatic bit original_waiting(int job, int run, int strobe, bit any_strobe);
+    for (int n = 0; n < pending_count; n++) begin
+      if (!pending[n].copy && pending[n].job == job && pending[n].run == run &&
+          (any_strobe || pending[n].strobe == strobe))
+        return 1'b1;
+    end
+    return current_active && !current_stale && !current.copy && current.job == job &&
+        current.run == run && (any_strobe || current.strobe == strobe);
+  endfunction
+
+  function automatic bit stage_issued(int job, int run);
+    int reads;
+    reads = 0;
+    for (int s = 0; s < MAX_READS; s++) if (read_offset[job][run][s] != NO_OFFSET) reads++;
+    return job_run[job] > run || (job_run[job] == run && job_last_strobe[job] + 1 == reads);
+  endfunction
+
+  function automatic bit copy_due(read_t read);
+    case (copy_mode[read.job])
+      COPY_STAGE: return !original_waiting(read.job, read.run, read.strobe, 1'b0);
+      COPY_DECODE:
+      return stage_issued(read.job, read.run) && !original_waiting(read.job, read.run, 0, 1'b1) &&
+          cycle >= job_last_packet[read.job] + DECODE_COPY_DELAY;
+      COPY_NEXT_STAGE: return job_run[read.job] > read.run;
+      COPY_RELEASE: return copy_release[read.job];
+      default: return 1'b0;
+    endcase
+  endfunction
 
   task automatic drive_beat();
     if (current_stale) sense_tdata <= {8{next_random(sense_random)}};
@@ -256,7 +311,12 @@ module lsh_nand_bfm
         if (current_beat == current_beats) begin
           current_active = 1'b0;
           packets_sent++;
-          if (!current_stale) job_outstanding[current.job]--;
+          if (current.copy) begin
+            copies_sent[current.job]++;
+          end else if (!current_stale) begin
+            job_outstanding[current.job]--;
+            job_last_packet[current.job] = cycle;
+          end
         end
       end
 
@@ -283,7 +343,8 @@ module lsh_nand_bfm
           offset: 0,
           codeword: 0,
           tag: stale_tid,
-          ready_cycle: 0
+          ready_cycle: 0,
+          copy: 1'b0
       };
       current_stale = 1'b1;
       current_beats = COLUMNS;

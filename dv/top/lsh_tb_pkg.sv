@@ -30,6 +30,13 @@ package lsh_tb_pkg;
   localparam int FLAG_EXPECTED = 4;
   localparam int FLAG_MAY_STOP = 5;
 
+  // when the NAND model sends the copy of a packet
+  localparam int COPY_NONE = 0;
+  localparam int COPY_STAGE = 1;
+  localparam int COPY_DECODE = 2;
+  localparam int COPY_NEXT_STAGE = 3;
+  localparam int COPY_RELEASE = 4;
+
   // ===========================================================================
   // Vectors
   // ===========================================================================
@@ -49,6 +56,12 @@ package lsh_tb_pkg;
   int malformed_run[MAX_JOBS];
   int malformed_strobe[MAX_JOBS];
   int malformed_beats[MAX_JOBS];
+  int copy_run[MAX_JOBS];
+  int copy_strobe[MAX_JOBS];
+  int copy_mode[MAX_JOBS];
+  int late_run[MAX_JOBS];
+  int late_strobe[MAX_JOBS];
+  int late_delay[MAX_JOBS];
   int read_offset[MAX_JOBS][MAX_RUNS][MAX_READS];
   logic [2047:0] cells[MAX_CODEWORDS*COLUMNS];
   logic [255:0] expected_data[MAX_JOBS*INFO_COLUMNS];
@@ -100,6 +113,10 @@ package lsh_tb_pkg;
   // stale packet request to the NAND model
   bit stale_request;
   logic [7:0] stale_tid;
+
+  // packet copies: released by the program, and sent by the NAND model
+  bit copy_release[MAX_JOBS];
+  int copies_sent[MAX_JOBS];
 
   int errors;
 
@@ -175,6 +192,14 @@ package lsh_tb_pkg;
       admit_cycle[j] = -1;
       result_cycle[j] = -1;
       unload_cycle[j] = -1;
+      copy_run[j] = -1;
+      copy_strobe[j] = 0;
+      copy_mode[j] = COPY_NONE;
+      late_run[j] = -1;
+      late_strobe[j] = 0;
+      late_delay[j] = 0;
+      copy_release[j] = 1'b0;
+      copies_sent[j] = 0;
     end
 
     path = {dir, "/jobs.txt"};
@@ -213,6 +238,25 @@ package lsh_tb_pkg;
       count = $fscanf(file, "%d %d %d %d", job, run, strobe, offset);
       if (count != 4 || job < 0) break;
       read_offset[job][run][strobe] = offset;
+    end
+    $fclose(file);
+
+    path = {dir, "/copies.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      int copy_values[6];
+      count = $fscanf(file, "%d %d %d %d %d %d %d", job, copy_values[0], copy_values[1],
+                      copy_values[2], copy_values[3], copy_values[4], copy_values[5]);
+      if (count != 7) $fatal(1, "bad line in %s", path);
+      if (job < 0) break;
+      if (job >= num_jobs) $fatal(1, "copy for job %0d of %0d in %s", job, num_jobs, path);
+      copy_run[job] = copy_values[0];
+      copy_strobe[job] = copy_values[1];
+      copy_mode[job] = copy_values[2];
+      late_run[job] = copy_values[3];
+      late_strobe[job] = copy_values[4];
+      late_delay[job] = copy_values[5];
     end
     $fclose(file);
 

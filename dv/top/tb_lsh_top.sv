@@ -587,6 +587,14 @@ module tb_lsh_top;
            job_stage[job],
            job_decodes[job]
            ));
+    // a stage that ran to its decode has every read back, copies aside
+    if ((status inside {0, 1, 2, 11}) && u_nand.job_outstanding[job] != 0)
+      fail($sformatf(
+           "job %0d ended with status %0d while %0d of its reads were still in flight",
+           job,
+           status,
+           u_nand.job_outstanding[job]
+           ));
     if (status != 3 && status != 7 && reads_seen[job] != job_reads[job])
       fail($sformatf(
            "job %0d issued %0d reads, the model walk has %0d", job, reads_seen[job], job_reads[job]
@@ -909,6 +917,15 @@ module tb_lsh_top;
           upset_request = 2;
           while (upset_request != 0) @(posedge clk);
         end
+        "COPY_SEND": begin
+          count = $sscanf(line, "COPY_SEND %d", a);
+          copy_release[a] = 1'b1;
+          while (copies_sent[a] == 0) @(posedge clk);
+        end
+        "WAIT_COPY": begin
+          count = $sscanf(line, "WAIT_COPY %d", a);
+          while (copies_sent[a] == 0) @(posedge clk);
+        end
         "RCMD_HOLD": begin
           count = $sscanf(line, "RCMD_HOLD %d", a);
           rcmd_hold = a != 0;
@@ -978,6 +995,11 @@ module tb_lsh_top;
     run_program({vectors, "/program.txt"});
 
     repeat (200) @(posedge clk);
+    for (int j = 0; j < num_jobs; j++) begin
+      if (copy_mode[j] != COPY_NONE && job_sent[j] && !job_flags[j][FLAG_OPTIONAL] &&
+          copies_sent[j] == 0)
+        fail($sformatf("the packet copy of job %0d was never sent", j));
+    end
     if (errors == 0) begin
       $display("completions %0d, cycles %0d", completions, cycle);
       $display("TEST PASSED");

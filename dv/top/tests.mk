@@ -68,6 +68,19 @@ top_sense_errors_TOP   := tb_lsh_top
 top_sense_errors_ARGS  := +vectors=$(TOP_VECTORS)/top_sense_errors +seed=8
 top_sense_errors_DEPS  := $(TOP_VECTORS)/top_sense_errors/program.txt
 
+# packet copies within their stage and after it
+TESTS += top_sense_duplicate
+top_sense_duplicate_FILES := dv/top/tb_lsh_top.f
+top_sense_duplicate_TOP   := tb_lsh_top
+top_sense_duplicate_ARGS  := +vectors=$(TOP_VECTORS)/top_sense_duplicate +seed=27
+top_sense_duplicate_DEPS  := $(TOP_VECTORS)/top_sense_duplicate/program.txt
+
+TESTS += top_sense_stale_copy
+top_sense_stale_copy_FILES := dv/top/tb_lsh_top.f
+top_sense_stale_copy_TOP   := tb_lsh_top
+top_sense_stale_copy_ARGS  := +vectors=$(TOP_VECTORS)/top_sense_stale_copy +seed=28
+top_sense_stale_copy_DEPS  := $(TOP_VECTORS)/top_sense_stale_copy/program.txt
+
 TESTS += top_reset_traffic
 top_reset_traffic_FILES := dv/top/tb_lsh_top.f
 top_reset_traffic_TOP   := tb_lsh_top
