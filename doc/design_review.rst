@@ -29,7 +29,7 @@ R4   A slot freed with reads outstanding took    high     A slot leaves the free
 R5   Two pointer copies that differ cannot       high     Each FIFO also keeps its occupancy count,    fifo_dup
      tell which one is right, and a fatal                 and the copy that agrees with the other
      stop lost every queue's jobs.                        pointer and the count is kept.
-R6   A history-cache stage from another page     high     Entries carry the page type. A hit is        not yet covered
+R6   A history-cache stage from another page     high     Entries carry the page type. A hit is        top_hcache_page_type
      type's table pointed past the job's                  limited to the last stage and the walk
      table, and a hit skipped early stages                wraps, with one decode per stage.
      for good.

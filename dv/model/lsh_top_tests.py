@@ -343,6 +343,88 @@ def test_history_cache(test):
     test.finish()
 
 
+def test_hcache_page_type(test):
+    """History-cache entries of one block across page types and a shorter table.
+
+    The cache is keyed on the block, so an upper-page success at a late stage
+    shares its index with the lower page, whose table is shorter. The tag's
+    page type must make that a miss. A hit from a longer table of the same
+    page type (an older bank) is limited to the last stage, and the walk then
+    wraps to stage 0 with one decode per stage.
+    """
+    p = test.program
+    far = m.Stage(40, 0, 0, 0)
+    hard = m.Stage(0, 0, 0, 0)
+    soft = m.Stage(0, 3, 4, 3)
+    test.tables.retry[0] = [far, far, far, soft]
+    test.tables.retry[3] = [hard, soft]
+    test.setup(queues=[0, 1, 2])
+
+    p.comment("upper page succeeds at its last stage")
+    upper = test.run(test.new_job(0, 3, 0, FRESH))
+    assert (upper.status, upper.stage, upper.decodes) == (m.OK, 3, 4), status_text(upper)
+    test.send([upper])
+    p.add("WAIT_IDLE")
+
+    p.comment("lower page of the same block misses")
+    lower = test.new_job(1, 3, 3, FRESH, block_of=upper)
+    assert lower.desc.cache_index() == upper.desc.cache_index()
+    assert test.cache.lookup(lower.desc) is None
+    test.run(lower)
+    assert (lower.status, lower.stage, lower.decodes) == (m.OK, 0, 1), status_text(lower)
+    test.send([lower])
+    p.add("WAIT_IDLE")
+
+    p.comment("the lower page's entry is a miss for the upper page")
+    again = test.new_job(0, 3, 0, FRESH, block_of=upper)
+    assert test.cache.lookup(again.desc) is None
+    test.run(again)
+    assert again.decodes == 4, status_text(again)
+    test.send([again])
+    p.add("WAIT_IDLE")
+
+    p.comment("two jobs hold the old bank across a commit of a two-stage table")
+    held = [test.new_job(2, 3, 0, FRESH) for _ in range(2)]
+    for job in held:
+        p.add("HOLD", test.jobs.index(job))
+    test.send(held)
+    for job in held:
+        p.add("WAIT_READS", test.jobs.index(job), 1)
+    old_tables = test.tables.copy()
+    test.tables.retry[0] = [hard, far]
+    for addr, data in test.tables.banked_writes():
+        p.write(addr, data)
+    p.write(m.REG_COMMIT, 1)
+    p.read(m.REG_STATUS, 0x0, 0x2)
+    # COMMIT clears the cache before the held jobs end and write their entries
+    test.cache.clear()
+    for job in held:
+        m.run_job(job, old_tables, test.cache)
+        assert (job.status, job.stage) == (m.OK, 3), status_text(job)
+        p.add("RELEASE", test.jobs.index(job))
+    p.add("WAIT_IDLE")
+
+    p.comment("hit at stage 3 on a two-stage table: start at stage 1, wrap to 0")
+    wrapped = test.new_job(2, 3, 0, FRESH, block_of=held[0])
+    assert test.cache.lookup(wrapped.desc)[0] == 3
+    test.run(wrapped)
+    assert [r[0] for r in wrapped.runs] == [1, 0] and wrapped.status == m.OK, status_text(wrapped)
+    dead = test.new_job(2, 3, 0, DEAD, block_of=held[1])
+    assert test.cache.lookup(dead.desc)[0] == 3
+    test.run(dead)
+    assert [r[0] for r in dead.runs] == [1, 0] and dead.status == m.UNCORRECTABLE, status_text(dead)
+    test.send([wrapped, dead])
+    p.add("WAIT_IDLE")
+
+    p.comment("the failed walk cleared its entry")
+    cleared = test.new_job(2, 3, 0, FRESH, block_of=held[1])
+    assert test.cache.lookup(cleared.desc) is None
+    test.run(cleared)
+    test.send([cleared])
+    test.finish()
+    test.note = "; ".join(f"job {test.jobs.index(j)} runs {j.runs}" for j in (upper, lower, again, wrapped, dead))
+
+
 def status_text(job):
     return f"{m.STATUS_NAMES[job.status]} runs {job.runs}"
 
@@ -814,6 +896,7 @@ TESTS = {
     "top_throughput": (test_throughput, 21),
     "top_history_cache": (test_history_cache, 24),
     "top_sense_duplicate": (test_sense_duplicate, 27),
+    "top_hcache_page_type": (test_hcache_page_type, 29),
     "top_sense_stale_copy": (test_sense_stale_copy, 28),
     "top_cex_stage_drain": (test_cex_stage_drain, 35),
     "top_cex_sensing_upset": (test_cex_sensing_upset, 36),

@@ -44,6 +44,13 @@ top_history_cache_TOP   := tb_lsh_top
 top_history_cache_ARGS  := +vectors=$(TOP_VECTORS)/top_history_cache +seed=24
 top_history_cache_DEPS  := $(TOP_VECTORS)/top_history_cache/program.txt
 
+# cache entries across page types and a shorter table
+TESTS += top_hcache_page_type
+top_hcache_page_type_FILES := dv/top/tb_lsh_top.f
+top_hcache_page_type_TOP   := tb_lsh_top
+top_hcache_page_type_ARGS  := +vectors=$(TOP_VECTORS)/top_hcache_page_type +seed=29
+top_hcache_page_type_DEPS  := $(TOP_VECTORS)/top_hcache_page_type/program.txt
+
 TESTS += top_intake_errors
 top_intake_errors_FILES := dv/top/tb_lsh_top.f
 top_intake_errors_TOP   := tb_lsh_top
