@@ -646,7 +646,12 @@ def test_reset_traffic(test):
     p.add("BP", 1)
     test.send(before)
     p.add("CYCLES", 9000)
+
+    # read commands held across the reset, every other port ready from the first cycle
+    p.add("RCMD_HOLD", 1)
     p.add("RESET", 6)
+    p.add("RESET_OFFERS", 3 + 5)
+    p.read(m.REG_ERR_COUNT, 0)
     p.add("BP", 0)
     test.setup(queues=[0, 1, 2, 3], enable=False)
     after = [test.run(test.new_job(n % 4, n % 8, n % 3, [FRESH, WORN, RETAINED][n % 3])) for n in range(16)]
@@ -654,6 +659,9 @@ def test_reset_traffic(test):
     test.send(after[:1])
     p.write(m.REG_CTRL, 1)
     p.add("DESC_FIRST")
+    p.add("RCMD_WAIT")
+    p.add("CYCLES", 200)
+    p.add("RCMD_HOLD", 0)
     p.add("BP", 1)
     test.send(after[1:])
     test.finish()

@@ -238,8 +238,8 @@ module lsh_dram_bfm
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      awready <= 1'b0;
-      wready <= 1'b0;
+      awready <= 1'b1;
+      wready <= 1'b1;
       bvalid <= 1'b0;
       bresp <= 2'b00;
       bid <= '0;

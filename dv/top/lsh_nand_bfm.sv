@@ -215,7 +215,7 @@ module lsh_nand_bfm
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rcmd_tready <= 1'b0;
+      rcmd_tready <= !rcmd_hold;
     end else begin
       if (rcmd_tvalid && rcmd_tready) accept_command(rcmd_tdata);
       rcmd_tready <= !rcmd_hold && !stall(random_state);

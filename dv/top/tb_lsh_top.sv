@@ -264,6 +264,7 @@ module tb_lsh_top;
   // ===========================================================================
 
   int edges_since_release;
+  int reset_offer_edges;
   bit enable_shadow;
   longint disable_cycle;
 
@@ -284,6 +285,19 @@ module tb_lsh_top;
     if (rst_n && edges_since_release >= 2 && !enable_shadow && cycle - disable_cycle > 2 &&
         s_axis_desc_tready)
       fail("s_axis_desc_tready is high while CTRL.ENABLE is clear");
+
+    // no transfer on any port in reset, whatever the other side offers
+    if (cycle >= 2 && (!rst_n || edges_since_release < 2) &&
+        ((s_axil_awvalid && s_axil_awready) || (s_axil_wvalid && s_axil_wready) ||
+         (s_axil_bvalid && s_axil_bready) || (s_axil_arvalid && s_axil_arready) ||
+         (s_axil_rvalid && s_axil_rready) || (s_axis_desc_tvalid && s_axis_desc_tready) ||
+         (m_axis_rcmd_tvalid && m_axis_rcmd_tready) ||
+         (s_axis_sense_tvalid && s_axis_sense_tready) || (m_axi_awvalid && m_axi_awready) ||
+         (m_axi_wvalid && m_axi_wready) || (m_axi_bvalid && m_axi_bready)))
+      fail("a port took a transfer in reset");
+    if (!rst_n && cycle >= 2 && s_axil_awvalid && s_axil_wvalid && s_axil_arvalid &&
+        s_axis_sense_tvalid)
+      reset_offer_edges <= reset_offer_edges + 1;
   end
 
   // ===========================================================================
@@ -645,8 +659,25 @@ module tb_lsh_top;
     @(negedge clk);
     rst_n = 1'b0;
     enable_shadow <= 1'b0;
-    repeat (cycles) @(posedge clk);
+
+    // Host tasks in flight let go at the first edge in reset. The host and
+    // sense ports are offered a transfer at every later edge in reset.
+    @(posedge clk);
     #(CLOCK_PERIOD_NS / 4.0);
+    axil_busy = 1'b1;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid = 1'b1;
+    s_axil_arvalid = 1'b1;
+    probe_active = 1'b1;
+    probe_sense_tvalid = 1'b1;
+    repeat (cycles - 1) @(posedge clk);
+    #(CLOCK_PERIOD_NS / 4.0);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    probe_active = 1'b0;
+    probe_sense_tvalid = 1'b0;
+    axil_busy = 1'b0;
     rst_n = 1'b1;
     for (int j = 0; j < num_jobs; j++) data_bursts_open[j] = 0;
     for (int q = 0; q < 32; q++) queue_outstanding[q] = 0;
@@ -926,6 +957,15 @@ module tb_lsh_top;
           count = $sscanf(line, "WAIT_COPY %d", a);
           while (copies_sent[a] == 0) @(posedge clk);
         end
+        "RCMD_WAIT": begin
+          while (!m_axis_rcmd_tvalid) @(posedge clk);
+        end
+        "RESET_OFFERS": begin
+          count = $sscanf(line, "RESET_OFFERS %d", a);
+          if (reset_offer_edges < a)
+            fail($sformatf("transfers offered at %0d edges in reset, expected %0d or more",
+                           reset_offer_edges, a));
+        end
         "RCMD_HOLD": begin
           count = $sscanf(line, "RCMD_HOLD %d", a);
           rcmd_hold = a != 0;
@@ -968,6 +1008,7 @@ module tb_lsh_top;
     enable_shadow = 1'b0;
     disable_cycle = 0;
     edges_since_release = 0;
+    reset_offer_edges = 0;
     errors = 0;
     completions = 0;
     required_sent = 0;
