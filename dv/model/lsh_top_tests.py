@@ -35,6 +35,7 @@ RETAINED = m.CellSetting("retained", 0.0, 8)
 WORN_RETAINED = m.CellSetting("worn_retained", 0.3, 4)
 LONG_RETAINED = m.CellSetting("long_retained", 0.2, 10)
 SOFT_EIGHT = m.CellSetting("soft_eight", 0.38, 3)
+SOFT_NINE = m.CellSetting("soft_nine", 0.39, 3)
 DEAD = m.CellSetting("dead", 0.6, 14)
 
 # =============================================================================
@@ -671,13 +672,25 @@ def test_random_init(test):
     test_smoke(test)
 
 
+USE_CASE_ITERATIONS = 8.0
+
+
 def test_throughput(test, count=48):
+    """3-bit soft reads whose model mean is eight iterations a decode.
+
+    A job takes the heavier of two wear settings while the model's mean so
+    far is below eight, so the workload's mean stays at eight for any count.
+    """
     queues = [0, 1, 2, 3]
     test.setup(queues=queues, ring_log2=6)
     iterations = []
     for n in range(count):
-        job = test.run(test.new_job(queues[n % 4], 2, 1, SOFT_EIGHT))
+        heavy = len(iterations) > 0 and np.mean(iterations) < USE_CASE_ITERATIONS
+        job = test.run(test.new_job(queues[n % 4], 2, 1, SOFT_NINE if heavy else SOFT_EIGHT))
         iterations += [r[2] for r in job.runs]
+    mean = float(np.mean(iterations))
+    decodes = len(iterations) / count
+    assert abs(mean - USE_CASE_ITERATIONS) < 0.25, mean
     p = test.program
     p.add("BP", 0)
     p.add("NAND", 20, 300)
@@ -685,9 +698,9 @@ def test_throughput(test, count=48):
     p.add("TP_START")
     test.send(test.jobs)
     p.add("WAIT_IDLE")
-    p.add("TP_STOP", ENGINES, 1000, 500)
+    p.add("TP_STOP", ENGINES, 1000, 500, round(100 * mean), round(100 * decodes))
     test.finish()
-    test.note = f"mean iterations per decode {np.mean(iterations):.2f}, decodes {len(iterations)}"
+    test.note = f"mean iterations per decode {mean:.2f}, decodes {len(iterations)}"
 
 
 # =============================================================================

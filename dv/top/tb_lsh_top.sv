@@ -750,6 +750,8 @@ module tb_lsh_top;
     int a;
     int b;
     int c;
+    int d;
+    int e;
     logic [31:0] word;
     logic [31:0] mask;
     logic [31:0] data;
@@ -879,15 +881,18 @@ module tb_lsh_top;
         "TP_STOP": begin
           real block_rate;
           real engine_rate;
-          count = $sscanf(line, "TP_STOP %d %d %d", a, b, c);
+          count = $sscanf(line, "TP_STOP %d %d %d %d %d", a, b, c, d, e);
+          if (count != 5) $fatal(1, "%s line %0d: TP_STOP needs five numbers", path, line_number);
           throughput_cycles = last_record_cycle - u_desc.first_accept_cycle;
           block_rate = 4096.0 * ok_since_mark /
               (real'(throughput_cycles) * CLOCK_PERIOD_NS * 1.0e-9) / 1.0e6;
           engine_rate = block_rate / a;
           $display("throughput: %0d jobs OK in %0d cycles on %0d engines", ok_since_mark,
                    throughput_cycles, a);
-          $display("THROUGHPUT_MBPS %0.1f", block_rate);
-          $display("THROUGHPUT_PER_ENGINE_MBPS %0.1f", engine_rate);
+          $display("THROUGHPUT_MBPS %0.1f at a mean of %0.2f iterations a decode, %0.2f decodes a job (model)",
+                   block_rate, d / 100.0, e / 100.0);
+          $display("THROUGHPUT_PER_ENGINE_MBPS %0.1f at a mean of %0.2f iterations a decode",
+                   engine_rate, d / 100.0);
           if (block_rate < real'(b))
             fail($sformatf("block throughput %0.1f MB/s below %0d MB/s", block_rate, b));
           if (engine_rate < real'(c))
