@@ -35,6 +35,7 @@ RETAINED = m.CellSetting("retained", 0.0, 8)
 WORN_RETAINED = m.CellSetting("worn_retained", 0.3, 4)
 LONG_RETAINED = m.CellSetting("long_retained", 0.2, 10)
 SOFT_EIGHT = m.CellSetting("soft_eight", 0.38, 3)
+SOFT_NINE = m.CellSetting("soft_nine", 0.39, 3)
 DEAD = m.CellSetting("dead", 0.6, 14)
 
 # =============================================================================
@@ -70,6 +71,7 @@ class TopTest:
         self.cache = m.HistoryCache()
         self.enabled = set()
         self.note = ""
+        self.logged = 0
 
     # -------------------------------------------------------------------------
     # jobs
@@ -114,6 +116,22 @@ class TopTest:
     def run(self, job):
         m.run_job(job, self.tables, self.cache)
         return job
+
+    def job_where(self, queue, profile, ptype, settings, accept, tries=60, **extra):
+        """A job on a fresh codeword whose model walk meets accept."""
+        job = self.new_job(queue, profile, ptype, None, **extra)
+        for n in range(tries):
+            setting = settings[n % len(settings)]
+            job.info = lsh_code.make_info(self.rng)
+            job.volts = setting.sample(self.rng, lsh_code.encode(self.tables.code, job.info))
+            job.setting = setting.name
+            trial = m.HistoryCache()
+            trial.entries = dict(self.cache.entries)
+            m.run_job(job, self.tables, trial)
+            if accept(job):
+                self.cache.entries = trial.entries
+                return job
+        raise RuntimeError("no codeword met the condition")
 
     def reject(self, job, status):
         return m.reject(job, status)
@@ -326,6 +344,88 @@ def test_history_cache(test):
     test.finish()
 
 
+def test_hcache_page_type(test):
+    """History-cache entries of one block across page types and a shorter table.
+
+    The cache is keyed on the block, so an upper-page success at a late stage
+    shares its index with the lower page, whose table is shorter. The tag's
+    page type must make that a miss. A hit from a longer table of the same
+    page type (an older bank) is limited to the last stage, and the walk then
+    wraps to stage 0 with one decode per stage.
+    """
+    p = test.program
+    far = m.Stage(40, 0, 0, 0)
+    hard = m.Stage(0, 0, 0, 0)
+    soft = m.Stage(0, 3, 4, 3)
+    test.tables.retry[0] = [far, far, far, soft]
+    test.tables.retry[3] = [hard, soft]
+    test.setup(queues=[0, 1, 2])
+
+    p.comment("upper page succeeds at its last stage")
+    upper = test.run(test.new_job(0, 3, 0, FRESH))
+    assert (upper.status, upper.stage, upper.decodes) == (m.OK, 3, 4), status_text(upper)
+    test.send([upper])
+    p.add("WAIT_IDLE")
+
+    p.comment("lower page of the same block misses")
+    lower = test.new_job(1, 3, 3, FRESH, block_of=upper)
+    assert lower.desc.cache_index() == upper.desc.cache_index()
+    assert test.cache.lookup(lower.desc) is None
+    test.run(lower)
+    assert (lower.status, lower.stage, lower.decodes) == (m.OK, 0, 1), status_text(lower)
+    test.send([lower])
+    p.add("WAIT_IDLE")
+
+    p.comment("the lower page's entry is a miss for the upper page")
+    again = test.new_job(0, 3, 0, FRESH, block_of=upper)
+    assert test.cache.lookup(again.desc) is None
+    test.run(again)
+    assert again.decodes == 4, status_text(again)
+    test.send([again])
+    p.add("WAIT_IDLE")
+
+    p.comment("two jobs hold the old bank across a commit of a two-stage table")
+    held = [test.new_job(2, 3, 0, FRESH) for _ in range(2)]
+    for job in held:
+        p.add("HOLD", test.jobs.index(job))
+    test.send(held)
+    for job in held:
+        p.add("WAIT_READS", test.jobs.index(job), 1)
+    old_tables = test.tables.copy()
+    test.tables.retry[0] = [hard, far]
+    for addr, data in test.tables.banked_writes():
+        p.write(addr, data)
+    p.write(m.REG_COMMIT, 1)
+    p.read(m.REG_STATUS, 0x0, 0x2)
+    # COMMIT clears the cache before the held jobs end and write their entries
+    test.cache.clear()
+    for job in held:
+        m.run_job(job, old_tables, test.cache)
+        assert (job.status, job.stage) == (m.OK, 3), status_text(job)
+        p.add("RELEASE", test.jobs.index(job))
+    p.add("WAIT_IDLE")
+
+    p.comment("hit at stage 3 on a two-stage table: start at stage 1, wrap to 0")
+    wrapped = test.new_job(2, 3, 0, FRESH, block_of=held[0])
+    assert test.cache.lookup(wrapped.desc)[0] == 3
+    test.run(wrapped)
+    assert [r[0] for r in wrapped.runs] == [1, 0] and wrapped.status == m.OK, status_text(wrapped)
+    dead = test.new_job(2, 3, 0, DEAD, block_of=held[1])
+    assert test.cache.lookup(dead.desc)[0] == 3
+    test.run(dead)
+    assert [r[0] for r in dead.runs] == [1, 0] and dead.status == m.UNCORRECTABLE, status_text(dead)
+    test.send([wrapped, dead])
+    p.add("WAIT_IDLE")
+
+    p.comment("the failed walk cleared its entry")
+    cleared = test.new_job(2, 3, 0, FRESH, block_of=held[1])
+    assert test.cache.lookup(cleared.desc) is None
+    test.run(cleared)
+    test.send([cleared])
+    test.finish()
+    test.note = "; ".join(f"job {test.jobs.index(j)} runs {j.runs}" for j in (upper, lower, again, wrapped, dead))
+
+
 def status_text(job):
     return f"{m.STATUS_NAMES[job.status]} runs {job.runs}"
 
@@ -405,13 +505,14 @@ def test_sense_errors(test):
     p = test.program
     test.setup(queues=[0, 1, 12])
 
-    # one strobe answered twice and another never
-    dup = test.run(test.new_job(0, 0, 1, WORN, dup=(0, 5, 2)))
-    p.comment("duplicate strobe")
+    # one strobe answered with the index of a strobe the stage did not read
+    dup = test.run(test.new_job(0, 0, 1, WORN, dup=(0, 5, 7)))
+    p.comment("strobe not read in the stage")
     test.send([dup])
     p.add("WAIT_IDLE")
-    p.read(m.REG_ERR_COUNT, 1)
-    test.drain_log([(m.EV_SENSE_DUPLICATE, m.UNIT_ASSEMBLER)])
+    events = m.sense_events(dup)
+    p.read(m.REG_ERR_COUNT, len(events))
+    test.drain_log([(code, m.UNIT_ASSEMBLER) for code in events])
 
     # packets of the wrong length
     short = test.run(test.new_job(0, 0, 1, FRESH, malformed=(0, 3, 100)))
@@ -461,6 +562,80 @@ def test_sense_errors(test):
     test.finish()
 
 
+def one_copy(test, job, expect):
+    """Run one job with a packet copy alone, then check the copy's event."""
+    p = test.program
+    n = test.jobs.index(job)
+    events = m.sense_events(job)
+    assert events == [expect], (job.copy, events)
+    p.comment(f"job {n}: copy of run {job.copy[0]} strobe {job.copy[1]}, mode {job.copy[2]}")
+    test.send([job])
+    p.add("WAIT_IDLE")
+    if job.copy[2] == m.COPY_RELEASE:
+        p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+        p.add("COPY_SEND", n)
+    else:
+        p.add("WAIT_COPY", n)
+    p.add("CYCLES", 400)
+    test.logged += len(events)
+    p.read(m.REG_ERR_COUNT, test.logged)
+    test.drain_log([(code, m.UNIT_ASSEMBLER) for code in events])
+
+
+def walks_on(job):
+    return job.status == m.OK and len(job.runs) >= 2 and not job.runs[0][1]
+
+
+def test_sense_duplicate(test):
+    """A strobe answered twice in its stage, while a later read is held back."""
+    test.setup(queues=[0, 1, 2])
+    settings = [WORN, WORN_RETAINED, LONG_RETAINED]
+
+    # copy right after its original, with strobe 5 still in flight
+    early = test.job_where(0, 0, 1, [WORN], lambda j: j.status == m.OK)
+    early.copy, early.late = (0, 2, m.COPY_STAGE), (0, 5, 3000)
+    one_copy(test, early, m.EV_SENSE_DUPLICATE)
+
+    # copy of the hard read while the first stage decodes and fails
+    decoding = test.job_where(1, 0, 0, settings, walks_on)
+    decoding.copy = (0, 0, m.COPY_DECODE)
+    one_copy(test, decoding, m.EV_SENSE_DUPLICATE)
+
+    # copy in a later stage, with its last strobe held back
+    later = test.job_where(2, 0, 0, settings, walks_on)
+    later.copy, later.late = (1, 4, m.COPY_STAGE), (1, 6, 3000)
+    one_copy(test, later, m.EV_SENSE_DUPLICATE)
+
+    after = [test.run(test.new_job(n % 3, n % 8, n % 3, WORN)) for n in range(6)]
+    test.send(after)
+    test.finish()
+
+
+def test_sense_stale_copy(test):
+    """Copies that arrive after their stage has ended."""
+    test.setup(queues=[0, 1, 2])
+    settings = [WORN, WORN_RETAINED, LONG_RETAINED]
+
+    # first-stage copy held until the next stage has issued, whose last strobe is late
+    next_stage = test.job_where(0, 0, 0, settings, walks_on)
+    next_stage.copy, next_stage.late = (0, 0, m.COPY_NEXT_STAGE), (1, 6, 3000)
+    one_copy(test, next_stage, m.EV_SENSE_STALE)
+
+    # first-stage copy after the job has ended and its slot is free
+    ended = test.job_where(1, 0, 0, settings, walks_on)
+    ended.copy = (0, 0, m.COPY_RELEASE)
+    one_copy(test, ended, m.EV_SENSE_STALE)
+
+    # last-stage copy after the job has ended, no other stage in the slot since
+    last = test.job_where(2, 0, 1, [WORN], lambda j: j.status == m.OK and len(j.runs) == 1)
+    last.copy = (0, 3, m.COPY_RELEASE)
+    one_copy(test, last, m.sense_events(last)[0])
+
+    after = [test.run(test.new_job(n % 3, n % 8, n % 3, WORN)) for n in range(6)]
+    test.send(after)
+    test.finish()
+
+
 def test_reset_traffic(test):
     p = test.program
     test.setup(queues=[0, 1, 2, 3])
@@ -472,7 +647,12 @@ def test_reset_traffic(test):
     p.add("BP", 1)
     test.send(before)
     p.add("CYCLES", 9000)
+
+    # read commands held across the reset, every other port ready from the first cycle
+    p.add("RCMD_HOLD", 1)
     p.add("RESET", 6)
+    p.add("RESET_OFFERS", 3 + 5)
+    p.read(m.REG_ERR_COUNT, 0)
     p.add("BP", 0)
     test.setup(queues=[0, 1, 2, 3], enable=False)
     after = [test.run(test.new_job(n % 4, n % 8, n % 3, [FRESH, WORN, RETAINED][n % 3])) for n in range(16)]
@@ -480,6 +660,9 @@ def test_reset_traffic(test):
     test.send(after[:1])
     p.write(m.REG_CTRL, 1)
     p.add("DESC_FIRST")
+    p.add("RCMD_WAIT")
+    p.add("CYCLES", 200)
+    p.add("RCMD_HOLD", 0)
     p.add("BP", 1)
     test.send(after[1:])
     test.finish()
@@ -489,13 +672,25 @@ def test_random_init(test):
     test_smoke(test)
 
 
+USE_CASE_ITERATIONS = 8.0
+
+
 def test_throughput(test, count=48):
+    """3-bit soft reads whose model mean is eight iterations a decode.
+
+    A job takes the heavier of two wear settings while the model's mean so
+    far is below eight, so the workload's mean stays at eight for any count.
+    """
     queues = [0, 1, 2, 3]
     test.setup(queues=queues, ring_log2=6)
     iterations = []
     for n in range(count):
-        job = test.run(test.new_job(queues[n % 4], 2, 1, SOFT_EIGHT))
+        heavy = len(iterations) > 0 and np.mean(iterations) < USE_CASE_ITERATIONS
+        job = test.run(test.new_job(queues[n % 4], 2, 1, SOFT_NINE if heavy else SOFT_EIGHT))
         iterations += [r[2] for r in job.runs]
+    mean = float(np.mean(iterations))
+    decodes = len(iterations) / count
+    assert abs(mean - USE_CASE_ITERATIONS) < 0.25, mean
     p = test.program
     p.add("BP", 0)
     p.add("NAND", 20, 300)
@@ -503,9 +698,9 @@ def test_throughput(test, count=48):
     p.add("TP_START")
     test.send(test.jobs)
     p.add("WAIT_IDLE")
-    p.add("TP_STOP", ENGINES, 1000, 500)
+    p.add("TP_STOP", ENGINES, 1000, 500, round(100 * mean), round(100 * decodes))
     test.finish()
-    test.note = f"mean iterations per decode {np.mean(iterations):.2f}, decodes {len(iterations)}"
+    test.note = f"mean iterations per decode {mean:.2f}, decodes {len(iterations)}"
 
 
 # =============================================================================
@@ -721,6 +916,9 @@ TESTS = {
     "top_random_init": (test_random_init, 20),
     "top_throughput": (test_throughput, 21),
     "top_history_cache": (test_history_cache, 24),
+    "top_sense_duplicate": (test_sense_duplicate, 27),
+    "top_hcache_page_type": (test_hcache_page_type, 29),
+    "top_sense_stale_copy": (test_sense_stale_copy, 28),
     "top_cex_stage_drain": (test_cex_stage_drain, 35),
     "top_cex_sensing_upset": (test_cex_sensing_upset, 36),
     "top_cex_issue_upset": (test_cex_issue_upset, 37),

@@ -264,6 +264,7 @@ module tb_lsh_top;
   // ===========================================================================
 
   int edges_since_release;
+  int reset_offer_edges;
   bit enable_shadow;
   longint disable_cycle;
 
@@ -284,6 +285,19 @@ module tb_lsh_top;
     if (rst_n && edges_since_release >= 2 && !enable_shadow && cycle - disable_cycle > 2 &&
         s_axis_desc_tready)
       fail("s_axis_desc_tready is high while CTRL.ENABLE is clear");
+
+    // no transfer on any port in reset, whatever the other side offers
+    if (cycle >= 2 && (!rst_n || edges_since_release < 2) &&
+        ((s_axil_awvalid && s_axil_awready) || (s_axil_wvalid && s_axil_wready) ||
+         (s_axil_bvalid && s_axil_bready) || (s_axil_arvalid && s_axil_arready) ||
+         (s_axil_rvalid && s_axil_rready) || (s_axis_desc_tvalid && s_axis_desc_tready) ||
+         (m_axis_rcmd_tvalid && m_axis_rcmd_tready) ||
+         (s_axis_sense_tvalid && s_axis_sense_tready) || (m_axi_awvalid && m_axi_awready) ||
+         (m_axi_wvalid && m_axi_wready) || (m_axi_bvalid && m_axi_bready)))
+      fail("a port took a transfer in reset");
+    if (!rst_n && cycle >= 2 && s_axil_awvalid && s_axil_wvalid && s_axil_arvalid &&
+        s_axis_sense_tvalid)
+      reset_offer_edges <= reset_offer_edges + 1;
   end
 
   // ===========================================================================
@@ -587,6 +601,14 @@ module tb_lsh_top;
            job_stage[job],
            job_decodes[job]
            ));
+    // a stage that ran to its decode has every read back, copies aside
+    if ((status inside {0, 1, 2, 11}) && u_nand.job_outstanding[job] != 0)
+      fail($sformatf(
+           "job %0d ended with status %0d while %0d of its reads were still in flight",
+           job,
+           status,
+           u_nand.job_outstanding[job]
+           ));
     if (status != 3 && status != 7 && reads_seen[job] != job_reads[job])
       fail($sformatf(
            "job %0d issued %0d reads, the model walk has %0d", job, reads_seen[job], job_reads[job]
@@ -637,8 +659,25 @@ module tb_lsh_top;
     @(negedge clk);
     rst_n = 1'b0;
     enable_shadow <= 1'b0;
-    repeat (cycles) @(posedge clk);
+
+    // Host tasks in flight let go at the first edge in reset. The host and
+    // sense ports are offered a transfer at every later edge in reset.
+    @(posedge clk);
     #(CLOCK_PERIOD_NS / 4.0);
+    axil_busy = 1'b1;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid = 1'b1;
+    s_axil_arvalid = 1'b1;
+    probe_active = 1'b1;
+    probe_sense_tvalid = 1'b1;
+    repeat (cycles - 1) @(posedge clk);
+    #(CLOCK_PERIOD_NS / 4.0);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    probe_active = 1'b0;
+    probe_sense_tvalid = 1'b0;
+    axil_busy = 1'b0;
     rst_n = 1'b1;
     for (int j = 0; j < num_jobs; j++) data_bursts_open[j] = 0;
     for (int q = 0; q < 32; q++) queue_outstanding[q] = 0;
@@ -711,6 +750,8 @@ module tb_lsh_top;
     int a;
     int b;
     int c;
+    int d;
+    int e;
     logic [31:0] word;
     logic [31:0] mask;
     logic [31:0] data;
@@ -840,15 +881,18 @@ module tb_lsh_top;
         "TP_STOP": begin
           real block_rate;
           real engine_rate;
-          count = $sscanf(line, "TP_STOP %d %d %d", a, b, c);
+          count = $sscanf(line, "TP_STOP %d %d %d %d %d", a, b, c, d, e);
+          if (count != 5) $fatal(1, "%s line %0d: TP_STOP needs five numbers", path, line_number);
           throughput_cycles = last_record_cycle - u_desc.first_accept_cycle;
           block_rate = 4096.0 * ok_since_mark /
               (real'(throughput_cycles) * CLOCK_PERIOD_NS * 1.0e-9) / 1.0e6;
           engine_rate = block_rate / a;
           $display("throughput: %0d jobs OK in %0d cycles on %0d engines", ok_since_mark,
                    throughput_cycles, a);
-          $display("THROUGHPUT_MBPS %0.1f", block_rate);
-          $display("THROUGHPUT_PER_ENGINE_MBPS %0.1f", engine_rate);
+          $display("THROUGHPUT_MBPS %0.1f at a mean of %0.2f iterations a decode, %0.2f decodes a job (model)",
+                   block_rate, d / 100.0, e / 100.0);
+          $display("THROUGHPUT_PER_ENGINE_MBPS %0.1f at a mean of %0.2f iterations a decode",
+                   engine_rate, d / 100.0);
           if (block_rate < real'(b))
             fail($sformatf("block throughput %0.1f MB/s below %0d MB/s", block_rate, b));
           if (engine_rate < real'(c))
@@ -909,6 +953,24 @@ module tb_lsh_top;
           upset_request = 2;
           while (upset_request != 0) @(posedge clk);
         end
+        "COPY_SEND": begin
+          count = $sscanf(line, "COPY_SEND %d", a);
+          copy_release[a] = 1'b1;
+          while (copies_sent[a] == 0) @(posedge clk);
+        end
+        "WAIT_COPY": begin
+          count = $sscanf(line, "WAIT_COPY %d", a);
+          while (copies_sent[a] == 0) @(posedge clk);
+        end
+        "RCMD_WAIT": begin
+          while (!m_axis_rcmd_tvalid) @(posedge clk);
+        end
+        "RESET_OFFERS": begin
+          count = $sscanf(line, "RESET_OFFERS %d", a);
+          if (reset_offer_edges < a)
+            fail($sformatf("transfers offered at %0d edges in reset, expected %0d or more",
+                           reset_offer_edges, a));
+        end
         "RCMD_HOLD": begin
           count = $sscanf(line, "RCMD_HOLD %d", a);
           rcmd_hold = a != 0;
@@ -951,6 +1013,7 @@ module tb_lsh_top;
     enable_shadow = 1'b0;
     disable_cycle = 0;
     edges_since_release = 0;
+    reset_offer_edges = 0;
     errors = 0;
     completions = 0;
     required_sent = 0;
@@ -978,6 +1041,11 @@ module tb_lsh_top;
     run_program({vectors, "/program.txt"});
 
     repeat (200) @(posedge clk);
+    for (int j = 0; j < num_jobs; j++) begin
+      if (copy_mode[j] != COPY_NONE && job_sent[j] && !job_flags[j][FLAG_OPTIONAL] &&
+          copies_sent[j] == 0)
+        fail($sformatf("the packet copy of job %0d was never sent", j));
+    end
     if (errors == 0) begin
       $display("completions %0d, cycles %0d", completions, cycle);
       $display("TEST PASSED");

@@ -44,6 +44,13 @@ top_history_cache_TOP   := tb_lsh_top
 top_history_cache_ARGS  := +vectors=$(TOP_VECTORS)/top_history_cache +seed=24
 top_history_cache_DEPS  := $(TOP_VECTORS)/top_history_cache/program.txt
 
+# cache entries across page types and a shorter table
+TESTS += top_hcache_page_type
+top_hcache_page_type_FILES := dv/top/tb_lsh_top.f
+top_hcache_page_type_TOP   := tb_lsh_top
+top_hcache_page_type_ARGS  := +vectors=$(TOP_VECTORS)/top_hcache_page_type +seed=29
+top_hcache_page_type_DEPS  := $(TOP_VECTORS)/top_hcache_page_type/program.txt
+
 TESTS += top_intake_errors
 top_intake_errors_FILES := dv/top/tb_lsh_top.f
 top_intake_errors_TOP   := tb_lsh_top
@@ -67,6 +74,19 @@ top_sense_errors_FILES := dv/top/tb_lsh_top.f
 top_sense_errors_TOP   := tb_lsh_top
 top_sense_errors_ARGS  := +vectors=$(TOP_VECTORS)/top_sense_errors +seed=8
 top_sense_errors_DEPS  := $(TOP_VECTORS)/top_sense_errors/program.txt
+
+# packet copies within their stage and after it
+TESTS += top_sense_duplicate
+top_sense_duplicate_FILES := dv/top/tb_lsh_top.f
+top_sense_duplicate_TOP   := tb_lsh_top
+top_sense_duplicate_ARGS  := +vectors=$(TOP_VECTORS)/top_sense_duplicate +seed=27
+top_sense_duplicate_DEPS  := $(TOP_VECTORS)/top_sense_duplicate/program.txt
+
+TESTS += top_sense_stale_copy
+top_sense_stale_copy_FILES := dv/top/tb_lsh_top.f
+top_sense_stale_copy_TOP   := tb_lsh_top
+top_sense_stale_copy_ARGS  := +vectors=$(TOP_VECTORS)/top_sense_stale_copy +seed=28
+top_sense_stale_copy_DEPS  := $(TOP_VECTORS)/top_sense_stale_copy/program.txt
 
 TESTS += top_reset_traffic
 top_reset_traffic_FILES := dv/top/tb_lsh_top.f
