@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+# =============================================================================
+# lsh_upset_tests.py : traffic and upset lists of the control-upset tests
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lsh_system as m  # noqa: E402
+import lsh_top_tests as top  # noqa: E402
+
+# =============================================================================
+# Targets, shared with dv/topupset/lsh_topupset.sv
+# =============================================================================
+
+SLOT = 1
+ISSUE = 2
+ASSEMBLER = 3
+PEEK = 4
+ADMIT = 5
+DECODE = 6
+LOAD = 7
+STAGE = 8
+RECORDS = 9
+WRITER = 10
+QUEUE_PTR = 11
+QFIFO_PTR = 12
+
+# state bit of each one-hot FSM, bit 0 being its idle state
+SLOT_STATES = {"idle": 0, "start": 1, "issue": 2, "sense": 3, "queued": 4, "verdict": 5, "ended": 6}
+ISSUE_STATES = {"idle": 0, "table": 1, "expect": 2, "emit": 3}
+ASSEMBLER_STATES = {"head": 0, "body": 1}
+PEEK_STATES = {"idle": 0, "read": 1, "deliver": 2}
+ADMIT_STATES = {"idle": 0, "wait": 1, "pop": 2}
+DECODE_STATES = {"idle": 0, "run": 1, "drain": 2, "report": 3}
+LOAD_STATES = {"idle": 0, "read": 1, "tail": 2, "drain": 3}
+STAGE_STATES = {"free": 0, "fill": 1, "check": 2, "staged": 3, "drain": 4}
+RECORD_STATES = {"idle": 0, "held": 1, "flight": 2, "settle": 3}
+WRITER_STATES = {"idle": 0, "data": 1}
+
+# pointer copies of lsh_dup_ptrs
+POINTER_COPIES = {"wr_ptr_copy_a": 0, "wr_ptr_copy_b": 1, "rd_ptr_copy_a": 2, "rd_ptr_copy_b": 3, "count": 4}
+
+# a hold on this job index tells the upset module that the run has ended
+END_MARK_JOB = 2559
+
+DRAIN_INTERVAL = 2000
+CYCLES_PER_JOB = 1800
+
+
+# =============================================================================
+# Test builder
+# =============================================================================
+
+
+class UpsetTest(top.TopTest):
+    def __init__(self, name, seed):
+        super().__init__(name, seed)
+        self.upsets = []
+
+    def upset(self, target, state=0, index=0, sub=0, gap=1500):
+        self.upsets.append((target, index, sub, state, gap))
+
+    def walk(self, target, states, index=0, sub=0, gap=1500, busy_first=True):
+        """One upset per state, the busy states first and the idle state last."""
+        order = sorted(states.values(), key=lambda s: (s == 0, s)) if busy_first else sorted(states.values())
+        for state in order:
+            self.upset(target, state, index, sub, gap)
+
+    def run_traffic(self, count, queues, nand=(40, 800)):
+        p = self.program
+        self.setup(queues=queues, ring_log2=4)
+        top.mixed_jobs(self, count, queues)
+        p.add("BP", 1)
+        p.add("NAND", *nand)
+        p.add("LIMIT", 12)
+        self.send(self.jobs)
+        # the event log holds 16 entries, so it is read empty while the upsets run
+        for _ in range(count * CYCLES_PER_JOB // DRAIN_INTERVAL):
+            p.add("CYCLES", DRAIN_INTERVAL)
+            p.add("DRAIN")
+        p.add("WAIT_IDLE")
+        p.add("DRAIN")
+        p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+        p.read(m.REG_BANK_USE, 0)
+        # completions per queue; the failure and iteration counts move with CTRL_FAULT
+        for q, (done, _, _, _) in sorted(m.queue_counters(self.jobs).items()):
+            p.read(m.REG_QCOUNT + 16 * q, done)
+        p.add("HOLD", END_MARK_JOB)
+        self.finish(counters=False)
+
+    def write(self, out_dir):
+        super().write(out_dir)
+        with open(os.path.join(out_dir, "upsets.txt"), "w") as handle:
+            for target, index, sub, state, gap in self.upsets:
+                handle.write(f"{target} {index} {sub} {state} {gap}\n")
+            handle.write("-1 0 0 0 0\n")
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+
+def test_retry(test):
+    """Every slot phase, twice, and every state of the stage issue."""
+    for _ in range(2):
+        test.walk(SLOT, SLOT_STATES)
+    test.walk(ISSUE, ISSUE_STATES)
+    test.run_traffic(100, list(range(8)))
+
+
+def test_engine(test):
+    """Decode and load FSMs and the Q FIFO pointers of both engines."""
+    for engine in range(top.ENGINES):
+        test.walk(DECODE, DECODE_STATES, index=engine)
+        test.walk(LOAD, LOAD_STATES, index=engine)
+        for copy in POINTER_COPIES.values():
+            test.upset(QFIFO_PTR, 0, engine, copy)
+    test.run_traffic(90, list(range(8)))
+
+
+def test_front(test):
+    """Queue pointers, intake peek, scheduler admission and assembler."""
+    for queue in range(4):
+        for copy in POINTER_COPIES.values():
+            test.upset(QUEUE_PTR, 0, queue, copy, gap=400)
+    test.walk(PEEK, PEEK_STATES)
+    test.walk(ADMIT, ADMIT_STATES)
+    test.walk(ASSEMBLER, ASSEMBLER_STATES)
+    test.run_traffic(90, list(range(4)))
+
+
+def test_output(test):
+    """Staging buffers of both engines, record FSM and AXI writer."""
+    for engine in range(top.ENGINES):
+        for buffer in range(2):
+            test.walk(STAGE, STAGE_STATES, index=engine, sub=buffer)
+    test.walk(RECORDS, RECORD_STATES)
+    test.walk(WRITER, WRITER_STATES)
+    test.run_traffic(100, list(range(8)))
+
+
+TESTS = {
+    "topupset_retry": (test_retry, 41),
+    "topupset_engine": (test_engine, 42),
+    "topupset_front": (test_front, 43),
+    "topupset_output": (test_output, 44),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="write the vectors of one control-upset test")
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("out", help="output folder")
+    args = parser.parse_args(argv)
+    build, seed = TESTS[args.test]
+    test = UpsetTest(args.test, seed)
+    build(test)
+    test.write(args.out)
+    print(f"{args.test}: {len(test.jobs)} jobs, {len(test.upsets)} upsets")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,42 @@
+// =============================================================================
+// lsh_topupset_bind.sv : binds the upset module into lsh_top
+// =============================================================================
+
+bind lsh_top lsh_topupset u_topupset (
+    .clk                       (clk),
+    .rst_n                     (rst_n_sync),
+    .intake_regs_event_valid   (intake_regs_event_valid),
+    .intake_regs_event         (intake_regs_event),
+    .sched_regs_event_valid    (sched_regs_event_valid),
+    .sched_regs_event          (sched_regs_event),
+    .retry_regs_event_valid    (retry_regs_event_valid),
+    .retry_regs_event          (retry_regs_event),
+    .assembler_regs_event_valid(assembler_regs_event_valid),
+    .assembler_regs_event      (assembler_regs_event),
+    .cwbuf_regs_event_valid    (cwbuf_regs_event_valid),
+    .cwbuf_regs_event          (cwbuf_regs_event),
+    .engine_regs_event_valid   (engine_regs_event_valid),
+    .engine_regs_event         (engine_regs_event),
+    .output_regs_event_valid   (output_regs_event_valid),
+    .output_regs_event         (output_regs_event),
+    .engine_retry_result_valid (engine_retry_result_valid),
+    .retry_engine_result_ready (retry_engine_result_ready),
+    .engine_retry_result       (engine_retry_result),
+    .s_axil_araddr             (s_axil_araddr),
+    .s_axil_arvalid            (s_axil_arvalid),
+    .s_axil_arready            (s_axil_arready),
+    .s_axil_rdata              (s_axil_rdata),
+    .s_axil_rvalid             (s_axil_rvalid),
+    .s_axil_rready             (s_axil_rready),
+    .m_axis_rcmd_tdata         (m_axis_rcmd_tdata),
+    .m_axis_rcmd_tvalid        (m_axis_rcmd_tvalid),
+    .m_axis_rcmd_tready        (m_axis_rcmd_tready),
+    .m_axi_awaddr              (m_axi_awaddr),
+    .m_axi_awlen               (m_axi_awlen),
+    .m_axi_awvalid             (m_axi_awvalid),
+    .m_axi_awready             (m_axi_awready),
+    .m_axi_wdata               (m_axi_wdata),
+    .m_axi_wlast               (m_axi_wlast),
+    .m_axi_wvalid              (m_axi_wvalid),
+    .m_axi_wready              (m_axi_wready)
+);
