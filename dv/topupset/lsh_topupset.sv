@@ -79,7 +79,7 @@ module lsh_topupset
 
   localparam int MAX_UPSETS = 256;
   localparam int EVENT_WINDOW = 64;
-  localparam longint STATE_TIMEOUT = 64'd600_000;
+  localparam longint STATE_TIMEOUT = 64'd40_000;
   localparam int END_MARK_JOB = MAX_JOBS - 1;
   localparam logic [15:0] REG_ERRLOG = 16'h0060;
   localparam int CODE_CTRL_FAULT = 10;
@@ -104,6 +104,7 @@ module lsh_topupset
 
   // outcome of the last deposit
   int hit_slot;
+  int hit_job;
   int hit_hand;
   int hit_unit;
   int hit_code;
@@ -191,6 +192,7 @@ module lsh_topupset
     hit_slot = slot;
     hit_hand = hand;
     hit_cycle = cycle;
+    if (hand != HAND_JOB) hit_job = -1;
     request_target = 0;
   endfunction
 
@@ -210,6 +212,7 @@ module lsh_topupset
           if (request_state == 0) deposited(UNIT_RETRY, EV_FSM_ILLEGAL, s, HAND_NONE);
           else begin
             relax(job);
+            hit_job = job;
             deposited(UNIT_RETRY, EV_FSM_ILLEGAL, s, HAND_JOB);
           end
           break;
@@ -230,6 +233,7 @@ module lsh_topupset
         else begin
           job = slot_job(int'(u_retry.u_issue.issue_slot_q));
           relax(job);
+          hit_job = job;
           deposited(UNIT_RETRY, EV_FSM_ILLEGAL, -1, HAND_JOB);
         end
       end
@@ -245,7 +249,8 @@ module lsh_topupset
         u_assembler.state_q = 2'(illegal_of(8'(wanted), 2, request_zero));
         if (request_state == 0) deposited(UNIT_ASSEMBLER, EV_FSM_ILLEGAL, -1, HAND_NONE);
         else begin
-          relax(slot_job(int'(u_assembler.packet_jid_q.slot)));
+          hit_job = slot_job(int'(u_assembler.packet_jid_q.slot));
+          relax(hit_job);
           deposited(UNIT_ASSEMBLER, EV_FSM_ILLEGAL, -1, HAND_JOB);
         end
       end
@@ -457,7 +462,8 @@ module lsh_topupset
         fail($sformatf("%s: event names slot %0d, expected %0d", describe(k), event_slot,
                        hit_slot));
       done_count++;
-      $display("%0d: %s done, %0d jobs relaxed so far", hit_cycle, describe(k), relaxed_count);
+      $display("%0d: %s done, job in hand %0d, %0d jobs relaxed so far", hit_cycle, describe(k),
+               hit_job, relaxed_count);
       repeat (upset_gap[k]) @(posedge clk);
     end
   end
@@ -564,7 +570,10 @@ module lsh_topupset
   always @(posedge clk) begin
     int job;
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (rst_n && engine_retry_result_valid[e] && retry_engine_result_ready[e]) begin
+      // a fault, abort or parity result reports no decode
+      if (rst_n && engine_retry_result_valid[e] && retry_engine_result_ready[e] &&
+          !engine_retry_result[e].fault && !engine_retry_result[e].aborted &&
+          !engine_retry_result[e].parity_error) begin
         job = slot_job(int'(engine_retry_result[e].jid.slot));
         if (job >= 0) results_seen[job]++;
       end
@@ -616,7 +625,7 @@ module lsh_topupset
     if (job >= num_jobs || !job_flags[job][FLAG_EXPECTED] && !relaxed[job]) return;
     if (status == CODE_CTRL_FAULT) return;
     if (results_seen[job] != int'(record[48:44]))
-      fail($sformatf("job %0d: %0d decode results passed to the retry sequencer, record says %0d",
+      fail($sformatf("job %0d: %0d decodes reported to the retry sequencer, record says %0d",
                      job, results_seen[job], record[48:44]));
   endfunction
 

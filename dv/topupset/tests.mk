@@ -13,26 +13,26 @@ $(UPSET_VECTORS)/%/program.txt: $(UPSET_MODEL)
 TESTS += topupset_retry
 topupset_retry_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_retry_TOP   := tb_lsh_top
-topupset_retry_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_retry +seed=41
+topupset_retry_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_retry +seed=41 +watchdog=1500000
 topupset_retry_DEPS  := $(UPSET_VECTORS)/topupset_retry/program.txt
 
 # decode and load FSMs and Q FIFO pointers of both engines
 TESTS += topupset_engine
 topupset_engine_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_engine_TOP   := tb_lsh_top
-topupset_engine_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_engine +seed=42
+topupset_engine_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_engine +seed=42 +watchdog=1500000
 topupset_engine_DEPS  := $(UPSET_VECTORS)/topupset_engine/program.txt
 
 # queue pointers, intake peek, scheduler admission and assembler
 TESTS += topupset_front
 topupset_front_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_front_TOP   := tb_lsh_top
-topupset_front_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_front +seed=43
+topupset_front_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_front +seed=43 +watchdog=1500000
 topupset_front_DEPS  := $(UPSET_VECTORS)/topupset_front/program.txt
 
 # staging buffers, record FSM and AXI writer of the output
 TESTS += topupset_output
 topupset_output_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_output_TOP   := tb_lsh_top
-topupset_output_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_output +seed=44
+topupset_output_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_output +seed=44 +watchdog=1500000
 topupset_output_DEPS  := $(UPSET_VECTORS)/topupset_output/program.txt
