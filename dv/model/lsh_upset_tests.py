@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -30,7 +31,23 @@ QUEUE_PTR = 11
 QFIFO_PTR = 12
 
 # state bit of each one-hot FSM, bit 0 being its idle state
-SLOT_STATES = {"idle": 0, "start": 1, "issue": 2, "sense": 3, "queued": 4, "verdict": 5, "ended": 6}
+RETRY_PKG = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "retry", "lsh_retry_pkg.sv")
+
+
+def slot_phases():
+    """Every phase that the slot encoding names, read from its package."""
+    phases = {}
+    with open(RETRY_PKG) as handle:
+        for line in handle:
+            found = re.search(r"localparam logic \[PHASE_W-1:0\] PH_(\w+) = \d+'b([01]+);", line)
+            if found:
+                phases[found.group(1).lower()] = found.group(2)[::-1].index("1")
+    if "idle" not in phases or phases["idle"] != 0:
+        raise ValueError("no idle phase in bit 0 of " + RETRY_PKG)
+    return phases
+
+
+SLOT_STATES = slot_phases()
 ISSUE_STATES = {"idle": 0, "table": 1, "expect": 2, "emit": 3}
 ASSEMBLER_STATES = {"head": 0, "body": 1}
 PEEK_STATES = {"idle": 0, "read": 1, "deliver": 2}
@@ -115,12 +132,16 @@ def test_retry(test):
 
 def test_engine(test):
     """Decode and load FSMs and the Q FIFO pointers of both engines."""
+    busy_loads = {name: state for name, state in LOAD_STATES.items() if name != "drain"}
     for engine in range(top.ENGINES):
         test.walk(DECODE, DECODE_STATES, index=engine)
-        test.walk(LOAD, LOAD_STATES, index=engine)
+        test.walk(LOAD, busy_loads, index=engine)
         for copy in POINTER_COPIES.values():
             test.upset(QFIFO_PTR, 0, engine, copy)
-    test.run_traffic(90, list(range(8)))
+    # the load drain state was not seen under this traffic, so it waits until last
+    for engine in range(top.ENGINES):
+        test.upset(LOAD, LOAD_STATES["drain"], engine)
+    test.run_traffic(110, list(range(8)))
 
 
 def test_front(test):

@@ -76,6 +76,7 @@ module lsh_topupset
   localparam int HAND_NONE = 0;
   localparam int HAND_JOB = 1;
   localparam int HAND_ALL = 2;
+  localparam int HAND_ENGINE = 3;
 
   localparam int MAX_UPSETS = 256;
   localparam int EVENT_WINDOW = 64;
@@ -114,6 +115,8 @@ module lsh_topupset
   int fault_records;
   int relaxed_count;
   bit relaxed[MAX_JOBS];
+  int hand_count[MAX_JOBS];
+  bit engine_armed[NUM_ENGINES];
   int original_flags[MAX_JOBS];
   bit record_checked[MAX_JOBS];
   int results_seen[MAX_JOBS];
@@ -164,7 +167,9 @@ module lsh_topupset
   // The testbench skips its exact record check for a relaxed job, and this
   // module then accepts either the model's record or CTRL_FAULT.
   function automatic void relax(int job);
-    if (job < 0 || relaxed[job]) return;
+    if (job < 0) return;
+    hand_count[job]++;
+    if (relaxed[job]) return;
     relaxed[job] = 1'b1;
     relaxed_count++;
     original_flags[job] = job_flags[job];
@@ -198,16 +203,16 @@ module lsh_topupset
 
   // retry slot phase
   always @(negedge clk) begin
-    logic [6:0] wanted;
-    logic [6:0] value;
+    logic [lsh_retry_pkg::PHASE_W-1:0] wanted;
+    logic [lsh_retry_pkg::PHASE_W-1:0] value;
     int job;
     if (rst_n && request_target == T_SLOT) begin
-      wanted = 7'd1 << request_state;
+      wanted = 1 << request_state;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         job = slot_job(s);
         if (u_retry.slot_q[s].phase == wanted && (request_state == 0 || (job >= 0 && !relaxed[job])))
         begin
-          value = 7'(illegal_of(8'(wanted), 7, request_zero));
+          value = lsh_retry_pkg::PHASE_W'(illegal_of(8'(wanted), lsh_retry_pkg::PHASE_W, request_zero));
           u_retry.slot_q[s].phase = value;
           if (request_state == 0) deposited(UNIT_RETRY, EV_FSM_ILLEGAL, s, HAND_NONE);
           else begin
@@ -313,28 +318,28 @@ module lsh_topupset
       logic [4:0] wanted;
       logic [4:0] value;
       int hand;
-      hand = request_state == 0 ? HAND_NONE : HAND_ALL;
+      hand = request_state == 0 ? HAND_NONE : HAND_ENGINE;
       wanted = 5'd1 << request_state;
       if (rst_n && request_index == e && request_target == T_DECODE &&
           4'(g_engine[e].g_built.u_engine.u_ctrl.dec_state_q) == wanted[3:0]) begin
         value = 5'(illegal_of(8'(wanted), 4, request_zero));
         for (int b = 0; b < 4; b++) g_engine[e].g_built.u_engine.u_ctrl.dec_state_q[b] = value[b];
-        if (hand == HAND_ALL) relax_in_flight();
+        engine_armed[e] = hand == HAND_ENGINE;
         deposited(UNIT_ENGINE0 + e, EV_FSM_ILLEGAL, -1, hand);
       end
       if (rst_n && request_index == e && request_target == T_LOAD &&
           4'(g_engine[e].g_built.u_engine.u_llrmap.state_q) == wanted[3:0]) begin
         value = 5'(illegal_of(8'(wanted), 4, request_zero));
         for (int b = 0; b < 4; b++) g_engine[e].g_built.u_engine.u_llrmap.state_q[b] = value[b];
-        if (hand == HAND_ALL) relax_in_flight();
+        engine_armed[e] = hand == HAND_ENGINE;
         deposited(UNIT_ENGINE0 + e, EV_FSM_ILLEGAL, -1, hand);
       end
       if (rst_n && request_index == e && request_target == T_STAGE &&
           5'(u_output.g_stage[e].u_stage.buf_state_q[request_sub]) == wanted) begin
         value = 5'(illegal_of(8'(wanted), 5, request_zero));
         for (int b = 0; b < 5; b++) u_output.g_stage[e].u_stage.buf_state_q[request_sub][b] = value[b];
-        if (hand == HAND_ALL) relax_in_flight();
-        deposited(UNIT_OUTPUT, EV_FSM_ILLEGAL, -1, hand);
+        if (hand != HAND_NONE) relax_in_flight();
+        deposited(UNIT_OUTPUT, EV_FSM_ILLEGAL, -1, hand == HAND_NONE ? HAND_NONE : HAND_ALL);
       end
     end
   end
@@ -426,8 +431,10 @@ module lsh_topupset
     fault_records = 0;
     relaxed_count = 0;
     awaiting_event = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) engine_armed[e] = 1'b0;
     for (int j = 0; j < MAX_JOBS; j++) begin
       relaxed[j] = 1'b0;
+      hand_count[j] = 0;
       record_checked[j] = 1'b0;
       results_seen[j] = 0;
       decodes_at_hard_read[j] = -1;
@@ -462,6 +469,8 @@ module lsh_topupset
         fail($sformatf("%s: event names slot %0d, expected %0d", describe(k), event_slot,
                        hit_slot));
       done_count++;
+      if (hit_hand == HAND_ENGINE && engine_armed[upset_index[k]])
+        $display("%0d: no fault result yet from engine %0d", cycle, upset_index[k]);
       $display("%0d: %s done, job in hand %0d, %0d jobs relaxed so far", hit_cycle, describe(k),
                hit_job, relaxed_count);
       repeat (upset_gap[k]) @(posedge clk);
@@ -567,9 +576,23 @@ module lsh_topupset
     end
   end
 
+  // The engine reports a fault on its job in hand with the decode result, so
+  // after an engine upset that job is the one the next fault result names.
   always @(posedge clk) begin
     int job;
     for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (rst_n && engine_retry_result_valid[e] && retry_engine_result_ready[e] &&
+          engine_retry_result[e].fault) begin
+        job = slot_job(int'(engine_retry_result[e].jid.slot));
+        if (!engine_armed[e])
+          fail($sformatf("engine %0d reports a fault for slot %0d with no upset pending", e,
+                         engine_retry_result[e].jid.slot));
+        else begin
+          $display("%0d: engine %0d reports a fault for job %0d", cycle, e, job);
+          relax(job);
+          engine_armed[e] = 1'b0;
+        end
+      end
       // a fault, abort or parity result reports no decode
       if (rst_n && engine_retry_result_valid[e] && retry_engine_result_ready[e] &&
           !engine_retry_result[e].fault && !engine_retry_result[e].aborted &&
@@ -603,7 +626,10 @@ module lsh_topupset
     if (!original_flags[job][FLAG_EXPECTED]) return;
     if (status == CODE_CTRL_FAULT) begin
       fault_records++;
-      $display("%0d: job %0d ended CTRL_FAULT after an upset", cycle, job);
+      $display("%0d: job %0d ended CTRL_FAULT, in hand of %0d upsets", cycle, job,
+               hand_count[job]);
+      if (hand_count[job] < 2)
+        fail($sformatf("job %0d ended CTRL_FAULT after a single fault", job));
       return;
     end
     if (status != job_status[job] || int'(record[37:32]) != job_iters[job] ||
