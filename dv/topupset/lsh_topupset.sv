@@ -82,6 +82,7 @@ module lsh_topupset
   localparam int EVENT_WINDOW = 64;
   localparam longint STATE_TIMEOUT = 64'd40_000;
   localparam int END_MARK_JOB = MAX_JOBS - 1;
+  localparam longint REUSE_CYCLES = 64'd200;
   localparam logic [15:0] REG_ERRLOG = 16'h0060;
   localparam int CODE_CTRL_FAULT = 10;
 
@@ -101,6 +102,7 @@ module lsh_topupset
   int request_index;
   int request_sub;
   int request_state;
+  longint request_cycle;
   bit request_zero;
 
   // outcome of the last deposit
@@ -210,8 +212,9 @@ module lsh_topupset
       wanted = 1 << request_state;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         job = slot_job(s);
-        if (u_retry.slot_q[s].phase == wanted && (request_state == 0 || (job >= 0 && !relaxed[job])))
-        begin
+        // a job already upset is taken only when no other slot shows the phase
+        if (u_retry.slot_q[s].phase == wanted && (request_state == 0 || (job >= 0 &&
+            (!relaxed[job] || cycle - request_cycle > REUSE_CYCLES)))) begin
           value = lsh_retry_pkg::PHASE_W'(illegal_of(8'(wanted), lsh_retry_pkg::PHASE_W, request_zero));
           u_retry.slot_q[s].phase = value;
           if (request_state == 0) deposited(UNIT_RETRY, EV_FSM_ILLEGAL, s, HAND_NONE);
@@ -451,6 +454,7 @@ module lsh_topupset
       request_zero = upset_state[k] == 0 && upset_target[k] != T_QUEUE_PTR &&
           upset_target[k] != T_QFIFO_PTR;
       event_seen = 1'b0;
+      request_cycle = cycle;
       request_target = upset_target[k];
       deadline = cycle + STATE_TIMEOUT;
       while (request_target != 0 && cycle < deadline) @(posedge clk);
