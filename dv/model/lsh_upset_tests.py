@@ -125,12 +125,12 @@ class UpsetTest(top.TopTest):
 def test_retry(test):
     """Every slot phase, twice, and every state of the stage issue."""
     # A slot recovers only after an upset, so its recovery phase is upset
-    # straight after a sensing slot is, as a second fault on that job.
+    # straight after a queued slot is, as a second fault on that job.
     recover = SLOT_STATES.get("recover")
     others = {name: state for name, state in SLOT_STATES.items() if name != "recover"}
     for _ in range(2):
         for state in sorted(others.values(), key=lambda s: (s == 0, s)):
-            if state == SLOT_STATES["sense"] and recover is not None:
+            if state == SLOT_STATES["queued"] and recover is not None:
                 test.upset(SLOT, state, gap=0)
                 test.upset(SLOT, recover)
             else:

@@ -103,6 +103,7 @@ module lsh_topupset
   int request_sub;
   int request_state;
   longint request_cycle;
+  bit request_reuse;
   bit request_zero;
 
   // outcome of the last deposit
@@ -212,9 +213,10 @@ module lsh_topupset
       wanted = 1 << request_state;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         job = slot_job(s);
-        // a job already upset is taken only when no other slot shows the phase
+        // A job already upset is taken only after a wait, or at once when the
+        // upset follows another one without a gap.
         if (u_retry.slot_q[s].phase == wanted && (request_state == 0 || (job >= 0 &&
-            (!relaxed[job] || cycle - request_cycle > REUSE_CYCLES)))) begin
+            (!relaxed[job] || request_reuse || cycle - request_cycle > REUSE_CYCLES)))) begin
           value = lsh_retry_pkg::PHASE_W'(illegal_of(8'(wanted), lsh_retry_pkg::PHASE_W, request_zero));
           u_retry.slot_q[s].phase = value;
           if (request_state == 0) deposited(UNIT_RETRY, EV_FSM_ILLEGAL, s, HAND_NONE);
@@ -455,6 +457,7 @@ module lsh_topupset
           upset_target[k] != T_QFIFO_PTR;
       event_seen = 1'b0;
       request_cycle = cycle;
+      request_reuse = k > 0 && upset_gap[k-1] == 0;
       request_target = upset_target[k];
       deadline = cycle + STATE_TIMEOUT;
       while (request_target != 0 && cycle < deadline) @(posedge clk);
@@ -464,7 +467,8 @@ module lsh_topupset
         continue;
       end
       awaiting_event = 1'b1;
-      repeat (EVENT_WINDOW) @(posedge clk);
+      for (int wait_cycles = 0; wait_cycles < EVENT_WINDOW && !event_seen; wait_cycles++)
+        @(posedge clk);
       awaiting_event = 1'b0;
       if (!event_seen)
         fail($sformatf("%s at cycle %0d: no event %0d from unit %0d", describe(k), hit_cycle,
