@@ -34,8 +34,11 @@ lint:
 # Tests
 # =============================================================================
 
+# Every Verilator build counts line, branch and cover-point hits, and every
+# run writes its own data file beside its result for make coverage
+VERILATOR_COVERAGE ?= --coverage-line --coverage-user
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --x-assign unique --x-initial unique -j 4 -O2
+                 --x-assign unique --x-initial unique -j 4 -O2 $(VERILATOR_COVERAGE)
 
 RUN_RESULTS := $(RESULTS)/models.python \
                $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(RESULTS)/$(t).$(s)))
@@ -71,10 +74,23 @@ $(BUILD)/vbin/%/sim: FORCE
 
 $(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
 	@mkdir -p $(@D)
+	@rm -f $@.dat
 	@if [ -x $(call VBIN,$*)/sim ] && $(call VBIN,$*)/sim +verilator+seed+$(SEED) \
-	      +verilator+rand+reset+2 $($*_ARGS) > $@.log 2>&1 \
+	      +verilator+rand+reset+2 +verilator+coverage+file+$@.dat $($*_ARGS) > $@.log 2>&1 \
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* verilator: $$(cat $@)"
+
+# =============================================================================
+# Coverage of the last make test, from its Verilator runs
+# =============================================================================
+
+.PHONY: coverage
+
+COVERAGE_RESULTS := $(foreach t,$(TESTS),$(RESULTS)/$(t).verilator)
+
+coverage:
+	$(PYTHON) dv/coverage/coverage.py --work-dir $(BUILD)/coverage --top-f $(TOP_F) \
+	  --exclusions dv/coverage/exclusions.txt $(COVERAGE_RESULTS)
 
 # Decoding accuracy of the bit-exact model against the floating-point bar
 accuracy:

@@ -20,6 +20,7 @@ rtl/output/lsh_output_checker.sv
 rtl/output/lsh_axi_writer_checker.sv
 rtl/output/lsh_output_fifo_checker.sv
 dv/output/lsh_output_bind.sv
+-f dv/coverage/top_cover.f
 dv/top/lsh_tb_pkg.sv
 dv/top/lsh_desc_bfm.sv
 dv/top/lsh_nand_bfm.sv

@@ -22,6 +22,7 @@ rtl/output/lsh_output_fifo_checker.sv
 dv/output/lsh_output_bind.sv
 rtl/top/lsh_top_checker.sv
 dv/topcfg/lsh_topcfg_bind.sv
+-f dv/coverage/top_cover.f
 dv/top/lsh_tb_pkg.sv
 dv/top/lsh_desc_bfm.sv
 dv/top/lsh_nand_bfm.sv

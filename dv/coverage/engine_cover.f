@@ -1,0 +1,2 @@
+dv/coverage/lsh_engine_cover.sv
+dv/coverage/lsh_engine_cover_bind.sv

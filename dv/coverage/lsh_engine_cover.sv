@@ -1,0 +1,64 @@
+// =============================================================================
+// lsh_engine_cover.sv : decoder cover points, bound into every engine
+// =============================================================================
+
+module lsh_engine_cover
+  import lsh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // schedule reads and decode ends
+    input logic              sched_read_valid,
+    input logic [BAND_W-1:0] sched_read_band,
+    input logic              decode_end,
+    input logic              decode_converged,
+    input logic              decode_abort,
+    input logic [ITER_W-1:0] decode_iteration,
+    input logic [ITER_W-1:0] decode_cap,
+
+    // interlock
+    input logic lock_run,
+    input logic lock_flush,
+    input logic lock_pair_valid,
+    input logic lock_hazard_a,
+    input logic lock_hazard_b,
+
+    // channel-value load
+    input logic                              load_done_valid,
+    input logic [NUM_BINS-1:0][   LLR_W-1:0] load_llr,
+    input logic [NUM_BINS-1:0][  HIST_W-1:0] load_histogram
+);
+
+  logic all_erased;
+
+  // every bin that occurs in the codeword maps to a zero channel value
+  always_comb begin
+    all_erased = 1'b1;
+    for (int bin = 0; bin < NUM_BINS; bin++) begin
+      if (load_histogram[bin] != '0 && load_llr[bin] != '0) begin
+        all_erased = 1'b0;
+      end
+    end
+  end
+
+  covergroup cg_engine_band @(posedge clk);
+    cp_band: coverpoint sched_read_band iff (rst_n && sched_read_valid) {
+      bins band[] = {[0 : NUM_BANDS - 1]};
+    }
+  endgroup
+
+  cg_engine_band u_cg_band = new();
+
+  c_converged_on_cap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decode_end && decode_converged && !decode_abort && decode_iteration == decode_cap);
+
+  c_all_erasure_load :
+  cover property (@(posedge clk) disable iff (!rst_n) load_done_valid && all_erased);
+
+  c_interlock_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    lock_run && !lock_flush && lock_pair_valid && (lock_hazard_a || lock_hazard_b));
+
+endmodule

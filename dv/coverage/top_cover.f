@@ -1,0 +1,3 @@
+-f dv/coverage/engine_cover.f
+dv/top/lsh_top_cover.sv
+dv/top/lsh_top_cover_bind.sv
