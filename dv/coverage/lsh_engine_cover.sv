@@ -4,18 +4,19 @@
 
 module lsh_engine_cover
   import lsh_pkg::*;
+  import lsh_dec_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // schedule reads and decode ends
-    input logic              sched_read_valid,
-    input logic [BAND_W-1:0] sched_read_band,
-    input logic              decode_end,
-    input logic              decode_converged,
-    input logic              decode_abort,
-    input logic [ITER_W-1:0] decode_iteration,
-    input logic [ITER_W-1:0] decode_cap,
+    input logic                    sched_read_valid,
+    input logic [SCHED_ADDR_W-1:0] sched_read_address,
+    input logic                    decode_end,
+    input logic                    decode_converged,
+    input logic                    decode_abort,
+    input logic [      ITER_W-1:0] decode_iteration,
+    input logic [      ITER_W-1:0] decode_cap,
 
     // interlock
     input logic lock_run,
@@ -43,7 +44,7 @@ module lsh_engine_cover
   end
 
   covergroup cg_engine_band @(posedge clk);
-    cp_band: coverpoint sched_read_band iff (rst_n && sched_read_valid) {
+    cp_band: coverpoint sched_read_address[BAND_W-1:0] iff (rst_n && sched_read_valid) {
       bins band[] = {[0 : NUM_BANDS - 1]};
     }
   endgroup

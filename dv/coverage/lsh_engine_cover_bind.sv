@@ -5,8 +5,8 @@
 bind lsh_engine lsh_engine_cover u_lsh_engine_cover (
     .clk             (clk),
     .rst_n           (rst_n),
-    .sched_read_valid(u_ctrl.ctrl_tables_sched_ren),
-    .sched_read_band (u_ctrl.ctrl_tables_sched_raddr[BAND_W-1:0]),
+    .sched_read_valid  (u_ctrl.ctrl_tables_sched_ren),
+    .sched_read_address(u_ctrl.ctrl_tables_sched_raddr),
     .decode_end      (u_ctrl.end_decode),
     .decode_converged(u_ctrl.end_converged),
     .decode_abort    (u_ctrl.end_abort),
