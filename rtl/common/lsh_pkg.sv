@@ -8,11 +8,18 @@ package lsh_pkg;
   // Block sizes
   // ===========================================================================
 
+`ifdef LSH_SMALL_SIZES
+  // reduced sizes for the formal proofs
+  localparam int NUM_QUEUES = 4;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int NUM_SLOTS = 4;
+`else
   localparam int NUM_QUEUES = 32;
-  localparam int QUEUE_W = $clog2(NUM_QUEUES);
   localparam int QUEUE_DEPTH = 16;
-  localparam int QDEPTH_W = $clog2(QUEUE_DEPTH);
   localparam int NUM_SLOTS = 32;
+`endif
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int QDEPTH_W = $clog2(QUEUE_DEPTH);
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int SLOT_CNT_W = SLOT_W + 1;
   localparam int EPOCH_W = 3;
