@@ -1,11 +1,17 @@
 # =============================================================================
-# flow.mk : simulator, synthesis and elaboration commands
+# flow.mk : simulator, synthesis, layout and equivalence commands
 # =============================================================================
 
 POPPY   ?= poppy
 GATESYN ?= gatesyn
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+
+# Threads of synthesis, the router and equivalence
+FLOW_THREADS ?= 3
 
 MACRO_MODELS = $(shell sed -e 's/\#.*//' rtl/macros/macros_sim.f 2>/dev/null)
+MACRO_NAMES  = $(basename $(notdir $(MACRO_MODELS)))
 
 # Main simulator: $(1) file list, $(2) top, $(3) plusargs, $(4) module
 # started from a random two-state value
@@ -24,16 +30,83 @@ ELAB_RUN = $(GATESYN) lint --top $(2) --rules chip --no-latches \
            || { tail -n 40 $(3)/elab.log; exit 1; }; \
            tail -n 5 $(3)/elab.log
 
+# =============================================================================
+# Synthesis
+# =============================================================================
+
 # Slow-corner cell libraries, macros last because the first sets the time unit
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SLOW_LIBS = $(foreach g,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
-              OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
-              SEQ_RVT_SS_nldm_220123.lib,$(ASAP7_LIB_DIR)/asap7sc7p5t_$(g))
-MACRO_LIBS = $(foreach m,$(basename $(notdir $(MACRO_MODELS))),$(ASAP7_LIB_DIR)/$(m).lib)
+ASAP7_LEF_DIR = $(FLOW_HOME)/platforms/asap7/lef
+SLOW_LIBS  = $(foreach g,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+               OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+               SEQ_RVT_SS_nldm_220123.lib,$(ASAP7_LIB_DIR)/asap7sc7p5t_$(g))
+MACRO_LIBS = $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(m).lib)
 
-# $(1) file list, $(2) top, $(3) output folder
+# $(1) file list, $(2) top, $(3) output folder, $(4) top parameters as
+# NAME=VALUE, $(5) more options
 SYNTH_RUN = $(GATESYN) --top $(2) $(foreach l,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(l)) \
-            $(foreach m,$(basename $(notdir $(MACRO_MODELS))),--blackbox $(m)) \
-            --sdc syn/lsh_top.sdc --threads $(shell nproc) --same-polarity \
-            -o $(3)/$(2).v $(MACRO_MODELS) -f $(1) > $(3)/synth.log 2>&1 \
-            || { tail -n 40 $(3)/synth.log; exit 1; }
+            $(foreach m,$(MACRO_NAMES),--blackbox $(m)) $(foreach p,$(4),-G $(p)) \
+            --sdc syn/lsh_top.sdc --threads $(FLOW_THREADS) --same-polarity \
+            --stat $(3)/stat.txt $(5) -o $(3)/$(2).v $(MACRO_MODELS) -f $(1) \
+            > $(3)/synth.log 2>&1 || { tail -n 40 $(3)/synth.log; exit 1; }
+
+# Figures of a synthesis run: $(1) output folder, $(2) top, $(3) units as
+# name=instance path
+SYNTH_REPORT = $(PYTHON) tools/synth_report.py --log $(1)/synth.log --netlist $(1)/$(2).v \
+               --top $(2) $(foreach l,$(SLOW_LIBS),--lib $(l)) --lef-dir $(ASAP7_LEF_DIR) \
+               --macros $(MACRO_NAMES) $(foreach u,$(3),--unit '$(u)')
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# Stock OpenROAD-flow-scripts with the router as its OpenROAD. The netlist
+# and SDC are laid in as the flow's own synthesis results, and -o keeps the
+# flow from synthesizing again.
+# $(1) unit, $(2) work folder, $(3) top module, $(4) netlist
+PNR_RESULTS = $(2)/results/asap7/$(1)/base
+PNR_RUN = mkdir -p $(PNR_RESULTS) && cp $(4) $(PNR_RESULTS)/1_2_yosys.v \
+          && cp syn/lsh_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc \
+          && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(2) \
+             DESIGN_NAME=$(3) DESIGN_NICKNAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(4)) \
+             OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(FLOW_THREADS) \
+             -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+             > $(2)/flow.log 2>&1
+
+# =============================================================================
+# Equivalence
+# =============================================================================
+
+# The routed netlist against a reference of the RTL, macros compared at
+# their pins. The checker refuses inputs in its working folder, so they lie
+# one folder below it, and only exit 0 passes.
+# $(1) file list, $(2) top, $(3) top parameters, $(4) routed netlist,
+# $(5) synthesis stages folder, $(6) working folder
+EQUIV_BUDGET_S ?= 3600
+EQUIV_RUN = rm -rf $(6) && mkdir -p $(6)/in \
+            && cp $(4) $(6)/in/routed.v && cp -r $(5) $(6)/in/stages \
+            && $(GATESYN) ref --top $(2) $(foreach l,$(SLOW_LIBS),--lib $(l)) \
+               $(foreach m,$(MACRO_NAMES),--blackbox $(m)) $(foreach p,$(3),-G $(p)) \
+               -o $(6)/in/ref.v --findings $(6)/in/findings.txt $(MACRO_MODELS) -f $(1) \
+               > $(6)/ref.log 2>&1 \
+            && { echo "input_paths:"; \
+                 echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+                 echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+                 echo "verilog_design1_top: '$(2)'"; \
+                 echo "verilog_design2_top: '$(2)'"; \
+                 echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(foreach l,$(SLOW_LIBS),'$(l)')))]"; \
+                 echo "mode: replace"; \
+                 echo "golden_x: free"; \
+                 echo "coarse_cells: true"; \
+                 echo "clock: ['clk']"; \
+                 echo "hints: ['in/stages']"; \
+                 echo "threads: $(FLOW_THREADS)"; \
+                 echo "budget_wall_s: $(EQUIV_BUDGET_S)"; \
+                 echo "report_json: report.json"; } > $(6)/job.yaml \
+            && cd $(6) && $(EQCHECK) --config job.yaml > equiv.log 2>&1; \
+            status=$$?; echo "equivalence exit $$status" > $(6)/result; exit $$status
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
