@@ -14,7 +14,7 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab sim mutants model synth accuracy clean FORCE
+.PHONY: all lint test elab sim mutants model synth pnr gate accuracy clean FORCE
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -101,13 +101,73 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_RUN,$(TOP_F),lsh_top,$(BUILD)/elab)
 
-SYNTH_TOP ?= lsh_top
-SYNTH_F   ?= $(TOP_F)
+SYNTH_TOP    ?= lsh_top
+SYNTH_F      ?= $(TOP_F)
+SYNTH_PARAMS ?=
+
+# Units of the block by instance path, for the flop and macro split
+SYNTH_UNITS := regs=u_regs intake=u_intake sched=u_sched retry=u_retry \
+               assembler=u_assembler cwbuf=u_cwbuf engine0=g_engine[0] \
+               engine1=g_engine[1] output=u_output
 
 synth:
 	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
-	$(call SYNTH_RUN,$(SYNTH_F),$(SYNTH_TOP),$(BUILD)/synth/$(SYNTH_TOP))
-	@grep -i -E 'slack|period|cells|area' $(BUILD)/synth/$(SYNTH_TOP)/synth.log | tail -n 12
+	$(call SYNTH_RUN,$(SYNTH_F),$(SYNTH_TOP),$(BUILD)/synth/$(SYNTH_TOP),$(SYNTH_PARAMS))
+	@$(call SYNTH_REPORT,$(BUILD)/synth/$(SYNTH_TOP),$(SYNTH_TOP),$(if $(filter lsh_top,$(SYNTH_TOP)),$(SYNTH_UNITS)))
+
+# =============================================================================
+# Place and route, unit by unit (outside CI)
+# =============================================================================
+
+# Each unit under 40,000 cells runs whole. The engine runs as its own units,
+# and its datapath with LANES cut from 256 to 32, as PNR_<unit> gives: the
+# top module, then its parameters.
+PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
+             engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath
+
+PNR_intake          := lsh_intake
+PNR_sched           := lsh_sched
+PNR_retry           := lsh_retry
+PNR_assembler       := lsh_assembler
+PNR_cwbuf           := lsh_cwbuf
+PNR_output          := lsh_output
+PNR_regs            := lsh_regs
+PNR_engine_ctrl     := lsh_dec_ctrl
+PNR_engine_tables   := lsh_dec_tables
+PNR_engine_llrmap   := lsh_llrmap LANES=32
+PNR_engine_unload   := lsh_dec_unload LANES=32
+PNR_engine_datapath := lsh_dec_datapath LANES=32
+
+PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
+PNR_TOP   = $(firstword $(PNR_$(1)))
+PNR_PARAM = $(wordlist 2,9,$(PNR_$(1)))
+
+pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/done)
+	$(PYTHON) pnr/check_reports.py $(foreach u,$(PNR_UNITS),$(call PNR_DIR,$(u)))
+
+# A unit's steps run on when one fails, and check_reports.py judges them all
+$(BUILD)/pnr/%/done: FORCE
+	@rm -rf $(call PNR_DIR,$*) && mkdir -p $(call PNR_DIR,$*)/synth
+	$(call SYNTH_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_DIR,$*)/synth,$(call PNR_PARAM,$*),--stages $(call PNR_DIR,$*)/synth/stages)
+	@date +%s > $(call PNR_DIR,$*)/start
+	-$(call PNR_RUN,$*,$(call PNR_DIR,$*),$(call PNR_TOP,$*),$(call PNR_DIR,$*)/synth/$(call PNR_TOP,$*).v); \
+	  echo $$? > $(call PNR_DIR,$*)/layout.status
+	@echo $$(( $$(date +%s) - $$(cat $(call PNR_DIR,$*)/start) )) > $(call PNR_DIR,$*)/layout.seconds
+	-$(call EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/synth/stages,$(call PNR_DIR,$*)/equiv)
+	-$(PYTHON) pnr/check_reports.py $(call PNR_DIR,$*)
+	@touch $@
+
+# =============================================================================
+# Gate level (outside CI)
+# =============================================================================
+
+# The synthesized block under the top-level testbench, and a reset check
+# from unknown flop values, as dv/gate/tests.mk lists them
+GATE_TESTS := top_smoke gate_reset
+
+gate: $(foreach t,$(GATE_TESTS),$(RESULTS)/gate_$(t).main)
+	@for t in $(GATE_TESTS); do echo "gate $$t: $$(cat $(RESULTS)/gate_$$t.main)"; done
+	@! grep -L -x pass $(foreach t,$(GATE_TESTS),$(RESULTS)/gate_$(t).main) | grep -q .
 
 # =============================================================================
 # Protocol model (outside CI)

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_reports.py : pass or fail of each unit's layout
+# =============================================================================
+"""Read the layout reports of one or more unit folders and fail on any miss.
+
+A unit passes when the flow ended without error, every net is routed, the
+router's DRC report lists no violation, setup and hold slack are not
+negative at the WC and BC corners, and the equivalence run ended with exit
+status 0. A missing file, line or corner is a failure.
+"""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CORNER_RE = re.compile(
+    r"^corner (\S+) setup_wns (\S+) setup_tns (\S+) hold_wns (\S+) hold_tns (\S+)$")
+CELLS_RE = re.compile(r"^cells (\d+) macros (\d+) macro_area (\S+) die_area (\S+)$")
+
+
+class Miss(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise Miss(f"missing {path.name}")
+    return path.read_text(errors="replace")
+
+
+def check_unit(folder):
+    unit = folder.name
+    figures = {"unit": unit}
+    misses = []
+    reports = folder / "reports" / "asap7" / unit / "base"
+
+    def need(condition, message):
+        if not condition:
+            misses.append(message)
+
+    try:
+        need(read(folder / "layout.status").strip() == "0", "flow ended with an error")
+        figures["seconds"] = int(read(folder / "layout.seconds").strip())
+
+        corners = read(reports / "6_corners.rpt").splitlines()
+        need("routed 1" in corners, "not every net is routed")
+        seen = {}
+        for line in corners:
+            match = CORNER_RE.match(line)
+            if match:
+                seen[match.group(1)] = [float(v) for v in match.groups()[1:]]
+            match = CELLS_RE.match(line)
+            if match:
+                figures.update(cells=int(match.group(1)), macros=int(match.group(2)),
+                               macro_area=float(match.group(3)), die_area=float(match.group(4)))
+        need("cells" in figures, "no cell count in 6_corners.rpt")
+        for corner in CORNERS:
+            if corner not in seen:
+                raise Miss(f"no {corner} corner in 6_corners.rpt")
+            setup_wns, setup_tns, hold_wns, hold_tns = seen[corner]
+            figures[corner] = seen[corner]
+            need(setup_wns >= 0 and setup_tns >= 0, f"{corner} setup slack {setup_wns} ps")
+            need(hold_wns >= 0 and hold_tns >= 0, f"{corner} hold slack {hold_wns} ps")
+
+        # The router writes an empty report when it ends clean
+        drc = read(reports / "5_route_drc.rpt")
+        figures["drc"] = len(re.findall(r"^\s*violation type", drc, re.M))
+        need(figures["drc"] == 0, f"{figures['drc']} router DRC violations")
+
+        result = read(folder / "equiv" / "result").strip()
+        match = re.fullmatch(r"equivalence exit (\d+)", result)
+        if not match:
+            raise Miss(f"unreadable equivalence result '{result}'")
+        figures["equiv"] = int(match.group(1))
+        need(figures["equiv"] == 0, f"equivalence exit {figures['equiv']}")
+    except Miss as miss:
+        misses.append(str(miss))
+    return figures, misses
+
+
+def slack(figures, corner, index):
+    return f"{figures[corner][index]:.1f}" if corner in figures else "-"
+
+
+def main():
+    folders = [Path(arg) for arg in sys.argv[1:]]
+    if not folders:
+        print("check_reports: no unit folder given")
+        return 1
+    failed = 0
+    print(f"{'unit':<18}{'cells':>8}{'macros':>7}{'WC setup':>18}{'WC hold':>16}"
+          f"{'BC setup':>18}{'BC hold':>16}{'drc':>5}{'eq':>4}{'s':>7}  result")
+    for folder in folders:
+        figures, misses = check_unit(folder)
+        columns = [f"{figures['unit']:<18}", f"{figures.get('cells', '-'):>8}",
+                   f"{figures.get('macros', '-'):>7}"]
+        for corner in CORNERS:
+            columns.append(f"{slack(figures, corner, 0) + ' / ' + slack(figures, corner, 1):>18}")
+            columns.append(f"{slack(figures, corner, 2) + ' / ' + slack(figures, corner, 3):>16}")
+        columns += [f"{figures.get('drc', '-'):>5}", f"{figures.get('equiv', '-'):>4}",
+                    f"{figures.get('seconds', '-'):>7}"]
+        print("".join(columns) + ("  pass" if not misses else "  FAIL: " + "; ".join(misses)))
+        failed += bool(misses)
+    print(f"{len(folders) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

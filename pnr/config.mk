@@ -1,0 +1,57 @@
+# =============================================================================
+# config.mk : place and route settings for every unit
+# =============================================================================
+
+PNR_HOME  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_HOME := $(abspath $(PNR_HOME)/..)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+# DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES come from the make call,
+# one unit at a time
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= lsh_intake
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
+export SDC_FILE            = $(REPO_HOME)/syn/lsh_top.sdc
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+# Every macro with a model in rtl/macros, so a new kind needs no edit here
+MACRO_NAMES := $(basename $(notdir $(shell sed -e 's/\#.*//' $(REPO_HOME)/rtl/macros/macros_sim.f)))
+MACRO_HOME   = $(FLOW_HOME)/platforms/$(PLATFORM)
+
+export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+
+# The fakeram7 and fakeregfile macros have no layout
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION ?= 30
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY    ?= 0.55
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+# Slack of each corner on the extracted layout, read by pnr/check_reports.py
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corner_report.tcl
+
+export NUM_CORES ?= 3
