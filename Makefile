@@ -119,9 +119,10 @@ synth:
 # Place and route, unit by unit (outside CI)
 # =============================================================================
 
-# Each unit under 40,000 cells runs whole. The engine runs as its own units,
-# and its datapath with LANES cut from 256 to 32, as PNR_<unit> gives: the
-# top module, then its parameters.
+# Each unit runs whole at full size, but for the engine (about 370,000
+# cells), which runs as its parts: lsh_dec_ctrl, lsh_dec_tables, lsh_llrmap
+# and lsh_dec_unload whole, and lsh_dec_datapath with LANES cut from 256 to
+# 16. PNR_<unit> gives the top module, then its parameters.
 PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath
 
@@ -134,9 +135,9 @@ PNR_output          := lsh_output
 PNR_regs            := lsh_regs
 PNR_engine_ctrl     := lsh_dec_ctrl
 PNR_engine_tables   := lsh_dec_tables
-PNR_engine_llrmap   := lsh_llrmap LANES=32
-PNR_engine_unload   := lsh_dec_unload LANES=32
-PNR_engine_datapath := lsh_dec_datapath LANES=32
+PNR_engine_llrmap   := lsh_llrmap
+PNR_engine_unload   := lsh_dec_unload
+PNR_engine_datapath := lsh_dec_datapath LANES=16
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
 PNR_TOP   = $(firstword $(PNR_$(1)))

@@ -28,6 +28,10 @@ export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
+# Pairs of macros with their pin edges on open channels, placed before the
+# macro placer runs
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macro_place.tcl
+
 # The fakeram7 and fakeregfile macros have no layout
 export GDS_ALLOW_EMPTY  = fake.*
 

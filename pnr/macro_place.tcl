@@ -1,0 +1,124 @@
+# =============================================================================
+# macro_place.tcl : macros in back-to-back pairs beside pin channels
+# =============================================================================
+
+# The fakeram7 and fakeregfile macros carry every signal pin on M4 along one
+# long edge, at about seven pins a micron. Packed by the macro placer with
+# their halos only, two such edges can face each other across a few microns,
+# where the router cannot reach the pins. The macros are therefore placed
+# here in rows of pairs, back to back at twice the halo, and every pin edge
+# faces a channel of pin_channel microns. The macros are fixed, so the macro
+# placer that follows leaves them alone.
+
+set pin_channel 12.0
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+
+set block [ord::get_db_block]
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros $inst
+  }
+}
+
+# Side of the signal pins, left or right, in orientation R0
+proc macro_pin_side {master} {
+  set width [$master getWidth]
+  set left 0
+  set right 0
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if {[$box xMax] <= $width / 4} {
+          incr left
+        } elseif {[$box xMin] >= 3 * $width / 4} {
+          incr right
+        } else {
+          return mixed
+        }
+      }
+    }
+  }
+  if {$left > 0 && $right == 0} {
+    return left
+  }
+  if {$right > 0 && $left == 0} {
+    return right
+  }
+  return mixed
+}
+
+proc snap {value origin step} {
+  return [expr {$origin + int(ceil(double($value - $origin) / $step)) * $step}]
+}
+
+# Placement of one macro with its bounding box at (x, y)
+proc place_at {inst x y orient} {
+  $inst setOrient $orient
+  $inst setLocation $x $y
+  set box [$inst getBBox]
+  $inst setLocation [expr {2 * $x - [$box xMin]}] [expr {2 * $y - [$box yMin]}]
+  $inst setPlacementStatus FIRM
+}
+
+set sides {}
+foreach inst $macros {
+  lappend sides [macro_pin_side [$inst getMaster]]
+}
+
+if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
+  puts "macro_place.tcl: pins not on one vertical edge, left to the macro placer"
+} else {
+  set core [$block getCoreArea]
+  set channel [ord::microns_to_dbu $pin_channel]
+  set gap [ord::microns_to_dbu [expr {2 * $halo_x}]]
+  set row_gap [ord::microns_to_dbu [expr {2 * $halo_y}]]
+  set site [ord::microns_to_dbu 0.054]
+  set track [ord::microns_to_dbu 0.048]
+
+  # Tallest first, so each row holds macros of like height
+  set order [lsort -command {apply {{a b} {
+    expr {[[$b getMaster] getHeight] - [[$a getMaster] getHeight]}
+  }}} $macros]
+
+  set x [expr {[$core xMin] + $channel}]
+  set y [snap [expr {[$core yMin] + [ord::microns_to_dbu $halo_y]}] 0 $track]
+  set row_height 0
+  for {set index 0} {$index < [llength $order]} {incr index 2} {
+    set first [lindex $order $index]
+    set second [lindex $order [expr {$index + 1}]]
+    set width [[$first getMaster] getWidth]
+    set height [[$first getMaster] getHeight]
+    if {$second ne ""} {
+      set width [expr {$width + $gap + [[$second getMaster] getWidth]}]
+      set height [expr {max($height, [[$second getMaster] getHeight])}]
+    }
+
+    # New row when the pair and its right channel pass the core
+    if {$x + $width + $channel > [$core xMax]} {
+      set x [expr {[$core xMin] + $channel}]
+      set y [snap [expr {$y + $row_height + $row_gap}] 0 $track]
+      set row_height 0
+    }
+    if {$y + $height > [$core yMax]} {
+      error "macro_place.tcl: the macros do not fit the core in pairs"
+    }
+    set x [snap $x [$core xMin] $site]
+
+    # Pins of the first macro face left, of the second right
+    set first_side [macro_pin_side [$first getMaster]]
+    place_at $first $x $y [expr {$first_side eq "left" ? "R0" : "MY"}]
+    if {$second ne ""} {
+      set second_x [snap [expr {$x + [[$first getMaster] getWidth] + $gap}] [$core xMin] $site]
+      set second_side [macro_pin_side [$second getMaster]]
+      place_at $second $second_x $y [expr {$second_side eq "left" ? "MY" : "R0"}]
+    }
+
+    set x [expr {$x + $width + $channel}]
+    set row_height [expr {max($row_height, $height)}]
+  }
+  puts "macro_place.tcl: [llength $macros] macros placed in pairs"
+}
