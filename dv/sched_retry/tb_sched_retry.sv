@@ -601,17 +601,31 @@ module tb_sched_retry;
   end
 
   // ===========================================================================
-  // Engine models, one job at a time each
+  // Engine models
   // ===========================================================================
 
-  logic         engine_busy [ENGINES];
-  lsh_job_ctx_t engine_job  [ENGINES];
-  int           engine_due  [ENGINES];
-  bit           engine_stop [ENGINES];
-  int           engine_event[ENGINES];
-  int           engine_start[ENGINES];
-  int           share_queue [      $];
-  int           share_cycles[      $];
+  // One job at a time each, or with +phases a loaded job behind the decoding
+  // one, answering stops and revokes as the engine does. A stop that reaches
+  // a decode in its last cycles is too late and the decode reports normally.
+  localparam int LATE_STOP = 3;
+
+  logic         engine_busy        [ENGINES];
+  lsh_job_ctx_t engine_job         [ENGINES];
+  int           engine_due         [ENGINES];
+  bit           engine_stop        [ENGINES];
+  int           engine_event       [ENGINES];
+  int           engine_start       [ENGINES];
+  logic         loaded_busy        [ENGINES];
+  lsh_job_ctx_t loaded_job         [ENGINES];
+  int           loaded_ready       [ENGINES];
+  bit           loaded_stop        [ENGINES];
+  int           loaded_event       [ENGINES];
+  bit           result_from_loaded [ENGINES];
+  int           share_queue        [       $];
+  int           share_cycles       [       $];
+  int           phases;
+  bit           sched_hold         [NUM_SLOTS];
+  int           revokes_seen;
 
   typedef struct {
     int       due;
@@ -622,61 +636,127 @@ module tb_sched_retry;
 
   verdict_t verdicts[$];
 
+  // script index of a dispatch, replayed when the decode is called back
+  task automatic take_event(input int tag, output int event_code);
+    if (job_dispatches[tag] >= MAX_EVENTS) fail($sformatf("job %0d dispatched too often", tag));
+    event_code = job_event[tag][job_dispatches[tag]];
+    job_dispatches[tag]++;
+  endtask
+
+  task automatic check_dispatch(input int e, input lsh_job_ctx_t job);
+    int tag;
+    tag = slot_tag[job.jid.slot];
+    if (!slot_live[job.jid.slot]) fail("dispatch of a free slot");
+    if (job.queue != job_desc[tag].queue || job.dest_addr != job_desc[tag].dest_addr
+        || job.profile != job_desc[tag].profile || job.page_type != job_desc[tag].page_type
+        || job.llr_class != retry_table[job_desc[tag].page_type][job_stage[tag]].llr_class) begin
+      fail($sformatf("dispatch context of job %0d", tag));
+    end
+    for (int other = 0; other < ENGINES; other++) begin
+      if ((engine_busy[other] && engine_job[other].jid.slot == job.jid.slot)
+          || (loaded_busy[other] && loaded_job[other].jid.slot == job.jid.slot)) begin
+        fail($sformatf("job %0d dispatched while engine %0d holds it", tag, other));
+      end
+    end
+  endtask
+
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
-    assign engine_sched_dispatch_ready[e]   = !engine_busy[e];
-    assign engine_sched_revoke_ack_valid[e] = 1'b0;
-    assign engine_sched_revoke_ack_hit[e]   = 1'b0;
-    assign engine_sched_start_valid[e]      = 1'b0;
+    assign engine_sched_dispatch_ready[e] = phases != 0 ? !loaded_busy[e] : !engine_busy[e];
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        engine_busy[e]               <= 1'b0;
-        engine_retry_result_valid[e] <= 1'b0;
-        engine_retry_result[e]       <= '0;
-        engine_sched_end_valid[e]    <= 1'b0;
-        engine_sched_end_cycles[e]   <= '0;
+        engine_busy[e]                   <= 1'b0;
+        loaded_busy[e]                   <= 1'b0;
+        result_from_loaded[e]            <= 1'b0;
+        engine_retry_result_valid[e]     <= 1'b0;
+        engine_retry_result[e]           <= '0;
+        engine_sched_end_valid[e]        <= 1'b0;
+        engine_sched_end_cycles[e]       <= '0;
+        engine_sched_start_valid[e]      <= 1'b0;
+        engine_sched_revoke_ack_valid[e] <= 1'b0;
+        engine_sched_revoke_ack_hit[e]   <= 1'b0;
       end else begin
-        engine_sched_end_valid[e] <= 1'b0;
+        bit port_busy;
+        engine_sched_end_valid[e]        <= 1'b0;
+        engine_sched_start_valid[e]      <= 1'b0;
+        engine_sched_revoke_ack_valid[e] <= sched_engine_revoke_valid[e];
+        engine_sched_revoke_ack_hit[e]   <= 1'b0;
+        port_busy = engine_retry_result_valid[e] && !retry_engine_result_ready[e];
         if (engine_retry_result_valid[e] && retry_engine_result_ready[e]) begin
           engine_retry_result_valid[e] <= 1'b0;
-          engine_busy[e]               <= 1'b0;
+          if (!result_from_loaded[e]) engine_busy[e] <= 1'b0;
         end
+
+        // dispatch: straight into the decode, or into the idle bank
         if (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) begin
           int tag;
+          int event_code;
           tag = slot_tag[sched_engine_dispatch[e].jid.slot];
-          if (!slot_live[sched_engine_dispatch[e].jid.slot]) fail("dispatch of a free slot");
-          if (sched_engine_dispatch[e].queue != job_desc[tag].queue
-              || sched_engine_dispatch[e].dest_addr != job_desc[tag].dest_addr
-              || sched_engine_dispatch[e].profile != job_desc[tag].profile
-              || sched_engine_dispatch[e].page_type != job_desc[tag].page_type
-              || sched_engine_dispatch[e].llr_class
-                 != retry_table[job_desc[tag].page_type][job_stage[tag]].llr_class) begin
-            fail($sformatf("dispatch context of job %0d", tag));
-          end
-          engine_busy[e]  <= 1'b1;
-          engine_job[e]   <= sched_engine_dispatch[e];
-          engine_start[e] <= cycle;
-          if (fair != 0) begin
-            engine_due[e] <= cycle + (job_desc[tag].queue == 0 ? FAIR_HEAVY : FAIR_LIGHT);
+          check_dispatch(e, sched_engine_dispatch[e]);
+          take_event(tag, event_code);
+          if (phases != 0) begin
+            loaded_busy[e]  <= 1'b1;
+            loaded_job[e]   <= sched_engine_dispatch[e];
+            loaded_ready[e] <= cycle + int'($urandom_range(5, 40));
+            loaded_stop[e]  <= 1'b0;
+            loaded_event[e] <= event_code;
           end else begin
-            engine_due[e] <= cycle + int'($urandom_range(10, 90));
+            engine_busy[e]  <= 1'b1;
+            engine_job[e]   <= sched_engine_dispatch[e];
+            engine_start[e] <= cycle;
+            if (fair != 0) begin
+              engine_due[e] <= cycle + (job_desc[tag].queue == 0 ? FAIR_HEAVY : FAIR_LIGHT);
+            end else begin
+              engine_due[e] <= cycle + int'($urandom_range(10, 90));
+            end
+            engine_stop[e]  <= 1'b0;
+            engine_event[e] <= event_code;
           end
-          engine_stop[e] <= 1'b0;
-          if (job_dispatches[tag] >= MAX_EVENTS)
-            fail($sformatf("job %0d dispatched too often", tag));
-          engine_event[e] <= job_event[tag][job_dispatches[tag]];
-          job_dispatches[tag]++;
+        end
+
+        // revoke of the loaded job, back to the head of its list
+        if (phases != 0 && sched_engine_revoke_valid[e] && loaded_busy[e] && !loaded_stop[e]) begin
+          int tag;
+          tag = slot_tag[loaded_job[e].jid.slot];
+          job_dispatches[tag]--;
+          loaded_busy[e] <= 1'b0;
+          engine_sched_revoke_ack_hit[e] <= 1'b1;
+          sched_hold[loaded_job[e].jid.slot] = 1'b1;
+          revokes_seen++;
+        end
+
+        // loaded job starts once the decode before it has reported
+        if (phases != 0 && loaded_busy[e] && !loaded_stop[e] && !engine_busy[e]
+            && cycle >= loaded_ready[e] && !engine_sched_end_valid[e]
+            && !sched_engine_revoke_valid[e]) begin
+          engine_busy[e]              <= 1'b1;
+          engine_job[e]               <= loaded_job[e];
+          engine_start[e]             <= cycle;
+          engine_due[e]               <= cycle + int'($urandom_range(10, 90));
+          engine_stop[e]              <= 1'b0;
+          engine_event[e]             <= loaded_event[e];
+          engine_sched_start_valid[e] <= 1'b1;
+          loaded_busy[e]              <= 1'b0;
+        end
+
+        // stops
+        if (phases != 0 && retry_engine_stop_valid && loaded_busy[e] && !loaded_stop[e]
+            && loaded_job[e].jid == retry_engine_stop_jid && !sched_engine_revoke_valid[e]) begin
+          loaded_stop[e] <= 1'b1;
         end
         if (retry_engine_stop_valid && engine_busy[e] && !engine_retry_result_valid[e]
-            && engine_job[e].jid == retry_engine_stop_jid) begin
+            && engine_job[e].jid == retry_engine_stop_jid
+            && (phases == 0 || cycle < engine_due[e] - LATE_STOP)) begin
           engine_stop[e] <= 1'b1;
           engine_due[e]  <= cycle + 2;
         end
+
         if (engine_busy[e] && !engine_retry_result_valid[e] && cycle >= engine_due[e]) begin
           int tag;
           int k;
           tag = slot_tag[engine_job[e].jid.slot];
           k   = job_dispatches[tag] - 1;
+          result_from_loaded[e] <= 1'b0;
           engine_retry_result_valid[e] <= 1'b1;
           engine_retry_result[e] <= '0;
           engine_retry_result[e].jid <= engine_job[e].jid;
@@ -690,6 +770,9 @@ module tb_sched_retry;
           if (fair != 0 && queue_fifo[0].size() != 0 && queue_fifo[1].size() != 0) begin
             share_queue.push_back(int'(job_desc[tag].queue));
             share_cycles.push_back(cycle - engine_start[e]);
+          end
+          if (engine_stop[e] && phases != 0) begin
+            job_dispatches[tag]--;
           end
           if (!engine_stop[e] && faults != 0 && upset_allowed(
                   tag
@@ -714,7 +797,72 @@ module tb_sched_retry;
               verdicts.push_back(verdict);
             end
           end
+        end else if (phases != 0 && loaded_busy[e] && loaded_stop[e] && !port_busy
+            && !(engine_retry_result_valid[e] && !result_from_loaded[e])) begin
+          // a stopped loaded job reports through the result port, undecoded
+          int tag;
+          tag = slot_tag[loaded_job[e].jid.slot];
+          job_dispatches[tag]--;
+          loaded_busy[e]                 <= 1'b0;
+          result_from_loaded[e]          <= 1'b1;
+          engine_retry_result_valid[e]   <= 1'b1;
+          engine_retry_result[e]         <= '0;
+          engine_retry_result[e].jid     <= loaded_job[e].jid;
+          engine_retry_result[e].aborted <= 1'b1;
+          engine_sched_end_valid[e]      <= 1'b1;
+          engine_sched_end_cycles[e]     <= '0;
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Holders of each job
+  // ===========================================================================
+
+  // The scheduler holds a job from its ready message to its dispatch or drop,
+  // an engine until its result is taken and the output until its verdict. A
+  // held job must never start a stage, be queued again or end.
+  function automatic bit job_held(input int slot);
+    if (sched_hold[slot]) return 1'b1;
+    for (int e = 0; e < ENGINES; e++) begin
+      if ((engine_busy[e] && int'(engine_job[e].jid.slot) == slot)
+          || (loaded_busy[e] && int'(loaded_job[e].jid.slot) == slot)) begin
+        return 1'b1;
+      end
+    end
+    foreach (verdicts[i]) begin
+      if (int'(verdicts[i].jid.slot) == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (retry_assembler_expect_valid && retry_assembler_expect.strobe_mask != '0
+          && job_held(int'(retry_assembler_expect.jid.slot))) begin
+        fail($sformatf("job %0d started a stage while another unit holds it",
+                       slot_tag[retry_assembler_expect.jid.slot]));
+      end
+      if (retry_sched_ready_valid) begin
+        if (job_held(int'(retry_sched_ready.jid.slot))) begin
+          fail($sformatf("job %0d queued for an engine while another unit holds it",
+                         slot_tag[retry_sched_ready.jid.slot]));
+        end
+        sched_hold[retry_sched_ready.jid.slot] = 1'b1;
+      end
+      if (retry_output_end_valid && retry_output_end_ready
+          && job_held(int'(retry_output_end.jid.slot))) begin
+        fail($sformatf("job %0d ended while another unit holds it", retry_output_end.tag));
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        if (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) begin
+          sched_hold[sched_engine_dispatch[e].jid.slot] = 1'b0;
+        end
+      end
+      if (sched_retry_drop_valid) begin
+        if (!sched_hold[sched_retry_drop_slot]) fail("drop of a job the scheduler does not hold");
+        sched_hold[sched_retry_drop_slot] = 1'b0;
       end
     end
   end
@@ -880,7 +1028,7 @@ module tb_sched_retry;
                   slot_tag[s]
               ) && !u_retry.slot_q[s].stop_pending) begin
             note_upset(slot_tag[s]);
-            u_retry.slot_q[s].phase = 7'b0011000;
+            u_retry.slot_q[s].phase = 8'b00011000;
             injected_retry++;
             break;
           end
@@ -896,7 +1044,7 @@ module tb_sched_retry;
       if (cycle % 1703 == 0 && !draining) begin
         for (int s = 0; s < NUM_SLOTS; s++) begin
           if (u_retry.slot_q[s].phase == lsh_retry_pkg::PH_ENDED) begin
-            u_retry.slot_q[s].phase = 7'b1000001;
+            u_retry.slot_q[s].phase = 8'b01000001;
             injected_retry++;
             break;
           end
@@ -906,7 +1054,7 @@ module tb_sched_retry;
         for (int s = 0; s < NUM_SLOTS; s++) begin
           if (u_retry.slot_q[s].phase == lsh_retry_pkg::PH_IDLE && !slot_live[s]
               && !(sched_retry_admit_valid && sched_retry_admit.slot == s)) begin
-            u_retry.slot_q[s].phase = 7'b0000000;
+            u_retry.slot_q[s].phase = 8'b00000000;
             injected_retry++;
             break;
           end
@@ -915,6 +1063,128 @@ module tb_sched_retry;
       if (cycle % 773 == 0 && !draining) begin
         u_sched.admit_state_q = 3'b000;
         injected_sched++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Upsets of every slot phase while both engines decode
+  // ===========================================================================
+
+  // Kinds of slot by phase and by the unit that holds the job. A slot on the
+  // scheduler's side is on a ready list or on its way to an engine.
+  localparam int NUM_KINDS = 11;
+  localparam int K_START = 0;
+  localparam int K_ISSUE = 1;
+  localparam int K_SENSE = 2;
+  localparam int K_READY = 3;
+  localparam int K_LISTED = 4;
+  localparam int K_LOADED = 5;
+  localparam int K_DECODING = 6;
+  localparam int K_VERDICT = 7;
+  localparam int K_RECOVER = 8;
+  localparam int K_ENDED = 9;
+  localparam int K_IDLE = 10;
+  localparam int UPSET_GAP = 40;
+  localparam int KIND_PATIENCE = 4000;
+  localparam int MIN_KIND_UPSETS = 3;
+
+  string kind_name   [NUM_KINDS] = '{
+      "start",
+      "issue",
+      "sense",
+      "ready",
+      "listed",
+      "loaded",
+      "decoding",
+      "verdict",
+      "recover",
+      "ended",
+      "idle"
+  };
+  int    kind_upsets [NUM_KINDS];
+  int    kind_wanted;
+  int    kind_since;
+  int    upset_next;
+  int    recover_slot;
+  int    recover_due;
+
+  function automatic int slot_kind(input int s);
+    logic [lsh_retry_pkg::PHASE_W-1:0] phase;
+    phase = u_retry.slot_q[s].phase;
+    if (phase == lsh_retry_pkg::PH_IDLE) begin
+      return (slot_live[s] || (sched_retry_admit_valid && int'(sched_retry_admit.slot) == s))
+          ? -1 : K_IDLE;
+    end
+    if (phase == lsh_retry_pkg::PH_ENDED) return K_ENDED;
+    // a recovering slot takes its second upset whatever its tag
+    if (phase == lsh_retry_pkg::PH_RECOVER && slot_live[s] && !job_double[slot_tag[s]]
+        && !u_retry.slot_q[s].stop_pending) begin
+      return K_RECOVER;
+    end
+    if (!slot_live[s] || !upset_allowed(slot_tag[s]) || u_retry.slot_q[s].stop_pending) return -1;
+    if (phase == lsh_retry_pkg::PH_START) return K_START;
+    if (phase == lsh_retry_pkg::PH_ISSUE) return K_ISSUE;
+    if (phase == lsh_retry_pkg::PH_SENSE) return K_SENSE;
+    if (phase == lsh_retry_pkg::PH_VERDICT) return K_VERDICT;
+    if (phase == lsh_retry_pkg::PH_RECOVER) return K_RECOVER;
+    if (phase != lsh_retry_pkg::PH_QUEUED) return -1;
+    if (u_retry.slot_q[s].ready_pending) return K_READY;
+    if (sched_hold[s]) return K_LISTED;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (loaded_busy[e] && int'(loaded_job[e].jid.slot) == s && !loaded_stop[e]) return K_LOADED;
+      if (engine_busy[e] && int'(engine_job[e].jid.slot) == s && !engine_stop[e]
+          && !engine_retry_result_valid[e]) begin
+        return K_DECODING;
+      end
+    end
+    return -1;
+  endfunction
+
+  // One kind at a time in turn, given up after a while if no slot shows it.
+  // Every other job called back from the scheduler or an engine is upset
+  // again while it waits in recovery.
+  always @(negedge clk) begin
+    if (rst_n && phases != 0 && !draining && recover_slot >= 0 && cycle >= recover_due) begin
+      if (slot_kind(recover_slot) == K_RECOVER && engine_busy[0] && engine_busy[1]) begin
+        note_upset(slot_tag[recover_slot]);
+        u_retry.slot_q[recover_slot].phase = lsh_retry_pkg::PH_RECOVER | 8'b00000001;
+        injected_retry++;
+        kind_upsets[K_RECOVER]++;
+        upset_next = cycle + UPSET_GAP;
+      end
+      recover_slot = -1;
+    end
+    if (rst_n && phases != 0 && !draining && cycle >= upset_next && engine_busy[0]
+        && engine_busy[1] && kind_wanted == K_RECOVER) begin
+      kind_wanted = (kind_wanted + 1) % NUM_KINDS;
+      kind_since  = cycle;
+    end
+    if (rst_n && phases != 0 && !draining && cycle >= upset_next && engine_busy[0]
+        && engine_busy[1]) begin
+      int found;
+      found = -1;
+      for (int s = 0; s < NUM_SLOTS && found < 0; s++) begin
+        if (slot_kind(s) == kind_wanted) found = s;
+      end
+      if (found >= 0) begin
+        logic [lsh_retry_pkg::PHASE_W-1:0] phase;
+        phase = u_retry.slot_q[found].phase;
+        if (kind_wanted != K_IDLE && kind_wanted != K_ENDED) note_upset(slot_tag[found]);
+        u_retry.slot_q[found].phase = phase | {phase[lsh_retry_pkg::PHASE_W-2:0],
+                                               phase[lsh_retry_pkg::PHASE_W-1]};
+        injected_retry++;
+        kind_upsets[kind_wanted]++;
+        upset_next = cycle + UPSET_GAP;
+        if ((kind_wanted == K_LISTED || kind_wanted == K_LOADED || kind_wanted == K_DECODING)
+            && kind_upsets[kind_wanted] % 2 == 0) begin
+          recover_slot = found;
+          recover_due  = cycle + int'($urandom_range(1, 3));
+        end
+      end
+      if (found >= 0 || cycle - kind_since > KIND_PATIENCE) begin
+        kind_wanted = (kind_wanted + 1) % NUM_KINDS;
+        kind_since  = cycle;
       end
     end
   end
@@ -948,6 +1218,13 @@ module tb_sched_retry;
     if (!$value$plusargs("stress=%d", stress)) stress = 0;
     if (!$value$plusargs("fair=%d", fair)) fair = 0;
     if (!$value$plusargs("faults=%d", faults)) faults = 0;
+    if (!$value$plusargs("phases=%d", phases)) phases = 0;
+    kind_wanted  = 0;
+    kind_since   = 0;
+    upset_next   = 0;
+    recover_slot = -1;
+    revokes_seen = 0;
+    for (int k = 0; k < NUM_KINDS; k++) kind_upsets[k] = 0;
     draining       = 1'b0;
     injected_retry = 0;
     injected_sched = 0;
@@ -982,6 +1259,7 @@ module tb_sched_retry;
       queue_aborted[q]               = 1'b0;
     end
     for (int s = 0; s < NUM_SLOTS; s++) begin
+      sched_hold[s]  = 1'b0;
       slot_live[s]   = 1'b0;
       exp_valid[s]   = 1'b0;
       next_strobe[s] = -1;
@@ -1069,6 +1347,14 @@ module tb_sched_retry;
            events_retry,
            events_sched
            ));
+    end
+    if (phases != 0) begin
+      for (int k = 0; k < NUM_KINDS; k++) begin
+        $display("upsets of %s slots: %0d", kind_name[k], kind_upsets[k]);
+        if (kind_upsets[k] < MIN_KIND_UPSETS) fail($sformatf("too few upsets of %s slots", kind_name[k]));
+      end
+      $display("revokes %0d", revokes_seen);
+      if (status_count[ST_CTRL_FAULT] == 0) fail("no job ended with CTRL_FAULT");
     end
     if (faults != 0) begin
       $display("upsets: retry %0d, scheduler %0d", injected_retry, injected_sched);

@@ -26,3 +26,9 @@ TESTS += retry_hcache
 retry_hcache_FILES := dv/sched_retry/retry_hcache.f
 retry_hcache_TOP   := tb_retry_hcache
 retry_hcache_ARGS  := +seed=7 +jobs=600
+
+# every slot phase upset with both engines decoding, loaded jobs and revokes
+TESTS += sched_retry_phases
+sched_retry_phases_FILES := dv/sched_retry/sched_retry.f
+sched_retry_phases_TOP   := tb_sched_retry
+sched_retry_phases_ARGS  := +seed=11 +jobs=600 +phases=1

@@ -280,8 +280,8 @@ module lsh_retry
     for (int s = 0; s < NUM_SLOTS; s++) begin
       ready_request[s] = slot_q[s].phase == PH_QUEUED && slot_q[s].ready_pending
           && !slot_q[s].stop_pending;
-      stop_request[s] = slot_q[s].phase == PH_QUEUED && slot_q[s].stop_pending
-          && !slot_q[s].stop_sent && !slot_q[s].ready_pending;
+      stop_request[s] = slot_q[s].engine_held && !slot_q[s].stop_sent
+          && (slot_q[s].stop_pending || slot_q[s].phase == PH_RECOVER);
       clear_request[s] = slot_q[s].clear_pending;
       end_request[s] = slot_q[s].end_pending;
       release_request[s] = slot_q[s].phase == PH_ENDED && slot_q[s].record_done
@@ -379,7 +379,7 @@ module lsh_retry
 
   // a converged decode that its slot takes for the verdict
   assign result_taken_valid = result_valid && result.converged && !result.aborted
-      && !result.fault && !result.parity_error && slot_q[result.jid.slot].phase == PH_QUEUED
+      && !result.fault && !result.parity_error && slot_q[result.jid.slot].engine_held
       && slot_q[result.jid.slot].epoch == result.jid.epoch;
 
   // ===========================================================================

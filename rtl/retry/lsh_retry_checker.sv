@@ -28,6 +28,10 @@ module lsh_retry_checker
     input logic         [        SLOT_W-1:0] release_pick_slot,
     input logic                              end_pick_fire,
     input logic         [        SLOT_W-1:0] end_pick_slot,
+    input logic                              issue_pick_valid,
+    input logic         [        SLOT_W-1:0] issue_pick_slot,
+    input logic                              ready_pick_fire,
+    input logic         [        SLOT_W-1:0] ready_pick_slot,
     input logic                              regs_retry_commit,
     input logic                              hcache_lookup_valid,
     input logic         [        SLOT_W-1:0] hcache_lookup_slot,
@@ -83,6 +87,16 @@ module lsh_retry_checker
         && slot_q[release_pick_slot].phase == PH_ENDED
         && slot_q[release_pick_slot].record_done);
 
+  a_start_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_pick_valid |-> !slot_q[issue_pick_slot].engine_held
+        && !slot_q[issue_pick_slot].output_held);
+
+  a_ready_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ready_pick_fire |-> !slot_q[ready_pick_slot].engine_held
+        && !slot_q[ready_pick_slot].output_held);
+
   a_release_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_pick_valid |-> slot_q[release_pick_slot].outstanding == '0);
@@ -101,6 +115,15 @@ module lsh_retry_checker
     a_idle_no_read :
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_q[s].phase == PH_IDLE |-> slot_q[s].outstanding == '0);
+
+    // a job that another unit holds never starts a stage or ends
+    a_held_not_ended :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].ended |-> !slot_q[s].engine_held && !slot_q[s].output_held);
+
+    a_held_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(slot_q[s].engine_held && slot_q[s].output_held));
 
     // an upset phase is left out, its recovery is checked on the records
     a_ended_phase :

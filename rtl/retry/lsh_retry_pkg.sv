@@ -17,14 +17,15 @@ package lsh_retry_pkg;
   // One-hot slot phases
   // ===========================================================================
 
-  localparam int PHASE_W = 7;
-  localparam logic [PHASE_W-1:0] PH_IDLE = 7'b0000001;
-  localparam logic [PHASE_W-1:0] PH_START = 7'b0000010;
-  localparam logic [PHASE_W-1:0] PH_ISSUE = 7'b0000100;
-  localparam logic [PHASE_W-1:0] PH_SENSE = 7'b0001000;
-  localparam logic [PHASE_W-1:0] PH_QUEUED = 7'b0010000;
-  localparam logic [PHASE_W-1:0] PH_VERDICT = 7'b0100000;
-  localparam logic [PHASE_W-1:0] PH_ENDED = 7'b1000000;
+  localparam int PHASE_W = 8;
+  localparam logic [PHASE_W-1:0] PH_IDLE = 8'b00000001;
+  localparam logic [PHASE_W-1:0] PH_START = 8'b00000010;
+  localparam logic [PHASE_W-1:0] PH_ISSUE = 8'b00000100;
+  localparam logic [PHASE_W-1:0] PH_SENSE = 8'b00001000;
+  localparam logic [PHASE_W-1:0] PH_QUEUED = 8'b00010000;
+  localparam logic [PHASE_W-1:0] PH_VERDICT = 8'b00100000;
+  localparam logic [PHASE_W-1:0] PH_ENDED = 8'b01000000;
+  localparam logic [PHASE_W-1:0] PH_RECOVER = 8'b10000000;
 
   // ===========================================================================
   // Slot state
@@ -40,6 +41,8 @@ package lsh_retry_pkg;
     logic                     clear_pending;
     logic                     stop_pending;
     logic                     stop_sent;
+    logic                     engine_held;
+    logic                     output_held;
     logic                     parity_seen;
     logic                     fault_seen;
     logic                     armed;

@@ -149,6 +149,42 @@ module lsh_retry_slot
     return next;
   endfunction
 
+  // a called-back job restarts its stage, or ends under a pending stop
+  function automatic slot_state_t resume_job(input slot_state_t state);
+    slot_state_t next;
+    next = state;
+    if (state.stop_pending) begin
+      next = end_job(state, state.stop_status);
+    end else begin
+      next.phase = PH_START;
+    end
+    return next;
+  endfunction
+
+  // A dead phase is rebuilt from the units that hold the job. A job that the
+  // scheduler or an engine holds is called back before its stage restarts,
+  // and a job whose data write runs waits for its verdict, so no job runs
+  // twice. A second fault stops the job as a queue abort would.
+  function automatic slot_state_t recover_job(input slot_state_t state);
+    slot_state_t next;
+    next = state;
+    if (state.ended) begin
+      next.phase = PH_ENDED;
+    end else if (state.engine_held || state.output_held) begin
+      next.ready_pending = 1'b0;
+      if (state.fault_seen || state.stop_pending) begin
+        next = stop_job(state, ST_CTRL_FAULT);
+        next.phase = state.output_held ? PH_VERDICT : PH_QUEUED;
+      end else begin
+        next.fault_seen = 1'b1;
+        next.phase = state.output_held ? PH_VERDICT : PH_RECOVER;
+      end
+    end else begin
+      next = fault_job(state);
+    end
+    return next;
+  endfunction
+
   // ===========================================================================
   // Phase check
   // ===========================================================================
@@ -186,7 +222,7 @@ module lsh_retry_slot
     if (phase_illegal && !state.owned) begin
       state.phase = PH_IDLE;
     end else if (phase_illegal) begin
-      state = fault_job(state);
+      state = recover_job(state);
       state.clear_pending = 1'b1;
     end
 
@@ -209,6 +245,8 @@ module lsh_retry_slot
       state.clear_pending  = 1'b0;
       state.stop_pending   = 1'b0;
       state.stop_sent      = 1'b0;
+      state.engine_held    = 1'b0;
+      state.output_held    = 1'b0;
       state.parity_seen    = 1'b0;
       state.fault_seen     = 1'b0;
       state.stop_status    = ST_ABORTED;
@@ -270,8 +308,8 @@ module lsh_retry_slot
       state = fault_job(state);
     end
 
-    // every packet of the present epoch counts as a return while reads
-    // are outstanding, a repeated strobe included
+    // every reported packet of the present epoch counts as a return while
+    // reads are outstanding
     if (assembler_retry_pkt_valid && assembler_retry_pkt.jid.slot == SLOT_ID
         && assembler_retry_pkt.jid.epoch == state.epoch && state.outstanding != '0) begin
       state.outstanding = state.outstanding - 1'b1;
@@ -287,14 +325,16 @@ module lsh_retry_slot
       end else begin
         state.phase         = PH_QUEUED;
         state.ready_pending = 1'b1;
-        state.stop_sent     = 1'b0;
       end
     end
 
-    // decode result
+    // decode result, which gives the job back
     if (result_valid && result.jid.slot == SLOT_ID && result.jid.epoch == state.epoch
-        && state.phase == PH_QUEUED) begin
-      if (result.aborted) begin
+        && (state.phase == PH_QUEUED || state.phase == PH_RECOVER)) begin
+      state.engine_held = 1'b0;
+      if (result.aborted && state.phase == PH_RECOVER) begin
+        state = resume_job(state);
+      end else if (result.aborted) begin
         state = end_job(state, state.stop_pending ? state.stop_status : ST_ABORTED);
       end else if (result.fault) begin
         if (state.stop_pending || state.fault_seen) begin
@@ -317,7 +357,8 @@ module lsh_retry_slot
         state.iterations = result.iterations;
         state.last_stage = state.stage;
         if (result.converged) begin
-          state.phase = PH_VERDICT;
+          state.phase       = PH_VERDICT;
+          state.output_held = 1'b1;
         end else begin
           state = next_stage(state, ST_UNCORRECTABLE);
         end
@@ -327,6 +368,7 @@ module lsh_retry_slot
     // verdict of a converged decode
     if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_ID
         && output_retry_verdict.jid.epoch == state.epoch && state.phase == PH_VERDICT) begin
+      state.output_held = 1'b0;
       unique case (output_retry_verdict.verdict)
         VERDICT_OK:  state = end_job(state, ST_OK);
         VERDICT_DMA: state = end_job(state, ST_DMA_ERROR);
@@ -335,8 +377,12 @@ module lsh_retry_slot
     end
 
     // stopped ready entry dropped by the scheduler
-    if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID && state.phase == PH_QUEUED
-        && state.stop_pending) begin
+    if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID && state.phase == PH_RECOVER) begin
+      state.engine_held = 1'b0;
+      state = resume_job(state);
+    end else if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
+        && state.phase == PH_QUEUED && state.stop_pending) begin
+      state.engine_held = 1'b0;
       state = end_job(state, state.stop_status);
     end
 
@@ -352,6 +398,8 @@ module lsh_retry_slot
     // work handed on
     if (ready_pick_fire && ready_pick_slot == SLOT_ID) begin
       state.ready_pending = 1'b0;
+      state.engine_held   = 1'b1;
+      state.stop_sent     = 1'b0;
     end
     if (stop_pick_fire && stop_pick_slot == SLOT_ID) begin
       state.stop_sent = 1'b1;
