@@ -355,6 +355,12 @@ module tb_sched_retry;
       peek_delay              <= 0;
     end else begin
       intake_sched_head_valid <= 1'b0;
+      // with +phases the flags show a pop one cycle late, as the intake's do
+      if (phases != 0) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          intake_sched_nonempty[q] <= queue_fifo[q].size() != 0;
+        end
+      end
       if (sched_intake_pop) begin
         if (queue_fifo[head_queue].size() == 0) fail("pop of an empty queue");
         else void'(queue_fifo[head_queue].pop_front());
@@ -372,8 +378,10 @@ module tb_sched_retry;
         intake_sched_head       <= job_desc[queue_fifo[peek_queue][0]];
         head_queue              <= peek_queue;
       end
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        intake_sched_nonempty[q] <= queue_fifo[q].size() != 0;
+      if (phases == 0) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          intake_sched_nonempty[q] <= queue_fifo[q].size() != 0;
+        end
       end
     end
   end
@@ -1141,6 +1149,48 @@ module tb_sched_retry;
     return -1;
   endfunction
 
+  // The stage-issue and admission FSMs are upset in each of their states in
+  // turn, with the job in hand noted where there is one.
+  localparam int NUM_ISSUE_STATES = 4;
+  localparam int NUM_ADMIT_STATES = 3;
+
+  int issue_wanted;
+  int issue_next;
+  int admit_wanted;
+  int admit_next;
+  int issue_upsets[NUM_ISSUE_STATES];
+  int admit_upsets[NUM_ADMIT_STATES];
+
+  always @(negedge clk) begin
+    if (rst_n && phases != 0 && !draining && cycle >= issue_next) begin
+      logic [3:0] state;
+      int         slot;
+      state = u_retry.u_issue.issue_state_q;
+      slot  = int'(u_retry.u_issue.issue_slot_q);
+      if (state == 4'b0001 << issue_wanted
+          && (issue_wanted == 0 || (upset_allowed(slot_tag[slot])
+                                    && !u_retry.slot_q[slot].stop_pending))) begin
+        if (issue_wanted != 0) note_upset(slot_tag[slot]);
+        u_retry.u_issue.issue_state_q = state | {state[2:0], state[3]};
+        injected_retry++;
+        issue_upsets[issue_wanted]++;
+        issue_wanted = (issue_wanted + 1) % NUM_ISSUE_STATES;
+        issue_next   = cycle + 211;
+      end
+    end
+    // a pop is upset by preference when it empties its queue
+    if (rst_n && phases != 0 && !draining && cycle >= admit_next
+        && u_sched.admit_state_q == 3'b001 << admit_wanted
+        && (admit_wanted != 2 || queue_fifo[u_sched.peek_queue_q].size() == 1
+            || cycle > admit_next + 2000)) begin
+      u_sched.admit_state_q = 3'b000;
+      injected_sched++;
+      admit_upsets[admit_wanted]++;
+      admit_wanted = (admit_wanted + 1) % NUM_ADMIT_STATES;
+      admit_next   = cycle + 89;
+    end
+  end
+
   // One kind at a time in turn, given up after a while if no slot shows it.
   // Every other job called back from the scheduler or an engine is upset
   // again while it waits in recovery.
@@ -1225,6 +1275,12 @@ module tb_sched_retry;
     recover_slot = -1;
     revokes_seen = 0;
     for (int k = 0; k < NUM_KINDS; k++) kind_upsets[k] = 0;
+    for (int k = 0; k < NUM_ISSUE_STATES; k++) issue_upsets[k] = 0;
+    for (int k = 0; k < NUM_ADMIT_STATES; k++) admit_upsets[k] = 0;
+    issue_wanted = 0;
+    issue_next   = 0;
+    admit_wanted = 0;
+    admit_next   = 0;
     draining       = 1'b0;
     injected_retry = 0;
     injected_sched = 0;
@@ -1352,6 +1408,16 @@ module tb_sched_retry;
       for (int k = 0; k < NUM_KINDS; k++) begin
         $display("upsets of %s slots: %0d", kind_name[k], kind_upsets[k]);
         if (kind_upsets[k] < MIN_KIND_UPSETS) fail($sformatf("too few upsets of %s slots", kind_name[k]));
+      end
+      for (int k = 0; k < NUM_ISSUE_STATES; k++) begin
+        $display("upsets of issue state %0d: %0d", k, issue_upsets[k]);
+        if (issue_upsets[k] < MIN_KIND_UPSETS) fail($sformatf("too few upsets of issue state %0d", k));
+      end
+      for (int k = 0; k < NUM_ADMIT_STATES; k++) begin
+        $display("upsets of admission state %0d: %0d", k, admit_upsets[k]);
+        if (admit_upsets[k] < MIN_KIND_UPSETS) begin
+          fail($sformatf("too few upsets of admission state %0d", k));
+        end
       end
       $display("revokes %0d", revokes_seen);
       if (status_count[ST_CTRL_FAULT] == 0) fail("no job ended with CTRL_FAULT");

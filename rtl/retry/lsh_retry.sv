@@ -636,7 +636,8 @@ module lsh_retry
   lsh_event_e                 event_code;
   logic       [   SLOT_W-1:0] event_slot;
 
-  assign event_raise[0] = fault_event;
+  // a dead issue state is logged with its last slot also when it holds none
+  assign event_raise[0] = fault_event | (NUM_SLOTS'(issue_fault_valid) << issue_fault_slot);
   assign event_raise[1] = expire;
   assign event_raise[2] = lost;
 

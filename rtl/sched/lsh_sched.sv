@@ -263,7 +263,8 @@ module lsh_sched
   end
 
   // The intake shows a pop in its nonempty flags one cycle late, so the
-  // popped queue sits out the cycle after the pop.
+  // popped queue sits out the cycle after the pop. The pop flop marks that
+  // cycle rather than the POP state, which an upset can lose.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       peek_request[q] = intake_sched_nonempty[q] && queue_open_q[q]
@@ -329,7 +330,7 @@ module lsh_sched
       if (peek_fire) begin
         peek_queue_q <= peek_grant_queue;
       end
-      pop_recent_q <= admit_state_q == ADMIT_POP;
+      pop_recent_q <= sched_intake_pop;
     end
   end
 
