@@ -191,6 +191,43 @@ module tb_lsh_output;
   int                          ring_events = 0;
   int                          dma_events = 0;
   int                          fsm_events = 0;
+  int                          state_upsets = 0;
+
+  // waits at falling edges for a state, failing after a while
+  localparam int STATE_WAIT = 200000;
+
+  task automatic wait_record_state(input logic [3:0] state);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (4'(u_dut.u_records.state_q) != state && waited < STATE_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == STATE_WAIT) fail($sformatf("record state %b never seen", state));
+  endtask
+
+  task automatic wait_writer_state(input logic [1:0] state);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (2'(u_dut.u_writer.issue_state_q) != state && waited < STATE_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == STATE_WAIT) fail($sformatf("writer state %b never seen", state));
+  endtask
+
+  task automatic wait_buffer_state(input logic [4:0] state);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (5'(u_dut.g_stage[0].u_stage.buf_state_q[0]) != state && waited < STATE_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == STATE_WAIT) fail($sformatf("staging state %b never seen", state));
+  endtask
   int                          unload_stalls = 0;
   int                          w_beats = 0;
 
@@ -816,6 +853,41 @@ module tb_lsh_output;
     join
     if (fsm_events != 3 + STAGE_UPSETS) begin
       fail($sformatf("%0d FSM_ILLEGAL events for %0d upsets", fsm_events, 3 + STAGE_UPSETS));
+    end
+
+    // Every state of the record, writer and staging FSMs in turn, each upset
+    // in the cycle it holds that state.
+    clear_model();
+    fsm_events = 0;
+    state_upsets = 0;
+    fork
+      run_phase("state upsets", 300);
+      begin
+        for (int k = 0; k < 4; k++) begin
+          wait_record_state(4'(1 << k));
+          force u_dut.u_records.u_fsm_check.illegal = 1'b1;
+          @(negedge clk);
+          release u_dut.u_records.u_fsm_check.illegal;
+          state_upsets++;
+        end
+        for (int k = 0; k < 2; k++) begin
+          wait_writer_state(2'(1 << k));
+          force u_dut.u_writer.u_issue_check.illegal = 1'b1;
+          @(negedge clk);
+          release u_dut.u_writer.u_issue_check.illegal;
+          state_upsets++;
+        end
+        for (int k = 0; k < 5; k++) begin
+          wait_buffer_state(5'(1 << k));
+          force u_dut.g_stage[0].u_stage.g_buf[0].u_fsm_check.illegal = 1'b1;
+          @(negedge clk);
+          release u_dut.g_stage[0].u_stage.g_buf[0].u_fsm_check.illegal;
+          state_upsets++;
+        end
+      end
+    join
+    if (state_upsets != 11 || fsm_events != state_upsets) begin
+      fail($sformatf("%0d FSM_ILLEGAL events for %0d state upsets of 11", fsm_events, state_upsets));
     end
 
     $display("TEST PASSED");

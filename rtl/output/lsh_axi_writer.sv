@@ -80,6 +80,7 @@ module lsh_axi_writer
   logic           [  STAGE_BUF_W-1:0] job_buffer_q;
   logic           [       ADDR_W-1:0] job_addr_q;
   logic           [       BEAT_W-1:0] job_remaining_q;
+  logic           [       BEAT_W-1:0] job_remaining_next;
   logic           [ STAGE_ADDR_W-1:0] job_stage_addr_q;
   logic           [       BEAT_W-1:0] page_room;
   logic           [       BEAT_W-1:0] burst_beats;
@@ -170,7 +171,7 @@ module lsh_axi_writer
       issue_state_q <= ISSUE_IDLE;
     end else if (issue_illegal) begin
       // the job in hand resumes from its next burst, which the counters still hold
-      issue_state_q <= (job_remaining_q != '0) ? ISSUE_DATA : ISSUE_IDLE;
+      issue_state_q <= (job_remaining_next != '0) ? ISSUE_DATA : ISSUE_IDLE;
     end else begin
       unique case (issue_state_q)
         ISSUE_IDLE: begin
@@ -188,13 +189,20 @@ module lsh_axi_writer
     end
   end
 
+  always_comb begin
+    job_remaining_next = job_remaining_q;
+    if (job_accept) begin
+      job_remaining_next = BEAT_W'(DATA_BEATS);
+    end else if (load_data) begin
+      job_remaining_next = job_remaining_q - burst_beats;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_remaining_q <= '0;
-    end else if (job_accept) begin
-      job_remaining_q <= BEAT_W'(DATA_BEATS);
-    end else if (load_data) begin
-      job_remaining_q <= job_remaining_q - burst_beats;
+    end else begin
+      job_remaining_q <= job_remaining_next;
     end
   end
 

@@ -65,6 +65,8 @@ module lsh_output_records
   logic                            record_done;
   logic                            holding_q;
   logic                            issued_q;
+  logic                            holding_next;
+  logic                            issued_next;
 
   lsh_fsm_check #(
       .WIDTH($bits(rec_state_e))
@@ -123,7 +125,8 @@ module lsh_output_records
   // Record issue
   // ===========================================================================
 
-  assign record_done = (state_q == REC_FLIGHT) && writer_record_done_valid;
+  // the checkpoint, not the state, takes the answer, so an upset cannot lose it
+  assign record_done = issued_q && writer_record_done_valid;
 
   // A job end waits while its slot still has data staged or in flight.
   assign slot_blocked = pending_q.job_end && output_record_slot_busy[pending_q.slot];
@@ -149,9 +152,12 @@ module lsh_output_records
       settle_q <= '0;
     end else if (state_illegal) begin
       settle_q <= '0;
-      if (!holding_q) begin
-        state_q <= REC_IDLE;
-      end else if (issued_q) begin
+      // With no record in hand the state may have been a settle, so the
+      // settle time is waited out before the next record takes the ring.
+      if (!holding_next) begin
+        state_q  <= REC_SETTLE;
+        settle_q <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (issued_next) begin
         state_q <= REC_FLIGHT;
       end else begin
         state_q <= REC_HELD;
@@ -187,22 +193,30 @@ module lsh_output_records
   end
 
   // Checkpoint of the record in hand, kept apart from the state so that a
-  // record survives an upset of the state register.
+  // record survives an upset of the state register. The state is rebuilt
+  // from the values after this cycle's events.
+  always_comb begin
+    holding_next = holding_q;
+    issued_next  = issued_q;
+    if (take_end || take_reject) begin
+      holding_next = 1'b1;
+    end else if (record_done) begin
+      holding_next = 1'b0;
+    end
+    if (record_writer_valid && writer_record_ready) begin
+      issued_next = 1'b1;
+    end else if (record_done) begin
+      issued_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       holding_q <= 1'b0;
       issued_q  <= 1'b0;
     end else begin
-      if (take_end || take_reject) begin
-        holding_q <= 1'b1;
-      end else if (record_done) begin
-        holding_q <= 1'b0;
-      end
-      if (record_writer_valid && writer_record_ready) begin
-        issued_q <= 1'b1;
-      end else if (record_done) begin
-        issued_q <= 1'b0;
-      end
+      holding_q <= holding_next;
+      issued_q  <= issued_next;
     end
   end
 
