@@ -507,6 +507,35 @@ module tb_intake;
       pop_queue(4);
     end
     expect_event(EV_FSM_ILLEGAL, 4);
+
+    // upset in the delivery cycle: the head is read again and given once
+    begin
+      lsh_desc_t head;
+      int        heads;
+      @(negedge clk);
+      sched_intake_peek_valid = 1'b1;
+      sched_intake_peek_queue = QUEUE_W'(4);
+      wait_peek_ready();
+      @(negedge clk);
+      sched_intake_peek_valid = 1'b0;
+      @(negedge clk);
+      if (u_dut.peek_state_q != 3'b100) fail("peek not in its delivery cycle");
+      state_corrupt = 3'b110;
+      force u_dut.peek_state_q = state_corrupt;
+      #0.2 release u_dut.peek_state_q;
+      heads = 0;
+      for (int n = 0; n < 8; n++) begin
+        sample_point();
+        if (intake_sched_head_valid) begin
+          heads++;
+          head = intake_sched_head;
+        end
+      end
+      if (heads != 1) fail($sformatf("%0d heads after an upset delivery", heads));
+      if (head !== model_queue[4][0]) fail("head after an upset delivery");
+      pop_queue(4);
+    end
+    expect_event(EV_FSM_ILLEGAL, 4);
     drain();
     $display("peek recovery: ok");
 
