@@ -159,7 +159,10 @@ a time.
 lsh_retry holds the job table and the slot epochs, drives m_axis_rcmd and
 decides every stage outcome. It releases a slot when the job has ended, the
 record is written, the engines and the assembler have let it go and no read
-is outstanding.
+is outstanding. Each slot records whether the scheduler and engines or the
+output hold its job. A slot whose phase is upset while the scheduler or an
+engine holds the job enters the recovery phase, sends a stop on the stop
+pulse and restarts the stage only when the job is given back.
 
 ============================== ===== ============================== =====================================
 Signal                         Dir   Type                           Meaning

@@ -646,12 +646,65 @@ read and write of one register           the read returns the old value
 10 Control-path protection
 ==========================
 
+10.1 Control FSMs
+-----------------
+
 Every control FSM uses a one-hot encoding and flags any other value. The flag
-restarts the FSM in its idle state and recovers the job in hand from its last
-checkpoint, logging FSM_ILLEGAL with the unit and slot. A second fault on the
-same job ends it with CTRL_FAULT. Queue FIFOs keep each pointer twice with an
-occupancy count. A copy that disagrees with the other copy and the count is
-repaired and PTR_REPAIRED is logged. A disagreement that the count cannot
-settle is fatal. A codeword-buffer parity error reissues the stage's reads
-once, and a second one ends the job with BUF_PARITY. No other job is changed
-by any of these events.
+logs FSM_ILLEGAL with the unit and the slot of the job in hand (the last slot
+when there is none, the queue for the intake) and recovers the job in hand
+from its checkpoint. The checkpoint is kept in registers apart from the state
+register, so the recovery does not depend on the lost state. A job in hand is
+never run on two engines at once, never completes twice and is never given a
+new stage while another unit holds it. No other job is changed.
+
+A fault on a job is its first or its second. The first restarts the job's
+stage with a new epoch, re-queues it or lets it finish as listed below. The
+second ends the job with CTRL_FAULT once no other unit holds it. A job that
+another unit holds is first stopped as under a queue abort, so a job whose
+data write has begun completes with its own status.
+
+The recovery of each FSM is listed below.
+
+========= ================ ============================== ================================================
+Unit      FSM              Job in hand                    Recovery
+========= ================ ============================== ================================================
+Intake    peek             the head peeked and not yet    the read is replayed and the head delivered
+                           delivered                      once, otherwise idle
+Scheduler admission        the head peeked and not yet    idle, the head stays queued and is peeked
+                           admitted                       again; an admission commits in one cycle
+Retry     stage issue      the slot whose reads go out    idle; the reads not sent are given back and
+                                                          the slot restarts its stage
+Retry     slot phase,      the slot's job, held by no     the expectation is cleared and the stage
+          starting to      other unit                     restarts once the stage's reads have returned
+          queued
+Retry     slot phase,      the slot's job, on a ready     the job is stopped through the scheduler and
+          ready or         list, on its way to an engine, the engines; a drop or an aborted decode
+          decoding         loaded or decoding             restarts the stage, a decode that ran is taken
+                                                          as usual
+Retry     slot phase,      the slot's job, whose data     the verdict is awaited and taken as usual
+          verdict          write runs in the output
+Retry     slot phase,      none                           free slots go idle and ended jobs stay ended
+          idle or ended
+Output    staging buffer   the decoded codeword in the    the state is rebuilt from the buffer's fill,
+                           buffer                         check and drain checkpoints
+Output    record           the record taken from the      held or in flight as its checkpoint shows,
+                           retry sequencer or the intake  otherwise a settle wait, then idle
+Output    burst issue      the data write in hand         resumes at its next burst
+========= ================ ============================== ================================================
+
+The slot keeps, apart from its phase, whether the scheduler and engines hold
+its job (from the ready message to the decode result or the drop) and
+whether the output holds it (from a converged result to its verdict). The
+register block has no control FSM. The assembler and the engines report a
+fault on the job in hand with its sense or decode result, and the retry
+sequencer then restarts or re-queues the job as for its own faults.
+
+10.2 Queue pointers and buffer parity
+-------------------------------------
+
+Queue FIFOs keep each pointer twice with an occupancy count. A copy that
+disagrees with the other copy and the count is repaired and PTR_REPAIRED is
+logged. A disagreement that the count cannot settle is fatal. A
+codeword-buffer parity error reissues the stage's reads once, and a second
+one ends the job with BUF_PARITY. No other job is changed by any of these
+events.
