@@ -887,7 +887,8 @@ module tb_lsh_output;
       end
     join
     if (state_upsets != 11 || fsm_events != state_upsets) begin
-      fail($sformatf("%0d FSM_ILLEGAL events for %0d state upsets of 11", fsm_events, state_upsets));
+      fail($sformatf("%0d FSM_ILLEGAL events for %0d state upsets of 11", fsm_events,
+                     state_upsets));
     end
 
     $display("TEST PASSED");

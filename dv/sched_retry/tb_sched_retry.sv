@@ -1407,11 +1407,15 @@ module tb_sched_retry;
     if (phases != 0) begin
       for (int k = 0; k < NUM_KINDS; k++) begin
         $display("upsets of %s slots: %0d", kind_name[k], kind_upsets[k]);
-        if (kind_upsets[k] < MIN_KIND_UPSETS) fail($sformatf("too few upsets of %s slots", kind_name[k]));
+        if (kind_upsets[k] < MIN_KIND_UPSETS) begin
+          fail($sformatf("too few upsets of %s slots", kind_name[k]));
+        end
       end
       for (int k = 0; k < NUM_ISSUE_STATES; k++) begin
         $display("upsets of issue state %0d: %0d", k, issue_upsets[k]);
-        if (issue_upsets[k] < MIN_KIND_UPSETS) fail($sformatf("too few upsets of issue state %0d", k));
+        if (issue_upsets[k] < MIN_KIND_UPSETS) begin
+          fail($sformatf("too few upsets of issue state %0d", k));
+        end
       end
       for (int k = 0; k < NUM_ADMIT_STATES; k++) begin
         $display("upsets of admission state %0d: %0d", k, admit_upsets[k]);

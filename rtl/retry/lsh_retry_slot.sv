@@ -377,7 +377,8 @@ module lsh_retry_slot
     end
 
     // stopped ready entry dropped by the scheduler
-    if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID && state.phase == PH_RECOVER) begin
+    if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
+        && state.phase == PH_RECOVER) begin
       state.engine_held = 1'b0;
       state = resume_job(state);
     end else if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
