@@ -1156,6 +1156,14 @@ module tb_sched_retry;
 
   int issue_wanted;
   int issue_next;
+  int retry_upset_cycle = -1;
+
+  // An upset is logged once per slot while its event waits, so a slot takes
+  // a new upset only after the last one has left, and one upset per cycle.
+  function automatic bit event_clear(input int slot);
+    return retry_upset_cycle != cycle && !u_retry.event_pending_q[0][slot]
+        && !(retry_regs_event_valid && int'(retry_regs_event.slot) == slot);
+  endfunction
   int admit_wanted;
   int admit_next;
   int issue_upsets[NUM_ISSUE_STATES];
@@ -1167,11 +1175,12 @@ module tb_sched_retry;
       int         slot;
       state = u_retry.u_issue.issue_state_q;
       slot  = int'(u_retry.u_issue.issue_slot_q);
-      if (state == 4'b0001 << issue_wanted
+      if (state == 4'b0001 << issue_wanted && event_clear(slot)
           && (issue_wanted == 0 || (upset_allowed(slot_tag[slot])
                                     && !u_retry.slot_q[slot].stop_pending))) begin
         if (issue_wanted != 0) note_upset(slot_tag[slot]);
         u_retry.u_issue.issue_state_q = state | {state[2:0], state[3]};
+        retry_upset_cycle = cycle;
         injected_retry++;
         issue_upsets[issue_wanted]++;
         issue_wanted = (issue_wanted + 1) % NUM_ISSUE_STATES;
@@ -1196,14 +1205,17 @@ module tb_sched_retry;
   // again while it waits in recovery.
   always @(negedge clk) begin
     if (rst_n && phases != 0 && !draining && recover_slot >= 0 && cycle >= recover_due) begin
-      if (slot_kind(recover_slot) == K_RECOVER && engine_busy[0] && engine_busy[1]) begin
+      if (slot_kind(recover_slot) != K_RECOVER) begin
+        recover_slot = -1;
+      end else if (engine_busy[0] && engine_busy[1] && event_clear(recover_slot)) begin
+        retry_upset_cycle = cycle;
         note_upset(slot_tag[recover_slot]);
         u_retry.slot_q[recover_slot].phase = lsh_retry_pkg::PH_RECOVER | 8'b00000001;
         injected_retry++;
         kind_upsets[K_RECOVER]++;
-        upset_next = cycle + UPSET_GAP;
+        upset_next   = cycle + UPSET_GAP;
+        recover_slot = -1;
       end
-      recover_slot = -1;
     end
     if (rst_n && phases != 0 && !draining && cycle >= upset_next && engine_busy[0]
         && engine_busy[1] && kind_wanted == K_RECOVER) begin
@@ -1215,12 +1227,13 @@ module tb_sched_retry;
       int found;
       found = -1;
       for (int s = 0; s < NUM_SLOTS && found < 0; s++) begin
-        if (slot_kind(s) == kind_wanted) found = s;
+        if (slot_kind(s) == kind_wanted && event_clear(s)) found = s;
       end
       if (found >= 0) begin
         logic [lsh_retry_pkg::PHASE_W-1:0] phase;
         phase = u_retry.slot_q[found].phase;
         if (kind_wanted != K_IDLE && kind_wanted != K_ENDED) note_upset(slot_tag[found]);
+        retry_upset_cycle = cycle;
         u_retry.slot_q[found].phase = phase | {phase[lsh_retry_pkg::PHASE_W-2:0],
                                                phase[lsh_retry_pkg::PHASE_W-1]};
         injected_retry++;

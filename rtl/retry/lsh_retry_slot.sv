@@ -308,8 +308,7 @@ module lsh_retry_slot
       state = fault_job(state);
     end
 
-    // every reported packet of the present epoch counts as a return while
-    // reads are outstanding
+    // every reported packet of the present epoch is one returned read
     if (assembler_retry_pkt_valid && assembler_retry_pkt.jid.slot == SLOT_ID
         && assembler_retry_pkt.jid.epoch == state.epoch && state.outstanding != '0) begin
       state.outstanding = state.outstanding - 1'b1;
