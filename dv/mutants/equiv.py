@@ -23,6 +23,11 @@ import run  # noqa: E402  pylint: disable=wrong-import-position
 
 COMMON_LIST = "rtl/common/common.f"
 RAM_WRAPPERS = ["rtl/common/lsh_ram_1rw.sv", "rtl/common/lsh_ram_1r1w.sv"]
+RETRY_SUBMODULES = [
+    "rtl/retry/lsh_retry_slot.sv",
+    "rtl/retry/lsh_retry_issue.sv",
+    "rtl/retry/lsh_retry_hcache.sv",
+]
 
 # Macros and the unchanged submodules named in "boxes" are read as black
 # boxes, so their pins are cut points that both sides share. Every register
@@ -79,7 +84,7 @@ SETUPS = {
     "028": {
         "top": "lsh_retry",
         "list": ["rtl/sched/sched.f", "rtl/retry/retry.f"],
-        "boxes": RAM_WRAPPERS,
+        "boxes": RAM_WRAPPERS + RETRY_SUBMODULES,
         "pack": True,
         "qualify": {"retry_output_end_valid": "retry_output_end"},
         "nomatch": ["*retry_output_end_valid*", "*retry_output_end"],
@@ -88,7 +93,7 @@ SETUPS = {
     "029": {
         "top": "lsh_retry",
         "list": ["rtl/sched/sched.f", "rtl/retry/retry.f"],
-        "boxes": RAM_WRAPPERS,
+        "boxes": RAM_WRAPPERS + RETRY_SUBMODULES,
         "pack": True,
         "qualify": {"retry_sched_stop_valid": "retry_sched_stop_slot"},
         "nomatch": ["*retry_sched_stop*"],
@@ -196,9 +201,10 @@ def write_view(setup, folder):
     joined = ",\n".join(connections)
     lines.append(f"  {setup['top']} u_unit (\n{joined}\n  );")
     for valid, payload in qualified.items():
+        # a plain vector takes the fill, a named type its cast
+        zero = "'0" if kinds[payload].startswith("logic") else f"{kinds[payload]}'('0)"
         lines.append(f"  {kinds[payload]} {payload}_masked;")
-        lines.append(f"  assign {payload}_masked = {valid} ? {payload} : "
-                     f"{kinds[payload]}'('0);")
+        lines.append(f"  assign {payload}_masked = {valid} ? {payload} : {zero};")
         lines.append(f"  assign {payload}_view = {{{valid} ^ (^{payload}_masked), "
                      f"{payload}_masked}};")
     lines.append("endmodule")
