@@ -676,9 +676,10 @@ settle is fatal. A codeword-buffer parity error reissues the stage's reads
 once, and a second one ends the job with BUF_PARITY. No other job is changed
 by any of these events.
 
-A fault of the assembler's packet state is logged with the slot of the packet
-in hand. When that packet belongs to the slot's current stage, the stage is
-left, and it is reissued if it still waits for reads. The beats of the packet
-that follow the fault are classified as a packet of their own by the table of
-section 5.3, except that a packet which had already counted still counts once
-and is logged STALE at its end.
+A fault of the assembler's packet state is logged with the slot of the last
+packet that started. A fault between packets changes no job. A fault inside a
+packet of its slot's current stage leaves that stage, which is reissued if it
+still waits for reads. The beats of the packet that follow the fault are
+classified as a packet of their own by the table of section 5.3, except that a
+packet which had already counted still counts once and is logged STALE at its
+end.

@@ -707,6 +707,28 @@ module tb_lsh_assembler;
     forget_slot(jid.slot);
   endtask
 
+  // An upset of the packet state between packets is logged and changes no
+  // stage: the stage goes on and ends with its own packets
+  task automatic idle_fault_round();
+    lsh_jid_t jid;
+    jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
+    jid.epoch = model_epoch[jid.slot] + 1'b1;
+    send_expect(jid, 7'b000_0011);
+    model_packet('{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++});
+    send_packets();
+    wait_drained();
+
+    expect_events.push_back('{unit: UNIT_ASSEMBLER, slot: jid.slot, code: EV_FSM_ILLEGAL});
+    @(negedge clk);
+    u_dut.state_q = 2'b00;
+    wait_drained();
+
+    model_packet('{jid: jid, strobe: 3'd1, length: BASE_COLS, id: packet_count++});
+    send_packets();
+    wait_drained();
+    check_slot(jid.slot);
+  endtask
+
   // A parity error on a merge read is written back poisoned. The fault is an
   // inverted bit of the stored parity word in the bank's macro model.
   localparam int BUF_BANKS = 4;
@@ -996,6 +1018,7 @@ module tb_lsh_assembler;
     cancel_round();
     fault_round(1'b0);
     fault_round(1'b1);
+    idle_fault_round();
     parity_round();
     stream_gaps = 1'b1;
     disabled_round();

@@ -214,11 +214,14 @@ module lsh_assembler
   );
 
   // A class that no packet can have, seen inside a packet, is handled as a
-  // fault of the packet state
+  // fault of the packet state. Only a fault inside a packet charges its job,
+  // because between packets no job is in hand.
   logic packet_fault;
+  logic packet_abandon;
 
   assign packet_fault = state_illegal
                         || ((state_q == ST_BODY) && (packet_class_q > CLASS_W'(CLASS_MERGE)));
+  assign packet_abandon = packet_fault && packet_open_q;
 
   // ===========================================================================
   // Classification at the first beat
@@ -525,7 +528,7 @@ module lsh_assembler
   assign head_return_s0 = load_s1 && head_s0 && head_counted_s0;
   assign head_merge_s0  = head_return_s0 && (head_class_s0 inside {CLASS_WRITE, CLASS_MERGE});
 
-  // A control fault leaves the stage of the packet in hand, so the stage is
+  // A fault inside a packet leaves the stage of that packet, so the stage is
   // reissued. A counted packet cut open by the fault gives its count back, and
   // the rest of its beats count again as one stale packet.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -540,10 +543,10 @@ module lsh_assembler
         if (retry_assembler_expect_valid && (int'(retry_assembler_expect.jid.slot) == slot)) begin
           next = apply_expect(next, retry_assembler_expect);
         end
-        if (packet_fault && (int'(packet_jid_q.slot) == slot)
+        if (packet_abandon && (int'(packet_jid_q.slot) == slot)
             && (packet_jid_q.epoch == next.epoch)) begin
           next.mask = '0;
-          if (packet_open_q && packet_counted_q && (next.started != '0)) begin
+          if (packet_counted_q && (next.started != '0)) begin
             next.received = next.received & ~strobe_code_bit(packet_strobe_q);
             next.started  = next.started - 1'b1;
           end
@@ -584,7 +587,7 @@ module lsh_assembler
       fault_event_pending <= 1'b0;
       fault_jid           <= '0;
     end else if (packet_fault) begin
-      fault_done_pending  <= 1'b1;
+      fault_done_pending  <= packet_abandon || (fault_done_pending && tail_done_s4);
       fault_event_pending <= 1'b1;
       fault_jid           <= packet_jid_q;
     end else begin
