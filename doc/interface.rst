@@ -719,12 +719,13 @@ register block has no control FSM. The assembler and the engines report a
 fault on the job in hand with its sense or decode result, and the retry
 sequencer then restarts or re-queues the job as for its own faults.
 
-A fault of the assembler's packet state is logged with the slot of the packet
-in hand. When that packet belongs to the slot's current stage, the stage is
-left, and it is reissued if it still waits for reads. The beats of the packet
-that follow the fault are classified as a packet of their own by the table of
-section 5.3, except that a packet which had already counted still counts once
-and is logged STALE at its end.
+A fault of the assembler's packet state is logged with the slot of the last
+packet that started. A fault between packets changes no job. A fault inside a
+packet of its slot's current stage leaves that stage, which is reissued if it
+still waits for reads. The beats of the packet that follow the fault are
+classified as a packet of their own by the table of section 5.3, except that a
+packet which had already counted still counts once and is logged STALE at its
+end.
 
 10.2 Queue pointers and buffer parity
 -------------------------------------
