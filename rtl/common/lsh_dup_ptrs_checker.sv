@@ -85,4 +85,15 @@ module lsh_dup_ptrs_checker #(
 
   /* verilator lint_on CMPCONST */
 
+  // ===========================================================================
+  // Formal proof properties
+  // ===========================================================================
+
+  // every split copy is repaired or declared fatal in the cycle it is seen
+  a_split_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_ptr_copy_a_q != wr_ptr_copy_b_q) || (rd_ptr_copy_a_q != rd_ptr_copy_b_q)
+      |-> ptr_repaired || ptr_fatal)
+  else $error("split pointer copies not flagged");
+
 endmodule

@@ -85,4 +85,60 @@ module lsh_fifo_dup_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> !$isunknown(pop_data))
   else $error("head data unknown");
 
+  // ===========================================================================
+  // Formal proof properties
+  // ===========================================================================
+
+  // Reference queue of the entries pushed. A fatal cycle empties the FIFO,
+  // and the reference with it.
+  localparam int REF_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [REF_ADDR_W-1:0] REF_LAST = REF_ADDR_W'(DEPTH - 1);
+
+  logic [     WIDTH-1:0] ref_mem_q  [DEPTH];
+  logic [REF_ADDR_W-1:0] ref_wr_q;
+  logic [REF_ADDR_W-1:0] ref_rd_q;
+  logic [     CNT_W-1:0] ref_count_q;
+  logic                  ref_push;
+  logic                  ref_pop;
+
+  assign ref_push = push_valid && push_ready;
+  assign ref_pop  = pop_valid && pop_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_wr_q    <= '0;
+      ref_rd_q    <= '0;
+      ref_count_q <= '0;
+    end else if (ptr_fatal) begin
+      ref_wr_q    <= '0;
+      ref_rd_q    <= '0;
+      ref_count_q <= '0;
+    end else begin
+      if (ref_push) begin
+        ref_mem_q[ref_wr_q] <= push_data;
+        ref_wr_q            <= (ref_wr_q == REF_LAST) ? '0 : ref_wr_q + 1'b1;
+      end
+      if (ref_pop) begin
+        ref_rd_q <= (ref_rd_q == REF_LAST) ? '0 : ref_rd_q + 1'b1;
+      end
+      ref_count_q <= ref_count_q + CNT_W'(ref_push) - CNT_W'(ref_pop);
+    end
+  end
+
+  // nothing lost or invented, in order, through any repair
+  a_ref_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !ptr_fatal |-> count == ref_count_q)
+  else $error("count differs from the entries pushed and popped");
+
+  a_ref_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ptr_fatal |-> (pop_valid == (ref_count_q != '0))
+                     && (push_ready == (ref_count_q != FULL_COUNT)))
+  else $error("pop_valid or push_ready differs from the entries held");
+
+  a_ref_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid && !ptr_fatal |-> pop_data == ref_mem_q[ref_rd_q])
+  else $error("head is not the oldest entry");
+
 endmodule

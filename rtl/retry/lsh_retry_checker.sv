@@ -36,7 +36,11 @@ module lsh_retry_checker
     input logic                              hcache_update_valid,
     input logic                              hcache_update_write,
     input logic         [        SLOT_W-1:0] hcache_update_slot,
-    input logic         [HCACHE_INDEX_W-1:0] hcache_update_index
+    input logic         [HCACHE_INDEX_W-1:0] hcache_update_index,
+    input logic                              issue_pick_valid,
+    input logic         [        SLOT_W-1:0] issue_pick_slot,
+    input logic                              ready_pick_fire,
+    input logic         [        SLOT_W-1:0] ready_pick_slot
 );
 
   // ===========================================================================
@@ -222,5 +226,61 @@ module lsh_retry_checker
       retry_output_end_valid && $stable(
       retry_output_end
   ));
+
+  // ===========================================================================
+  // Formal proof properties
+  // ===========================================================================
+
+  localparam int DECODE_COUNT_W = STAGE_CNT_W + 1;
+
+  logic [NUM_SLOTS-1:0] end_taken_q;
+  logic                 end_handshake;
+
+  assign end_handshake = retry_output_end_valid && retry_output_end_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_taken_q <= '0;
+    end else begin
+      if (sched_retry_admit_valid) begin
+        end_taken_q[sched_retry_admit.slot] <= 1'b0;
+      end
+      if (end_handshake) begin
+        end_taken_q[retry_output_end.jid.slot] <= 1'b1;
+      end
+    end
+  end
+
+  // the output takes each job end once, before the slot is released
+  a_end_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_handshake |-> end_sent_q[retry_output_end.jid.slot]
+        && !end_taken_q[retry_output_end.jid.slot]);
+
+  a_release_after_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_pick_valid |-> end_taken_q[release_pick_slot]);
+
+  // no stage and no decode starts for a stopped job
+  a_no_stage_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_pick_valid |-> !slot_q[issue_pick_slot].stop_pending);
+
+  a_no_ready_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ready_pick_fire |-> !slot_q[ready_pick_slot].stop_pending);
+
+  // One decode per stage of the table counts, and a control fault after a
+  // counted decode repeats that stage once.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_slot
+    logic [STAGE_CNT_W-1:0] stage_limit;
+
+    assign stage_limit = (slot_q[s].length == '0) ? STAGE_CNT_W'(1) : slot_q[s].length;
+
+    a_decodes_within_table :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] |-> DECODE_COUNT_W'(slot_q[s].decodes)
+          <= DECODE_COUNT_W'(stage_limit) + DECODE_COUNT_W'(slot_q[s].fault_seen));
+  end
 
 endmodule

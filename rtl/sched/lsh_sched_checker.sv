@@ -39,7 +39,8 @@ module lsh_sched_checker
     input logic         [   QUEUE_W-1:0] revoke_restore_queue,
     input logic         [    SLOT_W-1:0] revoke_restore_slot,
     input logic         [   QUEUE_W-1:0] engine_active_queue          [NUM_ENGINES],
-    input logic         [   QUEUE_W-1:0] engine_loaded_queue          [NUM_ENGINES]
+    input logic         [   QUEUE_W-1:0] engine_loaded_queue          [NUM_ENGINES],
+    input logic         [   QUEUE_W-1:0] slot_queue_q                 [  NUM_SLOTS]
 );
 
   // ===========================================================================
@@ -183,5 +184,65 @@ module lsh_sched_checker
   a_admit_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_retry_admit_valid |-> int'(sched_retry_admit.slot) < NUM_SLOTS);
+
+  // ===========================================================================
+  // Formal proof properties
+  // ===========================================================================
+
+  // A slot is held by a job from its commit to its release.
+  logic [NUM_SLOTS-1:0] ghost_held_q;
+  logic                 ghost_commit_q;
+  logic [   SLOT_W-1:0] ghost_commit_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ghost_held_q        <= '0;
+      ghost_commit_q      <= 1'b0;
+      ghost_commit_slot_q <= '0;
+    end else begin
+      ghost_commit_q <= admit_commit;
+      if (admit_commit) begin
+        ghost_held_q[admit_slot] <= 1'b1;
+        ghost_commit_slot_q      <= admit_slot;
+      end
+      if (retry_sched_release_valid) begin
+        ghost_held_q[retry_sched_release_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // no slot is given to a second job before its release
+  a_commit_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit_commit |-> !ghost_held_q[admit_slot]);
+
+  a_free_set_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_q == ~ghost_held_q);
+
+  // one admission per commit, naming the committed slot
+  a_admit_per_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_retry_admit_valid == ghost_commit_q);
+
+  a_admit_committed_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_retry_admit_valid |-> sched_retry_admit.slot == ghost_commit_slot_q);
+
+  logic [SLOT_CNT_W-1:0] ghost_queue_count[NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ghost_queue_count[q] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (ghost_held_q[s] && slot_queue_q[s] == QUEUE_W'(q)) begin
+          ghost_queue_count[q] = ghost_queue_count[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_held_count
+    a_queue_held_count :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_held_q[q] == ghost_queue_count[q]);
+  end
 
 endmodule
