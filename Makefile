@@ -14,7 +14,7 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab sim mutants model synth accuracy clean FORCE
+.PHONY: all lint test elab sim mutants model synth accuracy formal clean FORCE
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -108,6 +108,17 @@ synth:
 	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
 	$(call SYNTH_RUN,$(SYNTH_F),$(SYNTH_TOP),$(BUILD)/synth/$(SYNTH_TOP))
 	@grep -i -E 'slack|period|cells|area' $(BUILD)/synth/$(SYNTH_TOP)/synth.log | tail -n 12
+
+# =============================================================================
+# Formal proofs at reduced sizes
+# =============================================================================
+
+FORMAL_PROOFS := formal/fifo_dup.sby formal/sched_slots.sby formal/sched_wdrr.sby \
+                 formal/retry_jobs.sby
+FORMAL_JOBS   ?= 2
+
+formal:
+	$(PYTHON) formal/run_proofs.py --work-dir $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 # =============================================================================
 # Protocol model (outside CI)

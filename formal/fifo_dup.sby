@@ -1,9 +1,14 @@
+# =============================================================================
+# fifo_dup.sby : duplicated-pointer FIFO, order, loss and repair
+# =============================================================================
+
 [tasks]
 depth4
 depth3
 depth8
 
 [options]
+timeout 900
 mode prove
 depth 4
 

@@ -187,6 +187,9 @@ module lsh_fifo_dup_formal #(
 
       // one upset is repaired in the next cycle and is never fatal
       assert (!ptr_fatal);
+      if (!wr_copies_agree || !rd_copies_agree) begin
+        assert (ptr_repaired);
+      end
       if (!upset_q) begin
         assert (!ptr_repaired);
         assert (wr_copies_agree && rd_copies_agree);

@@ -1,4 +1,9 @@
+# =============================================================================
+# sched_slots.sby : slot allocation and admission in the scheduler
+# =============================================================================
+
 [options]
+timeout 900
 mode prove
 depth 4
 

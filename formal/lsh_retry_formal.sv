@@ -1,0 +1,340 @@
+// =============================================================================
+// lsh_retry_formal.sv : proof harness of job ends and slot release
+// =============================================================================
+
+module lsh_retry_formal
+  import lsh_pkg::*;
+  import lsh_retry_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Registers
+    input logic                 regs_all_tbl_wr_valid,
+    input lsh_tbl_wr_t          regs_all_tbl_wr,
+    input logic        [  31:0] regs_retry_watchdog,
+    input logic                 regs_retry_commit,
+
+    // Scheduler
+    input logic                      sched_retry_admit_valid,
+    input lsh_admit_t                sched_retry_admit,
+    input logic                      sched_retry_admit_abort,
+    input logic     [NUM_QUEUES-1:0] sched_retry_abort,
+    input logic                      sched_retry_drop_valid,
+    input logic     [    SLOT_W-1:0] sched_retry_drop_slot,
+
+    // Read channel and assembler
+    input logic                  m_axis_rcmd_tready,
+    input logic                  assembler_retry_pkt_valid,
+    input lsh_pkt_report_t       assembler_retry_pkt,
+    input logic                  assembler_retry_done_valid,
+    input lsh_sense_done_t       assembler_retry_done,
+
+    // Engine
+    input logic            engine_result_valid_in,
+    input lsh_dec_result_t engine_result_in,
+
+    // Output
+    input logic                      output_retry_verdict_valid,
+    input lsh_verdict_t              output_retry_verdict,
+    input logic                      retry_output_end_ready,
+    input logic                      output_retry_end_done_valid,
+    input logic         [SLOT_W-1:0] output_retry_end_done_slot,
+
+    // upset of one slot's phase register
+    input logic [NUM_SLOTS-1:0] upset_phase
+);
+
+  localparam int ENGINES = 1;
+  localparam int DECODE_W = STAGE_CNT_W + 1;
+
+  // ===========================================================================
+  // Unit
+  // ===========================================================================
+
+  logic            [SLOT_CNT_W-1:0] retry_regs_bank_use      [2];
+  logic                             retry_regs_event_valid;
+  lsh_event_t                       retry_regs_event;
+  logic                             retry_sched_ready_valid;
+  lsh_job_ctx_t                     retry_sched_ready;
+  logic                             retry_sched_release_valid;
+  logic            [    SLOT_W-1:0] retry_sched_release_slot;
+  logic                             retry_sched_stop_valid;
+  logic            [    SLOT_W-1:0] retry_sched_stop_slot;
+  logic            [    RCMD_W-1:0] m_axis_rcmd_tdata;
+  logic                             m_axis_rcmd_tvalid;
+  logic                             retry_assembler_expect_valid;
+  lsh_expect_t                      retry_assembler_expect;
+  logic                             engine_retry_result_valid[ENGINES];
+  logic                             retry_engine_result_ready[ENGINES];
+  lsh_dec_result_t                  engine_retry_result      [ENGINES];
+  logic                             retry_engine_stop_valid;
+  lsh_jid_t                         retry_engine_stop_jid;
+  logic                             retry_output_end_valid;
+  lsh_job_end_t                     retry_output_end;
+
+  assign engine_retry_result_valid[0] = engine_result_valid_in;
+  assign engine_retry_result[0]       = engine_result_in;
+
+  lsh_retry #(
+      .NUM_ENGINES(ENGINES)
+  ) u_retry (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_all_tbl_wr_valid       (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr             (regs_all_tbl_wr),
+      .regs_retry_watchdog         (regs_retry_watchdog),
+      .regs_retry_commit           (regs_retry_commit),
+      .retry_regs_bank_use         (retry_regs_bank_use),
+      .retry_regs_event_valid      (retry_regs_event_valid),
+      .retry_regs_event            (retry_regs_event),
+      .sched_retry_admit_valid     (sched_retry_admit_valid),
+      .sched_retry_admit           (sched_retry_admit),
+      .sched_retry_admit_abort     (sched_retry_admit_abort),
+      .sched_retry_abort           (sched_retry_abort),
+      .retry_sched_ready_valid     (retry_sched_ready_valid),
+      .retry_sched_ready           (retry_sched_ready),
+      .retry_sched_release_valid   (retry_sched_release_valid),
+      .retry_sched_release_slot    (retry_sched_release_slot),
+      .retry_sched_stop_valid      (retry_sched_stop_valid),
+      .retry_sched_stop_slot       (retry_sched_stop_slot),
+      .sched_retry_drop_valid      (sched_retry_drop_valid),
+      .sched_retry_drop_slot       (sched_retry_drop_slot),
+      .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
+      .m_axis_rcmd_tready          (m_axis_rcmd_tready),
+      .retry_assembler_expect_valid(retry_assembler_expect_valid),
+      .retry_assembler_expect      (retry_assembler_expect),
+      .assembler_retry_pkt_valid   (assembler_retry_pkt_valid),
+      .assembler_retry_pkt         (assembler_retry_pkt),
+      .assembler_retry_done_valid  (assembler_retry_done_valid),
+      .assembler_retry_done        (assembler_retry_done),
+      .engine_retry_result_valid   (engine_retry_result_valid),
+      .retry_engine_result_ready   (retry_engine_result_ready),
+      .engine_retry_result         (engine_retry_result),
+      .retry_engine_stop_valid     (retry_engine_stop_valid),
+      .retry_engine_stop_jid       (retry_engine_stop_jid),
+      .output_retry_verdict_valid  (output_retry_verdict_valid),
+      .output_retry_verdict        (output_retry_verdict),
+      .retry_output_end_valid      (retry_output_end_valid),
+      .retry_output_end_ready      (retry_output_end_ready),
+      .retry_output_end            (retry_output_end),
+      .output_retry_end_done_valid (output_retry_end_done_valid),
+      .output_retry_end_done_slot  (output_retry_end_done_slot)
+  );
+
+  // ===========================================================================
+  // Ghost state of every job
+  // ===========================================================================
+
+  // Sense data, decode results and verdicts are free: the slot takes only
+  // those of its present epoch and phase, and anything else is dropped.
+  logic first_q = 1'b1;
+  logic end_fire;
+
+  // The proof script names one upset enable per slot. Slot s holds bits
+  // 125 (3 - s) + 118 to 125 (3 - s) + 124 of the flattened slot_q, and the
+  // build stops here if that layout changes.
+  if ($bits(slot_state_t) != 125 || PHASE_W != 7 || NUM_SLOTS != 4) begin : g_layout_check
+    $error("slot_state_t layout differs from the upset slices of retry_jobs.sby");
+  end
+
+  logic upset_slot_0;
+  logic upset_slot_1;
+  logic upset_slot_2;
+  logic upset_slot_3;
+
+  assign upset_slot_0 = upset_phase[0];
+  assign upset_slot_1 = upset_phase[1];
+  assign upset_slot_2 = upset_phase[2];
+  assign upset_slot_3 = upset_phase[3];
+
+  assign end_fire = retry_output_end_valid && retry_output_end_ready;
+
+  logic [NUM_SLOTS-1:0] owned_q;
+  logic [NUM_SLOTS-1:0] end_sent_q;
+  logic [NUM_SLOTS-1:0] end_taken_q;
+  logic [NUM_SLOTS-1:0] record_done_q;
+  logic [NUM_SLOTS-1:0] upset_q;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q       <= '0;
+      end_sent_q    <= '0;
+      end_taken_q   <= '0;
+      record_done_q <= '0;
+      upset_q       <= '0;
+    end else begin
+      upset_q <= upset_phase;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        // admission and release
+        if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
+          owned_q[s]       <= 1'b1;
+          end_sent_q[s]    <= 1'b0;
+          end_taken_q[s]   <= 1'b0;
+          record_done_q[s] <= 1'b0;
+        end
+        if (retry_sched_release_valid && retry_sched_release_slot == SLOT_W'(s)) begin
+          owned_q[s] <= 1'b0;
+        end
+
+        // end, its hand-over and its record
+        if (u_retry.end_pick_fire && u_retry.end_pick_slot == SLOT_W'(s)) begin
+          end_sent_q[s] <= 1'b1;
+        end
+        if (end_fire && retry_output_end.jid.slot == SLOT_W'(s)) begin
+          end_taken_q[s] <= 1'b1;
+        end
+        if (output_retry_end_done_valid && output_retry_end_done_slot == SLOT_W'(s)) begin
+          record_done_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Neighbour rules
+  // ===========================================================================
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+
+    // the scheduler admits into a slot it has seen released
+    if (sched_retry_admit_valid) begin
+      assume (!owned_q[sched_retry_admit.slot]);
+    end
+
+    // the output writes one record per job end it took
+    if (output_retry_end_done_valid) begin
+      assume (end_taken_q[output_retry_end_done_slot]
+              && !record_done_q[output_retry_end_done_slot]);
+    end
+
+    // an upset leaves an illegal phase in one slot
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (upset_q[s]) begin
+        assume ($countones(u_retry.slot_q[s].phase) != 1);
+      end
+    end
+    assume ($countones(upset_phase) <= 1);
+    if (!rst_n) begin
+      assume (upset_phase == '0);
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic [STAGE_CNT_W-1:0] stage_limit[NUM_SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      stage_limit[s] = (u_retry.slot_q[s].length == '0) ? STAGE_CNT_W'(1) : u_retry.slot_q[s].length;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !first_q) begin
+      // a slot is released once per job, after its end was handed over and
+      // its record written, with no read of it in flight
+      if (retry_sched_release_valid) begin
+        assert (owned_q[retry_sched_release_slot]);
+      end
+      if (u_retry.release_pick_valid) begin
+        assert (end_sent_q[u_retry.release_pick_slot] && end_taken_q[u_retry.release_pick_slot]
+                && record_done_q[u_retry.release_pick_slot]);
+        assert (u_retry.slot_q[u_retry.release_pick_slot].outstanding == '0);
+        assert (!(retry_sched_release_valid
+                  && retry_sched_release_slot == u_retry.release_pick_slot));
+      end
+
+      // every job ends once, and its end is handed over once
+      if (u_retry.end_pick_fire) begin
+        assert (owned_q[u_retry.end_pick_slot] && !end_sent_q[u_retry.end_pick_slot]);
+      end
+      if (end_fire) begin
+        assert (end_sent_q[retry_output_end.jid.slot] && !end_taken_q[retry_output_end.jid.slot]);
+      end
+
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        // a job in hand is never dropped without its end
+        if (owned_q[s] && ($countones(u_retry.slot_q[s].phase) == 1)) begin
+          assert (u_retry.slot_q[s].phase != PH_IDLE
+                  || (retry_sched_release_valid && retry_sched_release_slot == SLOT_W'(s)));
+        end
+
+        // One decode per stage of the table, and a control fault after a
+        // counted decode repeats that stage once.
+        if (owned_q[s]) begin
+          assert (DECODE_W'(u_retry.slot_q[s].decodes)
+                  <= DECODE_W'(stage_limit[s]) + DECODE_W'(u_retry.slot_q[s].fault_seen));
+        end
+      end
+
+      // ghost state against the slot state, for the induction
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        assert (owned_q[s] == (u_retry.slot_q[s].owned
+                || (retry_sched_release_valid && retry_sched_release_slot == SLOT_W'(s))));
+        if (u_retry.slot_q[s].owned) begin
+          assert (end_sent_q[s] == (u_retry.slot_q[s].ended && !u_retry.slot_q[s].end_pending));
+          assert (record_done_q[s] == u_retry.slot_q[s].record_done);
+          if (u_retry.slot_q[s].end_pending) begin
+            assert (u_retry.slot_q[s].ended);
+          end
+          if ($countones(u_retry.slot_q[s].phase) == 1) begin
+            assert (u_retry.slot_q[s].phase != PH_IDLE);
+          end
+          if (!u_retry.slot_q[s].ended && u_retry.slot_q[s].phase != PH_VERDICT
+              && ($countones(u_retry.slot_q[s].phase) == 1)) begin
+            assert (DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s])
+                    + DECODE_W'(u_retry.slot_q[s].fault_seen));
+          end
+          if (u_retry.slot_q[s].ended && ($countones(u_retry.slot_q[s].phase) == 1)) begin
+            assert (u_retry.slot_q[s].phase == PH_ENDED);
+          end
+          if (u_retry.slot_q[s].record_done) begin
+            assert (u_retry.slot_q[s].ended && !u_retry.slot_q[s].end_pending);
+          end
+        end else begin
+          assert (!u_retry.slot_q[s].end_pending && !u_retry.slot_q[s].ended);
+          if ($countones(u_retry.slot_q[s].phase) == 1) begin
+            assert (u_retry.slot_q[s].phase == PH_IDLE);
+          end
+        end
+        if (end_taken_q[s]) begin
+          assert (end_sent_q[s]);
+        end
+        if (!owned_q[s]) begin
+          assert (end_sent_q[s] == end_taken_q[s] && end_taken_q[s] == record_done_q[s]);
+        end
+        if (record_done_q[s]) begin
+          assert (end_taken_q[s]);
+        end
+      end
+      if (retry_output_end_valid) begin
+        assert (u_retry.slot_q[retry_output_end.jid.slot].owned);
+        assert (end_sent_q[retry_output_end.jid.slot]);
+        assert (!end_taken_q[retry_output_end.jid.slot]);
+        assert (!record_done_q[retry_output_end.jid.slot]);
+      end
+
+      // no stage and no decode starts for a stopped job
+      if (u_retry.issue_pick_valid) begin
+        assert (!u_retry.slot_q[u_retry.issue_pick_slot].stop_pending);
+      end
+      if (u_retry.ready_pick_fire) begin
+        assert (!u_retry.slot_q[u_retry.ready_pick_slot].stop_pending);
+      end
+    end
+  end
+
+endmodule

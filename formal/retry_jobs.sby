@@ -1,0 +1,42 @@
+# =============================================================================
+# retry_jobs.sby : job ends and slot release in the retry sequencer
+# =============================================================================
+
+[options]
+timeout 900
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry.sv lsh_retry_formal.sv
+hierarchy -top lsh_retry_formal
+proc
+setundef -undriven -anyseq lsh_retry_formal
+flatten
+select -assert-count 4 lsh_retry_formal/w:u_retry.g_slot*.u_slot.deadline_hit
+abstract -value lsh_retry_formal/w:u_retry.g_slot*.u_slot.deadline_hit
+select -assert-count 1 lsh_retry_formal/w:u_retry.u_issue.u_table_ram.g_flops.rdata_q
+abstract -state lsh_retry_formal/w:u_retry.u_issue.u_table_ram.g_flops.rdata_q
+select -assert-count 1 lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
+abstract -state lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
+select -assert-count 1 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_0 -rtlilslice 499:493 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_1 -rtlilslice 374:368 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_2 -rtlilslice 249:243 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_3 -rtlilslice 124:118 lsh_retry_formal/w:u_retry.slot_q
+prep -top lsh_retry_formal
+
+[files]
+rtl/common/lsh_pkg.sv
+rtl/retry/lsh_retry_pkg.sv
+rtl/common/lsh_fsm_check.sv
+rtl/common/lsh_ram_1r1w.sv
+rtl/sched/lsh_sched_rr.sv
+rtl/retry/lsh_retry_issue.sv
+formal/lsh_retry_hcache_free.sv
+rtl/retry/lsh_retry_slot.sv
+rtl/retry/lsh_retry.sv
+formal/lsh_retry_formal.sv

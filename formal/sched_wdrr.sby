@@ -1,0 +1,24 @@
+# =============================================================================
+# sched_wdrr.sby : deficit bounds of the weighted round robin
+# =============================================================================
+
+[options]
+timeout 900
+mode bmc
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_sched_wdrr_formal lsh_pkg.sv lsh_sched_rr.sv lsh_sched_wdrr.sv lsh_sched_wdrr_formal.sv
+prep -top lsh_sched_wdrr_formal
+select -assert-count 1 lsh_sched_wdrr_formal/w:u_wdrr.credit_q
+abstract -state lsh_sched_wdrr_formal/w:u_wdrr.credit_q
+prep -top lsh_sched_wdrr_formal
+
+[files]
+rtl/common/lsh_pkg.sv
+rtl/sched/lsh_sched_rr.sv
+rtl/sched/lsh_sched_wdrr.sv
+formal/lsh_sched_wdrr_formal.sv
