@@ -16,6 +16,139 @@ dv/top, dv/topcfg and dv/topfair drive every port of lsh_top.
 3 Formal proofs
 ===============
 
+3.1 Method
+----------
+
+The proofs run in SymbiYosys with the read_slang front end of Yosys. Each
+unit is proved in its own harness in formal/, which instantiates the
+unmodified RTL at reduced sizes, drives every input of the unit as a free
+value, and limits those inputs only by the interface rules of the
+neighbouring units. The harnesses use immediate assertions and assumptions,
+because the front end takes no SVA sequence or implication. Every property
+proved is also written as a concurrent assertion in a section titled
+"Formal proof properties" at the end of the bound checker of its unit, so it
+is checked in every simulation that binds the checker. The harnesses keep
+ghost state of their own (a reference queue, slot owners, job ends), which
+the checkers rebuild from the signals they see.
+
+The scheduler and the retry sequencer take their sizes from lsh_pkg. The
+proof scripts define LSH_SMALL_SIZES, which sets 4 queues of 4 descriptors
+and 4 slots and leaves every other constant of the package as it is. The
+FIFO and the deficit arbiter are proved with their own parameters.
+
+Upsets are modelled with the abstract pass of Yosys. A free enable input of
+the harness loads an arbitrary value into one chosen register at a clock
+edge. The FIFO harness has one enable for each pointer copy and one for the
+count, at most one of them active in a cycle and none in reset. The retry
+harness has one enable for the phase register of each slot, at most one in a
+cycle, and assumes that the value loaded is not one-hot, since recovery is
+specified for illegal states only.
+
+``make formal`` runs every proof through formal/run_proofs.py, two at a
+time, and fails unless every task of every proof reports a pass. A
+counterexample, an undecided induction, a time-out or a tool error fails the
+target. The results and run times of the last run are written to
+build/formal/summary.txt.
+
+3.2 Harness rules
+-----------------
+
+The rules assumed of the neighbours of each unit are listed below. Where a
+rule concerns a signal of the unit itself, the checker asserts it in
+simulation.
+
+============== =================================================================
+Harness        Rules assumed
+============== =================================================================
+FIFO           reset in the first cycle only, any push and pop traffic
+Slots          the retry sequencer releases, readies and stops only a slot it
+               was given and has not released, and readies no slot already
+               listed; intake, registers and engines are free
+Deficits       a context is read in the cycle after its grant and names the
+               granted queue; a charge lands only in a free or freed bank; an
+               engine starts a loaded job only after the decode before it has
+               ended and never starts and drops a job together; a revoke
+               answers only a loaded job; an end has a record to end
+Retry          the scheduler admits only a released slot; the output writes
+               one record for each job end it took; sense reports, decode
+               results, verdicts, drops, aborts and history-cache answers are
+               free, because the slot takes only those of its present epoch
+               and phase; the watchdog deadline may be reached in any cycle;
+               the job-table and retry-table read data are free
+============== =================================================================
+
+3.3 Results
+-----------
+
+The proofs and their results from the last run of ``make formal`` are listed
+below.
+
+=== ================================================ =============== ================ ============== ============ ======= ========
+No. Property                                         Unit            Size             Engine         Depth        Result  Time
+=== ================================================ =============== ================ ============== ============ ======= ========
+1   count equals pushes less pops, and pop_valid     lsh_fifo_dup    DEPTH 4, 3 and   smtbmc         unbounded    pass    15 s
+    and push_ready follow it, through upsets                         8, WIDTH 4       bitwuzla       (k = 4)
+2   every entry leaves at its turn with its own      lsh_fifo_dup    as above         as above       unbounded    pass
+    data, so none is lost, duplicated or reordered                                                   (k = 4)
+3   one upset of a pointer copy or the count in a    lsh_fifo_dup    as above         as above       unbounded    pass
+    cycle is repaired in the next cycle, never                                                       (k = 4)
+    fatal, and split copies are always flagged
+4   a commit takes a slot that no job holds, and     lsh_sched       4 slots,         smtbmc         unbounded    pass    18 s
+    the free set is the complement of the held                       4 queues,        bitwuzla       (k = 4)
+    slots                                                            2 engines
+5   one admission for each commit and each intake    lsh_sched       as above         as above       unbounded    pass
+    pop, naming the committed slot                                                                   (k = 4)
+6   slots used and each queue's holding equal the    lsh_sched       as above         as above       unbounded    pass
+    slots held                                                                                       (k = 4)
+7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    132 s
+    decode (C = 28,800 engine cycles)                                2 engines                       from reset
+8   a deficit plus the charges of the queue still    lsh_sched_wdrr  as above         as above       12 cycles    pass
+    on the engines never exceeds 5 C                                                                 from reset
+9   a queue is charged only from a deficit of zero   lsh_sched_wdrr  as above         as above       12 cycles    pass
+    or more, and every charge is at most C                                                           from reset
+10  a slot is released only while held, once per     lsh_retry       4 slots, one     smtbmc yices   unbounded    pass    43 s
+    job, after its end was taken by the output and                   result port                     (k = 4)
+    its record written, with no read outstanding
+11  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
+    end once                                                                                         (k = 4)
+12  a held job never returns to idle before its      lsh_retry       as above         as above       unbounded    pass
+    release, across phase upsets, aborts and                                                         (k = 4)
+    watchdog expiry
+13  a job counts at most L decodes, L + 1 after a    lsh_retry       as above         as above       unbounded    pass
+    control fault                                                                                    (k = 4)
+14  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
+                                                                                                     (k = 4)
+=== ================================================ =============== ================ ============== ============ ======= ========
+
+The time is that of the whole proof file, given on its first row, and was
+measured with two proofs running in parallel on a shared machine. The
+deficit proof is bounded, because neither k-induction with yices, bitwuzla,
+boolector or z3 nor abc pdr decided the arithmetic invariant in runs of five
+to ten minutes. Its 12 cycles from reset cover only a few charges and
+refunds, not the long runs in which a deficit reaches its bounds, so the
+bounds rest on the same properties in the scheduler tests. The retry proof
+models a single result port, because the arbitration of the two engines'
+results in lsh_retry passes one result per cycle to the slots either way.
+The harnesses also assert helper invariants that tie their ghost state to
+the slot and pointer registers, which the induction needs.
+
+3.4 Bound on the decodes of a job
+---------------------------------
+
+The specification bounds the decodes of a job by the stages of its retry
+table, and states no per-stage overhead in cycles. The bound proved on the
+retry sequencer is therefore in decodes, not in cycles. A job of a table of
+L stages (L taken as 1 when the table length is 0) counts at most L decodes,
+and at most L + 1 when a control fault strikes after a counted decode,
+because the recovery repeats that stage once. Each decode stops at the cap
+of its profile. Once a job is stopped by an abort or its watchdog, it starts
+no further stage and is sent to no further decode. The repeat of a stage
+after a codeword-buffer parity error and the repeat of a decode after an
+engine fault are not counted in decodes, and no proof bounds them. The time
+a job spends waiting for sense data, for a ready list or for the output is
+outside the bound, because it depends on the NAND channel and the other
+jobs.
+
 4 Control upsets
 ================
 
