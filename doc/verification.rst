@@ -60,21 +60,24 @@ simulation.
 ============== =================================================================
 Harness        Rules assumed
 ============== =================================================================
-FIFO           reset in the first cycle only, any push and pop traffic
-Slots          the retry sequencer releases, readies and stops only a slot it
+FIFO           Reset is applied in the first cycle only. Pushes and pops are
+               free.
+Slots          The retry sequencer releases, readies and stops only a slot it
                was given and has not released, and readies no slot already
-               listed; intake, registers and engines are free
-Deficits       a context is read in the cycle after its grant and names the
-               granted queue; a charge lands only in a free or freed bank; an
+               listed. Intake, registers and engines are free.
+Deficits       A context is read in the cycle after its grant and names the
+               granted queue. A charge lands only in a free or freed bank. An
                engine starts a loaded job only after the decode before it has
-               ended and never starts and drops a job together; a revoke
-               answers only a loaded job; an end has a record to end
-Retry          the scheduler admits only a released slot; the output writes
-               one record for each job end it took; sense reports, decode
-               results, verdicts, drops, aborts and history-cache answers are
-               free, because the slot takes only those of its present epoch
-               and phase; the watchdog deadline may be reached in any cycle;
-               the job-table and retry-table read data are free
+               ended, and never starts and drops a job together. A revoke
+               answers only a loaded job, and an end has a record to end.
+Retry          The scheduler admits only a released slot, and the output
+               writes one record for each job end it took. Sense reports,
+               decode results, verdicts, drops, aborts and history-cache
+               answers are free, because the slot takes only those of its
+               present epoch and phase. The watchdog deadline may be reached
+               in any cycle, and the job-table and retry-table read data are
+               free. The history cache is replaced by a module with the same
+               ports and free answers.
 ============== =================================================================
 
 3.3 Results
