@@ -132,8 +132,8 @@ refunds, not the long runs in which a deficit reaches its bounds, so the
 bounds rest on the same properties in the scheduler tests. The retry proof
 models a single result port, because the arbitration of the two engines'
 results in lsh_retry passes one result per cycle to the slots either way.
-The harnesses also assert helper invariants that tie their ghost state to
-the slot and pointer registers, which the induction needs.
+The harnesses also assert strengthening invariants that tie their ghost
+state to the slot and pointer registers, which the induction needs.
 
 3.4 Bound on the decodes of a job
 ---------------------------------
