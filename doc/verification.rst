@@ -70,6 +70,8 @@ Deficits       A context is read in the cycle after its grant and names the
                engine starts a loaded job only after the decode before it has
                ended, and never starts and drops a job together. A revoke
                answers only a loaded job, and an end has a record to end.
+               The credit of each queue (weight x QUANTUM) takes a free value
+               in every cycle.
 Retry          The scheduler admits only a released slot, and the output
                writes one record for each job end it took. Sense reports,
                decode results, verdicts, drops, aborts and history-cache
