@@ -31,10 +31,12 @@ is checked in every simulation that binds the checker. The harnesses keep
 ghost state of their own (a reference queue, slot owners, job ends), which
 the checkers rebuild from the signals they see.
 
-The scheduler and the retry sequencer take their sizes from lsh_pkg. The
-proof scripts define LSH_SMALL_SIZES, which sets 4 queues of 4 descriptors
-and 4 slots and leaves every other constant of the package as it is. The
-FIFO and the deficit arbiter are proved with their own parameters.
+The scheduler, its deficit arbiter and the retry sequencer take their
+queue and slot counts from lsh_pkg. The proof scripts define
+LSH_SMALL_SIZES, which sets 4 queues of 4 descriptors and 4 slots and leaves
+every other constant of the package as it is. The FIFO is proved with its
+own parameters, and the engine count is a parameter of the scheduler
+units.
 
 Upsets are modelled with the abstract pass of Yosys. A free enable input of
 the harness loads an arbitrary value into one chosen register at a clock
