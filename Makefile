@@ -14,7 +14,7 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab sim mutants model synth pnr gate accuracy clean FORCE
+.PHONY: all lint test elab sim mutants model synth pnr gate accuracy formal clean FORCE
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -185,6 +185,17 @@ GATE_TESTS := top_smoke gate_reset
 gate: $(foreach t,$(GATE_TESTS),$(RESULTS)/gate_$(t).main)
 	@for t in $(GATE_TESTS); do echo "gate $$t: $$(cat $(RESULTS)/gate_$$t.main)"; done
 	@! grep -L -x pass $(foreach t,$(GATE_TESTS),$(RESULTS)/gate_$(t).main) | grep -q .
+
+# =============================================================================
+# Formal proofs at reduced sizes
+# =============================================================================
+
+FORMAL_PROOFS := formal/fifo_dup.sby formal/sched_slots.sby formal/sched_wdrr.sby \
+                 formal/retry_jobs.sby
+FORMAL_JOBS   ?= 2
+
+formal:
+	$(PYTHON) formal/run_proofs.py --work-dir $(BUILD)/formal --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 # =============================================================================
 # Protocol model (outside CI)
