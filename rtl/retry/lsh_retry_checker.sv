@@ -40,11 +40,7 @@ module lsh_retry_checker
     input logic                              hcache_update_valid,
     input logic                              hcache_update_write,
     input logic         [        SLOT_W-1:0] hcache_update_slot,
-    input logic         [HCACHE_INDEX_W-1:0] hcache_update_index,
-    input logic                              issue_pick_valid,
-    input logic         [        SLOT_W-1:0] issue_pick_slot,
-    input logic                              ready_pick_fire,
-    input logic         [        SLOT_W-1:0] ready_pick_slot
+    input logic         [HCACHE_INDEX_W-1:0] hcache_update_index
 );
 
   // ===========================================================================
