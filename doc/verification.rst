@@ -21,7 +21,7 @@ dv/top, dv/topcfg and dv/topfair drive every port of lsh_top.
 
 The control upsets are run by the testbench of dv/top with the upset module
 lsh_topupset bound into lsh_top (file list dv/topupset/tb_lsh_topupset.f).
-Each test sends 90 or 100 jobs of the mixed wear set of the top-level tests
+Each test sends 90 to 110 jobs of the mixed wear set of the top-level tests
 over four or eight queues, so that both engines decode throughout, and walks
 a list of upsets written by dv/model/lsh_upset_tests.py, which takes the
 slot phases from the encoding in lsh_retry_pkg. An upset waits until
@@ -30,7 +30,9 @@ illegal encoding into it: the state with its next higher bit also set
 (rotated into bit 0 from the top), or all zeros for the idle state. A pointer
 upset waits until its FIFO holds an entry and inverts the lowest bit of one
 copy of one pointer, or of the count. The next upset is armed 1,500 cycles
-after the event (400 for queue pointers).
+after the event (400 for queue pointers). A slot phase that the encoding
+may hold only during a recovery is upset at once after an upset of a queued
+slot. A state that is not reached within 40,000 cycles fails the run.
 
 Every run checks the points below.
 
