@@ -64,7 +64,10 @@ The table below lists every checked state register and every duplicated
 pointer of lsh_top with the states upset, the test and the result in the
 main simulator. Engine rows apply to both engines and stage rows to both
 staging buffers of each engine. A row reads pass when none of its upsets
-broke a check, even where its test fails on another row.
+broke a check, even where its test fails on another row. No job ended with
+CTRL_FAULT in topupset_front and topupset_output, so every job of those runs
+matched the model. In topupset_engine one job took two decode upsets in a row
+and ended with CTRL_FAULT, as specified.
 
 =========== ============================================ ============================== ================ ==========================================
 Unit        State register or pointer copy               States upset                   Test             Result
