@@ -81,10 +81,9 @@ class UpsetTest(top.TopTest):
     def upset(self, target, state=0, index=0, sub=0, gap=1500):
         self.upsets.append((target, index, sub, state, gap))
 
-    def walk(self, target, states, index=0, sub=0, gap=1500, busy_first=True):
+    def walk(self, target, states, index=0, sub=0, gap=1500):
         """One upset per state, the busy states first and the idle state last."""
-        order = sorted(states.values(), key=lambda s: (s == 0, s)) if busy_first else sorted(states.values())
-        for state in order:
+        for state in sorted(states.values(), key=lambda s: (s == 0, s)):
             self.upset(target, state, index, sub, gap)
 
     def run_traffic(self, count, queues, nand=(40, 800)):
