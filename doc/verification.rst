@@ -65,9 +65,12 @@ pointer of lsh_top with the states upset, the test and the result in the
 main simulator. Engine rows apply to both engines and stage rows to both
 staging buffers of each engine. A row reads pass when none of its upsets
 broke a check, even where its test fails on another row. No job ended with
-CTRL_FAULT in topupset_front and topupset_output, so every job of those runs
-matched the model. In topupset_engine one job took two decode upsets in a row
-and ended with CTRL_FAULT, as specified.
+CTRL_FAULT in topupset_output, so every job of that run matched the model.
+In topupset_engine one job took two decode upsets in a row and ended with
+CTRL_FAULT, as specified. In topupset_front the job whose packet was open at
+the body upset ends with CTRL_FAULT right after the head upset, which is
+accepted only because the intake and scheduler upsets had taken it as in
+hand.
 
 =========== ============================================ ============================== ================ ==========================================
 Unit        State register or pointer copy               States upset                   Test             Result
@@ -81,7 +84,8 @@ Retry       u_retry.slot_q[s].phase                      start, issue, sense, qu
                                                          verdict, ended, idle (twice)                    queued sends a second ready, issue
                                                                                                          leaves jobs that never end
 Retry       u_retry.u_issue.issue_state_q                table, expect, emit, idle      topupset_retry   fails: idle set to 0 logs nothing
-Assembler   u_assembler.state_q                          body, head                     topupset_front   pass
+Assembler   u_assembler.state_q                          body, head                     topupset_front   fails: head set to 0 ends a job
+                                                                                                         not in hand with SENSE_ERROR
 Engine      u_ctrl.dec_state_q (decode)                  run, drain, report, idle       topupset_engine  pass
 Engine      u_llrmap.state_q (load)                      read, tail, drain, idle        topupset_engine  fails: idle set to 0 faults the
                                                                                                          decoding job, drain not reached
@@ -100,7 +104,12 @@ in them: the codeword buffer, the register block and the unload of each
 engine (u_unload). The event log of the register block, the output FIFO and
 the unload FIFO of the engines keep one copy of each pointer.
 
-The four tests have not been run in Verilator yet.
+In Verilator the same results were seen. topupset_output passes with the
+same cycle count as in the main simulator, and the three failing tests stop
+at their first error, because the Verilator build stops on $error: job 22
+rerunning its stage after the verdict upset (topupset_retry), the fault
+result of engine 0 after its idle load upset (topupset_engine) and the
+SENSE_ERROR record of job 8 (topupset_front).
 
 5 Decoding accuracy
 ===================
