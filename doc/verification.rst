@@ -32,7 +32,10 @@ upset waits until its FIFO holds an entry and inverts the lowest bit of one
 copy of one pointer, or of the count. The next upset is armed 1,500 cycles
 after the event (400 for queue pointers). A slot phase that the encoding
 may hold only during a recovery is upset at once after an upset of a queued
-slot. A state that is not reached within 40,000 cycles fails the run.
+slot. A state that is not reached within 40,000 cycles fails the run. The
+drain state of an engine's load is reached only by a stop or a revoke during
+the load, which this traffic does not give, and an upset of a reading load
+restarts it without passing there either.
 
 Every run checks the points below.
 
