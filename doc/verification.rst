@@ -161,7 +161,7 @@ jobs.
 
 The control upsets are run by the testbench of dv/top with the upset module
 lsh_topupset bound into lsh_top (file list dv/topupset/tb_lsh_topupset.f).
-Each test sends 90 or 100 jobs of the mixed wear set of the top-level tests
+Each test sends 90 to 110 jobs of the mixed wear set of the top-level tests
 over four or eight queues, so that both engines decode throughout, and walks
 a list of upsets written by dv/model/lsh_upset_tests.py, which takes the
 slot phases from the encoding in lsh_retry_pkg. An upset waits until
@@ -170,7 +170,12 @@ illegal encoding into it: the state with its next higher bit also set
 (rotated into bit 0 from the top), or all zeros for the idle state. A pointer
 upset waits until its FIFO holds an entry and inverts the lowest bit of one
 copy of one pointer, or of the count. The next upset is armed 1,500 cycles
-after the event (400 for queue pointers).
+after the event (400 for queue pointers). A slot phase that the encoding
+may hold only during a recovery is upset at once after an upset of a queued
+slot. A state that is not reached within 40,000 cycles fails the run. The
+drain state of an engine's load is reached only by a stop or a revoke during
+the load, which this traffic does not give, and an upset of a reading load
+restarts it without passing there either.
 
 Every run checks the points below.
 
@@ -202,7 +207,13 @@ The table below lists every checked state register and every duplicated
 pointer of lsh_top with the states upset, the test and the result in the
 main simulator. Engine rows apply to both engines and stage rows to both
 staging buffers of each engine. A row reads pass when none of its upsets
-broke a check, even where its test fails on another row.
+broke a check, even where its test fails on another row. No job ended with
+CTRL_FAULT in topupset_output, so every job of that run matched the model.
+In topupset_engine one job took two decode upsets in a row and ended with
+CTRL_FAULT, as specified. In topupset_front the job whose packet was open at
+the body upset ends with CTRL_FAULT right after the head upset, which is
+accepted only because the intake and scheduler upsets had taken it as in
+hand.
 
 =========== ============================================ ============================== ================ ==========================================
 Unit        State register or pointer copy               States upset                   Test             Result
@@ -216,7 +227,8 @@ Retry       u_retry.slot_q[s].phase                      start, issue, sense, qu
                                                          verdict, ended, idle (twice)                    queued sends a second ready, issue
                                                                                                          leaves jobs that never end
 Retry       u_retry.u_issue.issue_state_q                table, expect, emit, idle      topupset_retry   fails: idle set to 0 logs nothing
-Assembler   u_assembler.state_q                          body, head                     topupset_front   pass
+Assembler   u_assembler.state_q                          body, head                     topupset_front   fails: head set to 0 ends a job
+                                                                                                         not in hand with SENSE_ERROR
 Engine      u_ctrl.dec_state_q (decode)                  run, drain, report, idle       topupset_engine  pass
 Engine      u_llrmap.state_q (load)                      read, tail, drain, idle        topupset_engine  fails: idle set to 0 faults the
                                                                                                          decoding job, drain not reached
@@ -235,7 +247,12 @@ in them: the codeword buffer, the register block and the unload of each
 engine (u_unload). The event log of the register block, the output FIFO and
 the unload FIFO of the engines keep one copy of each pointer.
 
-The four tests have not been run in Verilator yet.
+In Verilator the same results were seen. topupset_output passes with the
+same cycle count as in the main simulator, and the three failing tests stop
+at their first error, because the Verilator build stops on $error: job 22
+rerunning its stage after the verdict upset (topupset_retry), the fault
+result of engine 0 after its idle load upset (topupset_engine) and the
+SENSE_ERROR record of job 8 (topupset_front).
 
 5 Decoding accuracy
 ===================
