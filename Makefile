@@ -76,9 +76,13 @@ $(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
 	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* verilator: $$(cat $@)"
 
-# Decoding accuracy of the bit-exact model against the floating-point bar
-accuracy:
-	$(PYTHON) dv/model/accuracy.py --count 2000
+# Decoding accuracy of both models and the engine RTL against the floating-point bar
+ACCURACY_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+ACCURACY_SIM  := $(call VBIN,engine_hard)/sim
+
+accuracy: $(ACCURACY_SIM)
+	$(PYTHON) dv/model/accuracy.py --count 2000 --jobs $(ACCURACY_JOBS) --sim $(ACCURACY_SIM) \
+	  --work $(BUILD)/accuracy
 
 # =============================================================================
 # Mutants: deliberate one-line faults, each applied to a copy of the RTL
