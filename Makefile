@@ -92,9 +92,13 @@ coverage:
 	$(PYTHON) dv/coverage/coverage.py --work-dir $(BUILD)/coverage --top-f $(TOP_F) \
 	  --exclusions dv/coverage/exclusions.txt $(COVERAGE_RESULTS)
 
-# Decoding accuracy of the bit-exact model against the floating-point bar
-accuracy:
-	$(PYTHON) dv/model/accuracy.py --count 2000
+# Decoding accuracy of both models and the engine RTL against the floating-point bar
+ACCURACY_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+ACCURACY_SIM  := $(call VBIN,engine_hard)/sim
+
+accuracy: $(ACCURACY_SIM)
+	$(PYTHON) dv/model/accuracy.py --count 2000 --jobs $(ACCURACY_JOBS) --sim $(ACCURACY_SIM) \
+	  --work $(BUILD)/accuracy
 
 # =============================================================================
 # Mutants: deliberate one-line faults, each applied to a copy of the RTL
