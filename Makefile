@@ -85,7 +85,7 @@ accuracy:
 # =============================================================================
 
 # Survivors that equiv.py proves equivalent to the source in the same run
-MUTANT_PROVED := 007 012 013 021
+MUTANT_PROVED := 007 012 013 021 028 029
 
 mutants:
 	$(PYTHON) dv/mutants/equiv.py --ids $(MUTANT_PROVED) --work-dir $(BUILD)/equiv \
