@@ -650,12 +650,14 @@ read and write of one register           the read returns the old value
 -----------------
 
 Every control FSM uses a one-hot encoding and flags any other value. The flag
-logs FSM_ILLEGAL with the unit and the slot of the job in hand (the last slot
-when there is none, the queue for the intake) and recovers the job in hand
-from its checkpoint. The checkpoint is kept in registers apart from the state
-register, so the recovery does not depend on the lost state. A job in hand is
-never run on two engines at once, never completes twice and is never given a
-new stage while another unit holds it. No other job is changed.
+logs FSM_ILLEGAL with the unit and the slot of the job in hand, and recovers
+the job in hand from its checkpoint. The intake names the queue of an open
+peek (0 without one), the stage issue with no slot in hand names the last
+slot it issued, and the scheduler names slot 0. The checkpoint is kept in
+registers apart from the state register, so the recovery does not depend on
+the lost state. A job in hand is never run on two engines at once, never
+completes twice and is never given a new stage while another unit holds it.
+No other job is changed.
 
 A fault on a job is its first or its second. The first restarts the job's
 stage with a new epoch, re-queues it or lets it finish as listed below. The
