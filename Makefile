@@ -105,7 +105,7 @@ accuracy: $(ACCURACY_SIM)
 # =============================================================================
 
 # Survivors that equiv.py proves equivalent to the source in the same run
-MUTANT_PROVED := 007 012 013 021 022
+MUTANT_PROVED := 007 012 013 021 022 028 029
 
 mutants:
 	$(PYTHON) dv/mutants/equiv.py --ids $(MUTANT_PROVED) --work-dir $(BUILD)/equiv \
