@@ -107,11 +107,15 @@ accuracy: $(ACCURACY_SIM)
 # Survivors that equiv.py proves equivalent to the source in the same run
 MUTANT_PROVED := 007 012 013 021 022 028 029
 
+# The proofs run beside the simulations, and either failing fails the target
 mutants:
-	$(PYTHON) dv/mutants/equiv.py --ids $(MUTANT_PROVED) --work-dir $(BUILD)/equiv \
-	  --jobs $(MUTANT_JOBS)
+	@mkdir -p $(BUILD)
+	@$(PYTHON) dv/mutants/equiv.py --ids $(MUTANT_PROVED) --work-dir $(BUILD)/equiv \
+	  --jobs $(MUTANT_JOBS) > $(BUILD)/equiv.log 2>&1 & proofs=$$!; \
 	$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS) --known dv/known_issues.txt --proved $(MUTANT_PROVED)
+	  --jobs $(MUTANT_JOBS) --known dv/known_issues.txt --proved $(MUTANT_PROVED); \
+	sims=$$?; wait $$proofs; proved=$$?; cat $(BUILD)/equiv.log; \
+	[ $$sims -eq 0 ] && [ $$proved -eq 0 ]
 
 # =============================================================================
 # Elaboration and synthesis

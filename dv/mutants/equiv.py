@@ -9,6 +9,7 @@ Example:
 """
 
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -281,6 +282,24 @@ def write_config(identifier, setup, work, gold_root, gate_root):
 # =============================================================================
 
 
+def prove(identifier, row, work_dir, jobs):
+    """Run one proof and print its verdict."""
+    work = os.path.abspath(os.path.join(work_dir, identifier))
+    gate_root = os.path.join(work, "mutant")
+    if not run.apply_mutant(row, gate_root):
+        print(f"{identifier} line gone", flush=True)
+        return False
+    config = write_config(identifier, SETUPS[identifier], work, os.path.abspath("."), gate_root)
+    command = ["eqy", "-f", "-j", str(jobs), "-d", os.path.join(work, "eqy"), config]
+    log_path = os.path.join(work, "eqy.log")
+    with open(log_path, "w", encoding="utf-8") as log:
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
+    proved = result.returncode == 0 and "DONE (PASS" in run.read_text(log_path)
+    verdict = "equivalent" if proved else "not proved"
+    print(f"{identifier} {row['unit']:12} {verdict}", flush=True)
+    return proved
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--csv", default="dv/mutants/mutants.csv")
@@ -291,26 +310,16 @@ def main():
 
     rows = {row["id"]: row for row in run.read_table(args.csv)}
     identifiers = args.ids or sorted(SETUPS)
-    failed = 0
     for identifier in identifiers:
         if identifier not in SETUPS or identifier not in rows:
             sys.exit(f"no proof set-up for mutant {identifier}")
-        work = os.path.abspath(os.path.join(args.work_dir, identifier))
-        gate_root = os.path.join(work, "mutant")
-        if not run.apply_mutant(rows[identifier], gate_root):
-            print(f"{identifier} line gone")
-            failed += 1
-            continue
-        config = write_config(identifier, SETUPS[identifier], work, os.path.abspath("."),
-                              gate_root)
-        command = ["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(work, "eqy"), config]
-        log_path = os.path.join(work, "eqy.log")
-        with open(log_path, "w", encoding="utf-8") as log:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
-        proved = result.returncode == 0 and "DONE (PASS" in run.read_text(log_path)
-        verdict = "equivalent" if proved else "not proved"
-        print(f"{identifier} {rows[identifier]['unit']:12} {verdict}", flush=True)
-        failed += not proved
+
+    # The proofs run side by side, each eqy with its share of the jobs
+    share = max(1, args.jobs // len(identifiers))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(identifiers)) as pool:
+        futures = [pool.submit(prove, identifier, rows[identifier], args.work_dir, share)
+                   for identifier in identifiers]
+        failed = sum(not future.result() for future in futures)
     sys.exit(1 if failed else 0)
 
 
