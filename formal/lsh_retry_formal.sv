@@ -127,16 +127,45 @@ module lsh_retry_formal
   // Ghost state of every job
   // ===========================================================================
 
-  // Sense data, decode results and verdicts are free: the slot takes only
-  // those of its present epoch and phase, and anything else is dropped.
+  // Sense data is free, because the slot takes only that of its present
+  // epoch and phase. Results, drops and verdicts follow the jobs given out.
   logic first_q = 1'b1;
   logic end_fire;
 
-  // The proof script names one upset enable per slot. Slot s holds bits
-  // 125 (3 - s) + 118 to 125 (3 - s) + 124 of the flattened slot_q, and the
-  // build stops here if that layout changes.
-  if ($bits(slot_state_t) != 125 || PHASE_W != 7 || NUM_SLOTS != 4) begin : g_layout_check
-    $error("slot_state_t layout differs from the upset slices of retry_jobs.sby");
+  // The proof script names one upset enable per slot and the bits of the
+  // flattened slot_q it loads, slot 0 at the top. The positions are taken
+  // from slot_state_t here, and the build stops if they leave those slices.
+  localparam int SLOT_BITS = $bits(slot_state_t);
+  localparam int PHASE_LSB = phase_lsb();
+  localparam int UPSET_WIDTH = 8;
+  localparam int UPSET_LSB[4] = '{504, 376, 248, 120};
+
+  function automatic int phase_lsb();
+    slot_state_t                   probe;
+    logic        [SLOT_BITS-1:0]   flat;
+    int                            lsb;
+    probe       = '0;
+    probe.phase = '1;
+    flat        = probe;
+    lsb         = -1;
+    for (int b = SLOT_BITS - 1; b >= 0; b--) begin
+      if (flat[b]) begin
+        lsb = b;
+      end
+    end
+    if ($countones(flat) != PHASE_W) begin
+      lsb = -1;
+    end
+    return lsb;
+  endfunction
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_layout_check
+    if (NUM_SLOTS != 4 || PHASE_W != UPSET_WIDTH || PHASE_LSB < 0
+        || (NUM_SLOTS - 1 - s) * SLOT_BITS + PHASE_LSB != UPSET_LSB[s]) begin : g_mismatch
+      $error("slot %0d phase at bit %0d, retry_jobs.sby loads bits %0d to %0d", s,
+             (NUM_SLOTS - 1 - s) * SLOT_BITS + PHASE_LSB, UPSET_LSB[s] + UPSET_WIDTH - 1,
+             UPSET_LSB[s]);
+    end
   end
 
   logic upset_slot_0;
@@ -159,6 +188,55 @@ module lsh_retry_formal
 
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
+  end
+
+  // Jobs out with the scheduler and engines, from the ready message to the
+  // result or drop, and with the output, from a converged result to its
+  // verdict, with the epoch each was given.
+  logic [NUM_SLOTS-1:0] engine_has_q;
+  logic [NUM_SLOTS-1:0] stop_sent_q;
+  logic [NUM_SLOTS-1:0] output_has_q;
+  logic [  EPOCH_W-1:0] engine_epoch_q[NUM_SLOTS];
+  logic [  EPOCH_W-1:0] output_epoch_q[NUM_SLOTS];
+  logic                 result_decoded;
+
+  assign result_decoded = engine_result_in.converged && !engine_result_in.aborted
+      && !engine_result_in.fault && !engine_result_in.parity_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_has_q <= '0;
+      stop_sent_q  <= '0;
+      output_has_q <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        engine_epoch_q[s] <= '0;
+        output_epoch_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
+          engine_has_q[s]   <= 1'b1;
+          stop_sent_q[s]    <= 1'b0;
+          engine_epoch_q[s] <= u_retry.slot_q[s].epoch;
+        end
+        if (u_retry.stop_pick_fire && u_retry.stop_pick_slot == SLOT_W'(s)) begin
+          stop_sent_q[s] <= 1'b1;
+        end
+        if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_W'(s)) begin
+          engine_has_q[s] <= 1'b0;
+        end
+        if (engine_result_valid_in && engine_result_in.jid.slot == SLOT_W'(s)) begin
+          engine_has_q[s] <= 1'b0;
+          if (result_decoded) begin
+            output_has_q[s]   <= 1'b1;
+            output_epoch_q[s] <= engine_result_in.jid.epoch;
+          end
+        end
+        if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s)) begin
+          output_has_q[s] <= 1'b0;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,6 +296,22 @@ module lsh_retry_formal
               && !record_done_q[output_retry_end_done_slot]);
     end
 
+    // An engine returns one result for each job it was given, and the
+    // scheduler drops only a job it holds after a stop for it. The output
+    // gives one verdict for each converged decode.
+    if (engine_result_valid_in) begin
+      assume (engine_has_q[engine_result_in.jid.slot]
+              && engine_result_in.jid.epoch == engine_epoch_q[engine_result_in.jid.slot]);
+    end
+    if (sched_retry_drop_valid) begin
+      assume (engine_has_q[sched_retry_drop_slot] && stop_sent_q[sched_retry_drop_slot]);
+      assume (!(engine_result_valid_in && engine_result_in.jid.slot == sched_retry_drop_slot));
+    end
+    if (output_retry_verdict_valid) begin
+      assume (output_has_q[output_retry_verdict.jid.slot]
+              && output_retry_verdict.jid.epoch == output_epoch_q[output_retry_verdict.jid.slot]);
+    end
+
     // an upset leaves an illegal phase in one slot
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (upset_q[s]) begin
@@ -272,16 +366,17 @@ module lsh_retry_formal
                   || (retry_sched_release_valid && retry_sched_release_slot == SLOT_W'(s)));
         end
 
-        // One decode per stage of the table, and a control fault after a
-        // counted decode repeats that stage once.
+        // one counted decode per stage of the table, across upsets
         if (owned_q[s]) begin
-          assert (DECODE_W'(u_retry.slot_q[s].decodes)
-                  <= DECODE_W'(stage_limit[s]) + DECODE_W'(u_retry.slot_q[s].fault_seen));
+          assert (DECODE_W'(u_retry.slot_q[s].decodes) <= DECODE_W'(stage_limit[s]));
         end
       end
 
       // ghost state against the slot state, for the induction
       for (int s = 0; s < NUM_SLOTS; s++) begin
+        assert (engine_has_q[s] == u_retry.slot_q[s].engine_held);
+        assert (output_has_q[s] == u_retry.slot_q[s].output_held);
+        assert (stop_sent_q[s] == u_retry.slot_q[s].stop_sent || !engine_has_q[s]);
         assert (owned_q[s] == (u_retry.slot_q[s].owned
                 || (retry_sched_release_valid && retry_sched_release_slot == SLOT_W'(s))));
         if (u_retry.slot_q[s].owned) begin
@@ -293,10 +388,30 @@ module lsh_retry_formal
           if ($countones(u_retry.slot_q[s].phase) == 1) begin
             assert (u_retry.slot_q[s].phase != PH_IDLE);
           end
-          if (!u_retry.slot_q[s].ended && u_retry.slot_q[s].phase != PH_VERDICT
-              && ($countones(u_retry.slot_q[s].phase) == 1)) begin
-            assert (DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s])
-                    + DECODE_W'(u_retry.slot_q[s].fault_seen));
+          if (!u_retry.slot_q[s].ended && !u_retry.slot_q[s].output_held) begin
+            assert (DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s]));
+          end
+          if (u_retry.slot_q[s].phase == PH_VERDICT) begin
+            assert (u_retry.slot_q[s].output_held);
+          end
+          if (u_retry.slot_q[s].ended) begin
+            assert (!u_retry.slot_q[s].engine_held && !u_retry.slot_q[s].output_held);
+          end
+          if (u_retry.slot_q[s].engine_held) begin
+            assert (!u_retry.slot_q[s].output_held && !u_retry.slot_q[s].ready_pending);
+            assert (u_retry.slot_q[s].epoch == engine_epoch_q[s]);
+            assert (u_retry.slot_q[s].phase == PH_QUEUED || u_retry.slot_q[s].phase == PH_RECOVER
+                    || ($countones(u_retry.slot_q[s].phase) != 1));
+            if (stop_sent_q[s]) begin
+              assert (u_retry.slot_q[s].stop_pending || u_retry.slot_q[s].phase != PH_QUEUED);
+            end
+          end
+          if (u_retry.slot_q[s].output_held) begin
+            assert (u_retry.slot_q[s].epoch == output_epoch_q[s]);
+          end
+          if (u_retry.slot_q[s].output_held) begin
+            assert (u_retry.slot_q[s].phase == PH_VERDICT
+                    || ($countones(u_retry.slot_q[s].phase) != 1));
           end
           if (u_retry.slot_q[s].ended && ($countones(u_retry.slot_q[s].phase) == 1)) begin
             assert (u_retry.slot_q[s].phase == PH_ENDED);
@@ -306,6 +421,7 @@ module lsh_retry_formal
           end
         end else begin
           assert (!u_retry.slot_q[s].end_pending && !u_retry.slot_q[s].ended);
+          assert (!u_retry.slot_q[s].engine_held && !u_retry.slot_q[s].output_held);
           if ($countones(u_retry.slot_q[s].phase) == 1) begin
             assert (u_retry.slot_q[s].phase == PH_IDLE);
           end
