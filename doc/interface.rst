@@ -298,8 +298,13 @@ bank, which the job uses for all its stages.
 A job walks the retry table of its page type, which holds 1 to 16 stages. The
 walk starts at stage 0, or at the history-cache stage (section 5.6) limited to
 the table's last stage, runs upward, wraps from the last stage to stage 0, and
-ends after one decode for every stage of the table. A job therefore runs at
-most as many decodes as its table has stages.
+ends after one decode for every stage of the table. A job therefore counts
+at most one decode for each stage of its table, also after a control fault,
+because a stage is restarted after a fault only when no decode of it was
+counted. The repeat of a stage after a codeword-buffer parity error and the
+repeat of a decode after an engine fault (section 10) are not counted as
+decodes. The time a job waits for sense data, a ready list or the output is
+not bounded by the block.
 
 A stage holds a signed read offset o, a strobe count code (0, 1, 2 or 3 for
 0, 2, 4 or 6 strobes), an unsigned step and an LLR class. Every stage starts

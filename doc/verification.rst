@@ -44,7 +44,10 @@ edge. The FIFO harness has one enable for each pointer copy and one for the
 count, at most one of them active in a cycle and none in reset. The retry
 harness has one enable for the phase register of each slot, at most one in a
 cycle, and assumes that the value loaded is not one-hot, since recovery is
-specified for illegal states only.
+specified for illegal states only. The proof script names the phase bits of
+each slot in the flattened slot register. The harness finds the phase field
+in slot_state_t and stops the build when those bits no longer match, so a
+change of the slot record cannot move an upset onto another field.
 
 ``make formal`` runs every proof through formal/run_proofs.py, two at a
 time, and fails unless every task of every proof reports a pass. A
@@ -75,13 +78,17 @@ Deficits       A context is read in the cycle after its grant and names the
                The credit of each queue (weight x QUANTUM) takes a free value
                in every cycle.
 Retry          The scheduler admits only a released slot, and the output
-               writes one record for each job end it took. Sense reports,
-               decode results, verdicts, drops, aborts and history-cache
-               answers are free, because the slot takes only those of its
-               present epoch and phase. The watchdog deadline may be reached
-               in any cycle, and the job-table and retry-table read data are
-               free. The history cache is replaced by a module with the same
-               ports and free answers.
+               writes one record for each job end it took. A decode result
+               names a job given to the scheduler and not yet returned, with
+               the epoch it was given, and may come in any later cycle with
+               any flags. The scheduler drops only such a job after a stop
+               for it, never with its result. The output gives one verdict
+               for each converged result, with its epoch. Sense reports,
+               aborts and history-cache answers are free, because the slot
+               takes only those of its present epoch and phase. The watchdog
+               deadline may be reached in any cycle, and the job-table and
+               retry-table read data are free. The history cache is replaced
+               by a module with the same ports and free answers.
 ============== =================================================================
 
 3.3 Results
@@ -107,13 +114,13 @@ No. Property                                         Unit            Size       
     pop, naming the committed slot                                                                   (k = 4)
 6   slots used and each queue's holding equal the    lsh_sched       as above         as above       unbounded    pass
     slots held                                                                                       (k = 4)
-7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    132 s
+7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    177 s
     decode (C = 28,800 engine cycles)                                2 engines                       from reset
 8   a deficit plus the charges of the queue still    lsh_sched_wdrr  as above         as above       12 cycles    pass
     on the engines never exceeds 5 C                                                                 from reset
 9   a queue is charged only from a deficit of zero   lsh_sched_wdrr  as above         as above       12 cycles    pass
     or more, and every charge is at most C                                                           from reset
-10  a slot is released only while held, once per     lsh_retry       4 slots, one     smtbmc yices   unbounded    pass    43 s
+10  a slot is released only while held, once per     lsh_retry       4 slots, one     smtbmc yices   unbounded    pass    108 s
     job, after its end was taken by the output and                   result port                     (k = 4)
     its record written, with no read outstanding
 11  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
@@ -121,14 +128,15 @@ No. Property                                         Unit            Size       
 12  a held job never returns to idle before its      lsh_retry       as above         as above       unbounded    pass
     release, across phase upsets, aborts and                                                         (k = 4)
     watchdog expiry
-13  a job counts at most L decodes, L + 1 after a    lsh_retry       as above         as above       unbounded    pass
-    control fault                                                                                    (k = 4)
+13  a job counts at most L decodes, across phase     lsh_retry       as above         as above       unbounded    pass
+    upsets, aborts and watchdog expiry                                                               (k = 4)
 14  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
                                                                                                      (k = 4)
 === ================================================ =============== ================ ============== ============ ======= ========
 
 The time is that of the whole proof file, given on its first row, and was
-measured with two proofs running in parallel on a shared machine. The
+measured with two proofs running in parallel on a shared machine. The whole
+run took 3 min 14 s. The
 deficit proof is bounded, because neither k-induction with yices, bitwuzla,
 boolector or z3 nor abc pdr decided the arithmetic invariant in runs of five
 to ten minutes. Its 12 cycles from reset cover only a few charges and
@@ -146,15 +154,19 @@ The specification bounds the decodes of a job by the stages of its retry
 table, and states no per-stage overhead in cycles. The bound proved on the
 retry sequencer is therefore in decodes, not in cycles. A job of a table of
 L stages (L taken as 1 when the table length is 0) counts at most L decodes,
-and at most L + 1 when a control fault strikes after a counted decode,
-because the recovery repeats that stage once. Each decode stops at the cap
-of its profile. Once a job is stopped by an abort or its watchdog, it starts
-no further stage and is sent to no further decode. The repeat of a stage
-after a codeword-buffer parity error and the repeat of a decode after an
-engine fault are not counted in decodes, and no proof bounds them. The time
-a job spends waiting for sense data, for a ready list or for the output is
-outside the bound, because it depends on the NAND channel and the other
-jobs.
+also when an upset of its phase register strikes after a counted decode. A
+job whose phase is lost while its converged decode awaits the verdict keeps
+waiting for that verdict, and a stage is restarted only where no decode of it
+was counted. Each decode
+stops at the cap of its profile. Once a job is stopped by an abort or its
+watchdog, it starts no further stage and is sent to no further decode. The
+repeat of a stage after a codeword-buffer parity error and the repeat of a
+decode after an engine fault are not counted as decodes, and no proof bounds
+their number. A bounded run of the same harness with the bound tightened
+to fewer than L decodes fails at cycle 7, so the harness rules leave counted
+decodes reachable. The time a job spends waiting for sense data, for a ready list
+or for the output is outside the bound, because it depends on the NAND
+channel and the other jobs.
 
 4 Control upsets
 ================
