@@ -141,9 +141,9 @@ module lsh_retry_formal
   localparam int UPSET_LSB[4] = '{504, 376, 248, 120};
 
   function automatic int phase_lsb();
-    slot_state_t                   probe;
-    logic        [SLOT_BITS-1:0]   flat;
-    int                            lsb;
+    slot_state_t                 probe;
+    logic        [SLOT_BITS-1:0] flat;
+    int                          lsb;
     probe       = '0;
     probe.phase = '1;
     flat        = probe;
@@ -162,9 +162,13 @@ module lsh_retry_formal
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_layout_check
     if (NUM_SLOTS != 4 || PHASE_W != UPSET_WIDTH || PHASE_LSB < 0
         || (NUM_SLOTS - 1 - s) * SLOT_BITS + PHASE_LSB != UPSET_LSB[s]) begin : g_mismatch
-      $error("slot %0d phase at bit %0d, retry_jobs.sby loads bits %0d to %0d", s,
-             (NUM_SLOTS - 1 - s) * SLOT_BITS + PHASE_LSB, UPSET_LSB[s] + UPSET_WIDTH - 1,
-             UPSET_LSB[s]);
+      $error(
+          "slot %0d phase at bit %0d, retry_jobs.sby loads bits %0d to %0d",
+          s,
+          (NUM_SLOTS - 1 - s) * SLOT_BITS + PHASE_LSB,
+          UPSET_LSB[s] + UPSET_WIDTH - 1,
+          UPSET_LSB[s]
+      );
     end
   end
 
@@ -196,8 +200,8 @@ module lsh_retry_formal
   logic [NUM_SLOTS-1:0] engine_has_q;
   logic [NUM_SLOTS-1:0] stop_sent_q;
   logic [NUM_SLOTS-1:0] output_has_q;
-  logic [  EPOCH_W-1:0] engine_epoch_q[NUM_SLOTS];
-  logic [  EPOCH_W-1:0] output_epoch_q[NUM_SLOTS];
+  logic [  EPOCH_W-1:0] engine_epoch_q [NUM_SLOTS];
+  logic [  EPOCH_W-1:0] output_epoch_q [NUM_SLOTS];
   logic                 result_decoded;
 
   assign result_decoded = engine_result_in.converged && !engine_result_in.aborted
