@@ -136,16 +136,16 @@ No. Property                                         Unit            Size       
 
 The time is that of the whole proof file, given on its first row, and was
 measured with two proofs running in parallel on a shared machine. The whole
-run took 3 min 14 s. The
-deficit proof is bounded, because neither k-induction with yices, bitwuzla,
-boolector or z3 nor abc pdr decided the arithmetic invariant in runs of five
-to ten minutes. Its 12 cycles from reset cover only a few charges and
-refunds, not the long runs in which a deficit reaches its bounds, so the
-bounds rest on the same properties in the scheduler tests. The retry proof
-models a single result port, because the arbitration of the two engines'
-results in lsh_retry passes one result per cycle to the slots either way.
-The harnesses also assert strengthening invariants that tie their ghost
-state to the slot and pointer registers, which the induction needs.
+run took 3 min 14 s. The deficit proof is bounded, because neither
+k-induction with yices, bitwuzla, boolector or z3 nor abc pdr decided the
+arithmetic invariant in runs of five to ten minutes. Its 12 cycles from
+reset cover only a few charges and refunds, not the long runs in which a
+deficit reaches its bounds, so the bounds rest on the same properties in the
+scheduler tests. The retry proof models a single result port, because the
+arbitration of the two engines' results in lsh_retry passes one result per
+cycle to the slots either way. The harnesses also assert strengthening
+invariants that tie their ghost state to the slot and pointer registers,
+which the induction needs.
 
 3.4 Bound on the decodes of a job
 ---------------------------------
@@ -156,17 +156,16 @@ retry sequencer is therefore in decodes, not in cycles. A job of a table of
 L stages (L taken as 1 when the table length is 0) counts at most L decodes,
 also when an upset of its phase register strikes after a counted decode. A
 job whose phase is lost while its converged decode awaits the verdict keeps
-waiting for that verdict, and a stage is restarted only where no decode of it
-was counted. Each decode
-stops at the cap of its profile. Once a job is stopped by an abort or its
-watchdog, it starts no further stage and is sent to no further decode. The
-repeat of a stage after a codeword-buffer parity error and the repeat of a
-decode after an engine fault are not counted as decodes, and no proof bounds
-their number. A bounded run of the same harness with the bound tightened
-to fewer than L decodes fails at cycle 7, so the harness rules leave counted
-decodes reachable. The time a job spends waiting for sense data, for a ready list
-or for the output is outside the bound, because it depends on the NAND
-channel and the other jobs.
+waiting for that verdict, and a stage is restarted only where no decode of
+it was counted. Each decode stops at the cap of its profile. Once a job is
+stopped by an abort or its watchdog, it starts no further stage and is sent
+to no further decode. The repeat of a stage after a codeword-buffer parity
+error and the repeat of a decode after an engine fault are not counted as
+decodes, and no proof bounds their number. A bounded run of the same harness
+with the bound tightened to fewer than L decodes fails at cycle 7, so the
+harness rules leave counted decodes reachable. The time a job spends waiting
+for sense data, for a ready list or for the output is outside the bound,
+because it depends on the NAND channel and the other jobs.
 
 4 Control upsets
 ================
