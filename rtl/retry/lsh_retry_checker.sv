@@ -289,8 +289,7 @@ module lsh_retry_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ready_pick_fire |-> !slot_q[ready_pick_slot].stop_pending);
 
-  // One decode per stage of the table counts, and a control fault after a
-  // counted decode repeats that stage once.
+  // one counted decode per stage of the table, across control faults
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_slot
     logic [STAGE_CNT_W-1:0] stage_limit;
 
@@ -298,8 +297,7 @@ module lsh_retry_checker
 
     a_decodes_within_table :
     assert property (@(posedge clk) disable iff (!rst_n)
-      live_q[s] |-> DECODE_COUNT_W'(slot_q[s].decodes)
-          <= DECODE_COUNT_W'(stage_limit) + DECODE_COUNT_W'(slot_q[s].fault_seen));
+      live_q[s] |-> DECODE_COUNT_W'(slot_q[s].decodes) <= DECODE_COUNT_W'(stage_limit));
   end
 
 endmodule
