@@ -100,27 +100,27 @@ below.
 === ================================================ =============== ================ ============== ============ ======= ========
 No. Property                                         Unit            Size             Engine         Depth        Result  Time
 === ================================================ =============== ================ ============== ============ ======= ========
-1   count equals pushes less pops, and pop_valid     lsh_fifo_dup    DEPTH 4, 3 and   smtbmc         unbounded    pass    15 s
+1   count equals pushes less pops, and pop_valid     lsh_fifo_dup    DEPTH 4, 3 and   smtbmc         unbounded    pass    7 s
     and push_ready follow it, through upsets                         8, WIDTH 4       bitwuzla       (k = 4)
 2   every entry leaves at its turn with its own      lsh_fifo_dup    as above         as above       unbounded    pass
     data, so none is lost, duplicated or reordered                                                   (k = 4)
 3   one upset of a pointer copy or the count in a    lsh_fifo_dup    as above         as above       unbounded    pass
     cycle is repaired in the next cycle, never                                                       (k = 4)
     fatal, and split copies are always flagged
-4   a commit takes a slot that no job holds, and     lsh_sched       4 slots,         smtbmc         unbounded    pass    18 s
+4   a commit takes a slot that no job holds, and     lsh_sched       4 slots,         smtbmc         unbounded    pass    10 s
     the free set is the complement of the held                       4 queues,        bitwuzla       (k = 4)
     slots                                                            2 engines
 5   one admission for each commit and each intake    lsh_sched       as above         as above       unbounded    pass
     pop, naming the committed slot                                                                   (k = 4)
 6   slots used and each queue's holding equal the    lsh_sched       as above         as above       unbounded    pass
     slots held                                                                                       (k = 4)
-7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    177 s
+7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    53 s
     decode (C = 28,800 engine cycles)                                2 engines                       from reset
 8   a deficit plus the charges of the queue still    lsh_sched_wdrr  as above         as above       12 cycles    pass
     on the engines never exceeds 5 C                                                                 from reset
 9   a queue is charged only from a deficit of zero   lsh_sched_wdrr  as above         as above       12 cycles    pass
     or more, and every charge is at most C                                                           from reset
-10  a slot is released only while held, once per     lsh_retry       4 slots, one     smtbmc yices   unbounded    pass    108 s
+10  a slot is released only while held, once per     lsh_retry       4 slots, one     smtbmc yices   unbounded    pass    39 s
     job, after its end was taken by the output and                   result port                     (k = 4)
     its record written, with no read outstanding
 11  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
@@ -136,16 +136,16 @@ No. Property                                         Unit            Size       
 
 The time is that of the whole proof file, given on its first row, and was
 measured with two proofs running in parallel on a shared machine. The whole
-run took 3 min 14 s. The deficit proof is bounded, because neither
-k-induction with yices, bitwuzla, boolector or z3 nor abc pdr decided the
-arithmetic invariant in runs of five to ten minutes. Its 12 cycles from
-reset cover only a few charges and refunds, not the long runs in which a
-deficit reaches its bounds, so the bounds rest on the same properties in the
-scheduler tests. The retry proof models a single result port, because the
-arbitration of the two engines' results in lsh_retry passes one result per
-cycle to the slots either way. The harnesses also assert strengthening
-invariants that tie their ghost state to the slot and pointer registers,
-which the induction needs.
+run took 60 s. The deficit proof is bounded, because neither k-induction
+with yices, bitwuzla, boolector or z3 nor abc pdr decided the arithmetic
+invariant in runs of five to ten minutes. Its 12 cycles from reset cover
+only a few charges and refunds, not the long runs in which a deficit reaches
+its bounds, so the bounds rest on the same properties in the scheduler
+tests. The retry proof models a single result port, because the arbitration
+of the two engines' results in lsh_retry passes one result per cycle to the
+slots either way. The harnesses also assert strengthening invariants that
+tie their ghost state to the slot and pointer registers, which the induction
+needs.
 
 3.4 Bound on the decodes of a job
 ---------------------------------
