@@ -154,7 +154,9 @@ $(BUILD)/pnr/%/done: FORCE
 	-$(call PNR_RUN,$*,$(call PNR_DIR,$*),$(call PNR_TOP,$*),$(call PNR_DIR,$*)/synth/$(call PNR_TOP,$*).v); \
 	  echo $$? > $(call PNR_DIR,$*)/layout.status
 	@echo $$(( $$(date +%s) - $$(cat $(call PNR_DIR,$*)/start) )) > $(call PNR_DIR,$*)/layout.seconds
-	-$(call EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/synth/stages,$(call PNR_DIR,$*)/equiv)
+	-if [ "$$(cat $(call PNR_DIR,$*)/layout.status)" = 0 ]; then \
+	  $(call EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/synth/stages,$(call PNR_DIR,$*)/equiv); \
+	else mkdir -p $(call PNR_DIR,$*)/equiv && echo "not run, the layout failed" > $(call PNR_DIR,$*)/equiv/result; fi
 	-$(PYTHON) pnr/check_reports.py $(call PNR_DIR,$*)
 	@touch $@
 

@@ -24,7 +24,15 @@ export SDC_FILE            = $(REPO_HOME)/syn/lsh_top.sdc
 MACRO_NAMES := $(basename $(notdir $(shell sed -e 's/\#.*//' $(REPO_HOME)/rtl/macros/macros_sim.f)))
 MACRO_HOME   = $(FLOW_HOME)/platforms/$(PLATFORM)
 
-export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lef/$(m).lef)
+# Abstracts copied with the M4 pin strip closed, see macro_lefs.py
+MACRO_LEF_DIR   = $(or $(WORK_HOME),.)/macro_lefs
+MACRO_LEF_COPY := $(shell python3 $(PNR_HOME)/macro_lefs.py $(MACRO_LEF_DIR) \
+                    $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lef/$(m).lef) || echo failed)
+ifneq ($(MACRO_LEF_COPY),)
+  $(error macro_lefs.py failed)
+endif
+
+export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(MACRO_LEF_DIR)/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
