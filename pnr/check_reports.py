@@ -40,14 +40,21 @@ def check_unit(folder):
         if not condition:
             misses.append(message)
 
-    try:
+    def flow_status():
         need(read(folder / "layout.status").strip() == "0", "flow ended with an error")
         figures["seconds"] = int(read(folder / "layout.seconds").strip())
 
-        corners = read(reports / "6_corners.rpt").splitlines()
-        need("routed 1" in corners, "not every net is routed")
+    # The router writes an empty report when it ends clean
+    def router_drc():
+        drc = read(reports / "5_route_drc.rpt")
+        figures["drc"] = len(re.findall(r"^\s*violation type", drc, re.M))
+        need(figures["drc"] == 0, f"{figures['drc']} router DRC violations")
+
+    def corners():
+        lines = read(reports / "6_corners.rpt").splitlines()
+        need("routed 1" in lines, "not every net is routed")
         seen = {}
-        for line in corners:
+        for line in lines:
             match = CORNER_RE.match(line)
             if match:
                 seen[match.group(1)] = [float(v) for v in match.groups()[1:]]
@@ -64,19 +71,19 @@ def check_unit(folder):
             need(setup_wns >= 0 and setup_tns >= 0, f"{corner} setup slack {setup_wns} ps")
             need(hold_wns >= 0 and hold_tns >= 0, f"{corner} hold slack {hold_wns} ps")
 
-        # The router writes an empty report when it ends clean
-        drc = read(reports / "5_route_drc.rpt")
-        figures["drc"] = len(re.findall(r"^\s*violation type", drc, re.M))
-        need(figures["drc"] == 0, f"{figures['drc']} router DRC violations")
-
+    def equivalence():
         result = read(folder / "equiv" / "result").strip()
         match = re.fullmatch(r"equivalence exit (\d+)", result)
         if not match:
-            raise Miss(f"unreadable equivalence result '{result}'")
+            raise Miss(f"equivalence {result}")
         figures["equiv"] = int(match.group(1))
         need(figures["equiv"] == 0, f"equivalence exit {figures['equiv']}")
-    except Miss as miss:
-        misses.append(str(miss))
+
+    for step in (flow_status, router_drc, corners, equivalence):
+        try:
+            step()
+        except Miss as miss:
+            misses.append(str(miss))
     return figures, misses
 
 
@@ -90,12 +97,13 @@ def main():
         print("check_reports: no unit folder given")
         return 1
     failed = 0
-    print(f"{'unit':<18}{'cells':>8}{'macros':>7}{'WC setup':>18}{'WC hold':>16}"
+    print(f"{'unit':<18}{'cells':>8}{'macros':>7}{'die um2':>10}{'WC setup':>18}{'WC hold':>16}"
           f"{'BC setup':>18}{'BC hold':>16}{'drc':>5}{'eq':>4}{'s':>7}  result")
     for folder in folders:
         figures, misses = check_unit(folder)
         columns = [f"{figures['unit']:<18}", f"{figures.get('cells', '-'):>8}",
-                   f"{figures.get('macros', '-'):>7}"]
+                   f"{figures.get('macros', '-'):>7}",
+                   f"{figures['die_area']:>10.0f}" if "die_area" in figures else f"{'-':>10}"]
         for corner in CORNERS:
             columns.append(f"{slack(figures, corner, 0) + ' / ' + slack(figures, corner, 1):>18}")
             columns.append(f"{slack(figures, corner, 2) + ' / ' + slack(figures, corner, 3):>16}")
