@@ -120,9 +120,11 @@ synth:
 # =============================================================================
 
 # Each unit runs whole at full size, but for the engine (about 370,000
-# cells), which runs as its parts: lsh_dec_ctrl, lsh_dec_tables, lsh_llrmap
-# and lsh_dec_unload whole, and lsh_dec_datapath with LANES cut from 256 to
-# 16. PNR_<unit> gives the top module, then its parameters.
+# cells), which runs as its parts: lsh_dec_ctrl, lsh_dec_tables and
+# lsh_dec_unload whole, lsh_llrmap with LANES cut from 256 to 128 (3,807
+# ports at 256 lanes pass the pin room of its die), and lsh_dec_datapath
+# with LANES cut to 16. PNR_<unit> gives the top module, then its
+# parameters.
 PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath
 
@@ -135,7 +137,7 @@ PNR_output          := lsh_output
 PNR_regs            := lsh_regs
 PNR_engine_ctrl     := lsh_dec_ctrl
 PNR_engine_tables   := lsh_dec_tables
-PNR_engine_llrmap   := lsh_llrmap
+PNR_engine_llrmap   := lsh_llrmap LANES=128
 PNR_engine_unload   := lsh_dec_unload
 PNR_engine_datapath := lsh_dec_datapath LANES=16
 
