@@ -55,6 +55,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
+# Hold is repaired to 20 ps, because extraction after the route takes a few
+# ps from the slack that the repair saw on its estimate
+export HOLD_SLACK_MARGIN = 20
+
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.55
