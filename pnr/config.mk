@@ -58,6 +58,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold is repaired to 20 ps, because extraction after the route takes a few
 # ps from the slack that the repair saw on its estimate
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL      = $(PNR_HOME)/hold_repair.tcl
 
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
