@@ -156,7 +156,7 @@ output           lsh_output        17,095     whole
 regs             lsh_regs          21,751     whole
 engine_ctrl      lsh_dec_ctrl      4,138      whole
 engine_tables    lsh_dec_tables    6,697      whole
-engine_llrmap    lsh_llrmap        LLRMAP     LANES = 128 of 256
+engine_llrmap    lsh_llrmap        22,082     whole (256 lanes), then LANES = 128
 engine_unload    lsh_dec_unload    7,274      whole, 256 lanes
 engine_datapath  lsh_dec_datapath  29,954     LANES = 16 of 256
 ================ ================= ========== ==============================
@@ -178,7 +178,7 @@ Run             Cells  Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC
 intake          13,005 8      13,862     321.9 / 0.0        42.0 / 0.0        678.7 / 0.0        6.5 / 0.0         0   pass        9       pass  
 assembler       16,706 0      4,920      687.2 / 0.0        16.3 / 0.0        793.4 / 0.0        2.7 / 0.0         0   pass        3       pass  
 regs            33,541 0      11,746     879.0 / 0.0        55.8 / 0.0        1335.6 / 0.0       0.4 / 0.0         0   pass        4       pass  
-output          38,109 24     31,112     810.8 / 0.0        93.7 / 0.0        1225.0 / 0.0       8.8 / 0.0         0   -           4       fail  
+output          38,109 24     31,112     810.8 / 0.0        93.7 / 0.0        1225.0 / 0.0       8.8 / 0.0         0   stopped     4       fail  
 engine_ctrl     7,032  0      2,209      542.6 / 0.0        22.7 / 0.0        718.9 / 0.0        2.9 / 0.0         0   pass        6       pass  
 engine_tables   15,946 19     21,640     407.4 / 0.0        28.9 / 0.0        668.2 / 0.0        -14.3 / -10568.1  0   pass        3       fail  
 engine_unload   10,943 0      3,123      1113.7 / 0.0       33.1 / 0.0        1348.9 / 0.0       6.7 / 0.0         0   pass        2       pass  
@@ -204,6 +204,8 @@ output           1        3,460 DRC violations with the paired placement and the
                           abstracts as shipped
 engine_llrmap    1        at 256 lanes, 3,807 ports for 3,744 pin places; the run
                           stopped at pin placement
+output           2        layout passes, equivalence stopped by hand after 19 minutes
+                          with no answer, so the run does not pass
 engine_datapath  1        DRC 0 and equivalent, BC hold -2.1 ps with TNS -2.3 ps
 engine_datapath  2        pass, with the second hold repair of pnr/hold_repair.tcl
 ================ ======== ===========================================================
@@ -259,7 +261,18 @@ The steps below were not run, or not in full.
   instead.
 * The glue logic of lsh_engine and of lsh_top was in no layout run, and
   lsh_llrmap and lsh_dec_datapath ran at reduced lane counts.
-* PENDING
+* sched (54,004 cells), retry (70,453 cells) and cwbuf (83,811 cells) were
+  synthesized but not placed and routed, and engine_llrmap was not run at
+  128 lanes after its run at 256 lanes stopped. The layout runs took one
+  at a time on three cores, and these did not fit the time.
+* The equivalence of the routed output netlist was stopped after 19
+  minutes without an answer. The synthesis stages were not used as hints
+  for units with register-file macros, because the checker could not read
+  the macro instances in them, and such proofs ran longer.
+* engine_tables was left with its BC hold miss after two attempts, and was
+  not run with the second hold repair that closed engine_datapath.
+* intake, assembler, regs, engine_ctrl and engine_unload were not repeated
+  with the final configuration (section 3.3).
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
