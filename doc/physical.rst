@@ -94,7 +94,9 @@ line or corner that is missing.
 make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
-buffers), not a routed figure.
+buffers), not a routed figure. The figures below come from the synthesis
+command of make synth, run with profiling added, and the report step of
+make synth run on its netlist.
 
 ==================== =====================
 Figure               Value
