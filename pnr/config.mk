@@ -24,7 +24,15 @@ export SDC_FILE            = $(REPO_HOME)/syn/lsh_top.sdc
 MACRO_NAMES := $(basename $(notdir $(shell sed -e 's/\#.*//' $(REPO_HOME)/rtl/macros/macros_sim.f)))
 MACRO_HOME   = $(FLOW_HOME)/platforms/$(PLATFORM)
 
-export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lef/$(m).lef)
+# Abstracts copied with the M4 pin strip closed, see macro_lefs.py
+MACRO_LEF_DIR   = $(or $(WORK_HOME),.)/macro_lefs
+MACRO_LEF_COPY := $(shell python3 $(PNR_HOME)/macro_lefs.py $(MACRO_LEF_DIR) \
+                    $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lef/$(m).lef) || echo failed)
+ifneq ($(MACRO_LEF_COPY),)
+  $(error macro_lefs.py failed)
+endif
+
+export ADDITIONAL_LEFS  = $(foreach m,$(MACRO_NAMES),$(MACRO_LEF_DIR)/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(MACRO_NAMES),$(MACRO_HOME)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
@@ -46,6 +54,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
+
+# Hold is repaired to 20 ps, because extraction after the route takes a few
+# ps from the slack that the repair saw on its estimate
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL      = $(PNR_HOME)/hold_repair.tcl
 
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
