@@ -200,6 +200,19 @@ before it. In each bank the write lane wins, then the assembler read, then
 the engines in turn. A row whose merge read failed its parity check is
 written back poisoned, so the engine load reports the error.
 
+Short packets can keep one bank busy on both assembler lanes in every cycle,
+so an engine read that has waited 8 cycles holds its bank, and
+cwbuf_assembler_req_ready is then low for every row of that bank until the
+engine is granted. The assembler lets a plain write (the first packet of a
+stage) leave its issue stage only with ready for its row as well, so every
+write follows a ready row by exactly 3 cycles and the bank is clear of the
+assembler 3 cycles after the hold starts. An engine read is therefore granted
+after at most 12 cycles of waiting (8 to the hold, 3 for the writes in
+flight and 1 behind the other engine). The rows of a 148-beat packet visit
+the four banks in turn, so an engine read never waits long enough to set the
+hold during ordinary traffic and the assembler keeps taking one beat per
+cycle.
+
 The assembler classifies a packet at its first beat and reports it to the
 retry sequencer at its last beat only when it counts as a return, so the
 sequencer's count of outstanding reads never drops for a repeated or late
@@ -218,7 +231,7 @@ written with parity bit 0 inverted. Every read checks all 32 bits.
 Signal                         Dir   Type                        Meaning
 ============================== ===== =========================== =====================================
 assembler_cwbuf_req_valid      out   logic                       merge read of one row
-cwbuf_assembler_req_ready      in    logic
+cwbuf_assembler_req_ready      in    logic                       also given for a row with valid low
 assembler_cwbuf_req            out   lsh_buf_req_t               write is 0 on this lane
 assembler_cwbuf_wr_valid       out   logic                       write of one row, never stalled
 assembler_cwbuf_wr             out   lsh_buf_req_t

@@ -331,6 +331,11 @@ outstanding. A strobe has been received in a stage once a packet of it has
 counted there. Any other packet is dropped without counting, so a repeated or
 late packet never stands in for a read that is still in flight.
 
+s_axis_sense accepts a beat in every cycle while the packets are 148 beats
+long. Shorter packets can lower the rate, because their merges meet in the
+codeword buffer's banks, and a decoder load that has waited 8 cycles for a
+bank is then served ahead of them.
+
 A packet is classified at its first beat by the first row of the table below
 that applies to it.
 

@@ -401,8 +401,10 @@ module lsh_assembler
           data: '0
       };
 
+  // A plain write also waits for ready on the read lane, which is where the
+  // buffer holds a bank off for an engine that has waited too long.
   assign advance_s1 = beat_valid_s1
-                      && ((beat_s1.op != OP_MERGE) || (cwbuf_assembler_req_ready && !hazard_s1));
+                      && ((beat_s1.op == OP_NONE) || (cwbuf_assembler_req_ready && !hazard_s1));
   assign load_s1 = in_valid_s0 && !packet_fault && (!beat_valid_s1 || advance_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin

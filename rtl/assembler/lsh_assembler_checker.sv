@@ -92,6 +92,17 @@ module lsh_assembler_checker
       assembler_cwbuf_req.row, MERGE_LATENCY
   )));
 
+  // Every write, plain or merged, left s1 with ready for its row, so a bank
+  // that the buffer holds for an engine sees no assembler write three cycles on
+  a_write_had_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) assembler_cwbuf_wr_valid |-> $past(
+      cwbuf_assembler_req_ready, MERGE_LATENCY
+  ) && (assembler_cwbuf_wr.slot == $past(
+      assembler_cwbuf_req.slot, MERGE_LATENCY
+  )) && (assembler_cwbuf_wr.row == $past(
+      assembler_cwbuf_req.row, MERGE_LATENCY
+  )));
+
   a_poison_only_after_error :
   assert property (@(posedge clk) disable iff (!rst_n)
     assembler_cwbuf_wr_valid && assembler_cwbuf_wr_poison

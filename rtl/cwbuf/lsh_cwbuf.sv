@@ -104,12 +104,61 @@ module lsh_cwbuf
   assign write_addr_s0 = bank_address(assembler_cwbuf_wr.slot, assembler_cwbuf_wr.row);
 
   // ===========================================================================
+  // Engine wait tracking
+  // ===========================================================================
+
+  // An engine request that has waited ENGINE_HOLD_CYCLES cycles holds its
+  // bank, and the assembler gets no new row of that bank until the engine is
+  // granted. Short packets can otherwise keep one bank busy on both assembler
+  // lanes in every cycle. Only flops feed the hold, to keep the engine request
+  // out of the assembler's ready path.
+  localparam int ENGINE_HOLD_CYCLES = 8;
+  localparam int WAIT_COUNT_W = $clog2(ENGINE_HOLD_CYCLES + 1);
+
+  typedef logic [WAIT_COUNT_W-1:0] wait_count_t;
+
+  wait_count_t                 engine_wait_count_q[NUM_ENGINES];
+  bank_t                       engine_wait_bank_q [NUM_ENGINES];
+  logic        [NUM_BANKS-1:0] bank_hold_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        engine_wait_count_q[engine] <= '0;
+        engine_wait_bank_q[engine]  <= '0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (port_valid_s0[engine+1] && !port_grant_s0[engine+1]) begin
+          if (engine_wait_count_q[engine] != wait_count_t'(ENGINE_HOLD_CYCLES)) begin
+            engine_wait_count_q[engine] <= engine_wait_count_q[engine] + 1'b1;
+          end
+          engine_wait_bank_q[engine] <= port_bank_s0[engine+1];
+        end else begin
+          engine_wait_count_q[engine] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    bank_hold_s0 = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (engine_wait_count_q[engine] == wait_count_t'(ENGINE_HOLD_CYCLES)) begin
+        bank_hold_s0[engine_wait_bank_q[engine]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Bank arbitration
   // ===========================================================================
 
   // The write lane always wins its bank, so the assembler never holds a
-  // merged row. The read lane comes next and the engines share the rest
-  // round robin.
+  // merged row. The read lane comes next unless an engine holds the bank, and
+  // the engines share the rest round robin. Ready also answers for the row on
+  // the read lane while its valid is low, because the assembler keeps a plain
+  // write of that row back until its bank is not held.
   logic [ENGINE_IDX_W-1:0] engine_first_q;
   logic [ENGINE_IDX_W-1:0] engine_first_next_s0;
   logic                    engine_conflict_s0;
@@ -122,7 +171,8 @@ module lsh_cwbuf
       bank_taken_s0[write_bank_s0] = 1'b1;
     end
 
-    cwbuf_assembler_req_ready = !bank_taken_s0[port_bank_s0[0]];
+    cwbuf_assembler_req_ready = !bank_hold_s0[port_bank_s0[0]]
+                                && !(port_valid_s0[0] && bank_taken_s0[port_bank_s0[0]]);
     port_grant_s0[0] = port_valid_s0[0] && cwbuf_assembler_req_ready;
     if (port_grant_s0[0]) begin
       bank_taken_s0[port_bank_s0[0]] = 1'b1;

@@ -12,7 +12,8 @@ module lsh_cwbuf_checker
     /* verilator lint_off VARHIDDEN */
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES,
     /* verilator lint_on VARHIDDEN */
-    parameter int ENGINE_WAIT_MAX = 16
+    parameter int ENGINE_WAIT_MAX = 16,
+    parameter int NUM_BANKS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,9 @@ module lsh_cwbuf_checker
     input lsh_buf_rsp_t cwbuf_engine_rsp      [NUM_ENGINES],
 
     input logic       cwbuf_regs_event_valid,
-    input lsh_event_t cwbuf_regs_event
+    input lsh_event_t cwbuf_regs_event,
+
+    input logic [NUM_BANKS-1:0] bank_hold_s0
 );
 
   localparam int RSP_LATENCY = 3;
@@ -71,6 +74,11 @@ module lsh_cwbuf_checker
     assembler_cwbuf_wr_valid && assembler_cwbuf_req_valid
     && (assembler_cwbuf_wr.row[1:0] == assembler_cwbuf_req.row[1:0])
     |-> !cwbuf_assembler_req_ready);
+
+  a_read_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_req_valid && cwbuf_assembler_req_ready
+    |-> !bank_hold_s0[assembler_cwbuf_req.row[1:0]]);
 
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,7 +140,11 @@ module lsh_cwbuf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       engine_rsp_valid == engine_grant_q[RSP_LATENCY-1]);
 
-    // The assembler takes at most two banks a cycle and moves on every cycle
+    // A request that has waited eight cycles holds its bank, the assembler's
+    // writes to it stop three cycles later and the other engine can go first
+    // once, so behind the assembler a wait ends within twelve cycles. The
+    // bound stays wider because the unit testbench drives a random write lane
+    // that ignores the hold.
     a_engine_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
       (engine_valid && !engine_ready) [* ENGINE_WAIT_MAX]
