@@ -10,6 +10,7 @@ module tb_lsh_assembler;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_PACKETS = 256;
   localparam int DRAIN_CYCLES = 16;
+  localparam int ENGINE_WAIT_BOUND = 12;
 
   // ===========================================================================
   // Clock, reset, assembler and buffer
@@ -128,6 +129,7 @@ module tb_lsh_assembler;
   bit trace;
   bit only_duplicate;
   bit only_short_merges;
+  bit only_short_writes;
 
   packet_t packets[$];
   lsh_pkt_report_t expect_reports[$];
@@ -151,6 +153,7 @@ module tb_lsh_assembler;
   int returns_expected;
   int done_count;
   int stall_count;
+  int engine_wait[ENGINES];
   bit stream_gaps;
   bit count_stalls;
 
@@ -331,6 +334,16 @@ module tb_lsh_assembler;
       end
       if (count_stalls && s_axis_sense_tvalid && !s_axis_sense_tready) begin
         stall_count++;
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (engine_cwbuf_req_valid[engine] && !cwbuf_engine_req_ready[engine]) begin
+          engine_wait[engine]++;
+          if (engine_wait[engine] > ENGINE_WAIT_BOUND) begin
+            fail($sformatf("engine port %0d waited past the bound", engine));
+          end
+        end else begin
+          engine_wait[engine] = 0;
+        end
       end
     end
   end
@@ -818,8 +831,6 @@ module tb_lsh_assembler;
     @(posedge clk);
   endtask
 
-  // New stages start while other slots return reads at one head per cycle.
-  // Each started slot must count only its own packets.
   // One-beat packets of every strobe for several slots, back to back, all
   // merging row 0, while engine port 1 reads at random. The merge reads and
   // writes then hold bank 0 in every cycle of the run.
@@ -852,6 +863,37 @@ module tb_lsh_assembler;
     foreach (busy_slots[index]) check_slot(busy_slots[index]);
   endtask
 
+  // The first packet of a stage is written without a merge read. One-beat
+  // first packets of every slot, back to back, then hold bank 0 with plain
+  // writes alone, while engine port 0 asks for a row of bank 0 early in the
+  // run and engine port 1 reads at random.
+  task automatic short_write_round();
+    packet_t short_packets[$];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      lsh_jid_t jid;
+      jid.slot  = SLOT_W'(slot);
+      jid.epoch = model_epoch[slot] + 1'b1;
+      send_expect(jid, 7'b000_0011);
+      short_packets.push_back('{jid: jid, strobe: '0, length: 1, id: packet_count++});
+    end
+    foreach (short_packets[index]) model_packet(short_packets[index]);
+    fork
+      send_packets();
+      begin
+        repeat (6) @(posedge clk);
+        engine_cwbuf_req_valid[0] <= 1'b1;
+        engine_cwbuf_req[0] <= '{slot: '0, row: ROW_W'(BUF_BANKS), write: 1'b0, data: '0};
+        @(posedge clk);
+        while (!cwbuf_engine_req_ready[0]) @(posedge clk);
+        engine_cwbuf_req_valid[0] <= 1'b0;
+      end
+    join
+    wait_drained();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) check_slot(slot);
+  endtask
+
+  // New stages start while other slots return reads at one head per cycle.
+  // Each started slot must count only its own packets.
   task automatic overlap_round();
     int busy_slots[$];
     int new_slots[$];
@@ -937,6 +979,7 @@ module tb_lsh_assembler;
     trace = $test$plusargs("trace");
     only_duplicate = $test$plusargs("duplicate_only");
     only_short_merges = $test$plusargs("short_merges_only");
+    only_short_writes = $test$plusargs("short_writes_only");
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       model_epoch[slot] = EPOCH_W'($urandom);
       model_mask[slot] = '0;
@@ -971,6 +1014,7 @@ module tb_lsh_assembler;
     returns_expected = 0;
     done_count = 0;
     stall_count = 0;
+    engine_wait = '{default: 0};
     stream_gaps = 1'b1;
     count_stalls = 1'b0;
     noise_enable = 1'b0;
@@ -1002,6 +1046,11 @@ module tb_lsh_assembler;
       fail($sformatf("clean stream stalled %0d cycles", stall_count));
     end
 
+    if (only_short_writes) begin
+      short_write_round();
+      $display("TEST PASSED");
+      $finish;
+    end
     if (only_short_merges) begin
       short_merge_round();
       $display("TEST PASSED");

@@ -21,3 +21,8 @@ TESTS += assembler_short_merges
 assembler_short_merges_FILES := dv/assembler/tb_lsh_assembler.f
 assembler_short_merges_TOP   := tb_lsh_assembler
 assembler_short_merges_ARGS  := +seed=5 +rounds=0 +short_merges_only
+
+TESTS += assembler_short_writes
+assembler_short_writes_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_short_writes_TOP   := tb_lsh_assembler
+assembler_short_writes_ARGS  := +seed=5 +rounds=0 +short_writes_only
