@@ -113,12 +113,12 @@ c_upset_ptr_* (3 points)                 PTR_REPAIRED from the intake queues and
 
 The figures below come from one run of the Verilator half of the suite
 (``make -j 4 test SIMS=verilator``, 63 tests) and the report of
-``make coverage`` on its data files. The run had not completed when the
-figures were taken. top_fairness was still being built and is not
-included, and 34 of the other 62 tests were run directly from the binaries
-that ``make test`` had built, with the arguments and seeds of the test list,
-and merged by the same script. ``make coverage`` has therefore not yet been
-run on one complete ``make test``.
+dv/coverage/coverage.py, the script behind ``make coverage``, on its data
+files. The data files of 56 tests come from
+``make test`` itself. The other seven (among them top_fairness) had not
+been reached when the figures were taken, and were run directly from the
+binaries that ``make test`` had built, with the arguments and seeds of the
+test list.
 
 =========================== ============ =================================
 Quantity                    Target       Measured
@@ -160,7 +160,6 @@ c_event_ptr_fatal, c_event_read_lost   an irreconcilable pointer pair, and a rea
 c_queue_disabled_reserved              QUEUE_ENABLE cleared while the queue holds slots
                                        and has a reservation
 c_revoke_miss                          a revoke that finds the loaded job already started
-                                       (top_fairness, not in this run, may reach it)
 c_axi_bresp_decerr                     a DECERR write response (the tests use SLVERR)
 ====================================== ===================================================
 
