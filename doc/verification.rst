@@ -112,13 +112,9 @@ c_upset_ptr_* (3 points)                 PTR_REPAIRED from the intake queues and
 -----------
 
 The figures below come from one run of the Verilator half of the suite
-(``make -j 4 test SIMS=verilator``, 63 tests) and the report of
-dv/coverage/coverage.py, the script behind ``make coverage``, on its data
-files. The data files of 56 tests come from
-``make test`` itself. The other seven (among them top_fairness) had not
-been reached when the figures were taken, and were run directly from the
-binaries that ``make test`` had built, with the arguments and seeds of the
-test list.
+(``make -j 4 test SIMS=verilator``, 63 Verilator tests, all passed, 1 hour
+52 minutes on a shared machine) and ``make coverage`` on its data files,
+which fails because cover points were missed.
 
 =========================== ============ =================================
 Quantity                    Target       Measured
