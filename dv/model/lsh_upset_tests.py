@@ -67,6 +67,13 @@ END_MARK_JOB = 2559
 DRAIN_INTERVAL = 2000
 CYCLES_PER_JOB = 1800
 
+# Jobs whose queue is aborted while they load take the queues above the
+# traffic's, and a page type whose first stage is a hard read. The dead cells
+# keep such a job from ever writing data, whenever the abort lands.
+ABORT_QUEUES = list(range(8, 32))
+ABORT_PAGE_TYPE = 2
+ABORT_PROFILE = 2
+
 
 # =============================================================================
 # Test builder
@@ -77,6 +84,7 @@ class UpsetTest(top.TopTest):
     def __init__(self, name, seed):
         super().__init__(name, seed)
         self.upsets = []
+        self.aborts = []
 
     def upset(self, target, state=0, index=0, sub=0, gap=1500):
         self.upsets.append((target, index, sub, state, gap))
@@ -86,22 +94,41 @@ class UpsetTest(top.TopTest):
         for state in sorted(states.values(), key=lambda s: (s == 0, s)):
             self.upset(target, state, index, sub, gap)
 
-    def run_traffic(self, count, queues, nand=(40, 800)):
+    def aborted_at_load(self, queue):
+        """A job that the testbench aborts, with its queue, once it loads into an engine."""
+        job = self.new_job(queue, ABORT_PROFILE, ABORT_PAGE_TYPE, top.DEAD)
+        assert self.cache.lookup(job.desc) is None
+        m.end_waiting(job, self.tables, self.cache, m.ABORTED)
+        self.aborts.append(len(self.jobs) - 1)
+        return job
+
+    def run_traffic(self, count, queues, nand=(40, 800), abort_every=0):
         p = self.program
-        self.setup(queues=queues, ring_log2=4)
+        abort_queues = ABORT_QUEUES if abort_every else []
+        self.setup(queues=queues + abort_queues, ring_log2=4)
         top.mixed_jobs(self, count, queues)
         p.add("BP", 1)
         p.add("NAND", *nand)
         p.add("LIMIT", 12)
         self.send(self.jobs)
-        # the event log holds 16 entries, so it is read empty while the upsets run
-        for _ in range(count * CYCLES_PER_JOB // DRAIN_INTERVAL):
+        # The event log holds 16 entries, so it is read empty while the upsets
+        # run. A job to be aborted is sent after every abort_every of these
+        # reads, each on the next spare queue, so that no queue holds two.
+        for n in range(count * CYCLES_PER_JOB // DRAIN_INTERVAL):
             p.add("CYCLES", DRAIN_INTERVAL)
             p.add("DRAIN")
+            if abort_every and n % abort_every == abort_every - 1:
+                self.send([self.aborted_at_load(abort_queues[len(self.aborts) % len(abort_queues)])])
         p.add("WAIT_IDLE")
         p.add("DRAIN")
         p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
         p.read(m.REG_BANK_USE, 0)
+        if self.aborts:
+            # the testbench enables every aborted queue again once ABORT_DONE is set
+            enabled = sum(1 << q for q in queues + abort_queues)
+            p.add("POLL", f"{m.REG_QUEUE_ENABLE:04x}", f"{enabled:08x}", "ffffffff", 2000)
+            p.read(m.REG_ABORT_DONE, 0)
+            p.read(m.REG_QUEUE_ABORT, 0)
         # completions per queue; the failure and iteration counts move with CTRL_FAULT
         for q, (done, _, _, _) in sorted(m.queue_counters(self.jobs).items()):
             p.read(m.REG_QCOUNT + 16 * q, done)
@@ -114,6 +141,10 @@ class UpsetTest(top.TopTest):
             for target, index, sub, state, gap in self.upsets:
                 handle.write(f"{target} {index} {sub} {state} {gap}\n")
             handle.write("-1 0 0 0 0\n")
+        with open(os.path.join(out_dir, "aborts.txt"), "w") as handle:
+            for job in self.aborts:
+                handle.write(f"{job}\n")
+            handle.write("-1\n")
 
 
 # =============================================================================
@@ -140,16 +171,14 @@ def test_retry(test):
 
 def test_engine(test):
     """Decode and load FSMs and the Q FIFO pointers of both engines."""
-    busy_loads = {name: state for name, state in LOAD_STATES.items() if name != "drain"}
     for engine in range(top.ENGINES):
         test.walk(DECODE, DECODE_STATES, index=engine)
-        test.walk(LOAD, busy_loads, index=engine)
+        test.walk(LOAD, LOAD_STATES, index=engine)
         for copy in POINTER_COPIES.values():
             test.upset(QFIFO_PTR, 0, engine, copy)
-    # the load drain state was not seen under this traffic, so it waits until last
-    for engine in range(top.ENGINES):
-        test.upset(LOAD, LOAD_STATES["drain"], engine)
-    test.run_traffic(110, list(range(8)))
+    # A load drains only after a stop, so a job is aborted as it loads every
+    # 4,000 cycles.
+    test.run_traffic(110, list(range(8)), abort_every=2)
 
 
 def test_front(test):

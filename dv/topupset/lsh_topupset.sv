@@ -29,6 +29,11 @@ module lsh_topupset
     input logic                   engine_retry_result_valid  [NUM_ENGINES],
     input logic                   retry_engine_result_ready  [NUM_ENGINES],
     input lsh_dec_result_t        engine_retry_result        [NUM_ENGINES],
+    input logic                   sched_engine_dispatch_valid[NUM_ENGINES],
+    input logic                   engine_sched_dispatch_ready[NUM_ENGINES],
+    input lsh_job_ctx_t           sched_engine_dispatch      [NUM_ENGINES],
+    input logic                   retry_engine_stop_valid,
+    input lsh_jid_t               retry_engine_stop_jid,
     input logic [           15:0] s_axil_araddr,
     input logic                   s_axil_arvalid,
     input logic                   s_axil_arready,
@@ -84,6 +89,11 @@ module lsh_topupset
   localparam int END_MARK_JOB = MAX_JOBS - 1;
   localparam longint REUSE_CYCLES = 64'd200;
   localparam logic [15:0] REG_ERRLOG = 16'h0060;
+  localparam logic [15:0] REG_QUEUE_ENABLE = 16'h0020;
+  localparam logic [15:0] REG_QUEUE_ABORT = 16'h0024;
+  localparam logic [15:0] REG_ABORT_DONE = 16'h0028;
+  localparam int ABORT_POLLS = 4000;
+  localparam int ABORT_POLL_GAP = 16;
   localparam int CODE_CTRL_FAULT = 10;
 
   // ===========================================================================
@@ -154,6 +164,27 @@ module lsh_topupset
     end
     $fclose(file);
     if (num_upsets == 0) $fatal(1, "no upsets in %s", path);
+  endfunction
+
+  // jobs that the testbench aborts, with their queue, once they load
+  bit abort_at_load[MAX_JOBS];
+  int abort_engine[MAX_JOBS];
+  int num_aborts;
+
+  function automatic void load_aborts(string path);
+    int file;
+    int job;
+    num_aborts = 0;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      if ($fscanf(file, "%d", job) != 1) $fatal(1, "%s ends without -1", path);
+      if (job < 0) break;
+      if (job >= MAX_JOBS) $fatal(1, "job %0d out of range in %s", job, path);
+      abort_at_load[job] = 1'b1;
+      num_aborts++;
+    end
+    $fclose(file);
   endfunction
 
   // ===========================================================================
@@ -438,6 +469,8 @@ module lsh_topupset
     awaiting_event = 1'b0;
     for (int e = 0; e < NUM_ENGINES; e++) engine_armed[e] = 1'b0;
     for (int j = 0; j < MAX_JOBS; j++) begin
+      abort_at_load[j] = 1'b0;
+      abort_engine[j] = -1;
       relaxed[j] = 1'b0;
       hand_count[j] = 0;
       record_checked[j] = 1'b0;
@@ -446,6 +479,7 @@ module lsh_topupset
     end
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "+vectors=DIR is required");
     load_upsets({vectors, "/upsets.txt"});
+    load_aborts({vectors, "/aborts.txt"});
 
     // the first descriptor starts the sequence
     while (desc_tail == 0 || !rst_n) @(posedge clk);
@@ -687,6 +721,111 @@ module lsh_topupset
   end
 
   // ===========================================================================
+  // Queue aborts timed to a load
+  // ===========================================================================
+
+  // A listed job's queue is aborted as soon as the job is dispatched into an
+  // engine, so the stop reaches the engine during the load's row reads. The
+  // queue holds no other job then, so the model ends only that job, ABORTED.
+  int abort_pending[$];
+  int enable_pending[$];
+  int aborts_issued;
+  int aborts_finished;
+  int stops_while_reading[NUM_ENGINES];
+  int stops_later[NUM_ENGINES];
+  int drains_seen[NUM_ENGINES];
+
+  always @(posedge clk) begin
+    int job;
+    int queue;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (rst_n && sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) begin
+        job = slot_job(int'(sched_engine_dispatch[e].jid.slot));
+        if (job >= 0 && abort_at_load[job] && abort_engine[job] < 0) begin
+          abort_engine[job] = e;
+          queue = desc_queue_of(job);
+          for (int j = 0; j < num_jobs; j++)
+          if (j != job && job_sent[j] && !record_landed[j] && desc_queue_of(j) == queue)
+            fail($sformatf("job %0d is in queue %0d when job %0d loads for its abort", j, queue,
+                           job));
+          $display("%0d: job %0d loads into engine %0d, queue %0d is aborted", cycle, job, e,
+                   queue);
+          abort_pending.push_back(queue);
+        end
+      end
+    end
+  end
+
+  // QUEUE_ABORT written at once, in dispatch order
+  initial begin
+    int queue;
+    aborts_issued = 0;
+    forever begin
+      @(posedge clk);
+      while (abort_pending.size() > 0) begin
+        queue = abort_pending.pop_front();
+        tb_lsh_top.host_write(REG_QUEUE_ABORT, 32'd1 << queue, 0);
+        aborts_issued++;
+        enable_pending.push_back(queue);
+      end
+    end
+  end
+
+  // ABORT_DONE cleared and the queue enabled again, one queue at a time
+  initial begin
+    int queue;
+    int polls;
+    logic [31:0] data;
+    logic [1:0] response;
+    aborts_finished = 0;
+    forever begin
+      @(posedge clk);
+      if (enable_pending.size() == 0) continue;
+      queue = enable_pending[0];
+      polls = 0;
+      do begin
+        repeat (ABORT_POLL_GAP) @(posedge clk);
+        tb_lsh_top.axil_read(REG_ABORT_DONE, data, response);
+        polls++;
+      end while (!data[queue] && polls < ABORT_POLLS);
+      if (!data[queue])
+        fail($sformatf("ABORT_DONE of queue %0d not set after %0d polls", queue, polls));
+      tb_lsh_top.host_write(REG_ABORT_DONE, 32'd1 << queue, 0);
+      tb_lsh_top.axil_read(REG_QUEUE_ENABLE, data, response);
+      if (data[queue]) fail($sformatf("queue %0d still enabled after its abort", queue));
+      tb_lsh_top.host_write(REG_QUEUE_ENABLE, data | (32'd1 << queue), 0);
+      void'(enable_pending.pop_front());
+      aborts_finished++;
+    end
+  end
+
+  // where each stop finds the load, and how often the load drains
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_load_watch
+    logic draining_before;
+    always @(posedge clk) begin
+      logic [3:0] state;
+      int job;
+      state = 4'(g_engine[e].g_built.u_engine.u_llrmap.state_q);
+      if (!rst_n) begin
+        draining_before = 1'b0;
+        stops_while_reading[e] = 0;
+        stops_later[e] = 0;
+        drains_seen[e] = 0;
+      end else begin
+        if (state[3] && !draining_before) drains_seen[e]++;
+        draining_before = state[3];
+        if (retry_engine_stop_valid) begin
+          job = slot_job(int'(retry_engine_stop_jid.slot));
+          if (job >= 0 && abort_at_load[job] && abort_engine[job] == e) begin
+            if (state[1]) stops_while_reading[e]++;
+            else stops_later[e]++;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // End of the run, marked by a hold on the last job index
   // ===========================================================================
 
@@ -695,6 +834,18 @@ module lsh_topupset
     $display("upsets: %0d of %0d done, %0d jobs relaxed, %0d ended CTRL_FAULT", done_count,
              num_upsets, relaxed_count, fault_records);
     if (done_count != num_upsets) fail($sformatf("%0d upsets not done", num_upsets - done_count));
+    if (num_aborts > 0) begin
+      for (int e = 0; e < NUM_ENGINES; e++)
+      $display("engine %0d: %0d load drains, %0d aborts stopped a reading load, %0d a later one",
+               e, drains_seen[e], stops_while_reading[e], stops_later[e]);
+      $display("aborts: %0d listed, %0d written, %0d finished", num_aborts, aborts_issued,
+               aborts_finished);
+    end
+    for (int j = 0; j < num_jobs; j++)
+    if (abort_at_load[j] && job_sent[j] && abort_engine[j] < 0)
+      fail($sformatf("job %0d was to be aborted as it loaded but never loaded", j));
+    if (aborts_finished != aborts_issued)
+      fail($sformatf("%0d queue aborts not finished", aborts_issued - aborts_finished));
     if (fault_records > num_upsets)
       fail($sformatf("%0d jobs ended CTRL_FAULT after %0d upsets", fault_records, num_upsets));
     for (int j = 0; j < num_jobs; j++)
