@@ -102,23 +102,28 @@ class UpsetTest(top.TopTest):
         self.aborts.append(len(self.jobs) - 1)
         return job
 
-    def run_traffic(self, count, queues, nand=(40, 800), abort_every=0):
+    def run_traffic(self, count, queues, nand=(40, 800), abort_every=0, limit=12):
         p = self.program
         abort_queues = ABORT_QUEUES if abort_every else []
         self.setup(queues=queues + abort_queues, ring_log2=4)
         top.mixed_jobs(self, count, queues)
         p.add("BP", 1)
         p.add("NAND", *nand)
-        p.add("LIMIT", 12)
-        self.send(self.jobs)
-        # The event log holds 16 entries, so it is read empty while the upsets
-        # run. A job to be aborted is sent after every abort_every of these
-        # reads, each on the next spare queue, so that no queue holds two.
-        for n in range(count * CYCLES_PER_JOB // DRAIN_INTERVAL):
+        p.add("LIMIT", limit)
+        if abort_every:
+            # A job to be aborted follows every abort_every jobs of the traffic,
+            # each on the next spare queue. The limit holds the traffic back,
+            # so these jobs are sent all through the run and no queue holds two.
+            traffic = list(self.jobs)
+            for first in range(0, count, abort_every):
+                self.send(traffic[first : first + abort_every])
+                self.send([self.aborted_at_load(abort_queues[len(self.aborts) % len(abort_queues)])])
+        else:
+            self.send(self.jobs)
+        # the event log holds 16 entries, so it is read empty while the upsets run
+        for _ in range(count * CYCLES_PER_JOB // DRAIN_INTERVAL):
             p.add("CYCLES", DRAIN_INTERVAL)
             p.add("DRAIN")
-            if abort_every and n % abort_every == abort_every - 1:
-                self.send([self.aborted_at_load(abort_queues[len(self.aborts) % len(abort_queues)])])
         p.add("WAIT_IDLE")
         p.add("DRAIN")
         p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
@@ -176,9 +181,9 @@ def test_engine(test):
         test.walk(LOAD, LOAD_STATES, index=engine)
         for copy in POINTER_COPIES.values():
             test.upset(QFIFO_PTR, 0, engine, copy)
-    # A load drains only after a stop, so a job is aborted as it loads every
-    # 4,000 cycles.
-    test.run_traffic(110, list(range(8)), abort_every=2)
+    # A load drains only after a stop, so a job is aborted as it loads after
+    # every two jobs of the traffic.
+    test.run_traffic(110, list(range(8)), abort_every=2, limit=4)
 
 
 def test_front(test):
