@@ -172,10 +172,21 @@ upset waits until its FIFO holds an entry and inverts the lowest bit of one
 copy of one pointer, or of the count. The next upset is armed 1,500 cycles
 after the event (400 for queue pointers). A slot phase that the encoding
 may hold only during a recovery is upset at once after an upset of a queued
-slot. A state that is not reached within 40,000 cycles fails the run. The
-drain state of an engine's load is reached only by a stop or a revoke during
-the load, which this traffic does not give, and an upset of a reading load
-restarts it without passing there either.
+slot. A state that is not reached within 40,000 cycles fails the run.
+
+The traffic alone never takes an engine's load into its drain state, which
+needs a stop or a revoke during the load's row reads. topupset_engine
+therefore sends, after every two jobs of its traffic, one job on a queue of
+its own (queues 8 to 31 in turn) with dead cells and a first stage of one
+hard read. When the testbench sees that job dispatched into an engine, it
+writes the queue's bit to QUEUE_ABORT, so the stop reaches the engine while
+the load reads its rows. Once ABORT_DONE of the queue is set, the testbench
+clears it and sets the queue's QUEUE_ENABLE bit again. The testbench checks
+at the dispatch that no other job of that queue is in flight, so the abort
+ends that job alone, and the model ends it ABORTED with no decode. The
+testbench keeps at most four jobs of each traffic queue outstanding, so
+these jobs are sent all through the run. At the end QUEUE_ENABLE must read
+back every queue, and ABORT_DONE and QUEUE_ABORT must read 0.
 
 Every run checks the points below.
 
@@ -202,36 +213,29 @@ Every run checks the points below.
   job decodes twice.
 * Every job completes exactly once, STATUS.SLOTS_USED and BANK_USE read 0
   at the end, and the DONE counter of every queue matches the model.
+* Every job listed for an abort is dispatched and aborted, and every abort
+  reaches ABORT_DONE within 4,000 polls of 16 cycles.
 
 The table below lists every checked state register and every duplicated
 pointer of lsh_top with the states upset, the test and the result in the
 main simulator. Engine rows apply to both engines and stage rows to both
-staging buffers of each engine. A row reads pass when none of its upsets
-broke a check, even where its test fails on another row. No job ended with
-CTRL_FAULT in topupset_output, so every job of that run matched the model.
-In topupset_engine one job took two decode upsets in a row and ended with
-CTRL_FAULT, as specified. In topupset_front the job whose packet was open at
-the body upset ends with CTRL_FAULT right after the head upset, which is
-accepted only because the intake and scheduler upsets had taken it as in
-hand.
+staging buffers of each engine.
 
-=========== ============================================ ============================== ================ ==========================================
+=========== ============================================ ============================== ================ ==========
 Unit        State register or pointer copy               States upset                   Test             Result
-=========== ============================================ ============================== ================ ==========================================
+=========== ============================================ ============================== ================ ==========
 Intake      u_intake.peek_state_q                        read, deliver, idle            topupset_front   pass
 Intake      g_queue[q].u_ptrs wr_ptr_copy_a_q,           one bit of each, queues 0 to 3 topupset_front   pass
             wr_ptr_copy_b_q, rd_ptr_copy_a_q,
             rd_ptr_copy_b_q, count_q
 Scheduler   u_sched.admit_state_q                        wait, pop, idle                topupset_front   pass
-Retry       u_retry.slot_q[s].phase                      start, issue, sense, queued,   topupset_retry   fails: verdict reruns the stage,
-                                                         verdict, ended, idle (twice)                    queued sends a second ready, issue
-                                                                                                         leaves jobs that never end
-Retry       u_retry.u_issue.issue_state_q                table, expect, emit, idle      topupset_retry   fails: idle set to 0 logs nothing
-Assembler   u_assembler.state_q                          body, head                     topupset_front   fails: head set to 0 ends a job
-                                                                                                         not in hand with SENSE_ERROR
+Retry       u_retry.slot_q[s].phase                      start, issue, sense, queued,   topupset_retry   pass
+                                                         recover, verdict, ended, idle
+                                                         (twice)
+Retry       u_retry.u_issue.issue_state_q                table, expect, emit, idle      topupset_retry   pass
+Assembler   u_assembler.state_q                          body, head                     topupset_front   pass
 Engine      u_ctrl.dec_state_q (decode)                  run, drain, report, idle       topupset_engine  pass
-Engine      u_llrmap.state_q (load)                      read, tail, drain, idle        topupset_engine  fails: idle set to 0 faults the
-                                                                                                         decoding job, drain not reached
+Engine      u_llrmap.state_q (load)                      read, tail, drain, idle        topupset_engine  pass
 Engine      u_datapath.u_update.u_qfifo_ptrs             one bit of each copy and of    topupset_engine  pass
             wr_ptr_copy_a_q, wr_ptr_copy_b_q,            the count
             rd_ptr_copy_a_q, rd_ptr_copy_b_q, count_q
@@ -239,7 +243,7 @@ Output      u_output.g_stage[e].u_stage.buf_state_q[b]   fill, check, staged, dr
                                                          free
 Output      u_output.u_records.state_q                   held, flight, settle, idle     topupset_output  pass
 Output      u_output.u_writer.issue_state_q              data, idle                     topupset_output  pass
-=========== ============================================ ============================== ================ ==========================================
+=========== ============================================ ============================== ================ ==========
 
 The units below have no state register checked by lsh_fsm_check and no
 lsh_dup_ptrs instance, so no upset of the specification's kind can be placed
@@ -247,12 +251,27 @@ in them: the codeword buffer, the register block and the unload of each
 engine (u_unload). The event log of the register block, the output FIFO and
 the unload FIFO of the engines keep one copy of each pointer.
 
-In Verilator the same results were seen. topupset_output passes with the
-same cycle count as in the main simulator, and the three failing tests stop
-at their first error, because the Verilator build stops on $error: job 22
-rerunning its stage after the verdict upset (topupset_retry), the fault
-result of engine 0 after its idle load upset (topupset_engine) and the
-SENSE_ERROR record of job 8 (topupset_front).
+The results of the four tests in both simulators are listed below. Each test
+ran to the same cycle count in Verilator as in the main simulator.
+
+================ ================ ================ ==============================================
+Test             Main simulator   Verilator        Jobs, upsets and CTRL_FAULT records
+================ ================ ================ ==============================================
+topupset_retry   pass             pass             100 jobs, 20 upsets, 2 CTRL_FAULT
+topupset_engine  pass             pass             165 jobs (55 aborted at their load), 26 upsets,
+                                                   1 CTRL_FAULT
+topupset_front   pass             pass             90 jobs, 28 upsets, no CTRL_FAULT
+topupset_output  pass             pass             100 jobs, 26 upsets, no CTRL_FAULT
+================ ================ ================ ==============================================
+
+In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of
+its queued slot and the recovery upset that follows it. In topupset_engine
+job 13 was in hand of the run and drain upsets of engine 0's decode and
+ended with CTRL_FAULT, as specified. In the same run the load of engine 0
+drained 20 times and that of engine 1 41 times, and each of the 55 aborts
+reached its engine while the load was reading rows. No job ended with
+CTRL_FAULT in topupset_front or topupset_output, so every job of those runs
+matched the model.
 
 5 Decoding accuracy
 ===================
