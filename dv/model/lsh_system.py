@@ -19,6 +19,7 @@ NUM_SLOTS = 32
 NUM_PAGE_TYPES = 4
 NUM_PROFILES = 8
 MAX_STAGES = 16
+READ_LOST_CYCLES = 1 << 20
 STROBES_OF_CODE = (0, 2, 4, 6)
 RECORD_BYTES = 32
 RESULT_BYTES = lsh_code.INFO_BYTES
@@ -89,14 +90,19 @@ RESP_OKAY = 0
 RESP_SLVERR = 2
 
 # event codes and units
+EV_PTR_FATAL = 3
 EV_SENSE_STALE = 4
 EV_SENSE_DUPLICATE = 5
 EV_SENSE_MALFORMED = 6
+EV_BUF_PARITY = 7
 EV_DMA_ERROR = 8
 EV_WATCHDOG = 9
+EV_READ_LOST = 10
 EV_RING_WRITE_ERR = 11
+UNIT_INTAKE = 1
 UNIT_RETRY = 3
 UNIT_ASSEMBLER = 4
+UNIT_CWBUF = 5
 UNIT_OUTPUT = 8
 
 
@@ -315,6 +321,7 @@ class Job:
     setting: str = ""
     dma_error: bool = False
     record_error: bool = False
+    decerr: bool = False
     dup: tuple = None
     malformed: tuple = None
     copy: tuple = None
@@ -571,6 +578,26 @@ def stop_after_decode(job, tables, cache, status):
     return job
 
 
+def parity_on_first_load(job, tables, cache, errors):
+    """A job whose first stage load fails its buffer parity check once or twice.
+
+    The first error reissues the stage's reads, which the read list holds as
+    a run of their own. A second one ends the job with BUF_PARITY before any
+    decode is counted.
+    """
+    run_job(job, tables, cache)
+    first = [(1, strobe, offset) for run, strobe, offset in job.reads if run == 0]
+    later = [(run + 1, strobe, offset) for run, strobe, offset in job.reads if run > 0]
+    job.reads = [r for r in job.reads if r[0] == 0] + first + later
+    if errors == 2:
+        job.status = BUF_PARITY
+        job.iters = job.stage = job.decodes = 0
+        job.data = None
+        job.runs = []
+        job.reads = job.reads[: 2 * len(first)]
+    return job
+
+
 def reject(job, status):
     job.status = status
     job.iters = job.stage = job.decodes = 0
@@ -667,6 +694,7 @@ def write_vectors(out_dir, jobs, program, note=""):
                 | (int(job.optional) << 3)
                 | (int(job.status is not None) << 4)
                 | (int(job.may_stop) << 5)
+                | (int(job.decerr) << 6)
             )
             status = job.status if job.status is not None else 15
             handle.write(

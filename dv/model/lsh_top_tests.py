@@ -492,12 +492,17 @@ def test_dma_error(test):
             flags["dma_error"] = True
         if n == 4:
             flags["record_error"] = True
+        # DECERR on a data burst and on a record
+        if n == 6:
+            flags["decerr"] = True
+        if n == 8:
+            flags["record_error"] = flags["decerr"] = True
         jobs.append(test.run(test.new_job(n % 3, 0, 0, FRESH, **flags)))
     test.send(jobs)
     test.program.add("WAIT_IDLE")
     # a record error is logged at its response, which can follow the record's data
-    test.program.add("POLL", f"{m.REG_ERR_COUNT:04x}", "00000003", "0000ffff", 200)
-    test.drain_log([(None, m.UNIT_OUTPUT)] * 3)
+    test.program.add("POLL", f"{m.REG_ERR_COUNT:04x}", "00000004", "0000ffff", 200)
+    test.drain_log([(None, m.UNIT_OUTPUT)] * 4)
     test.finish()
 
 
@@ -903,6 +908,160 @@ def test_cex_issue_upset(test):
     test.finish()
 
 
+# =============================================================================
+# Full retry table, reserved slots, lost reads
+# =============================================================================
+
+
+def test_full_table(test):
+    """Jobs that walk every stage of a 16-stage table."""
+    offsets = [0, -6, 6, -12, 12, -18, 18, -24, 24, -30, 30, -36, 36, -42, 42, 0]
+    test.tables.retry[3] = [m.Stage(o, n % 4, 4, n % 4) for n, o in enumerate(offsets)]
+    assert len(test.tables.retry[3]) == m.MAX_STAGES
+    test.setup(queues=[0, 1])
+    dead = [test.run(test.new_job(n, 3, 3, DEAD)) for n in range(2)]
+    for job in dead:
+        assert job.status == m.UNCORRECTABLE and job.decodes == m.MAX_STAGES, status_text(job)
+    test.send(dead)
+    test.program.add("WAIT_IDLE")
+    after = [test.run(test.new_job(n % 2, 0, 3, WORN)) for n in range(4)]
+    test.send(after)
+    test.finish()
+    test.note = "; ".join(f"job {test.jobs.index(j)} {status_text(j)}" for j in dead)
+
+
+def test_queue_disable_reserved(test):
+    """A queue disabled while it holds reserved slots, then enabled again."""
+    p = test.program
+    test.setup(queues=[0, 1], qcfg={1: (1, 4, 32)})
+    held = [test.run(test.new_job(1, 0, 0, WORN)) for _ in range(6)]
+    first = test.jobs.index(held[0])
+    p.add("HOLD", first)
+    test.send(held)
+    p.add("WAIT_READS", first, 1)
+    p.write(m.REG_QUEUE_ENABLE, 0x1)
+
+    p.comment("a descriptor for the disabled queue, and the other queue runs on")
+    refused = test.reject(test.new_job(1, 0, 0, None), m.QUEUE_DISABLED)
+    others = [test.run(test.new_job(0, n % 8, 0, WORN)) for n in range(6)]
+    test.send([refused] + others)
+    p.add("WAIT_SENT")
+    p.add("CYCLES", 2000)
+    p.add("RELEASE", first)
+    p.add("CYCLES", 2000)
+    p.write(m.REG_QUEUE_ENABLE, 0x3)
+    test.finish()
+
+
+def test_read_lost(test):
+    """A read that never returns: its slot is quarantined after the job ends."""
+    p = test.program
+    test.setup(queues=[0, 1])
+    p.write(m.REG_WATCHDOG, 20000)
+    lost = test.new_job(1, 0, 0, FRESH)
+    m.end_waiting(lost, test.tables, test.cache, m.TIMEOUT)
+    n = test.jobs.index(lost)
+    p.add("HOLD", n)
+    test.send([lost])
+    p.add("WAIT_IDLE")
+    p.write(m.REG_WATCHDOG, 0)
+    test.drain_log([(m.EV_WATCHDOG, m.UNIT_RETRY)])
+    # the ended job still holds its slot and its bank
+    p.read(m.REG_BANK_USE, 0x00010000)
+
+    p.comment("other jobs run while the slot waits")
+    others = [test.run(test.new_job(0, k % 8, 0, WORN)) for k in range(4)]
+    test.send(others)
+    p.add("WAIT_IDLE")
+    p.add("CYCLES", m.READ_LOST_CYCLES + 1000)
+    test.drain_log([(m.EV_READ_LOST, m.UNIT_RETRY)])
+    p.read(m.REG_BANK_USE, 0)
+    p.read(m.REG_ERR_COUNT, 2)
+
+    p.comment("reset frees the quarantined slot")
+    for job in [lost] + others:
+        job.optional = True
+    p.add("RESET", 6)
+    test.setup(queues=[0, 1])
+    after = [test.run(test.new_job(k % 2, 0, 0, WORN)) for k in range(4)]
+    test.send(after)
+    test.finish()
+
+
+# =============================================================================
+# Storage faults, with the inject module bound into lsh_top
+# =============================================================================
+
+
+def test_buf_parity(test):
+    """Buffer parity errors on the load of a job's first stage, once and twice."""
+    p = test.program
+    test.setup(queues=[0, 1])
+
+    p.comment("one error: the stage's reads are reissued")
+    once = test.new_job(0, 0, 0, FRESH)
+    m.parity_on_first_load(once, test.tables, test.cache, 1)
+    assert once.status == m.OK and once.decodes == 1, status_text(once)
+    test.send([once])
+    p.add("PARITY")
+    p.add("WAIT_IDLE")
+    p.read(m.REG_ERR_COUNT, 1)
+    test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)])
+
+    p.comment("a second error on the reissued reads ends the job")
+    twice = test.new_job(1, 0, 1, WORN)
+    m.parity_on_first_load(twice, test.tables, test.cache, 2)
+    n = test.jobs.index(twice)
+    test.send([twice])
+    p.add("PARITY")
+    p.add("WAIT_READS", n, len(twice.reads))
+    p.add("PARITY")
+    p.add("WAIT_IDLE")
+    p.read(m.REG_ERR_COUNT, 3)
+    test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)] * 2)
+
+    after = [test.run(test.new_job(k % 2, k % 8, k % 3, WORN)) for k in range(6)]
+    test.send(after)
+    test.finish()
+
+
+def test_ptr_fatal(test):
+    """Both write-pointer copies of a queue corrupted past repair."""
+    p = test.program
+    test.setup(queues=[0, 5], qcfg={5: (1, 0, 0)})
+    before = [test.run(test.new_job(0, k % 8, 0, WORN)) for k in range(4)]
+    # queue 5 admits nothing, and its entries are lost with the fatal error
+    lost = [test.new_job(5, 0, 0, None, optional=True) for _ in range(4)]
+    test.send(before + lost)
+    p.add("WAIT_SENT")
+    p.add("WAIT_IDLE")
+    p.read(m.REG_STATUS, 0x0, 0x4)
+    p.read(m.REG_IRQ_STATUS, 0x0, 0xA)
+
+    p.comment("fatal pointer error in queue 5")
+    p.add("PTR_FATAL", 5)
+    p.add("CYCLES", 20)
+    p.read(m.REG_STATUS, 0x4, 0x4)
+    p.read(m.REG_CTRL, 0x1)
+    p.read(m.REG_ERRLOG, (1 << 31) | (m.UNIT_INTAKE << 16) | (5 << 8) | m.EV_PTR_FATAL, 0x800F1F0F)
+    p.read(m.REG_ERRLOG, 0, 0x80000000)
+    p.read(m.REG_ERR_COUNT, 1)
+    p.read(m.REG_IRQ_STATUS, 0xA, 0xA)
+    p.write(m.REG_IRQ_ENABLE, 0x8)
+    p.add("IRQ", 1)
+    p.add("DESC_BLOCKED", 2000)
+    p.read(m.REG_STATUS, 0x4, 0x4)
+
+    p.comment("reset clears the fatal state")
+    for job in before:
+        job.optional = True
+    p.add("RESET", 6)
+    test.setup(queues=[0, 5])
+    after = [test.run(test.new_job(k % 2 * 5, k % 8, 0, WORN)) for k in range(6)]
+    test.send(after)
+    test.finish()
+
+
 TESTS = {
     "top_smoke": (test_smoke, 11),
     "top_e2e_wear": (test_e2e_wear, 12),
@@ -926,6 +1085,11 @@ TESTS = {
     "top_cex_ready_timeout": (test_cex_ready_timeout, 32),
     "top_cex_result_race": (test_cex_result_race, 33),
     "top_cex_abort_unload": (test_cex_abort_unload, 34),
+    "top_full_table": (test_full_table, 41),
+    "top_queue_disable_reserved": (test_queue_disable_reserved, 42),
+    "top_read_lost": (test_read_lost, 43),
+    "top_buf_parity": (test_buf_parity, 44),
+    "top_ptr_fatal": (test_ptr_fatal, 45),
     "top_throughput_long": (lambda t: test_throughput(t, 400), 22),
     "top_e2e_long": (lambda t: test_e2e_wear(t, 700), 23),
     "top_e2e_long_2": (lambda t: test_e2e_wear(t, 700), 25),

@@ -72,6 +72,7 @@ module lsh_dram_bfm
     int kind;
     int job;
     bit error;
+    bit decode_error;
   } burst_t;
 
   typedef struct {
@@ -84,6 +85,7 @@ module lsh_dram_bfm
     int     job;
     int     kind;
     bit     error;
+    bit     decode_error;
     longint ready_cycle;
   } response_t;
 
@@ -140,6 +142,7 @@ module lsh_dram_bfm
     burst.address = start;
     burst.beats = int'(length) + 1;
     burst.error = 1'b0;
+    burst.decode_error = 1'b0;
     burst.job = -1;
     if (in_ring(start)) begin
       burst.kind = KIND_RECORD;
@@ -164,6 +167,7 @@ module lsh_dram_bfm
           errors++;
         end
         if (job_flags[job][FLAG_DMA_ERROR] && start == desc_dest(job)) burst.error = 1'b1;
+        burst.decode_error = job_flags[job][FLAG_DECERR];
         data_bursts_open[job]++;
       end
     end
@@ -199,11 +203,14 @@ module lsh_dram_bfm
       beat_index++;
       if (beat_index == burst.beats) begin
         burst = bursts.pop_front();
-        if (burst.kind == KIND_RECORD)
+        if (burst.kind == KIND_RECORD) begin
           burst.error = burst.job >= 0 && job_flags[burst.job][FLAG_RECORD_ERROR];
+          burst.decode_error = burst.job >= 0 && job_flags[burst.job][FLAG_DECERR];
+        end
         response.job = burst.job;
         response.kind = burst.kind;
         response.error = burst.error;
+        response.decode_error = burst.decode_error;
         response.ready_cycle = cycle +
             longint'(random_range(random_state, 1, backpressure == 0 ? 1 : 4 * backpressure + 2));
         responses.push_back(response);
@@ -265,7 +272,8 @@ module lsh_dram_bfm
         bvalid <= 1'b0;
       end else if (!bvalid && responses.size() > 0 && responses[0].ready_cycle <= cycle) begin
         bvalid <= 1'b1;
-        bresp  <= responses[0].error ? 2'b10 : 2'b00;
+        // an error answers DECERR for a job flagged so, SLVERR otherwise
+        bresp  <= !responses[0].error ? 2'b00 : responses[0].decode_error ? 2'b11 : 2'b10;
       end
 
       awready <= bursts.size() < 16 && !stall(random_state);

@@ -29,6 +29,7 @@ package lsh_tb_pkg;
   localparam int FLAG_OPTIONAL = 3;
   localparam int FLAG_EXPECTED = 4;
   localparam int FLAG_MAY_STOP = 5;
+  localparam int FLAG_DECERR = 6;
 
   // when the NAND model sends the copy of a packet
   localparam int COPY_NONE = 0;
@@ -109,6 +110,11 @@ package lsh_tb_pkg;
   int upset_slot;
   bit upset_present = 1'b0;
   bit rcmd_hold;
+
+  // storage faults (1 buffer parity on the next load, 2 both write-pointer copies of a queue)
+  int inject_request;
+  int inject_queue;
+  bit inject_present = 1'b0;
 
   // stale packet request to the NAND model
   bit stale_request;

@@ -953,6 +953,25 @@ module tb_lsh_top;
           upset_request = 2;
           while (upset_request != 0) @(posedge clk);
         end
+        "PARITY": begin
+          if (!inject_present) $fatal(1, "PARITY needs the inject module in the file list");
+          inject_request = 1;
+          while (inject_request != 0) @(posedge clk);
+        end
+        "PTR_FATAL": begin
+          count = $sscanf(line, "PTR_FATAL %d", a);
+          if (!inject_present) $fatal(1, "PTR_FATAL needs the inject module in the file list");
+          inject_queue = a;
+          inject_request = 2;
+          while (inject_request != 0) @(posedge clk);
+        end
+        "DESC_BLOCKED": begin
+          count = $sscanf(line, "DESC_BLOCKED %d", a);
+          repeat (a) begin
+            @(posedge clk);
+            if (s_axis_desc_tready) fail("s_axis_desc_tready is high after a fatal error");
+          end
+        end
         "COPY_SEND": begin
           count = $sscanf(line, "COPY_SEND %d", a);
           copy_release[a] = 1'b1;
@@ -1023,6 +1042,7 @@ module tb_lsh_top;
     nand_latency_max = 400;
     stale_request = 1'b0;
     upset_request = 0;
+    inject_request = 0;
     rcmd_hold = 1'b0;
     last_record_cycle = 0;
     watchdog_limit = DEFAULT_WATCHDOG;

@@ -183,3 +183,42 @@ top_e2e_long_3_TOP   := tb_lsh_top
 top_e2e_long_3_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_long_3 +seed=15 +watchdog=20000000
 top_e2e_long_3_DEPS  := $(TOP_VECTORS)/top_e2e_long_3/program.txt
 endif
+
+# =============================================================================
+# Full retry table, reserved slots and lost reads
+# =============================================================================
+
+TESTS += top_full_table
+top_full_table_FILES := dv/top/tb_lsh_top.f
+top_full_table_TOP   := tb_lsh_top
+top_full_table_ARGS  := +vectors=$(TOP_VECTORS)/top_full_table +seed=41
+top_full_table_DEPS  := $(TOP_VECTORS)/top_full_table/program.txt
+
+TESTS += top_queue_disable_reserved
+top_queue_disable_reserved_FILES := dv/top/tb_lsh_top.f
+top_queue_disable_reserved_TOP   := tb_lsh_top
+top_queue_disable_reserved_ARGS  := +vectors=$(TOP_VECTORS)/top_queue_disable_reserved +seed=42
+top_queue_disable_reserved_DEPS  := $(TOP_VECTORS)/top_queue_disable_reserved/program.txt
+
+# waits out the quarantine delay of 2^20 cycles
+TESTS += top_read_lost
+top_read_lost_FILES := dv/top/tb_lsh_top.f
+top_read_lost_TOP   := tb_lsh_top
+top_read_lost_ARGS  := +vectors=$(TOP_VECTORS)/top_read_lost +seed=43
+top_read_lost_DEPS  := $(TOP_VECTORS)/top_read_lost/program.txt
+
+# =============================================================================
+# Storage faults, with the inject module bound into lsh_top
+# =============================================================================
+
+TESTS += top_buf_parity
+top_buf_parity_FILES := dv/top/tb_lsh_top_inject.f
+top_buf_parity_TOP   := tb_lsh_top
+top_buf_parity_ARGS  := +vectors=$(TOP_VECTORS)/top_buf_parity +seed=44
+top_buf_parity_DEPS  := $(TOP_VECTORS)/top_buf_parity/program.txt
+
+TESTS += top_ptr_fatal
+top_ptr_fatal_FILES := dv/top/tb_lsh_top_inject.f
+top_ptr_fatal_TOP   := tb_lsh_top
+top_ptr_fatal_ARGS  := +vectors=$(TOP_VECTORS)/top_ptr_fatal +seed=45
+top_ptr_fatal_DEPS  := $(TOP_VECTORS)/top_ptr_fatal/program.txt
