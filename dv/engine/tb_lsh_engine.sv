@@ -37,6 +37,7 @@ module tb_lsh_engine;
   localparam int ACT_FAULT_LOAD_BEHIND = 12;
   localparam int ACT_FAULT_DEC_BEHIND = 13;
   localparam int ACT_FAULT_LOAD_START = 14;
+  localparam int ACT_REVOKE_LATE = 15;
   localparam int STATE_WAIT_LIMIT = 50_000;
 
   localparam logic [3:0] ILLEGAL_STATE = 4'b0110;
@@ -626,6 +627,41 @@ module tb_lsh_engine;
     dispatch(job, 1'b0);
   endtask
 
+  // The revoke is driven delay cycles after the cycle of the start pulse. A
+  // revoke in the start cycle itself holds the start back, so the cycle after
+  // it is the earliest one that misses. The job must go on decoding to the
+  // model's result with no second start.
+  task automatic revoke_after_start(int job);
+    int acks;
+    int starts;
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > STATE_WAIT_LIMIT || result_seen[job]) begin
+        fail($sformatf("job %0d: no start pulse before its revoke", job));
+      end
+    end while (decoding_job != job);
+    repeat (int'(job_word(job, W_DELAY))) @(negedge clk);
+    if (result_seen[job]) fail($sformatf("job %0d: result before its revoke", job));
+    acks   = revoke_acks;
+    starts = start_count;
+    sched_engine_revoke_valid <= 1'b1;
+    @(negedge clk);
+    sched_engine_revoke_valid <= 1'b0;
+    for (int n = 0; n < 64 && revoke_acks == acks; n++) @(posedge clk);
+    if (revoke_acks != acks + 1) fail($sformatf("job %0d: revoke not answered once", job));
+    if (last_revoke_hit) fail($sformatf("job %0d: revoke after the start pulse hit", job));
+    if (decoding_job != job && !result_seen[job]) begin
+      fail($sformatf("job %0d: neither decoding nor ended after a missed revoke", job));
+    end
+    $display("%0d: job %0d: revoke %0d cycles after its start missed", cycle, job, job_word(
+             job, W_DELAY));
+    while (!result_seen[job]) @(posedge clk);
+    if (start_count != starts) fail($sformatf("job %0d: start pulse after a missed revoke", job));
+  endtask
+
   task automatic engine_reset(int job);
     @(negedge clk);
     rst_n = 1'b0;
@@ -797,6 +833,9 @@ module tb_lsh_engine;
         ACT_REVOKE: begin
           wait_cycles(int'(job_word(job, W_DELAY)));
           revoke(job);
+        end
+        ACT_REVOKE_LATE: begin
+          revoke_after_start(job);
         end
         ACT_PARITY: begin
           while (!result_seen[job]) @(posedge clk);

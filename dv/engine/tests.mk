@@ -111,3 +111,10 @@ engine_fault_states_FILES := dv/engine/tb_lsh_engine.f
 engine_fault_states_TOP   := tb_lsh_engine
 engine_fault_states_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_fault_states +seed=15 +allow_events
 engine_fault_states_DEPS  := $(ENGINE_VECTORS)/engine_fault_states/meta.hex
+
+# revokes after the loaded decode has started
+TESTS += engine_revoke_miss
+engine_revoke_miss_FILES := dv/engine/tb_lsh_engine.f
+engine_revoke_miss_TOP   := tb_lsh_engine
+engine_revoke_miss_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_revoke_miss +seed=16
+engine_revoke_miss_DEPS  := $(ENGINE_VECTORS)/engine_revoke_miss/meta.hex

@@ -43,6 +43,7 @@ ACT_FAULT_LOAD_STATE = 11
 ACT_FAULT_LOAD_BEHIND = 12
 ACT_FAULT_DEC_BEHIND = 13
 ACT_FAULT_LOAD_START = 14
+ACT_REVOKE_LATE = 15
 
 # one-hot FSM states, as the engine encodes them
 DEC_DRAIN = 0b0100
@@ -497,6 +498,30 @@ def test_abort(code, rng):
     return tables, jobs
 
 
+# Each job is revoked delay cycles after the cycle of its start pulse, so
+# every revoke misses and the job decodes to the model's result. The gap of
+# the third one lets the engine go idle before its dispatch.
+def test_revoke_miss(code, rng):
+    tables = Tables(rng, caps=fixed_caps(12))
+    jobs = []
+
+    def long_job():
+        return search_job(code, tables, rng, "hard", [0.012], lambda r: not r.converged)
+
+    def short_job():
+        return search_job(code, tables, rng, "hard", [0.004], lambda r: r.converged)
+
+    for delay, behind, gap in ((0, True, 0), (1, True, 0), (0, False, 6000), (5, True, 0)):
+        if behind:
+            jobs.append(long_job())
+        job = short_job()
+        job.action, job.delay, job.gap = ACT_REVOKE_LATE, delay, gap
+        job.name = f"revoke_late{delay}"
+        jobs.append(job)
+    jobs.append(short_job())
+    return tables, jobs
+
+
 def test_b2b(code, rng):
     tables = Tables(rng)
     jobs = [
@@ -643,6 +668,7 @@ TESTS = {
     "engine_fault": (test_fault, 113, False),
     "engine_short_layers": (test_short_layers, 114, False),
     "engine_fault_states": (test_fault_states, 115, False),
+    "engine_revoke_miss": (test_revoke_miss, 116, False),
 }
 
 
