@@ -93,10 +93,11 @@ cg_engine_band (4 bins)                  a schedule entry read for each band
 c_converged_on_cap                       a decode that converges in the last iteration its cap allows
 c_all_erasure_load                       a codeword load in which every bin present maps to channel value 0
 c_interlock_stall                        a pair held back because an earlier layer's column is in flight
+c_revoke_miss                            a revoke answered without the loaded job, which has started its decode
 c_sense_for_aborted_job                  a sense packet for a slot whose job ended ABORTED
 c_queue_disabled_reserved                QUEUE_ENABLE cleared for a queue that holds slots and a reservation
 c_hcache_hit, c_hcache_miss              a history-cache lookup that hits, and one that misses
-c_revoke_hit, c_revoke_miss              a revoke that takes the loaded job back, and one answered without it
+c_revoke_hit                             a revoke that takes the loaded job back
 c_watchdog_expiry                        a job's watchdog expires
 c_ring_full, c_ring_wrap                 a record held by a full ring, and RING_PROD wrapping to 0
 c_axi_bresp_slverr, c_axi_bresp_decerr   a write response of SLVERR and of DECERR
@@ -156,6 +157,8 @@ c_event_ptr_fatal, c_event_read_lost   an irreconcilable pointer pair, and a rea
 c_queue_disabled_reserved              QUEUE_ENABLE cleared while the queue holds slots
                                        and has a reservation
 c_revoke_miss                          a revoke that finds the loaded job already started
+                                       (now in lsh_engine_cover, reached by
+                                       engine_revoke_miss)
 c_axi_bresp_decerr                     a DECERR write response (the tests use SLVERR)
 ====================================== ===================================================
 

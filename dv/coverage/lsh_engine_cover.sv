@@ -28,7 +28,11 @@ module lsh_engine_cover
     // channel-value load
     input logic                              load_done_valid,
     input logic [NUM_BINS-1:0][   LLR_W-1:0] load_llr,
-    input logic [NUM_BINS-1:0][  HIST_W-1:0] load_histogram
+    input logic [NUM_BINS-1:0][  HIST_W-1:0] load_histogram,
+
+    // revoke answer
+    input logic revoke_ack_valid,
+    input logic revoke_ack_hit
 );
 
   logic all_erased;
@@ -61,5 +65,8 @@ module lsh_engine_cover
   c_interlock_stall :
   cover property (@(posedge clk) disable iff (!rst_n)
     lock_run && !lock_flush && lock_pair_valid && (lock_hazard_a || lock_hazard_b));
+
+  c_revoke_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) revoke_ack_valid && !revoke_ack_hit);
 
 endmodule

@@ -19,5 +19,7 @@ bind lsh_engine lsh_engine_cover u_lsh_engine_cover (
     .lock_hazard_b   (u_ctrl.u_interlock.hazard_b),
     .load_done_valid (u_llrmap.llrmap_ctrl_done_valid),
     .load_llr        (u_llrmap.llr_q),
-    .load_histogram  (u_llrmap.llrmap_ctrl_done_histogram)
+    .load_histogram  (u_llrmap.llrmap_ctrl_done_histogram),
+    .revoke_ack_valid(engine_sched_revoke_ack_valid),
+    .revoke_ack_hit  (engine_sched_revoke_ack_hit)
 );

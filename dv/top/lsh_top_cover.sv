@@ -215,10 +215,6 @@ module lsh_top_cover
   cover property (@(posedge clk) disable iff (!rst_n)
     (revoke_ack_valid[0] && revoke_ack_hit[0]) || (revoke_ack_valid[1] && revoke_ack_hit[1]));
 
-  c_revoke_miss :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    (revoke_ack_valid[0] && !revoke_ack_hit[0]) || (revoke_ack_valid[1] && !revoke_ack_hit[1]));
-
   c_watchdog_expiry :
   cover property (@(posedge clk) disable iff (!rst_n) |watchdog_expire);
 
