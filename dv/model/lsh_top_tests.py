@@ -963,7 +963,9 @@ def test_read_lost(test):
     n = test.jobs.index(lost)
     p.add("HOLD", n)
     test.send([lost])
-    p.add("WAIT_IDLE")
+    # The jobs before the reset are marked optional below for the counters
+    # after it. WAIT_IDLE skips optional jobs, so their records are counted.
+    p.add("WAIT_DONE", len(test.jobs))
     p.write(m.REG_WATCHDOG, 0)
     test.drain_log([(m.EV_WATCHDOG, m.UNIT_RETRY)])
     # the ended job still holds its slot and its bank
@@ -972,7 +974,7 @@ def test_read_lost(test):
     p.comment("other jobs run while the slot waits")
     others = [test.run(test.new_job(0, k % 8, 0, WORN)) for k in range(4)]
     test.send(others)
-    p.add("WAIT_IDLE")
+    p.add("WAIT_DONE", len(test.jobs))
     p.add("CYCLES", m.READ_LOST_CYCLES + 1000)
     test.drain_log([(m.EV_READ_LOST, m.UNIT_RETRY)])
     p.read(m.REG_BANK_USE, 0)
