@@ -295,4 +295,5 @@ common_cells      both      pass
 The cells pass lint and the elaboration checks for latches, loops and
 undriven nets. lsh_dup_ptrs at a depth of 16 was synthesized alone and keeps
 all 25 of its registers, with the clock met. The cells have not been placed
-and routed on their own, and no formal proof covers them.
+and routed on their own. The proofs of lsh_fifo_dup and lsh_dup_ptrs are
+listed in the verification document, section 3.

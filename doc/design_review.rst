@@ -74,5 +74,4 @@ S5   A data burst answered with an error was     high     The verdict waits for 
      still reported as a success.                         and an error ends the job with DMA_ERROR.
 ==== ========================================== ======== ============================================ ==========================
 
-The test names in the last column are those of the make target test. A row
-marked not yet covered has no test in this release.
+The test names in the last column are those of the make target test.

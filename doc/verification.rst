@@ -526,3 +526,34 @@ engine runs, processor time             about 40 min
 
 6 Mutants
 =========
+
+The mutant table dv/mutants/mutants.csv holds 30 deliberate test bugs, one
+line each, drawn once with shuf across the units by dv/mutants/draw.py, half
+in control logic and half in data paths. Each row gives the old text, the
+new text and the test that must catch it. ``make mutants`` applies each row
+to a copy of the RTL and runs its test in Verilator. A row is killed only by
+a failed check of its test or the testbench's cycle watchdog. A build error
+or a wall-clock time-out is not a kill. A row whose line has moved is found
+again by its text.
+
+A survivor is either proved equivalent to the source by
+dv/mutants/equiv.py, which runs eqy beside the simulations in the same
+target, or is one of the two waivers of dv/known_issues.txt. Row 019 left the
+table when the assembler's return counting was rewritten and its line was
+gone, and row 031 was drawn for the assembler in its place.
+
+The outcome of each row is listed below.
+
+========= ================================= ===================================================
+Outcome   Rows                              Means
+========= ================================= ===================================================
+killed    001 to 006, 008 to 011, 014 to    the named test fails on the mutant
+          018, 020, 023, 025, 027, 030, 031
+proved    007, 012, 013, 021, 022, 028, 029 equivalent to the source by eqy (022 at 96-bit rows)
+waived    024, 026                          reset values that no port can show, reasons in
+                                            dv/known_issues.txt
+========= ================================= ===================================================
+
+Rows 001 to 023 were last run as a whole in one ``make mutants`` on the
+current RTL. Rows 025, 027, 030 and 031 were run alone on the same RTL, and
+the proofs of rows 021, 022, 028 and 029 were run alone.
