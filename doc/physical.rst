@@ -94,41 +94,40 @@ line or corner that is missing.
 make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
-buffers), not a routed figure. The figures below come from the synthesis
-command of make synth, run with profiling added, and the report step of
-make synth run on its netlist.
+buffers), not a routed figure. The figures below come from one run of make
+synth on the RTL of this release.
 
 ==================== =====================
 Figure               Value
 ==================== =====================
-run time             29 min on 3 threads
+run time             7 min on 3 threads
 clock period         2,353 ps
-worst slack          10 ps (met)
-cells                976,858
-flops                165,133
-macros               750
-macro area           368,252.45 um^2
+worst slack          3 ps (met)
+cells                939,767
+flops                162,002
+macros               624
+macro area           327,428.90 um^2
 ==================== =====================
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
 footprint of each macro.
 
-============ ======== ======= ============== ===============================
+============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
-============ ======== ======= ============== ===============================
+============ ======== ======= ============== ========================================
 regs         5,481    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
 sched        6,415    0       0.00
-retry        14,574   2       6,773.96       2 fakeram7_2048x39
-assembler    2,451    0       0.00
-cwbuf        17,454   60      167,580.00     60 fakeram7_256x256
-engine 0     57,253   328     92,133.89      328 fakeregfile_128x64
-engine 1     56,443   328     92,133.89      328 fakeregfile_128x64
-output       3,997    24      6,741.50       24 fakeregfile_128x64
+retry        14,734   2       6,773.96       2 fakeram7_2048x39
+assembler    2,550    0       0.00
+cwbuf        3,275    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
+engine 0     63,022   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+engine 1     61,462   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+output       3,998    24      6,741.50       24 fakeregfile_128x64
 top          2        0       0.00
-block        165,133  750     368,252.45
-============ ======== ======= ============== ===============================
+block        162,002  624     327,428.90
+============ ======== ======= ============== ========================================
 
 3 Layout
 ========
@@ -143,8 +142,11 @@ of its own and runs as its parts. lsh_dec_ctrl, lsh_dec_tables and
 lsh_dec_unload run whole. lsh_llrmap runs at 128 lanes, because at 256
 lanes its 3,807 ports exceed the 3,744 pin places on the edge of its die.
 lsh_dec_datapath runs at 16 lanes, which brings it under 40,000 cells. The
-glue logic of lsh_engine itself is in none of these runs. The synthesized
-cell counts of the runs are given below.
+glue logic of lsh_engine itself is in none of these runs. The layout runs
+below were made on the RTL before the engine's check records moved to a
+deep record memory and before the last control-path recovery changes, and
+have not been repeated on the RTL of this release. The synthesized cell
+counts of the runs are given below.
 
 ================ ================= ========== ==============================
 Run              Top module        Cells      Size
