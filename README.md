@@ -46,7 +46,9 @@ on one 425 MHz clock in ASAP7.
   2, 4 or 6 strobes, and an epoch per stage so that late sense data never
   merges into a later stage.
 - Soft-read assembler that accepts reads in any order at one beat per cycle,
-  and a 32-slot codeword buffer with row parity.
+  counts each strobe of a stage once and drops repeated and stale packets,
+  and a 32-slot codeword buffer with 32 parity bits a row held in the SRAM
+  macros beside the data.
 - Two decoder engines, each with 256-lane shifters, two circulants per cycle,
   a column interlock that keeps the pipelined decode bit-exact with the
   sequential layered schedule, per-iteration normalization and offset chosen
@@ -54,8 +56,11 @@ on one 425 MHz clock in ASAP7.
   next codeword loads during a decode.
 - CRC-32C check at 256 bits per cycle and an AXI4 write master with 4 KiB
   splitting, several bursts in flight and a write-error status.
-- One-hot control FSMs with illegal-state recovery of the job in hand.
-
+- One-hot control FSMs with illegal-state recovery of the job in hand in
+  every state, and a record of which unit holds each job, so a recovered job
+  never runs twice.
+- Every RAM array on macros fills at least half the depth of its tiles, and
+  the wrappers choose the register file or SRAM kind by area.
 - History cache of 4,096 entries with threshold tracking, and quarantine of
   a slot whose read never returns.
 
@@ -65,34 +70,50 @@ dv/known_issues.txt.
 ## Measured results
 
 The figures below were measured on the RTL by the make target named in each
-row, at the stated clock of 425 MHz. Targets are the customer's.
+row, at the specified clock of 425 MHz. Targets are the specification's.
+Throughput figures give the mean decoder iterations a decode of their
+workload, which is a 3-bit soft-read mix.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Engine cycles per iteration, team code table | about 280 plus stalls | 284.4 | `make sim T=engine_throughput SIM=verilator` |
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
-| Block throughput, 3-bit soft mix, 48 jobs, two engines | 1 GB/s | 1,110.5 MB/s | `make sim T=top_throughput SIM=main` |
-| Per-engine throughput, same run | 500 MB/s | 555.3 MB/s | `make sim T=top_throughput SIM=main` |
-| Block throughput, 400 jobs | 1 GB/s | 1,561.2 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
+| Block throughput, 48 jobs, mean 8.04 iterations | 1 GB/s | 1,082.2 MB/s | `make sim T=top_throughput SIM=main` |
+| Per-engine throughput, same run | 500 MB/s | 541.1 MB/s | `make sim T=top_throughput SIM=main` |
+| Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,477.9 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
 | Light-queue share of engine cycles, every 256-job window | 45% to 55% | 50.5% to 51.5% | `make sim T=top_fairness SIM=main` |
-| Light-queue worst latency, NAND time excluded | 6,576 cycles (isolated worst plus one capped decode) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
-| Decoding success at the float model's 90% point | 88% or more | 90.3% (model) | `make accuracy` |
-| Synthesis, whole block, slow corner | 2.353 ns met | met, 10 ps spare, 976,858 cells | `make synth` |
-| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 (main simulator) | `make sim T=top_e2e_long SIM=main LONG=1`, with _2 and _3 |
-| Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 369,400 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
+| Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
+| Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
+| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 in both simulators | `make test LONG=1` (top_e2e_long, _2, _3) |
+| Line coverage of the shipped RTL | 90% | 99.0%, last whole-suite run | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.5%, same run | `make coverage` |
+| Test-plan cover points hit | all | 54 of 81 in that run, before the tests for the rest were added | `make coverage` |
+| Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded | `make formal` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
+| Control upsets under two-engine traffic, 100 upsets | only the job in hand changed | 4 of 4 tests pass | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output |
+| Synthesis, whole block, slow corner | 2.353 ns met | met, 3 ps spare, 939,767 cells, 162,002 flops | `make synth` |
+| Macros, whole block, each array at half its tile depth or more | none set | 624 macros, 327,429 um² of footprint | `make synth` |
+| Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
+| Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 6 of 8 unit runs pass, 3 units not run (see doc/physical.rst) | `make pnr` |
+| Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist) | `make gate` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 
-The accuracy figure comes from the bit-exact model, which the engine tests
-show equal to the RTL on every codeword they run. The synthesis slack is the
-synthesis tool's estimate of the layout. Place and route has not been run.
+The synthesis slack is the synthesis tool's estimate of the layout. The
+units that were placed and routed, their sizes and the misses are listed in
+doc/physical.rst. `make accuracy` takes about 40 minutes on three processes
+and runs outside CI. The long runs of `make test LONG=1` take about
+30 minutes and run before a release, outside CI.
 
 ## Build and test
 
 The test command is `make test`. It runs every unit and top-level test in
 both simulators and the Python model self-tests, and fails on any failure
-not listed in dv/known_issues.txt. CI runs `.ci/run`, which installs the
-packages it needs and runs `make lint`, `make elab`, `make test` and
-`make mutants`.
+not listed in dv/known_issues.txt. Every Verilator run also writes its line,
+branch and cover-point data for `make coverage`. CI runs `.ci/run`, which
+installs the packages it needs and runs `make lint`, `make elab`,
+`make test`, `make formal` and `make mutants`. `make coverage` is not yet
+part of CI (see dv/known_issues.txt).
 
 | Target | Does |
 | --- | --- |
@@ -100,10 +121,15 @@ packages it needs and runs `make lint`, `make elab`, `make test` and
 | `make elab` | synthesis front end under chip rules: no latch, loop, undriven or multiply driven net |
 | `make test` | all tests, both simulators |
 | `make sim T=name SIM=main` | one test in one simulator (main or verilator) |
+| `make coverage` | line, branch and cover-point figures of the last `make test` |
+| `make formal` | the SymbiYosys proofs of formal/ at reduced sizes |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.csv, each on a copy of the RTL |
-| `make model` | the Murphi slot protocol model (needs rumur) |
-| `make synth` | synthesis of the whole block at the slow corner |
-| `make accuracy` | use-case accuracy run of the models |
+| `make test LONG=1` | adds the long runs: the three 700-job wear sets and the 400-job throughput run |
+| `make accuracy` | use-case accuracy of the float model, the bit-exact model and the engine RTL (outside CI) |
+| `make model` | the Murphi slot protocol model (needs rumur, outside CI) |
+| `make synth` | synthesis of the whole block at the slow corner, with flops and macros by unit |
+| `make pnr` | place, route and equivalence of each unit (outside CI) |
+| `make gate` | the synthesized netlist under top_smoke and from an unknown state (outside CI) |
 
 The tools behind each step and their versions are listed in tools/README.rst.
 
@@ -116,5 +142,7 @@ The tools behind each step and their versions are listed in tools/README.rst.
 | doc/design_review.rst | faults found in the plan, their fixes and tests |
 | doc/protocol_model.rst | the slot protocol model, its rules and counterexamples |
 | doc/common.rst | RAM tiling and the duplicated-pointer repair rule |
+| doc/verification.rst | coverage, formal proofs, control upsets, accuracy and mutants |
+| doc/physical.rst | synthesis, layout, equivalence and gate-level results |
 | include/lsh_regs.h | register offsets and fields for software |
-| dv/known_issues.txt | failing tests, missed targets and features not yet built |
+| dv/known_issues.txt | failing tests, missed targets, weaknesses and features not yet built |
