@@ -236,7 +236,7 @@ run.
 4 Gate level
 ============
 
-make gate runs the netlist of make synth, the whole block of 976,858 cells,
+make gate runs the netlist of make synth, the whole block of 939,767 cells,
 in the main simulator with the ASAP7 cell models and the macro models, and
 without cell timing. Flops and macros start unknown. Two tests run, listed
 below with their results.
@@ -244,7 +244,7 @@ below with their results.
 ============== ===================================================== ======== ===========
 Test           Checks                                                Result   Run time
 ============== ===================================================== ======== ===========
-top_smoke      the top-level smoke test of dv/top, on the netlist    pass     10 min
+top_smoke      the top-level smoke test of dv/top, on the netlist    pass     2 min
 gate_reset     idle known inputs, 16 cycles of reset, then 200       pass     under 1 min
                cycles with every valid, ready and irq output known
 ============== ===================================================== ======== ===========
