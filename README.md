@@ -99,6 +99,18 @@ workload, which is a 3-bit soft-read mix.
 | Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist) | `make gate` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 
+The macros of each unit, as `make synth` reports them, are listed below.
+
+| Unit | Macros | Footprint | Kinds |
+| --- | --- | --- | --- |
+| intake | 8 | 2,889 um² | fakeram7_128x64 |
+| retry | 2 | 6,774 um² | fakeram7_2048x39 |
+| cwbuf | 80 | 174,602 um² | 60 fakeram7_256x256, 20 fakeram7_256x32 |
+| each engine | 255 | 68,211 um² | 182 fakeregfile_128x64, 73 fakeregfile_64x64 |
+| output | 24 | 6,742 um² | fakeregfile_128x64 |
+| regs, sched, assembler | 0 | | |
+| block | 624 | 327,429 um² | |
+
 The synthesis slack is the synthesis tool's estimate of the layout. The
 units that were placed and routed, their sizes and the misses are listed in
 doc/physical.rst. `make accuracy` takes about 40 minutes on three processes
