@@ -26,4 +26,5 @@ dv/top/lsh_nand_bfm.sv
 dv/top/lsh_dram_bfm.sv
 dv/topupset/lsh_topupset.sv
 dv/topupset/lsh_topupset_bind.sv
+-f dv/coverage/top_cover.f
 dv/top/tb_lsh_top.sv
