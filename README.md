@@ -85,9 +85,9 @@ workload, which is a 3-bit soft-read mix.
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 in both simulators | `make test LONG=1` (top_e2e_long, _2, _3) |
-| Line coverage of the shipped RTL | 90% | 99.0%, last whole-suite run | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.5%, same run | `make coverage` |
-| Test-plan cover points hit | all | 54 of 81 in that run, before the tests for the rest were added | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.2% | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 96.9% | `make coverage` |
+| Test-plan cover points hit | all | 76 of 81 (see dv/known_issues.txt) | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | Control upsets under two-engine traffic, 100 upsets | only the job in hand changed | 4 of 4 tests pass | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output |
