@@ -683,7 +683,9 @@ Every control FSM uses a one-hot encoding and flags any other value. The flag
 logs FSM_ILLEGAL with the unit and the slot of the job in hand, and recovers
 the job in hand from its checkpoint. The intake names the queue of an open
 peek (0 without one), the stage issue with no slot in hand names the last
-slot it issued, and the scheduler names slot 0. The checkpoint is kept in
+slot it issued, an engine with no job in its active bank names the slot of
+its last active job (any slot before its first job), and the scheduler names
+slot 0. The checkpoint is kept in
 registers apart from the state register, so the recovery does not depend on
 the lost state. A job in hand is never run on two engines at once, never
 completes twice and is never given a new stage while another unit holds it.
