@@ -35,11 +35,21 @@ module lsh_desc_bfm
     first_accept_armed = 1'b0;
   end
 
+  bit reset_offer_held;
+
+  initial reset_offer_held = 1'b0;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n || desc_reset_offer >= 0) begin
+      if (!rst_n) desc_head = desc_tail;
+      reset_offer_held = desc_reset_offer >= 0;
+      tvalid <= reset_offer_held;
+      tdata  <= reset_offer_held ? job_desc[desc_reset_offer] : '0;
+    end else if (reset_offer_held) begin
+      // the descriptor offered in reset is withdrawn, never counted as sent
+      reset_offer_held = 1'b0;
       tvalid <= 1'b0;
       tdata  <= '0;
-      desc_head = desc_tail;
     end else if (!(tvalid && !tready)) begin
       // accepted
       if (tvalid) begin

@@ -96,6 +96,7 @@ module lsh_dram_bfm
   int unsigned random_state;
   int burst_count;
   int record_count;
+  bit reset_offer_held;
 
   initial begin
     int seed;
@@ -105,6 +106,8 @@ module lsh_dram_bfm
     burst_count  = 0;
     record_count = 0;
   end
+
+  initial reset_offer_held = 1'b0;
 
   function automatic bit in_ring(longint unsigned address);
     longint unsigned size;
@@ -247,9 +250,10 @@ module lsh_dram_bfm
     if (!rst_n) begin
       awready <= 1'b1;
       wready <= 1'b1;
-      bvalid <= 1'b0;
-      bresp <= 2'b00;
+      bvalid <= b_reset_offer;
+      bresp <= b_reset_offer ? 2'b10 : 2'b00;
       bid <= '0;
+      reset_offer_held = b_reset_offer;
       bursts.delete();
       beats.delete();
       responses.delete();
@@ -265,7 +269,14 @@ module lsh_dram_bfm
       end
       land_beats();
 
-      if (bvalid && bready) begin
+      if (reset_offer_held) begin
+        // the response offered in reset stays, untaken, until b_reset_offer is cleared
+        if (!b_reset_offer) begin
+          reset_offer_held = 1'b0;
+          bvalid <= 1'b0;
+          bresp  <= 2'b00;
+        end
+      end else if (bvalid && bready) begin
         response_t done;
         done = responses.pop_front();
         if (done.kind == KIND_DATA && done.job >= 0) data_bursts_open[done.job]--;

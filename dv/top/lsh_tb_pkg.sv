@@ -105,6 +105,15 @@ package lsh_tb_pkg;
   longint unload_cycle[MAX_JOBS];
   bit probe_present = 1'b0;
 
+  // offers held through reset and its two release edges: a descriptor (a
+  // job index, -1 for none) and a SLVERR write response
+  int desc_reset_offer = -1;
+  bit b_reset_offer = 1'b0;
+
+  // jobs that must see no further read command or record
+  bit job_void[MAX_JOBS];
+  int void_reads[MAX_JOBS];
+
   // upset requests (1 slot phase while sensing, 2 stage-issue state while sending)
   int upset_request;
   int upset_slot;
@@ -191,6 +200,8 @@ package lsh_tb_pkg;
       end
       job_hold[j] = 1'b0;
       job_sent[j] = 1'b0;
+      job_void[j] = 1'b0;
+      void_reads[j] = 0;
       reads_seen[j] = 0;
       record_landed[j] = 1'b0;
       data_written[j] = 1'b0;
