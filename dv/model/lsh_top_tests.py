@@ -673,6 +673,78 @@ def test_reset_traffic(test):
     test.finish()
 
 
+def read_reset_values(test, queues):
+    """The registers as reset leaves them, with the block disabled."""
+    p = test.program
+    p.read(m.REG_ID, m.ID_VALUE)
+    p.read(m.REG_VERSION, m.VERSION_VALUE)
+    p.read(m.REG_CTRL, 0)
+    p.read(m.REG_STATUS, 0x1)
+    p.read(m.REG_BANK_USE, 0)
+    p.read(m.REG_WATCHDOG, 0)
+    p.read(m.REG_QUANTUM, 64)
+    p.read(m.REG_QUEUE_ENABLE, 0)
+    p.read(m.REG_QUEUE_ABORT, 0)
+    p.read(m.REG_ABORT_DONE, 0)
+    p.read(m.REG_IRQ_STATUS, 0)
+    p.read(m.REG_IRQ_ENABLE, 0)
+    p.read(m.REG_IRQ_COALESCE, 1)
+    p.read(m.REG_RING_BASE_LO, 0)
+    p.read(m.REG_RING_BASE_HI, 0)
+    p.read(m.REG_RING_SIZE, 0)
+    p.read(m.REG_RING_PROD, 0)
+    p.read(m.REG_RING_CONS, 0)
+    p.read(m.REG_ERRLOG, 0)
+    p.read(m.REG_ERR_COUNT, 0)
+    for q in queues:
+        p.read(m.REG_QCFG + 4 * q, 1 | (32 << 16))
+        for word in range(4):
+            p.read(m.REG_QCOUNT + 16 * q + 4 * word, 0)
+    p.add("IRQ", 0)
+
+
+def test_reset_offer(test):
+    """Every input offered a transfer of its own through a reset in mid-traffic."""
+    p = test.program
+    queues = [0, 1, 2, 3]
+    test.setup(queues=queues)
+    before = []
+    for n in range(24):
+        job = test.run(test.new_job(n % 4, n % 8, n % 3, [FRESH, WORN, RETAINED][n % 3]))
+        job.optional = True
+        before.append(job)
+    # legal, on an enabled queue, and never run by the model
+    ghost = test.new_job(0, 0, 0, FRESH, optional=True)
+    first = test.jobs.index(before[0])
+    p.add("BP", 1)
+    test.send(before)
+    p.add("CYCLES", 9000)
+    p.add("IRQ", 1)
+
+    # ready high on the read command and write channels through the reset
+    p.add("BP", 0)
+    p.add("VOID", test.jobs.index(ghost), 1)
+    p.add("RESET_OFFER", 6, test.jobs.index(ghost))
+
+    p.comment("no job of before the reset completes after it, and no register kept a value")
+    p.add("VOID", first, len(before))
+    read_reset_values(test, queues)
+
+    # The setup writes COMMIT, which clears the history cache.
+    test.cache.clear()
+    test.setup(queues=queues, enable=False)
+    after = [test.run(test.new_job(n % 4, n % 8, n % 3, [FRESH, WORN, RETAINED][n % 3])) for n in range(16)]
+    p.add("DESC_ARM")
+    test.send(after[:1])
+    p.write(m.REG_CTRL, 1)
+    p.add("DESC_FIRST")
+    p.add("BP", 1)
+    test.send(after[1:])
+    test.finish()
+    p.read(m.REG_ERR_COUNT, 0)
+    p.read(m.REG_ERRLOG, 0)
+
+
 def test_random_init(test):
     test_smoke(test)
 
@@ -1092,6 +1164,7 @@ TESTS = {
     "top_read_lost": (test_read_lost, 43),
     "top_buf_parity": (test_buf_parity, 44),
     "top_ptr_fatal": (test_ptr_fatal, 45),
+    "top_reset_offer": (test_reset_offer, 46),
     "top_throughput_long": (lambda t: test_throughput(t, 400), 22),
     "top_e2e_long": (lambda t: test_e2e_wear(t, 700), 23),
     "top_e2e_long_2": (lambda t: test_e2e_wear(t, 700), 25),

@@ -28,7 +28,15 @@ module tb_lsh_top;
   localparam logic [15:0] REG_RING_CONS = 16'h0050;
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_ERRLOG = 16'h0060;
+  localparam logic [15:0] REG_VERSION = 16'h0004;
+  localparam logic [15:0] REG_QUANTUM = 16'h001C;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0034;
   localparam logic [31:0] ID_VALUE = 32'h4C53_4831;
+
+  // payloads offered in reset, unlike anything sent after it
+  localparam logic [31:0] RESET_OFFER_DATA = 32'hA5A5_123F;
+  localparam logic [255:0] RESET_OFFER_SENSE = {8{32'hA5C3_0F96}};
+  localparam logic [7:0] RESET_OFFER_TID = 8'h20;
 
   // ===========================================================================
   // Clock, reset and ports
@@ -101,11 +109,15 @@ module tb_lsh_top;
   logic nand_sense_tvalid;
   logic probe_active;
   logic probe_sense_tvalid;
+  logic [255:0] probe_sense_tdata;
+  logic [7:0] probe_sense_tid;
+  logic [2:0] probe_sense_tuser;
+  logic probe_sense_tlast;
 
-  assign s_axis_sense_tdata  = probe_active ? '0 : nand_sense_tdata;
-  assign s_axis_sense_tid    = probe_active ? '0 : nand_sense_tid;
-  assign s_axis_sense_tuser  = probe_active ? '0 : nand_sense_tuser;
-  assign s_axis_sense_tlast  = probe_active ? 1'b1 : nand_sense_tlast;
+  assign s_axis_sense_tdata  = probe_active ? probe_sense_tdata : nand_sense_tdata;
+  assign s_axis_sense_tid    = probe_active ? probe_sense_tid : nand_sense_tid;
+  assign s_axis_sense_tuser  = probe_active ? probe_sense_tuser : nand_sense_tuser;
+  assign s_axis_sense_tlast  = probe_active ? probe_sense_tlast : nand_sense_tlast;
   assign s_axis_sense_tvalid = probe_active ? probe_sense_tvalid : nand_sense_tvalid;
 
   initial begin
@@ -298,6 +310,27 @@ module tb_lsh_top;
     if (!rst_n && cycle >= 2 && s_axil_awvalid && s_axil_wvalid && s_axil_arvalid &&
         s_axis_sense_tvalid)
       reset_offer_edges <= reset_offer_edges + 1;
+  end
+
+  // The reset of RESET_OFFER also checks irq and unknown values, and counts
+  // the edges at which every input offered its transfer.
+  bit reset_offer_on;
+  int reset_offer_full_edges;
+  int reset_offer_b_edges;
+
+  always @(posedge clk) begin
+    if (reset_offer_on && (!rst_n || edges_since_release < 2)) begin
+      if (irq !== 1'b0) fail($sformatf("irq is %b in reset", irq));
+      if ({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+           s_axis_desc_tready, m_axis_rcmd_tvalid, s_axis_sense_tready, m_axi_awvalid,
+           m_axi_wvalid, m_axi_bready} !== '0)
+        fail("a ready or valid output is not low in reset");
+      if (s_axil_awvalid && s_axil_wvalid && s_axil_bready && s_axil_arvalid && s_axil_rready &&
+          s_axis_desc_tvalid && s_axis_sense_tvalid && m_axis_rcmd_tready && m_axi_awready &&
+          m_axi_wready)
+        reset_offer_full_edges <= reset_offer_full_edges + 1;
+      if (m_axi_bvalid) reset_offer_b_edges <= reset_offer_b_edges + 1;
+    end
   end
 
   // ===========================================================================
@@ -574,6 +607,7 @@ module tb_lsh_top;
       return;
     end
     job_seen[job] = 1'b1;
+    if (job_void[job]) fail($sformatf("record for job %0d, which must get none", job));
     queue_outstanding[desc_queue_of(job)]--;
     completions++;
     if (!job_flags[job][FLAG_OPTIONAL]) required_seen++;
@@ -726,6 +760,135 @@ module tb_lsh_top;
     join
     s_axil_bready <= 1'b0;
     s_axil_rready <= 1'b0;
+    axil_busy = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Reset with every input offered, then the first-cycle accesses
+  // ===========================================================================
+
+  // Every input holds a transfer of its own from the first edge in reset
+  // through the second edge after rst_n rises, at which the block leaves
+  // reset. The host offers are then replaced by the first-cycle accesses,
+  // and the descriptor is withdrawn. The sense beat stays valid, as a stream
+  // must, and is the beat taken in the first cycle. The B response is
+  // withdrawn after the first release edge, because at the second one the
+  // write checker already takes it as an answer with no burst.
+  task automatic apply_reset_offer(int cycles, int job);
+    int writes_answered;
+    int reads_answered;
+    bit address_taken;
+    bit data_taken;
+    bit read_taken;
+
+    @(negedge clk);
+    desc_reset_offer = job;
+    b_reset_offer = 1'b1;
+    reset_offer_on = 1'b1;
+    reset_offer_full_edges = 0;
+    reset_offer_b_edges = 0;
+    rst_n = 1'b0;
+    enable_shadow <= 1'b0;
+
+    @(posedge clk);
+    #(CLOCK_PERIOD_NS / 4.0);
+    axil_busy = 1'b1;
+    s_axil_awaddr = REG_QUANTUM;
+    s_axil_awprot = 3'b000;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata = RESET_OFFER_DATA;
+    s_axil_wstrb = 4'hF;
+    s_axil_wvalid = 1'b1;
+    s_axil_bready = 1'b1;
+    s_axil_araddr = REG_VERSION;
+    s_axil_arprot = 3'b000;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready = 1'b1;
+    probe_sense_tdata = RESET_OFFER_SENSE;
+    probe_sense_tid = RESET_OFFER_TID;
+    probe_sense_tuser = 3'd5;
+    probe_sense_tlast = 1'b1;
+    probe_active = 1'b1;
+    probe_sense_tvalid = 1'b1;
+    repeat (cycles - 1) @(posedge clk);
+    #(CLOCK_PERIOD_NS / 4.0);
+    rst_n = 1'b1;
+    b_reset_offer = 1'b0;
+    for (int j = 0; j < num_jobs; j++) data_bursts_open[j] = 0;
+    for (int q = 0; q < 32; q++) queue_outstanding[q] = 0;
+    u_nand.build_map();
+    u_nand.clear_slots();
+    ring_size_log2 = 0;
+
+    // the descriptor model lets go at the second release edge
+    @(posedge clk);
+    #(CLOCK_PERIOD_NS / 4.0);
+    desc_reset_offer = -1;
+    @(posedge clk);
+    #(CLOCK_PERIOD_NS / 4.0);
+    if (reset_offer_full_edges != cycles + 1 || reset_offer_b_edges != cycles + 1)
+      fail($sformatf(
+           "inputs offered at %0d edges in reset and B at %0d, expected %0d each",
+           reset_offer_full_edges,
+           reset_offer_b_edges,
+           cycles + 1
+           ));
+
+    // one write and one read of their own in the first cycle out of reset
+    s_axil_awaddr = REG_IRQ_ENABLE;
+    s_axil_wdata  = 32'h0;
+    s_axil_araddr = REG_ID;
+
+    $display("%0d: first cycle after reset at %t", cycle, $realtime);
+
+    // ready held since reset: exactly the two answers of these accesses
+    writes_answered = 0;
+    reads_answered  = 0;
+    for (int edge_count = 0; edge_count < 64; edge_count++) begin
+      @(posedge clk);
+      address_taken = s_axil_awvalid && s_axil_awready;
+      data_taken = s_axil_wvalid && s_axil_wready;
+      read_taken = s_axil_arvalid && s_axil_arready;
+      if (edge_count == 0) begin
+        if (!(address_taken && data_taken))
+          fail("s_axil write not accepted in the first cycle after reset");
+        if (!read_taken) fail("s_axil read not accepted in the first cycle after reset");
+        if (!s_axis_sense_tready)
+          fail("s_axis_sense beat not accepted in the first cycle after reset");
+        if (s_axis_desc_tvalid) fail("the descriptor offered in reset was not withdrawn");
+        if (m_axi_bvalid) fail("the B response offered in reset was not withdrawn");
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        writes_answered++;
+        if (s_axil_bresp != 2'b00) fail("first write after reset not answered OKAY");
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        reads_answered++;
+        if (s_axil_rdata != ID_VALUE || s_axil_rresp != 2'b00)
+          fail($sformatf(
+               "read answered %h (%0d) after reset, expected the ID", s_axil_rdata, s_axil_rresp));
+      end
+      #(CLOCK_PERIOD_NS / 4.0);
+      probe_sense_tvalid = 1'b0;
+      probe_active = 1'b0;
+      probe_sense_tdata = '0;
+      probe_sense_tid = '0;
+      probe_sense_tuser = '0;
+      if (address_taken) s_axil_awvalid = 1'b0;
+      if (data_taken) s_axil_wvalid = 1'b0;
+      if (read_taken) s_axil_arvalid = 1'b0;
+    end
+    if (writes_answered != 1 || reads_answered != 1)
+      fail($sformatf(
+           "%0d write and %0d read answers after reset, expected one each",
+           writes_answered,
+           reads_answered
+           ));
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
     axil_busy = 1'b0;
   endtask
 
@@ -964,6 +1127,7 @@ module tb_lsh_top;
           inject_queue = a;
           inject_request = 2;
           while (inject_request != 0) @(posedge clk);
+          $display("%0d: queue %0d write pointers corrupted", cycle, a);
         end
         "DESC_BLOCKED": begin
           count = $sscanf(line, "DESC_BLOCKED %d", a);
@@ -989,6 +1153,25 @@ module tb_lsh_top;
           if (reset_offer_edges < a)
             fail($sformatf("transfers offered at %0d edges in reset, expected %0d or more",
                            reset_offer_edges, a));
+        end
+        "RESET_OFFER": begin
+          count = $sscanf(line, "RESET_OFFER %d %d", a, b);
+          if (count != 2)
+            $fatal(1, "%s line %0d: RESET_OFFER needs two numbers", path, line_number);
+          apply_reset_offer(a, b);
+        end
+        "VOID": begin
+          count = $sscanf(line, "VOID %d %d", a, b);
+          for (int j = a; j < a + b; j++) begin
+            if (!job_seen[j]) begin
+              job_void[j]   = 1'b1;
+              void_reads[j] = reads_seen[j];
+            end
+          end
+        end
+        "WAIT_RECORDS": begin
+          count = $sscanf(line, "WAIT_RECORDS %d %d", a, b);
+          for (int j = a; j < a + b; j++) while (!job_seen[j]) @(posedge clk);
         end
         "RCMD_HOLD": begin
           count = $sscanf(line, "RCMD_HOLD %d", a);
@@ -1028,7 +1211,14 @@ module tb_lsh_top;
     s_axil_rready = 1'b0;
     probe_active = 1'b0;
     probe_sense_tvalid = 1'b0;
+    probe_sense_tdata = '0;
+    probe_sense_tid = '0;
+    probe_sense_tuser = '0;
+    probe_sense_tlast = 1'b1;
     axil_busy = 1'b0;
+    reset_offer_on = 1'b0;
+    reset_offer_full_edges = 0;
+    reset_offer_b_edges = 0;
     enable_shadow = 1'b0;
     disable_cycle = 0;
     edges_since_release = 0;
@@ -1065,6 +1255,10 @@ module tb_lsh_top;
       if (copy_mode[j] != COPY_NONE && job_sent[j] && !job_flags[j][FLAG_OPTIONAL] &&
           copies_sent[j] == 0)
         fail($sformatf("the packet copy of job %0d was never sent", j));
+      if (job_void[j] && reads_seen[j] != void_reads[j])
+        fail($sformatf(
+             "%0d read commands for job %0d, which must get none", reads_seen[j] - void_reads[j], j
+             ));
     end
     if (errors == 0) begin
       $display("completions %0d, cycles %0d", completions, cycle);

@@ -222,3 +222,13 @@ top_ptr_fatal_FILES := dv/top/tb_lsh_top_inject.f
 top_ptr_fatal_TOP   := tb_lsh_top
 top_ptr_fatal_ARGS  := +vectors=$(TOP_VECTORS)/top_ptr_fatal +seed=45
 top_ptr_fatal_DEPS  := $(TOP_VECTORS)/top_ptr_fatal/program.txt
+
+# =============================================================================
+# Every input offered a transfer through a reset in mid-traffic
+# =============================================================================
+
+TESTS += top_reset_offer
+top_reset_offer_FILES := dv/top/tb_lsh_top.f
+top_reset_offer_TOP   := tb_lsh_top
+top_reset_offer_ARGS  := +vectors=$(TOP_VECTORS)/top_reset_offer +seed=46
+top_reset_offer_DEPS  := $(TOP_VECTORS)/top_reset_offer/program.txt
