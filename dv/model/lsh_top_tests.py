@@ -1106,9 +1106,14 @@ def test_ptr_fatal(test):
     before = [test.run(test.new_job(0, k % 8, 0, WORN)) for k in range(4)]
     # queue 5 admits nothing, and its entries are lost with the fatal error
     lost = [test.new_job(5, 0, 0, None, optional=True) for _ in range(4)]
+    first = test.jobs.index(before[0])
     test.send(before + lost)
+    p.add("VOID", test.jobs.index(lost[0]), len(lost))
     p.add("WAIT_SENT")
     p.add("WAIT_IDLE")
+    # a read command shows that each job of queue 0 was admitted before the fault
+    for job in before:
+        p.add("WAIT_READS", test.jobs.index(job), 1)
     p.read(m.REG_STATUS, 0x0, 0x4)
     p.read(m.REG_IRQ_STATUS, 0x0, 0xA)
 
@@ -1124,6 +1129,16 @@ def test_ptr_fatal(test):
     p.write(m.REG_IRQ_ENABLE, 0x8)
     p.add("IRQ", 1)
     p.add("DESC_BLOCKED", 2000)
+    p.read(m.REG_STATUS, 0x4, 0x4)
+
+    p.comment("the admitted jobs finish as the model says, and nothing else completes")
+    p.add("WAIT_RECORDS", first, len(before))
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    counters = m.queue_counters(before)
+    for q in (0, 5):
+        for word, value in enumerate(counters.get(q, (0, 0, 0, 0))):
+            p.read(m.REG_QCOUNT + 16 * q + 4 * word, value)
+    p.read(m.REG_ERR_COUNT, 1)
     p.read(m.REG_STATUS, 0x4, 0x4)
 
     p.comment("reset clears the fatal state")
