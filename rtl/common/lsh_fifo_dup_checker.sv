@@ -94,7 +94,7 @@ module lsh_fifo_dup_checker #(
   localparam int REF_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam logic [REF_ADDR_W-1:0] REF_LAST = REF_ADDR_W'(DEPTH - 1);
 
-  logic [     WIDTH-1:0] ref_mem_q  [DEPTH];
+  logic [     WIDTH-1:0] ref_mem_q   [DEPTH];
   logic [REF_ADDR_W-1:0] ref_wr_q;
   logic [REF_ADDR_W-1:0] ref_rd_q;
   logic [     CNT_W-1:0] ref_count_q;

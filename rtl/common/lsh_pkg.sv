@@ -202,16 +202,16 @@ package lsh_pkg;
 
   // read command, one m_axis_rcmd beat
   typedef struct packed {
-    logic [2:0]                 reserved;
-    lsh_jid_t                   tag;
-    logic [READ_OFFSET_W-1:0]   offset;
-    logic [STROBE_W-1:0]        strobe;
-    logic [PTYPE_W-1:0]         page_type;
-    logic [3:0]                 codeword;
-    logic [11:0]                page;
-    logic [15:0]                block;
-    logic [3:0]                 die;
-    logic [3:0]                 channel;
+    logic [2:0]               reserved;
+    lsh_jid_t                 tag;
+    logic [READ_OFFSET_W-1:0] offset;
+    logic [STROBE_W-1:0]      strobe;
+    logic [PTYPE_W-1:0]       page_type;
+    logic [3:0]               codeword;
+    logic [11:0]              page;
+    logic [15:0]              block;
+    logic [3:0]               die;
+    logic [3:0]               channel;
   } lsh_rcmd_t;
 
   // completion record, one m_axi beat
@@ -354,15 +354,15 @@ package lsh_pkg;
 
   // decode result, engine to retry sequencer and scheduler
   typedef struct packed {
-    lsh_jid_t                          jid;
-    logic                              converged;
-    logic                              parity_error;
-    logic                              aborted;
-    logic                              fault;
-    logic [ITER_W-1:0]                 iterations;
-    logic [UNSAT_W-1:0]                unsat;
-    logic [CYCLE_W-1:0]                cycles;
-    logic [NUM_BINS-1:0][HIST_W-1:0]   histogram;
+    lsh_jid_t                        jid;
+    logic                            converged;
+    logic                            parity_error;
+    logic                            aborted;
+    logic                            fault;
+    logic [ITER_W-1:0]               iterations;
+    logic [UNSAT_W-1:0]              unsat;
+    logic [CYCLE_W-1:0]              cycles;
+    logic [NUM_BINS-1:0][HIST_W-1:0] histogram;
   } lsh_dec_result_t;
 
   // unload header, engine to output, sent with the first data beat

@@ -213,8 +213,7 @@ module lsh_sched_checker
 
   // no slot is given to a second job before its release
   a_commit_unheld :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    admit_commit |-> !ghost_held_q[admit_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) admit_commit |-> !ghost_held_q[admit_slot]);
 
   a_free_set_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_q == ~ghost_held_q);

@@ -8,25 +8,25 @@ module lsh_sched_wdrr_checker
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES,
     parameter int ITER_CYCLES = 896,
     parameter int FILL_CYCLES = 128,
-    parameter int DEFICIT_W   = 26,
+    parameter int DEFICIT_W = 26,
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic signed [DEFICIT_W-1:0] deficit_q               [ NUM_QUEUES],
-    input logic                        active_valid_q          [NUM_ENGINES],
-    input logic                        loaded_valid_q          [NUM_ENGINES],
-    input logic                        revoke_hit_valid        [NUM_ENGINES],
-    input logic                        engine_sched_end_valid  [NUM_ENGINES],
-    input logic                        engine_sched_start_valid[NUM_ENGINES],
-    input logic        [    CYCLE_W-1:0] engine_sched_end_cycles [NUM_ENGINES],
-    input logic        [    QUEUE_W-1:0] active_queue_q          [NUM_ENGINES],
-    input logic        [    CYCLE_W-1:0] active_charge_q         [NUM_ENGINES],
-    input logic        [    QUEUE_W-1:0] loaded_queue_q          [NUM_ENGINES],
-    input logic        [    CYCLE_W-1:0] loaded_charge_q         [NUM_ENGINES],
-    input logic                          charge_valid_q,
-    input logic        [    QUEUE_W-1:0] charge_queue_q,
-    input logic        [    CYCLE_W-1:0] charge_q,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic signed [   DEFICIT_W-1:0] deficit_q               [ NUM_QUEUES],
+    input logic                           active_valid_q          [NUM_ENGINES],
+    input logic                           loaded_valid_q          [NUM_ENGINES],
+    input logic                           revoke_hit_valid        [NUM_ENGINES],
+    input logic                           engine_sched_end_valid  [NUM_ENGINES],
+    input logic                           engine_sched_start_valid[NUM_ENGINES],
+    input logic        [     CYCLE_W-1:0] engine_sched_end_cycles [NUM_ENGINES],
+    input logic        [     QUEUE_W-1:0] active_queue_q          [NUM_ENGINES],
+    input logic        [     CYCLE_W-1:0] active_charge_q         [NUM_ENGINES],
+    input logic        [     QUEUE_W-1:0] loaded_queue_q          [NUM_ENGINES],
+    input logic        [     CYCLE_W-1:0] loaded_charge_q         [NUM_ENGINES],
+    input logic                           charge_valid_q,
+    input logic        [     QUEUE_W-1:0] charge_queue_q,
+    input logic        [     CYCLE_W-1:0] charge_q,
     input logic        [ENGINE_IDX_W-1:0] fetch_engine_q
 );
 
@@ -66,9 +66,9 @@ module lsh_sched_wdrr_checker
   // Formal proof properties
   // ===========================================================================
 
-  logic [NUM_ENGINES-1:0] end_active;
-  logic [NUM_ENGINES-1:0] end_loaded;
-  longint                 held_charge[NUM_QUEUES];
+  logic   [NUM_ENGINES-1:0] end_active;
+  logic   [NUM_ENGINES-1:0] end_loaded;
+  longint                   held_charge[NUM_QUEUES];
 
   // the engine end as the arbiter splits it
   always_comb begin
