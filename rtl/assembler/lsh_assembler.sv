@@ -59,7 +59,7 @@ module lsh_assembler
     logic                last;
   } sense_beat_t;
 
-  // What a packet does, decided at its first beat
+  // Packet action
   localparam int CLASS_W = 3;
 
   typedef enum logic [CLASS_W-1:0] {
@@ -70,7 +70,7 @@ module lsh_assembler
     CLASS_MERGE
   } packet_class_e;
 
-  // What one beat does to its row
+  // Beat action
   typedef enum logic [1:0] {
     OP_NONE,
     OP_WRITE,
@@ -243,7 +243,7 @@ module lsh_assembler
   assign head_strobe_bit_s0 = strobe_bit(in_beat_s0.strobe);
   assign head_code_bit_s0 = strobe_code_bit(in_beat_s0.strobe);
 
-  // An expectation that arrives with the first beat applies to it
+  // An expectation that arrives with the first beat applies to it.
   assign head_expect_hit_s0 = retry_assembler_expect_valid
                               && (retry_assembler_expect.jid.slot == head_slot_s0);
 
@@ -300,7 +300,7 @@ module lsh_assembler
     beat_s0.report = in_beat_s0.last && (beat_class_s0 != CLASS_DROP);
     beat_s0.counted = head_s0 ? head_counted_s0 : packet_counted_q;
 
-    // Beats past the last column are counted but not merged
+    // Beats past the last column are counted but not merged.
     beat_s0.op = OP_NONE;
     if (int'(beat_index_s0) < BASE_COLS) begin
       if (beat_class_s0 == CLASS_WRITE) begin
@@ -324,7 +324,7 @@ module lsh_assembler
   // Packet state update
   // ===========================================================================
 
-  // No beat is taken in the cycle that repairs the state
+  // No beat is taken in the cycle that repairs the state.
   assign in_pop_s0 = load_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -500,7 +500,7 @@ module lsh_assembler
   assign tail_expect_hit_s4 = retry_assembler_expect_valid
                               && (retry_assembler_expect.jid.slot == tail_slot_s4);
 
-  // A packet whose stage was left during its beats is stale at its end
+  // A packet whose stage was left during its beats is stale at its end.
   assign tail_current_s4 = !tail_expect_hit_s4
                            && (slot_q[tail_slot_s4].epoch == beat_s4.jid.epoch)
                            && (slot_q[tail_slot_s4].mask != '0);
@@ -512,8 +512,8 @@ module lsh_assembler
     end
   end
 
-  // Every counted packet is a return for the retry sequencer, also one whose
-  // stage was left, and only the current stage's returns end a stage here.
+  // Every counted packet is a return for the retry sequencer, even when its
+  // stage was left. Only returns of the current stage end a stage here.
   assign tail_return_s4 = beat_valid_s4 && beat_s4.report && beat_s4.counted;
   assign tail_counted_s4 = tail_return_s4 && tail_current_s4;
   assign tail_returned_s4 = slot_q[tail_slot_s4].returned + 1'b1;

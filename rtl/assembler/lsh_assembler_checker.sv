@@ -2,7 +2,7 @@
 // lsh_assembler_checker.sv : soft-read assembler assertions
 // =============================================================================
 
-// A checker takes every port of its module by name, and not every bit is checked
+// A checker takes every port of its module by name, and not every bit is checked.
 /* verilator lint_off UNUSEDSIGNAL */
 module lsh_assembler_checker
   import lsh_pkg::*;
@@ -81,7 +81,7 @@ module lsh_assembler_checker
     (!assembler_cwbuf_req_valid || int'(assembler_cwbuf_req.row) < BASE_COLS)
     && (!assembler_cwbuf_wr_valid || int'(assembler_cwbuf_wr.row) < BASE_COLS));
 
-  // Every merge read is written back exactly when its data returns
+  // Merge write-back timing
   a_read_written_back :
   assert property (@(posedge clk) disable iff (!rst_n)
     assembler_cwbuf_req_valid && cwbuf_assembler_req_ready
@@ -92,8 +92,8 @@ module lsh_assembler_checker
       assembler_cwbuf_req.row, MERGE_LATENCY
   )));
 
-  // Every write, plain or merged, left s1 with ready for its row, so a bank
-  // that the buffer holds for an engine sees no assembler write three cycles on
+  // Every write left s1 with ready for its row, so a bank that the buffer
+  // holds for an engine sees no assembler write three cycles later.
   a_write_had_ready :
   assert property (@(posedge clk) disable iff (!rst_n) assembler_cwbuf_wr_valid |-> $past(
       cwbuf_assembler_req_ready, MERGE_LATENCY
@@ -108,7 +108,7 @@ module lsh_assembler_checker
     assembler_cwbuf_wr_valid && assembler_cwbuf_wr_poison
     |-> cwbuf_assembler_rsp_valid && cwbuf_assembler_rsp.parity_error);
 
-  // A read never overtakes an older write of the same row still in flight
+  // Read never overtakes write
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     assembler_cwbuf_req_valid && cwbuf_assembler_req_ready
@@ -139,12 +139,12 @@ module lsh_assembler_checker
     assembler_retry_pkt_valid && (assembler_retry_pkt.kind != PKT_MERGED)
     |-> assembler_regs_event_valid && (assembler_regs_event.slot == assembler_retry_pkt.jid.slot));
 
-  // Only a counted packet is reported, and a duplicate never counts
+  // Only counted packets reported
   a_report_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
     assembler_retry_pkt_valid |-> (assembler_retry_pkt.kind != PKT_DUPLICATE));
 
-  // A stage ends with the report of the packet that returned its last read
+  // Stage end on last read
   a_done_with_report :
   assert property (@(posedge clk) disable iff (!rst_n)
     assembler_retry_done_valid && !assembler_retry_done.fault
