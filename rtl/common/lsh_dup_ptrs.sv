@@ -100,7 +100,7 @@ module lsh_dup_ptrs #(
   assign wr_copies_agree = wr_ptr_copy_a_q == wr_ptr_copy_b_q;
   assign rd_copies_agree = rd_ptr_copy_a_q == rd_ptr_copy_b_q;
 
-  // every pairing of the copies against the count
+  // Copy pairings against the count
   assign fit_wa_ra = ptrs_fit(wr_ptr_copy_a_q, rd_ptr_copy_a_q, count_q);
   assign fit_wa_rb = ptrs_fit(wr_ptr_copy_a_q, rd_ptr_copy_b_q, count_q);
   assign fit_wb_ra = ptrs_fit(wr_ptr_copy_b_q, rd_ptr_copy_a_q, count_q);
@@ -111,7 +111,7 @@ module lsh_dup_ptrs #(
   assign ambiguous = !wr_copies_agree && !rd_copies_agree &&
       ((fit_wa_ra && fit_wb_rb) || (fit_wa_rb && fit_wb_ra));
 
-  // count repair when both pointer pairs agree
+  // Count repair
   assign copy_a_distance = ptr_distance(wr_ptr_copy_a_q, rd_ptr_copy_a_q);
   assign count_repair = wr_copies_agree && rd_copies_agree && !any_fit && ptr_in_range(
       wr_ptr_copy_a_q
@@ -143,7 +143,7 @@ module lsh_dup_ptrs #(
 
   assign update_en = push || pop || ptr_repaired || ptr_fatal;
 
-  // a fatal mismatch empties the FIFO
+  // A fatal mismatch empties the FIFO.
   always_comb begin
     wr_ptr_next = wr_ptr_voted;
     rd_ptr_next = rd_ptr_voted;

@@ -28,7 +28,7 @@ module lsh_dup_ptrs_checker #(
   localparam logic [CNT_W-1:0] FULL_COUNT = CNT_W'(DEPTH);
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
-  // range checks are constant when DEPTH is a power of two
+  // Range checks are constant when DEPTH is a power of two.
   /* verilator lint_off CMPCONST */
 
   // ===========================================================================
@@ -89,7 +89,7 @@ module lsh_dup_ptrs_checker #(
   // Formal proof properties
   // ===========================================================================
 
-  // every split copy is repaired or declared fatal in the cycle it is seen
+  // Split copies resolved at once
   a_split_flagged :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wr_ptr_copy_a_q != wr_ptr_copy_b_q) || (rd_ptr_copy_a_q != rd_ptr_copy_b_q)

@@ -68,7 +68,7 @@ module lsh_fifo_dup #(
   // Storage and head
   // ===========================================================================
 
-  // address of the head in the next cycle
+  // Next head address
   always_comb begin
     head_addr = rd_ptr;
     if (pop) begin

@@ -125,7 +125,7 @@ module lsh_fifo_dup_checker #(
     end
   end
 
-  // nothing lost or invented, in order, through any repair
+  // Order kept through repairs
   a_ref_count :
   assert property (@(posedge clk) disable iff (!rst_n) !ptr_fatal |-> count == ref_count_q)
   else $error("count differs from the entries pushed and popped");

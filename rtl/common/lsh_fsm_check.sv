@@ -12,7 +12,7 @@ module lsh_fsm_check #(
   logic [WIDTH-1:0] seen_one;
   logic [WIDTH-1:0] seen_two;
 
-  // running flags for one and for more than one set bit
+  // Set-bit count flags
   assign seen_one[0] = state[0];
   assign seen_two[0] = 1'b0;
 

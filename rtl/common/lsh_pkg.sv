@@ -9,7 +9,7 @@ package lsh_pkg;
   // ===========================================================================
 
 `ifdef LSH_SMALL_SIZES
-  // reduced sizes for the formal proofs
+  // Formal proof sizes
   localparam int NUM_QUEUES = 4;
   localparam int QUEUE_DEPTH = 4;
   localparam int NUM_SLOTS = 4;
@@ -177,7 +177,7 @@ package lsh_pkg;
   // External formats
   // ===========================================================================
 
-  // descriptor, one s_axis_desc beat
+  // Descriptor beat
   typedef struct packed {
     logic [ADDR_W-1:0]    dest_addr;
     logic [15:0]          reserved_hi;
@@ -194,13 +194,13 @@ package lsh_pkg;
     logic [3:0]           opcode;
   } lsh_desc_t;
 
-  // job identity, also the sense TID and the read command tag
+  // The job identity also serves as the sense TID and read command tag.
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
     logic [SLOT_W-1:0]  slot;
   } lsh_jid_t;
 
-  // read command, one m_axis_rcmd beat
+  // Read command beat
   typedef struct packed {
     logic [2:0]               reserved;
     lsh_jid_t                 tag;
@@ -214,7 +214,7 @@ package lsh_pkg;
     logic [3:0]               channel;
   } lsh_rcmd_t;
 
-  // completion record, one m_axi beat
+  // Completion record beat
   typedef struct packed {
     logic [206:0]           reserved_hi;
     logic [STAGE_CNT_W-1:0] decodes;
@@ -230,10 +230,10 @@ package lsh_pkg;
   } lsh_compl_t;
 
   // ===========================================================================
-  // Table entries as written through the register windows
+  // Table entries
   // ===========================================================================
 
-  // one code-table pair: set A holds even columns, set B odd columns
+  // Set A holds the even columns and set B the odd ones.
   typedef struct packed {
     logic                 b_valid;
     logic [SET_COL_W-1:0] b_col;
@@ -243,13 +243,13 @@ package lsh_pkg;
     logic [SHIFT_W-1:0]   a_shift;
   } lsh_code_pair_t;
 
-  // one schedule entry: normalization k/16 and offset
+  // The normalization factor is norm / 16.
   typedef struct packed {
     logic [NORM_W-1:0]   norm;
     logic [OFFSET_W-1:0] offset;
   } lsh_sched_entry_t;
 
-  // one profile: cap and band thresholds
+  // Decoder profile
   typedef struct packed {
     logic [ITER_W-1:0]  cap;
     logic [UNSAT_W-1:0] thresh1;
@@ -257,7 +257,7 @@ package lsh_pkg;
     logic [UNSAT_W-1:0] thresh3;
   } lsh_profile_t;
 
-  // one retry-table stage
+  // Retry-table stage
   typedef struct packed {
     logic [LLRCLS_W-1:0]      llr_class;
     logic [STROBE_STEP_W-1:0] step;
@@ -275,7 +275,7 @@ package lsh_pkg;
     TBL_RETRY_LEN  = 3'd6
   } lsh_table_e;
 
-  // table write, taken by every receiver in the cycle it is valid
+  // Table write broadcast
   typedef struct packed {
     lsh_table_e  table_id;
     logic        bank;
@@ -283,7 +283,7 @@ package lsh_pkg;
     logic [31:0] data;
   } lsh_tbl_wr_t;
 
-  // per-queue configuration
+  // Queue configuration
   typedef struct packed {
     logic [SLOT_CNT_W-1:0] cap;
     logic [SLOT_CNT_W-1:0] reservation;
@@ -294,14 +294,14 @@ package lsh_pkg;
   // Messages between units
   // ===========================================================================
 
-  // admission, scheduler to retry sequencer
+  // Admission message
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              bank;
     lsh_desc_t         desc;
   } lsh_admit_t;
 
-  // decode context of a job, carried from the ready list into an engine
+  // Job decode context
   typedef struct packed {
     lsh_jid_t             jid;
     logic [QUEUE_W-1:0]   queue;
@@ -312,7 +312,7 @@ package lsh_pkg;
     logic [ADDR_W-1:0]    dest_addr;
   } lsh_job_ctx_t;
 
-  // stage expectation, retry sequencer to assembler
+  // Stage expectation
   typedef struct packed {
     lsh_jid_t             jid;
     logic [MAX_STROBES:0] strobe_mask;
@@ -325,21 +325,21 @@ package lsh_pkg;
     PKT_MALFORMED = 2'd3
   } lsh_pkt_e;
 
-  // end of one sense packet, assembler to retry sequencer
+  // Sense packet end
   typedef struct packed {
     lsh_jid_t            jid;
     logic [STROBE_W-1:0] strobe;
     lsh_pkt_e            kind;
   } lsh_pkt_report_t;
 
-  // every expected packet of a stage has ended
+  // Stage complete
   typedef struct packed {
     lsh_jid_t jid;
     logic     error;
     logic     fault;
   } lsh_sense_done_t;
 
-  // codeword-buffer access
+  // Codeword-buffer access
   typedef struct packed {
     logic [SLOT_W-1:0]      slot;
     logic [ROW_W-1:0]       row;
@@ -352,7 +352,7 @@ package lsh_pkg;
     logic                   parity_error;
   } lsh_buf_rsp_t;
 
-  // decode result, engine to retry sequencer and scheduler
+  // Decode result
   typedef struct packed {
     lsh_jid_t                        jid;
     logic                            converged;
@@ -365,7 +365,7 @@ package lsh_pkg;
     logic [NUM_BINS-1:0][HIST_W-1:0] histogram;
   } lsh_dec_result_t;
 
-  // unload header, engine to output, sent with the first data beat
+  // Unload header
   typedef struct packed {
     lsh_jid_t          jid;
     logic [ADDR_W-1:0] dest_addr;
@@ -377,13 +377,13 @@ package lsh_pkg;
     VERDICT_DMA = 2'd2
   } lsh_verdict_e;
 
-  // outcome of a converged decode, output to retry sequencer
+  // Converged decode outcome
   typedef struct packed {
     lsh_jid_t     jid;
     lsh_verdict_e verdict;
   } lsh_verdict_t;
 
-  // job end, retry sequencer to output
+  // Job end
   typedef struct packed {
     lsh_jid_t               jid;
     logic [TAG_W-1:0]       tag;
@@ -394,14 +394,14 @@ package lsh_pkg;
     logic [STAGE_CNT_W-1:0] decodes;
   } lsh_job_end_t;
 
-  // descriptor completed at intake without admission
+  // Intake completion
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
     logic [QUEUE_W-1:0] queue;
     lsh_status_e        status;
   } lsh_reject_t;
 
-  // per-queue counter update at every completion
+  // Queue counter update
   typedef struct packed {
     logic [QUEUE_W-1:0]     queue;
     logic [ITER_W-1:0]      iterations;

@@ -46,7 +46,7 @@ module lsh_ram_1r1w #(
     endcase
   endfunction
 
-  // macro footprint with its 2 um placement halo, in 0.01 um^2
+  // Footprints include a 2 um placement halo and are in 0.01 um^2.
   function automatic longint kind_area(int kind);
     case (kind)
       KIND_128X64: return 46474;
@@ -78,9 +78,9 @@ module lsh_ram_1r1w #(
     return (area < best_area) || ((area == best_area) && (kind_tiles(kind) < kind_tiles(best)));
   endfunction
 
-  // Small arrays stay in flops. Larger ones take the qualifying macro whose
-  // tiles cover the array in the least area, halo included, and then the
-  // fewest tiles. NUM_KINDS is returned when no macro qualifies.
+  // Small arrays stay in flops, and larger ones take the qualifying macro of
+  // least area, halo included, then of fewest tiles. NUM_KINDS is returned
+  // when no macro qualifies.
   function automatic int pick_kind();
     int best;
     best = KIND_FLOPS;
@@ -131,7 +131,7 @@ module lsh_ram_1r1w #(
       end
     end
 
-    // a read of the word written in the same cycle returns the old word
+    // A read of the word written in the same cycle returns the old word.
     always_ff @(posedge clk) begin
       if (ren) begin
         rdata_q <= mem_q[raddr];
@@ -148,7 +148,7 @@ module lsh_ram_1r1w #(
     logic [       ROWS-1:0]            row_ren;
     logic [       ROWS-1:0]            row_wen;
     /* verilator lint_off UNUSEDSIGNAL */
-    // the padding bits of the last tile column are never read
+    // The padding bits of the last tile column are never read.
     logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -60,7 +60,7 @@ module lsh_ram_1rw #(
     endcase
   endfunction
 
-  // macro footprint with its 2 um placement halo, in 0.01 um^2
+  // Footprints include a 2 um placement halo and are in 0.01 um^2.
   function automatic longint kind_area(int kind);
     case (kind)
       KIND_256X256: return 327800;
@@ -173,7 +173,7 @@ module lsh_ram_1rw #(
     logic [TILE_ADDR_W-1:0]            tile_addr;
     logic [       ROWS-1:0]            row_en;
     /* verilator lint_off UNUSEDSIGNAL */
-    // the padding bits of the last tile column are never read
+    // The padding bits of the last tile column are never read.
     logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 

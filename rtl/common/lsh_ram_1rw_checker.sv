@@ -16,7 +16,7 @@ module lsh_ram_1rw_checker #(
 
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
-  // range checks are constant when DEPTH is a power of two
+  // Range checks are constant when DEPTH is a power of two.
   /* verilator lint_off CMPCONST */
 
   // The wrapper has no reset, so an unknown enable is left to the owner's
