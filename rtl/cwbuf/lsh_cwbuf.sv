@@ -5,7 +5,7 @@
 module lsh_cwbuf
   import lsh_pkg::*;
 #(
-    // The engine count of the build may differ from the package constant
+    // The engine count of the build may differ from the package constant.
     /* verilator lint_off VARHIDDEN */
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES
     /* verilator lint_on VARHIDDEN */
@@ -18,7 +18,7 @@ module lsh_cwbuf
     input  lsh_buf_req_t assembler_cwbuf_req,
 
     input logic         assembler_cwbuf_wr_valid,
-    // Every request on the write lane is a write, so its write flag is unused
+    // Every request on the write lane is a write, so its write flag is unused.
     /* verilator lint_off UNUSEDSIGNAL */
     input lsh_buf_req_t assembler_cwbuf_wr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -49,7 +49,7 @@ module lsh_cwbuf
   localparam int PARITY_W = 32;
   localparam int PARITY_SPAN = SENSE_ROW_W / PARITY_W;
 
-  // Port 0 is the assembler read lane, port 1 + e is engine e
+  // Port 0 is the assembler read lane and port 1 + e is engine e.
   localparam int NUM_PORTS = NUM_ENGINES + 1;
   localparam int PORT_W = $clog2(NUM_PORTS);
   localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
@@ -108,10 +108,9 @@ module lsh_cwbuf
   // ===========================================================================
 
   // An engine request that has waited ENGINE_HOLD_CYCLES cycles holds its
-  // bank, and the assembler gets no new row of that bank until the engine is
-  // granted. Short packets can otherwise keep one bank busy on both assembler
-  // lanes in every cycle. Only flops feed the hold, to keep the engine request
-  // out of the assembler's ready path.
+  // bank against new assembler rows, because short packets can otherwise keep
+  // a bank busy on both assembler lanes. Only flops feed the hold, to keep the
+  // engine request out of the assembler's ready path.
   localparam int ENGINE_HOLD_CYCLES = 8;
   localparam int WAIT_COUNT_W = $clog2(ENGINE_HOLD_CYCLES + 1);
 
@@ -155,10 +154,9 @@ module lsh_cwbuf
   // ===========================================================================
 
   // The write lane always wins its bank, so the assembler never holds a
-  // merged row. The read lane comes next unless an engine holds the bank, and
-  // the engines share the rest round robin. Ready also answers for the row on
-  // the read lane while its valid is low, because the assembler keeps a plain
-  // write of that row back until its bank is not held.
+  // merged row. Ready also answers for the read-lane row while its valid is
+  // low, because the assembler keeps a plain write back until the bank is not
+  // held.
   logic [ENGINE_IDX_W-1:0] engine_first_q;
   logic [ENGINE_IDX_W-1:0] engine_first_next_s0;
   logic                    engine_conflict_s0;
@@ -204,7 +202,7 @@ module lsh_cwbuf
     end
   end
 
-  // The engine that lost to another engine goes first next time
+  // The engine that lost to another engine goes first next time.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_first_q <= '0;

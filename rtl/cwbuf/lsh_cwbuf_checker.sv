@@ -2,9 +2,9 @@
 // lsh_cwbuf_checker.sv : codeword buffer assertions
 // =============================================================================
 
-// A checker takes every port of its module by name, and not every bit is checked
+// A checker takes every port of its module by name, and not every bit is checked.
 /* verilator lint_off UNUSEDSIGNAL */
-// The reset that disables the properties also resets the counters below
+// The reset that disables the properties also resets the counters below.
 /* verilator lint_off SYNCASYNCNET */
 module lsh_cwbuf_checker
   import lsh_pkg::*;
@@ -101,14 +101,14 @@ module lsh_cwbuf_checker
     logic         engine_rsp_valid;
 
     // Copies of the array elements, because the simulator cannot sample an
-    // element of an unpacked port array in $past
+    // element of an unpacked port array in $past.
     assign engine_valid     = engine_cwbuf_req_valid[engine];
     assign engine_ready     = cwbuf_engine_req_ready[engine];
     assign engine_req       = engine_cwbuf_req[engine];
     assign engine_rsp_valid = cwbuf_engine_rsp_valid[engine];
 
     // Registered copies, because the simulator mixes up $stable and $past of
-    // signals declared inside a generate loop
+    // signals declared inside a generate loop.
     logic                           engine_wait_q;
     lsh_buf_req_t                   engine_req_q;
     logic         [RSP_LATENCY-1:0] engine_grant_q;
@@ -160,7 +160,7 @@ module lsh_cwbuf_checker
     cwbuf_regs_event_valid
     |-> (cwbuf_regs_event.unit == UNIT_CWBUF) && (cwbuf_regs_event.code == EV_BUF_PARITY));
 
-  // An event never outnumbers the parity errors returned so far
+  // Event count bound
   int unsigned parity_error_count;
   int unsigned parity_event_count;
 
