@@ -82,7 +82,7 @@ module lsh_dec_cnu
     return sat_app((rec.sign ^ qsign_old) ? wide_app + wide_mag : wide_app - wide_mag);
   endfunction
 
-  // two new inputs per cycle, ties to the lowest position
+  // Two inputs per cycle, ties to the lowest position
   function automatic lsh_dec_rec_t cnu_merge(
       input lsh_dec_rec_t acc, input logic valid_a, input logic [APP_W-1:0] q_a,
       input logic valid_b, input logic [APP_W-1:0] q_b, input logic [POS_W-1:0] pos_a);

@@ -606,7 +606,7 @@ module lsh_dec_ctrl
     event_send          = event_pending_q & ~(event_pending_q - 1'b1);
   end
 
-  // an illegal state held for more than a cycle is logged once
+  // An illegal state held for more than a cycle is logged once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_illegal_q <= 1'b0;

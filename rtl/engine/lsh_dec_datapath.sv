@@ -52,7 +52,7 @@ module lsh_dec_datapath
   localparam int SetAddrW = $clog2(SET_COLS);
 
   // ===========================================================================
-  // Column rotations, per bank and set
+  // Column rotations
   // ===========================================================================
 
   logic [  SHIFT_W-1:0]            rotation_q            [2][2][SET_COLS];
@@ -119,7 +119,7 @@ module lsh_dec_datapath
   end
 
   // ===========================================================================
-  // APP memories, two banks of two sets
+  // APP memories
   // ===========================================================================
 
   logic                app_ren       [2][2];

@@ -11,7 +11,7 @@ module lsh_dec_interlock_checker
 
     input logic                              ctrl_lock_flush,
     input logic                              lock_dp_pair_valid,
-    // only the columns of a released pair are checked
+    // Only the columns of a released pair are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input lsh_dec_pair_t                     lock_dp_pair,
     /* verilator lint_on UNUSEDSIGNAL */

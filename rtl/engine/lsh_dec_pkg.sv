@@ -65,7 +65,7 @@ package lsh_dec_pkg;
     logic [ITER_W-1:0]     iter;
   } lsh_dec_pair_t;
 
-  // pair fields that travel through the Q FIFO to the write side
+  // Q FIFO pair fields
   typedef struct packed {
     logic                  a_valid;
     logic [SET_COL_W-1:0]  a_col;
@@ -97,7 +97,7 @@ package lsh_dec_pkg;
   // Per-layer status
   // ===========================================================================
 
-  // finalized layer, read side to write side
+  // Finalized layer
   typedef struct packed {
     logic [LAYER_W-1:0]      layer;
     logic [ITER_W-1:0]       iter;
@@ -105,21 +105,21 @@ package lsh_dec_pkg;
     logic                    parity_clean;
   } lsh_dec_layer_t;
 
-  // unsatisfied count of a layer, datapath to control
+  // Layer unsatisfied count
   typedef struct packed {
     logic [LAYER_W-1:0]       layer;
     logic [ITER_W-1:0]        iter;
     logic [LAYER_UNSAT_W-1:0] count;
   } lsh_dec_unsat_t;
 
-  // layer whose last write has landed, datapath to control
+  // Landed layer
   typedef struct packed {
     logic [LAYER_W-1:0] layer;
     logic [ITER_W-1:0]  iter;
     logic               clean;
   } lsh_dec_done_t;
 
-  // column writes landing in the active bank
+  // Active-bank column writes
   typedef struct packed {
     logic                 a_valid;
     logic [SET_COL_W-1:0] a_col;

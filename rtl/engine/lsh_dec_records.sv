@@ -74,10 +74,9 @@ module lsh_dec_records
   // Read-ahead of the next layer
   // ===========================================================================
 
-  // The buffer belongs to the layer after the last released first pair. It is
-  // filled from the RAM when that layer is past the first iteration, and is
-  // ready at once otherwise. A read of the layer being written waits for the
-  // write to finish.
+  // The buffer holds the layer after the last released first pair, and is
+  // filled from the RAM only past the first iteration. A read of the layer
+  // being written waits for the write to finish.
 
   logic [       LAYER_W-1:0] next_layer_q;
   logic                      next_old_q;

@@ -106,7 +106,7 @@ module lsh_dec_update
   logic   [QFIFO_PTR_W-1:0] qfifo_rd_ptr;
   logic                     qfifo_empty;
   logic                     qfifo_full;
-  // the count is watched by the checker only
+  // Watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [QFIFO_CNT_W-1:0] qfifo_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -8,14 +8,14 @@ module lsh_engine_checker
     parameter int ENGINE_ID = 0
 ) (
     input logic clk,
-    // the reset both clears the scoreboard and disables the properties
+    // The reset both clears the scoreboard and disables the properties.
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
     input logic         sched_engine_dispatch_valid,
     input logic         engine_sched_dispatch_ready,
-    // only the slot of a dispatch and the code of an event are checked
+    // Only the slot of a dispatch and the code of an event are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input lsh_job_ctx_t sched_engine_dispatch,
     input logic         sched_engine_revoke_valid,
@@ -146,7 +146,7 @@ module lsh_engine_checker
       if (result_fire) begin
         held_q[engine_retry_result.jid.slot] <= 1'b0;
       end
-      // the unload may begin before the result is taken
+      // The unload may begin before the result is taken.
       if (engine_sched_end_valid) begin
         resulted_q[engine_retry_result.jid.slot] <= engine_retry_result.converged;
       end
