@@ -70,7 +70,7 @@ module lsh_intake
   logic [NUM_QUEUES-1:0][QDEPTH_W-1:0] queue_wr_ptr;
   logic [NUM_QUEUES-1:0][QDEPTH_W-1:0] queue_rd_ptr;
   /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy is read by the bound checker only
+  // Read by the bound checker
   logic [NUM_QUEUES-1:0][QCOUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0]               queue_empty;

@@ -34,10 +34,10 @@ module lsh_intake_checker
   // ===========================================================================
 
   /* verilator lint_off SYNCASYNCNET */
-  // the reset checks sample the reset as data
+  // Reset sampled as data
   logic in_reset_q;
 
-  // flops hold their reset values once reset has been seen at an edge
+  // Flops hold their reset values once reset has been seen at an edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_reset_q <= 1'b1;

@@ -88,7 +88,7 @@ module lsh_intake_ring
   logic                    irq_fire;
   logic                    irq_completion_q;
 
-  // a COUNT of 0 behaves as 1
+  // A COUNT of 0 behaves as 1.
   assign count_limit = (coalesce_count == '0) ? COAL_COUNT_W'(1) : coalesce_count;
   assign pending_next = (pending_q == '1) ? pending_q : pending_q + 1'b1;
   assign count_fire = output_intake_ring_advance && (pending_next >= count_limit);
