@@ -23,7 +23,7 @@ module fakeram7_256x34 #(
     end
   end
 
-  // read data holds until the next read
+  // Read data held between reads
   always_ff @(posedge clk) begin
     if (ce_in && !we_in) begin
       rd_out <= mem_q[addr_in];

@@ -20,14 +20,14 @@ module fakeregfile_64x64 #(
 
   logic [BITS-1:0] mem_q[WORDS];
 
-  // masked write, a set mask bit writes its data bit
+  // Bit-masked write
   always_ff @(posedge wclk) begin
     if (wen_in) begin
       mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
-  // a read of the word written on the same edge returns the old word
+  // A read of the word written on the same edge returns the old word.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem_q[raddr_in];
