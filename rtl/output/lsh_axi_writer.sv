@@ -8,7 +8,7 @@ module lsh_axi_writer
 (
     input  logic                               clk,
     input  logic                               rst_n,
-    // staged job with a good CRC
+    // Staged job
     input  logic                               output_writer_job_valid,
     output logic                               writer_output_job_ready,
     input  lsh_out_job_t                       output_writer_job,
@@ -46,7 +46,7 @@ module lsh_axi_writer
     output logic                               m_axi_wvalid,
     input  logic                               m_axi_wready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // every ID is 0, and the checker tests the response ID
+    // Every ID is 0. The checker tests the response ID.
     input  logic            [    AXI_ID_W-1:0] m_axi_bid,
     input  logic            [             1:0] m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -112,7 +112,7 @@ module lsh_axi_writer
   assign writer_output_fsm_illegal = issue_illegal;
   assign writer_output_fsm_slot = job_jid_q.slot;
 
-  // Burst length: at most MAX_BURST beats, the beats left and the beats to
+  // A burst is the least of MAX_BURST beats, the beats left and the beats to
   // the next 4 KiB page.
   assign page_room = BEAT_W'(PAGE_BEATS) - BEAT_W'(job_addr_q[PAGE_SHIFT-1:BEAT_SHIFT]);
 
@@ -170,7 +170,7 @@ module lsh_axi_writer
     if (!rst_n) begin
       issue_state_q <= ISSUE_IDLE;
     end else if (issue_illegal) begin
-      // the job in hand resumes from its next burst, which the counters still hold
+      // The job in hand resumes from its next burst, which the counters hold.
       issue_state_q <= (job_remaining_next != '0) ? ISSUE_DATA : ISSUE_IDLE;
     end else begin
       unique case (issue_state_q)
@@ -273,7 +273,7 @@ module lsh_axi_writer
   logic                               wcmd_valid;
   logic                               wcmd_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the slot fields and the occupancy are read by the bound checker only
+  // Read by the bound checker
   lsh_out_burst_t                     wcmd_head;
   logic           [OUTSTANDING_W-1:0] wcmd_count;
   logic                               wcmd_full;
@@ -392,7 +392,7 @@ module lsh_axi_writer
 
   lsh_out_track_t                     track_push;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the slot fields and the occupancy are read by the bound checker only
+  // Read by the bound checker
   logic                               track_valid;
   lsh_out_track_t                     track_head;
   logic           [OUTSTANDING_W-1:0] track_count;
@@ -432,7 +432,7 @@ module lsh_axi_writer
     end
   end
 
-  // SLVERR and DECERR both set bit 1
+  // SLVERR and DECERR both set bit 1.
   assign b_handshake = m_axi_bvalid && m_axi_bready;
   assign b_error = m_axi_bresp[1];
 

@@ -173,7 +173,7 @@ module lsh_axi_writer_checker
       aw_handshake && aw_burst_q.record && aw_burst_q.slot_valid |->
           data_out_q[aw_burst_q.jid.slot] == '0);
 
-  // the verdict leaves with the response of the last data burst of its job
+  // Verdict with the last response
   a_done_after_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       writer_output_done_valid |-> data_out_q[writer_output_done_jid.slot] == '0);

@@ -119,7 +119,7 @@ module lsh_output
   lsh_jid_t                    writer_output_done_jid;
   logic                        writer_output_done_error;
 
-  // round robin over engines with a staged job
+  // Engine round robin
   always_comb begin
     logic [ENGINE_W-1:0] candidate;
     select = priority_q;

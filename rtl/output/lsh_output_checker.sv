@@ -50,8 +50,8 @@ module lsh_output_checker
     assign last  = engine_output_unload_last[e];
     assign hdr   = engine_output_unload_hdr[e];
 
-    // previous cycle, kept by hand because $stable of a wide signal inside a
-    // generate loop misfires in one simulator
+    // The previous cycle is kept by hand, because $stable of a wide signal
+    // inside a generate loop misfires in one simulator.
     logic                         held_q;
     logic            [DATA_W-1:0] data_q;
     logic                         last_q;

@@ -47,7 +47,7 @@ package lsh_output_pkg;
   // Internal records
   // ===========================================================================
 
-  // staged job handed from a staging buffer to the writer
+  // Staged job
   typedef struct packed {
     lsh_jid_t               jid;
     logic [ADDR_W-1:0]      dest_addr;
@@ -55,7 +55,7 @@ package lsh_output_pkg;
     logic [STAGE_BUF_W-1:0] buffer;
   } lsh_out_job_t;
 
-  // one burst, kept from address issue to the last data beat
+  // Burst data bookkeeping
   typedef struct packed {
     logic                    record;
     logic                    job_last;
@@ -67,7 +67,7 @@ package lsh_output_pkg;
     logic [AXI_LEN_W-1:0]    len;
   } lsh_out_burst_t;
 
-  // one burst, kept from address issue to its response
+  // Burst response bookkeeping
   typedef struct packed {
     logic     record;
     logic     job_last;
@@ -75,7 +75,7 @@ package lsh_output_pkg;
     lsh_jid_t jid;
   } lsh_out_track_t;
 
-  // completion record handed to the writer
+  // Completion record
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     lsh_compl_t        data;
@@ -83,7 +83,7 @@ package lsh_output_pkg;
     logic [SLOT_W-1:0] slot;
   } lsh_out_record_t;
 
-  // record held from intake or retry until its response
+  // Record awaiting response
   typedef struct packed {
     logic                   job_end;
     logic [SLOT_W-1:0]      slot;

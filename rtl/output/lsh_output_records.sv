@@ -20,7 +20,7 @@ module lsh_output_records
     input  logic                            intake_output_ring_phase,
     input  logic                            intake_output_ring_space,
     output logic                            output_intake_ring_advance,
-    // slots with data still staged or in flight
+    // Slots with data pending
     input  logic            [NUM_SLOTS-1:0] output_record_slot_busy,
     // writer
     output logic                            record_writer_valid,
@@ -125,7 +125,8 @@ module lsh_output_records
   // Record issue
   // ===========================================================================
 
-  // the checkpoint, not the state, takes the answer, so an upset cannot lose it
+  // The checkpoint takes the answer rather than the state, so an upset cannot
+  // lose it.
   assign record_done = issued_q && writer_record_done_valid;
 
   // A job end waits while its slot still has data staged or in flight.

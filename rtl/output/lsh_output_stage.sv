@@ -16,7 +16,7 @@ module lsh_output_stage
     input  logic            [      DATA_W-1:0] engine_output_unload_data,
     input  logic                               engine_output_unload_last,
     input  lsh_unload_hdr_t                    engine_output_unload_hdr,
-    // first beat of a job taken
+    // Job first beat taken
     output logic                               stage_output_start_valid,
     output logic            [      SLOT_W-1:0] stage_output_start_slot,
     // oldest checked job
@@ -139,7 +139,7 @@ module lsh_output_stage
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // the computed value is kept for debug and the checker only
+  // Kept for debug and the checker
   logic [CRC_W-1:0] check_crc;
   /* verilator lint_on UNUSEDSIGNAL */
 
