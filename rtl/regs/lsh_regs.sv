@@ -10,7 +10,7 @@ module lsh_regs
 
     // AXI4-Lite slave
     /* verilator lint_off UNUSEDSIGNAL */
-    // byte lanes come from WSTRB and protection is not checked
+    // Byte lanes come from WSTRB, and protection is not checked.
     input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
     input  logic [              2:0] s_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,7 +24,7 @@ module lsh_regs
     output logic                     s_axil_bvalid,
     input  logic                     s_axil_bready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // reads are of whole words and protection is not checked
+    // Reads are of whole words, and protection is not checked.
     input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
     input  logic [              2:0] s_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -99,7 +99,7 @@ module lsh_regs
   localparam int CSR_W = 5;
   localparam int IRQ_W = 4;
 
-  // control and status words, at byte offset 4 x index
+  // Control and status words
   localparam logic [CSR_W-1:0] CSR_ID = 5'd0;
   localparam logic [CSR_W-1:0] CSR_VERSION = 5'd1;
   localparam logic [CSR_W-1:0] CSR_CTRL = 5'd2;
@@ -291,7 +291,7 @@ module lsh_regs
     end
   end
 
-  // old value of a read-write register, for WSTRB merging
+  // Old value for WSTRB merging
   always_comb begin
     wr_old = '0;
     if (wr_region == REGION_QCFG) begin

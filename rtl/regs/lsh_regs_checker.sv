@@ -22,7 +22,7 @@ module lsh_regs_checker
     input logic                          s_axil_rready,
     input logic                          regs_all_tbl_wr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the table and the bank are checked here
+    // Only the table and the bank are checked here.
     input lsh_tbl_wr_t                   regs_all_tbl_wr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          regs_all_active_bank,
@@ -40,10 +40,10 @@ module lsh_regs_checker
   // ===========================================================================
 
   /* verilator lint_off SYNCASYNCNET */
-  // the reset checks sample the reset as data
+  // Reset sampled as data
   logic in_reset_q;
 
-  // flops hold their reset values once reset has been seen at an edge
+  // Flops hold their reset values once reset has been seen at an edge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_reset_q <= 1'b1;

@@ -78,7 +78,7 @@ module lsh_regs_window
   logic           [AXIL_DATA_W-1:0] tbl_data;
   logic                             range_error;
 
-  // only the column fields are range checked
+  // Only the column fields are range checked.
   /* verilator lint_off UNUSEDSIGNAL */
   lsh_code_pair_t                   code_pair;
   /* verilator lint_on UNUSEDSIGNAL */
