@@ -7,7 +7,7 @@ module lsh_retry
   import lsh_retry_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // overrides the package size for reduced builds
+    // Reduced-build size override
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES
     /* verilator lint_on VARHIDDEN */
 ) (
@@ -47,7 +47,7 @@ module lsh_retry
     output lsh_expect_t     retry_assembler_expect,
     input  logic            assembler_retry_pkt_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the assembler logs the packet kind, a return is counted by its epoch
+    // Only the epoch of a packet report is used here.
     input  lsh_pkt_report_t assembler_retry_pkt,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            assembler_retry_done_valid,
@@ -76,7 +76,7 @@ module lsh_retry
 
   localparam int NUM_BANKS = 2;
 
-  // job-table words read when a stage starts and when a job becomes ready
+  // Job-table read words
   typedef struct packed {
     logic [ADDR_W-1:0]  dest_addr;
     logic [3:0]         codeword;
@@ -119,7 +119,7 @@ module lsh_retry
     end
   end
 
-  // stage counts of both banks, 1 after reset
+  // The stage counts of both banks reset to 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -350,7 +350,7 @@ module lsh_retry
   assign clear_pick_fire = clear_pick_valid && !issue_expect_valid;
   assign end_pick_fire = end_pick_valid && (!retry_output_end_valid || retry_output_end_ready);
 
-  // the ready path has the job table port first
+  // The ready path takes the job-table port first.
   assign job_ren = ready_pick_fire || issue_desc_ren;
   assign job_raddr = ready_pick_fire ? ready_pick_slot : issue_desc_raddr;
 
@@ -360,7 +360,7 @@ module lsh_retry
 
   logic            result_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the cycle count is the scheduler's
+  // The cycle count is used by the scheduler only.
   lsh_dec_result_t result;
   /* verilator lint_on UNUSEDSIGNAL */
   logic            result_taken_valid;
@@ -377,7 +377,7 @@ module lsh_retry
     end
   end
 
-  // a converged decode that its slot takes for the verdict
+  // Converged decode for the verdict
   assign result_taken_valid = result_valid && result.converged && !result.aborted
       && !result.fault && !result.parity_error && slot_q[result.jid.slot].engine_held
       && slot_q[result.jid.slot].epoch == result.jid.epoch;
@@ -501,7 +501,7 @@ module lsh_retry
   // Messages out
   // ===========================================================================
 
-  // ready job, with its destination from the job table
+  // Ready job
   logic         ready_send_q;
   lsh_job_ctx_t ready_ctx_q;
 
@@ -530,7 +530,7 @@ module lsh_retry
 
   assign retry_sched_ready_valid = ready_send_q;
 
-  // stop pulse, seen by the scheduler and every engine
+  // Stop pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_engine_stop_valid <= 1'b0;
@@ -548,7 +548,7 @@ module lsh_retry
     end
   end
 
-  // expectation: stage starts, or a clear with an empty strobe mask
+  // Stage expectation or clear
   always_comb begin
     retry_assembler_expect_valid = issue_expect_valid || clear_pick_fire;
     if (issue_expect_valid) begin
@@ -560,7 +560,7 @@ module lsh_retry
     end
   end
 
-  // job end toward the record writer
+  // Job end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_output_end_valid <= 1'b0;
@@ -636,7 +636,7 @@ module lsh_retry
   lsh_event_e                 event_code;
   logic       [   SLOT_W-1:0] event_slot;
 
-  // a dead issue state is logged with its last slot also when it holds none
+  // A dead issue state is logged with its last slot, even when it holds none.
   assign event_raise[0] = fault_event | (NUM_SLOTS'(issue_fault_valid) << issue_fault_slot);
   assign event_raise[1] = expire;
   assign event_raise[2] = lost;

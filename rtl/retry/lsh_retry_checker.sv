@@ -10,7 +10,7 @@ module lsh_retry_checker
     input logic                              rst_n,
     input logic                              sched_retry_admit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the slot is all the checker needs
+    // The slot is all the checker needs.
     input lsh_admit_t                        sched_retry_admit,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                              retry_sched_release_valid,
@@ -106,7 +106,7 @@ module lsh_retry_checker
     output_retry_end_done_valid |-> end_sent_q[output_retry_end_done_slot]);
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    // the release pulse trails the phase change by one cycle
+    // The release pulse trails the phase change by one cycle.
     a_idle_not_live :
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_q[s].phase == PH_IDLE && !(retry_sched_release_valid && retry_sched_release_slot == s)
@@ -116,7 +116,7 @@ module lsh_retry_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_q[s].phase == PH_IDLE |-> slot_q[s].outstanding == '0);
 
-    // a job that another unit holds never starts a stage or ends
+    // Held jobs never end
     a_held_not_ended :
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_q[s].ended |-> !slot_q[s].engine_held && !slot_q[s].output_held);
@@ -125,7 +125,7 @@ module lsh_retry_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       !(slot_q[s].engine_held && slot_q[s].output_held));
 
-    // an upset phase is left out, its recovery is checked on the records
+    // An upset phase is left out, because its recovery is checked on the records.
     a_ended_phase :
     assert property (@(posedge clk) disable iff (!rst_n) slot_q[s].ended && $onehot(
         slot_q[s].phase
@@ -137,7 +137,7 @@ module lsh_retry_checker
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the tag and strobe are checked here
+  // Only the tag and strobe are checked here.
   lsh_rcmd_t command;
   /* verilator lint_on UNUSEDSIGNAL */
   assign command = lsh_rcmd_t'(m_axis_rcmd_tdata);
@@ -148,7 +148,7 @@ module lsh_retry_checker
       m_axis_rcmd_tdata
   ));
 
-  // the expectation of a stage goes out before its commands
+  // Expectation before commands
   a_rcmd_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_rcmd_tvalid |-> slot_q[command.tag.slot].epoch == command.tag.epoch
@@ -270,7 +270,7 @@ module lsh_retry_checker
     end
   end
 
-  // the output takes each job end once, before the slot is released
+  // Job end taken once
   a_end_taken_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     end_handshake |-> end_sent_q[retry_output_end.jid.slot]
@@ -280,7 +280,7 @@ module lsh_retry_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     release_pick_valid |-> end_taken_q[release_pick_slot]);
 
-  // no stage and no decode starts for a stopped job
+  // Stopped jobs start nothing
   a_no_stage_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_pick_valid |-> !slot_q[issue_pick_slot].stop_pending);
@@ -289,7 +289,7 @@ module lsh_retry_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ready_pick_fire |-> !slot_q[ready_pick_slot].stop_pending);
 
-  // one counted decode per stage of the table, across control faults
+  // One counted decode per stage
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_slot
     logic [STAGE_CNT_W-1:0] stage_limit;
 

@@ -14,7 +14,7 @@ module lsh_retry_hcache
     // Admission
     input logic       sched_retry_admit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the slot and the block address are kept here
+    // Only the slot and the block address are kept here.
     input lsh_admit_t sched_retry_admit,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -185,7 +185,7 @@ module lsh_retry_hcache
     end
   end
 
-  // new offset, one step toward the fuller bin and limited to 8 bits
+  // Step toward the fuller bin
   always_comb begin
     if (slot_raise_q[update_slot_q]) begin
       update_move = MOVE_W'(slot_step_q[update_slot_q]);
@@ -255,7 +255,7 @@ module lsh_retry_hcache
       .grant_index(lookup_grant_slot)
   );
 
-  // updates have the RAM port first
+  // Updates take the RAM port first.
   assign lookup_fire = lookup_grant_valid && !update_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,7 +13,7 @@ module lsh_retry_issue
     input logic        regs_all_tbl_wr_valid,
     input lsh_tbl_wr_t regs_all_tbl_wr,
 
-    // Slots ready to start a stage, and their state
+    // Stage-start candidates
     input logic [NUM_SLOTS-1:0]                    slot_start_request,
     input logic [NUM_SLOTS-1:0]                    slot_bank,
     input logic [NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type,
@@ -21,7 +21,7 @@ module lsh_retry_issue
     input logic [NUM_SLOTS-1:0][      EPOCH_W-1:0] slot_epoch,
     input logic [NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset,
 
-    // Job table read port, shared with the ready path
+    // Shared job table port
     input  logic                   desc_port_busy,
     output logic                   desc_ren,
     output logic      [SLOT_W-1:0] desc_raddr,
@@ -136,7 +136,7 @@ module lsh_retry_issue
 
   assign pick_fire = (issue_state_q == ISSUE_IDLE) && pick_grant_valid && !desc_port_busy;
 
-  // stage entry and the reads it asks for
+  // Stage entry and reads
   assign stage_entry = lsh_stage_t'(table_rdata);
   assign stage_last_strobe = STROBE_W'({stage_entry.strobe_code, 1'b0});
 
@@ -221,7 +221,7 @@ module lsh_retry_issue
     end
   end
 
-  // job table and retry table reads
+  // Job and retry table reads
   assign desc_ren = pick_fire;
   assign desc_raddr = pick_grant_slot;
   assign table_ren = issue_state_q == ISSUE_TABLE;
@@ -263,7 +263,7 @@ module lsh_retry_issue
   logic signed [SUM_W-1:0] command_sum;
   lsh_rcmd_t               command;
 
-  // strobes step out as -1, +1, -2, +2, -3, +3 times the step
+  // Strobes step out as -1, +1, -2, +2, -3 and +3 times the step.
   always_comb begin
     unique case (issue_strobe_q)
       3'd1: strobe_delta = -SUM_W'(issue_step_q);

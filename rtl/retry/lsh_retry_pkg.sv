@@ -10,7 +10,7 @@ package lsh_retry_pkg;
   localparam int READS_W = $clog2(MASK_W + 1);
   localparam int WATCHDOG_W = 32;
 
-  // an ended job whose read is still out after this long loses its slot
+  // An ended job whose read is still out after this long loses its slot.
   localparam int LOST_CYCLES = 1 << 20;
 
   // ===========================================================================

@@ -47,14 +47,14 @@ module lsh_retry_slot
     // Sense, decode and verdict
     input logic                         assembler_retry_pkt_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the assembler logs the packet kind, a return is counted by its epoch
+    // Only the epoch of a packet report is used here.
     input lsh_pkt_report_t              assembler_retry_pkt,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         assembler_retry_done_valid,
     input lsh_sense_done_t              assembler_retry_done,
     input logic                         result_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the histogram and cycle count feed threshold tracking and the scheduler
+    // The histogram and cycle count are used elsewhere.
     input lsh_dec_result_t              result,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         output_retry_verdict_valid,
@@ -101,7 +101,7 @@ module lsh_retry_slot
     return next;
   endfunction
 
-  // a control fault restarts the stage once and ends the job the second time
+  // A control fault restarts the stage once and ends the job the second time.
   function automatic slot_state_t fault_job(input slot_state_t state);
     slot_state_t next;
     next = state;
@@ -120,7 +120,7 @@ module lsh_retry_slot
     return next;
   endfunction
 
-  // after a decode that did not end the job
+  // Next stage after a decode
   function automatic slot_state_t next_stage(input slot_state_t state, input lsh_status_e status);
     slot_state_t next;
     next = state;
@@ -149,7 +149,7 @@ module lsh_retry_slot
     return next;
   endfunction
 
-  // a called-back job restarts its stage, or ends under a pending stop
+  // Called-back job
   function automatic slot_state_t resume_job(input slot_state_t state);
     slot_state_t next;
     next = state;
@@ -161,10 +161,9 @@ module lsh_retry_slot
     return next;
   endfunction
 
-  // A dead phase is rebuilt from the units that hold the job. A job that the
-  // scheduler or an engine holds is called back before its stage restarts,
-  // and a job whose data write runs waits for its verdict, so no job runs
-  // twice. A second fault stops the job as a queue abort would.
+  // A dead phase is rebuilt from the units that hold the job, and a held job
+  // is called back or waits for its verdict, so no job runs twice. A second
+  // fault stops the job as a queue abort would.
   function automatic slot_state_t recover_job(input slot_state_t state);
     slot_state_t next;
     next = state;
@@ -226,7 +225,7 @@ module lsh_retry_slot
       state.clear_pending = 1'b1;
     end
 
-    // pending stop where nobody holds the job
+    // Pending stop with no holder
     if (state.stop_pending && !state.ended) begin
       if (state.phase == PH_START || state.phase == PH_SENSE
           || (state.phase == PH_QUEUED && state.ready_pending)) begin
@@ -273,7 +272,7 @@ module lsh_retry_slot
       end
     end
 
-    // history cache answer, the start stage limited to the table
+    // History cache answer
     if (hcache_lookup_valid && hcache_lookup_slot == SLOT_ID && state.lookup_pending) begin
       state.lookup_pending = 1'b0;
       if (hcache_lookup_hit) begin
@@ -308,7 +307,7 @@ module lsh_retry_slot
       state = fault_job(state);
     end
 
-    // every reported packet of the present epoch is one returned read
+    // Returned reads
     if (assembler_retry_pkt_valid && assembler_retry_pkt.jid.slot == SLOT_ID
         && assembler_retry_pkt.jid.epoch == state.epoch && state.outstanding != '0) begin
       state.outstanding = state.outstanding - 1'b1;
@@ -327,7 +326,7 @@ module lsh_retry_slot
       end
     end
 
-    // decode result, which gives the job back
+    // Decode result
     if (result_valid && result.jid.slot == SLOT_ID && result.jid.epoch == state.epoch
         && (state.phase == PH_QUEUED || state.phase == PH_RECOVER)) begin
       state.engine_held = 1'b0;
@@ -375,7 +374,7 @@ module lsh_retry_slot
       endcase
     end
 
-    // stopped ready entry dropped by the scheduler
+    // Stopped entry dropped
     if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
         && state.phase == PH_RECOVER) begin
       state.engine_held = 1'b0;
@@ -413,7 +412,7 @@ module lsh_retry_slot
     if (output_retry_end_done_valid && output_retry_end_done_slot == SLOT_ID && state.ended) begin
       state.record_done = 1'b1;
     end
-    // lost read: the slot is kept until reset
+    // A slot with a lost read is kept until reset.
     if (lost) begin
       state.lost_armed  = 1'b0;
       state.quarantined = 1'b1;
