@@ -6,17 +6,13 @@ module lsh_sched
   import lsh_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // overrides the package size for reduced builds
+    // Reduced-build size override
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES,
     /* verilator lint_on VARHIDDEN */
-    // A capped decode is charged cap x ITER_CYCLES + FILL_CYCLES. An iteration
-    // reads at most 320 pairs, and at worst each of the 16 layers first waits
-    // for all 20 writes of the layer before it plus up to 16 cycles from
-    // release to landed write, so 2 x 320 + 16 x 16 = 896 (the interlock
-    // stress table runs at 621.4 and the code table at 284.4). The 128 covers
-    // the last layer's writes, the drain, the 40-pair Q FIFO flush and the
-    // report. Time spent waiting on the result port is not covered and only
-    // shrinks the refund to zero.
+    // An iteration takes at most 2 x 320 + 16 x 16 = 896 cycles, because every
+    // layer can wait for all writes of the layer before it plus 16 cycles from
+    // release to landed write. The 128 covers the last writes, the drain, the
+    // Q FIFO flush and the report, but not a wait on the result port.
     parameter int ITER_CYCLES = 896,
     parameter int FILL_CYCLES = 128
 ) (
@@ -31,7 +27,7 @@ module lsh_sched
     input  logic        [NUM_QUEUES-1:0] regs_sched_queue_enable,
     input  lsh_qcfg_t                    regs_sched_qcfg        [NUM_QUEUES],
     /* verilator lint_off UNUSEDSIGNAL */
-    // weights, quantum and engine pulses feed the deficit arbiter only
+    // Weights, quantum and engine pulses feed the deficit arbiter only.
     input  logic        [          15:0] regs_sched_quantum,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NUM_QUEUES-1:0] regs_sched_abort_set,
@@ -124,7 +120,7 @@ module lsh_sched
     end
   end
 
-  // free set, occupancy and the queue of each slot
+  // Slot state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_free_q  <= '1;
@@ -152,7 +148,7 @@ module lsh_sched
     end
   end
 
-  // per-queue holdings and unused reservations
+  // Queue holdings and reservations
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -230,7 +226,7 @@ module lsh_sched
   end
 
   // ===========================================================================
-  // Admission: peek, then commit pop, slot and message in one cycle
+  // Admission peek and commit
   // ===========================================================================
 
   logic [ADMIT_STATE_W-1:0] admit_state_q;
@@ -287,7 +283,7 @@ module lsh_sched
   assign sched_intake_peek_queue = (admit_state_q == ADMIT_IDLE) ? peek_grant_queue : peek_queue_q;
   assign peek_fire = sched_intake_peek_valid && intake_sched_peek_ready;
 
-  // the head is taken only if its queue still qualifies
+  // Commit check
   assign admit_drain = queue_drain_ok[peek_queue_q];
   assign admit_commit = (admit_state_q == ADMIT_WAIT) && intake_sched_head_valid
       && (queue_admit_ok[peek_queue_q] || admit_drain);
@@ -334,7 +330,7 @@ module lsh_sched
     end
   end
 
-  // admission message and pop leave together
+  // Admission message and pop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_retry_admit_valid <= 1'b0;
@@ -359,7 +355,7 @@ module lsh_sched
 
   logic [NUM_QUEUES-1:0] abort_finished;
 
-  // a queue is done when its descriptors are drained and its slots are free
+  // Abort completion
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       abort_finished[q] = queue_aborting_q[q] && !intake_sched_nonempty[q]
@@ -404,7 +400,7 @@ module lsh_sched
   logic [NUM_QUEUES-1:0] last_entry;
   logic [NUM_QUEUES-1:0] restore_here;
 
-  // revoked job back at the head
+  // Revoked job restore
   logic                  revoke_wait;
   logic                  revoke_restore_valid;
   logic [   QUEUE_W-1:0] revoke_restore_queue;
@@ -437,7 +433,7 @@ module lsh_sched
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        // head, where a restore never meets a pop
+        // A restore never meets a pop at the head.
         if (restore_here[q]) begin
           list_head_q[q] <= revoke_restore_slot;
         end else if (push_here[q] && (!list_valid_q[q] || (pop_here[q] && last_entry[q]))) begin
@@ -570,10 +566,10 @@ module lsh_sched
     end
   end
 
-  // pops wait for the cycle of a revoke answer, which may restore a head
+  // Pops wait out the cycle of a revoke answer, which may restore a head.
   assign drop_any = |drop_request && !revoke_wait;
 
-  // an engine is free when its idle bank is and nothing is on the way to it
+  // Free engines
   always_comb begin
     engine_pick = '0;
     for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
@@ -656,7 +652,7 @@ module lsh_sched
       .force_queue                  (force_queue)
   );
 
-  // one pop per cycle, a drop first
+  // Ready-list pop
   assign pick_enable = !drop_any && engine_any && !revoke_wait;
   assign dispatch_fire = pick_enable && dispatch_grant_valid;
   assign pop_is_drop = drop_any;

@@ -136,7 +136,7 @@ module lsh_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       revoke_hit_valid[e] |-> revoke_restore_valid);
 
-    // only a job that would follow a decode of its own queue is revoked
+    // Own-queue revokes only
     a_revoke_back_to_back :
     assert property (@(posedge clk) disable iff (!rst_n)
       revoke_pulse[e] |-> engine_active_queue[e] == engine_loaded_queue[e]);
@@ -153,7 +153,7 @@ module lsh_sched_checker
   a_restore_from_hit :
   assert property (@(posedge clk) disable iff (!rst_n) revoke_restore_valid |-> revoke_hit != '0);
 
-  // a revoked job is never lost: it is back at the head of its ready list
+  // Revoked job restored
   a_restore_off_list :
   assert property (@(posedge clk) disable iff (!rst_n)
     revoke_restore_valid |-> !on_list_q[revoke_restore_slot]
@@ -180,7 +180,7 @@ module lsh_sched_checker
       queue_held_q[q] != '0 && queue_held_q[q] == regs_sched_qcfg[q].cap);
   end
 
-  // admission message fields stay within range
+  // Admission field ranges
   a_admit_slot_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_retry_admit_valid |-> int'(sched_retry_admit.slot) < NUM_SLOTS);
@@ -211,14 +211,14 @@ module lsh_sched_checker
     end
   end
 
-  // no slot is given to a second job before its release
+  // No slot given twice
   a_commit_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) admit_commit |-> !ghost_held_q[admit_slot]);
 
   a_free_set_unheld :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_q == ~ghost_held_q);
 
-  // one admission per commit, naming the committed slot
+  // One admission per commit
   a_admit_per_commit :
   assert property (@(posedge clk) disable iff (!rst_n) sched_retry_admit_valid == ghost_commit_q);
 

@@ -6,7 +6,7 @@ module lsh_sched_revoke
   import lsh_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // overrides the package size for reduced builds
+    // Reduced-build size override
     parameter  int NUM_ENGINES  = lsh_pkg::NUM_ENGINES,
     /* verilator lint_on VARHIDDEN */
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
@@ -171,7 +171,7 @@ module lsh_sched_revoke
   end
 
   // ===========================================================================
-  // Answer: put a removed job back at the head of its list
+  // Revoke answer
   // ===========================================================================
 
   logic [NUM_ENGINES-1:0] wait_q;

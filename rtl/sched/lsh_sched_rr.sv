@@ -20,7 +20,7 @@ module lsh_sched_rr #(
   logic [W-1:0] index_above;
   logic [W-1:0] index_any;
 
-  // requests after the last grant go first
+  // Requests after the last grant go first.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       above_last[i] = i > int'(last_q);

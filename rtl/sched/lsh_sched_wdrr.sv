@@ -6,7 +6,7 @@ module lsh_sched_wdrr
   import lsh_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // overrides the package size for reduced builds
+    // Reduced-build size override
     parameter  int NUM_ENGINES  = lsh_pkg::NUM_ENGINES,
     /* verilator lint_on VARHIDDEN */
     parameter  int ITER_CYCLES  = 896,
@@ -21,12 +21,12 @@ module lsh_sched_wdrr
     input lsh_tbl_wr_t        regs_all_tbl_wr,
     input logic               regs_all_active_bank,
     /* verilator lint_off UNUSEDSIGNAL */
-    // caps and reservations belong to admission
+    // Caps and reservations belong to admission.
     input lsh_qcfg_t          regs_sched_qcfg      [NUM_QUEUES],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [15:0] regs_sched_quantum,
 
-    // Queues with a job to dispatch, and queues holding any ready entry
+    // Queue backlog
     input logic [NUM_QUEUES-1:0] queue_backlog,
     input logic [NUM_QUEUES-1:0] queue_listed,
 
@@ -39,11 +39,11 @@ module lsh_sched_wdrr
     output logic [     QUEUE_W-1:0] grant_queue,
     output logic [  NUM_QUEUES-1:0] eligible,
 
-    // Charge when the job's context is read, refund when its decode ends
+    // Charge and refund
     input logic                            fetch_valid,
     input logic         [ENGINE_IDX_W-1:0] fetch_engine,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the charge needs only the queue, bank and profile
+    // The charge needs only the queue, bank and profile.
     input lsh_job_ctx_t                    fetch_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                            engine_sched_start_valid[NUM_ENGINES],
@@ -109,7 +109,7 @@ module lsh_sched_wdrr
     return CHARGE_W'(iterations) * CHARGE_W'(ITER_CYCLES) + CHARGE_W'(FILL_CYCLES);
   endfunction
 
-  // longest profile of the active bank
+  // Longest active profile
   logic [ITER_W-1:0] cap_max;
 
   always_comb begin
@@ -187,7 +187,7 @@ module lsh_sched_wdrr
   end
 
   // ===========================================================================
-  // Jobs held by each engine: the loaded job and the decoding one
+  // Jobs held by each engine
   // ===========================================================================
 
   logic                active_valid_q [NUM_ENGINES];
@@ -229,7 +229,7 @@ module lsh_sched_wdrr
     assign refund_end = (engine_sched_end_cycles[e] < end_charge)
         ? end_charge - engine_sched_end_cycles[e] : '0;
 
-    // unused part at the end, the whole charge on a revoke
+    // Refund amount
     assign refund_valid[e] = end_active || end_loaded || revoke_hit_valid[e];
     assign refund_queue[e] = end_active ? active_queue_q[e] : loaded_queue_q[e];
     assign refund[e] = revoke_hit_valid[e] ? loaded_charge_q[e] : refund_end;
@@ -282,7 +282,7 @@ module lsh_sched_wdrr
   logic        [ CREDIT_W-1:0] credit_q  [NUM_QUEUES];
   logic                        replenish;
 
-  // weight times quantum, one cycle behind the registers
+  // Credit per queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -301,7 +301,7 @@ module lsh_sched_wdrr
     end
   end
 
-  // every backlogged queue gains its credit when none of them may go
+  // Top-up when none may go
   assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending);
 
   logic signed [DEFICIT_W-1:0] deficit_next[NUM_QUEUES];
@@ -333,7 +333,7 @@ module lsh_sched_wdrr
         end
       end
 
-      // an empty queue keeps only a debt
+      // An empty queue keeps only a debt.
       if (!queue_listed[q] && !charge_pending[q] && deficit_next[q] > 0) begin
         deficit_next[q] = '0;
       end

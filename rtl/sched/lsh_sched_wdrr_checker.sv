@@ -41,7 +41,7 @@ module lsh_sched_wdrr_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       longint'(deficit_q[q]) >= -CappedDecodeMax);
 
-    // refunds may add back every charge in flight on top of a full top-up
+    // Refunds may add back every charge in flight on top of a full top-up.
     a_deficit_ceiling :
     assert property (@(posedge clk) disable iff (!rst_n)
       longint'(deficit_q[q]) <= (2 * NUM_ENGINES + 1) * CappedDecodeMax);
@@ -70,7 +70,7 @@ module lsh_sched_wdrr_checker
   logic   [NUM_ENGINES-1:0] end_loaded;
   longint                   held_charge[NUM_QUEUES];
 
-  // the engine end as the arbiter splits it
+  // Engine end split
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       end_active[e] = engine_sched_end_valid[e] && active_valid_q[e]
@@ -79,7 +79,7 @@ module lsh_sched_wdrr_checker
     end
   end
 
-  // charges still on the engines, each refunded at most once
+  // Charges still on engines
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       held_charge[q] = 0;
@@ -105,7 +105,7 @@ module lsh_sched_wdrr_checker
     charge_valid_q |-> !deficit_q[charge_queue_q][DEFICIT_W-1]
         && longint'(charge_q) <= CappedDecodeMax);
 
-  // rules of the scheduler and the engines that the deficit proof assumes
+  // Deficit proof assumptions
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_formal_engine
     a_load_into_free_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
