@@ -517,7 +517,7 @@ module lsh_top
           .engine_regs_event            (engine_regs_event[engine])
       );
     end else begin : g_absent
-      // An engine left out of the build never takes a job
+      // An engine left out of the build never takes a job.
       assign engine_sched_dispatch_ready[engine]   = 1'b0;
       assign engine_sched_revoke_ack_valid[engine] = 1'b0;
       assign engine_sched_revoke_ack_hit[engine]   = 1'b0;

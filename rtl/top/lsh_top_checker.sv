@@ -69,7 +69,7 @@ module lsh_top_checker
   // Reset state seen from the ports
   // ===========================================================================
 
-  // The block leaves reset on the second rising edge after rst_n rises
+  // The block leaves reset on the second rising edge after rst_n rises.
   logic [1:0] reset_count;
   logic       out_of_reset;
   logic       first_cycle;
@@ -211,7 +211,7 @@ module lsh_top_checker
         && (m_axi_awcache == 4'b0011) && (m_axi_awprot == 3'b000)
         && (int'(m_axi_awlen) < MAX_BURST));
 
-  // A burst never crosses a 4 KiB boundary
+  // No 4 KiB crossing
   a_axi_aw_boundary :
   assert property (@(posedge clk) disable iff (!out_of_reset)
     m_axi_awvalid
