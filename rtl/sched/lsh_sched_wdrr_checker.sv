@@ -8,25 +8,25 @@ module lsh_sched_wdrr_checker
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES,
     parameter int ITER_CYCLES = 896,
     parameter int FILL_CYCLES = 128,
-    parameter int DEFICIT_W   = 26,
+    parameter int DEFICIT_W = 26,
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic signed [DEFICIT_W-1:0] deficit_q               [ NUM_QUEUES],
-    input logic                        active_valid_q          [NUM_ENGINES],
-    input logic                        loaded_valid_q          [NUM_ENGINES],
-    input logic                        revoke_hit_valid        [NUM_ENGINES],
-    input logic                        engine_sched_end_valid  [NUM_ENGINES],
-    input logic                        engine_sched_start_valid[NUM_ENGINES],
-    input logic        [    CYCLE_W-1:0] engine_sched_end_cycles [NUM_ENGINES],
-    input logic        [    QUEUE_W-1:0] active_queue_q          [NUM_ENGINES],
-    input logic        [    CYCLE_W-1:0] active_charge_q         [NUM_ENGINES],
-    input logic        [    QUEUE_W-1:0] loaded_queue_q          [NUM_ENGINES],
-    input logic        [    CYCLE_W-1:0] loaded_charge_q         [NUM_ENGINES],
-    input logic                          charge_valid_q,
-    input logic        [    QUEUE_W-1:0] charge_queue_q,
-    input logic        [    CYCLE_W-1:0] charge_q,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic signed [   DEFICIT_W-1:0] deficit_q               [ NUM_QUEUES],
+    input logic                           active_valid_q          [NUM_ENGINES],
+    input logic                           loaded_valid_q          [NUM_ENGINES],
+    input logic                           revoke_hit_valid        [NUM_ENGINES],
+    input logic                           engine_sched_end_valid  [NUM_ENGINES],
+    input logic                           engine_sched_start_valid[NUM_ENGINES],
+    input logic        [     CYCLE_W-1:0] engine_sched_end_cycles [NUM_ENGINES],
+    input logic        [     QUEUE_W-1:0] active_queue_q          [NUM_ENGINES],
+    input logic        [     CYCLE_W-1:0] active_charge_q         [NUM_ENGINES],
+    input logic        [     QUEUE_W-1:0] loaded_queue_q          [NUM_ENGINES],
+    input logic        [     CYCLE_W-1:0] loaded_charge_q         [NUM_ENGINES],
+    input logic                           charge_valid_q,
+    input logic        [     QUEUE_W-1:0] charge_queue_q,
+    input logic        [     CYCLE_W-1:0] charge_q,
     input logic        [ENGINE_IDX_W-1:0] fetch_engine_q
 );
 
@@ -41,7 +41,7 @@ module lsh_sched_wdrr_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       longint'(deficit_q[q]) >= -CappedDecodeMax);
 
-    // refunds may add back every charge in flight on top of a full top-up
+    // Refunds may add back every charge in flight on top of a full top-up.
     a_deficit_ceiling :
     assert property (@(posedge clk) disable iff (!rst_n)
       longint'(deficit_q[q]) <= (2 * NUM_ENGINES + 1) * CappedDecodeMax);
@@ -66,11 +66,11 @@ module lsh_sched_wdrr_checker
   // Formal proof properties
   // ===========================================================================
 
-  logic [NUM_ENGINES-1:0] end_active;
-  logic [NUM_ENGINES-1:0] end_loaded;
-  longint                 held_charge[NUM_QUEUES];
+  logic   [NUM_ENGINES-1:0] end_active;
+  logic   [NUM_ENGINES-1:0] end_loaded;
+  longint                   held_charge[NUM_QUEUES];
 
-  // the engine end as the arbiter splits it
+  // Engine end split
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       end_active[e] = engine_sched_end_valid[e] && active_valid_q[e]
@@ -79,7 +79,7 @@ module lsh_sched_wdrr_checker
     end
   end
 
-  // charges still on the engines, each refunded at most once
+  // Charges still on engines
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       held_charge[q] = 0;
@@ -105,7 +105,7 @@ module lsh_sched_wdrr_checker
     charge_valid_q |-> !deficit_q[charge_queue_q][DEFICIT_W-1]
         && longint'(charge_q) <= CappedDecodeMax);
 
-  // rules of the scheduler and the engines that the deficit proof assumes
+  // Deficit proof assumptions
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_formal_engine
     a_load_into_free_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
