@@ -64,6 +64,12 @@ export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.55
 
+# At 30% the die of lsh_llrmap (128 lanes) has 2,752 pin places on its edge
+# for 2,783 ports, so that unit gets a larger die.
+ifeq ($(DESIGN_NICKNAME),engine_llrmap)
+  export CORE_UTILIZATION = 20
+endif
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
