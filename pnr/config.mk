@@ -64,10 +64,19 @@ export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.55
 
-# At 30% the die of lsh_llrmap (128 lanes) has 2,752 pin places on its edge
-# for 2,783 ports, so that unit gets a larger die.
+# Units with about as many ports as a 30% die has pin places on its edge
+# get a larger die. Pin places at 30% and ports:
+#   engine_llrmap    2,752 places (placement refused)  2,783 ports
+#   engine_records   5,768 places (placement refused) 10,763 ports
+#   engine_update   ~9,000 places (estimate)           7,165 ports
 ifeq ($(DESIGN_NICKNAME),engine_llrmap)
   export CORE_UTILIZATION = 20
+endif
+ifeq ($(DESIGN_NICKNAME),engine_records)
+  export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NICKNAME),engine_update)
+  export CORE_UTILIZATION = 25
 endif
 
 # -----------------------------------------------------------------------------
