@@ -148,10 +148,11 @@ synth:
 # lsh_dec_unload whole, lsh_llrmap with LANES cut from 256 to 128 (3,807
 # ports at 256 lanes pass the pin room of its die), and lsh_dec_datapath
 # with LANES cut to 16. The record RAM and the Q FIFO of the datapath also
-# run on their own, so that the record RAM is laid out at full size and the
-# Q FIFO at half: lsh_dec_records whole, and lsh_dec_update with LANES cut
-# to 128 (75,000 cells at 256 lanes). PNR_<unit> gives the top module, then
-# its parameters.
+# run on their own: lsh_dec_records whole, so that the record RAM is laid
+# out at full size, and lsh_dec_update with LANES cut to 64. At 128 lanes
+# (38,428 cells) its inputs missed hold at WC by 377 ps behind a clock tree
+# of 470 ps, past what hold repair could add. PNR_<unit> gives the top
+# module, then its parameters.
 PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath \
              engine_records engine_update
@@ -169,7 +170,7 @@ PNR_engine_llrmap   := lsh_llrmap LANES=128
 PNR_engine_unload   := lsh_dec_unload
 PNR_engine_datapath := lsh_dec_datapath LANES=16
 PNR_engine_records  := lsh_dec_records
-PNR_engine_update   := lsh_dec_update LANES=128
+PNR_engine_update   := lsh_dec_update LANES=64
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
 PNR_TOP   = $(firstword $(PNR_$(1)))

@@ -64,19 +64,15 @@ export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.55
 
-# Units with about as many ports as a 30% die has pin places on its edge
-# get a larger die. Pin places at 30% and ports:
-#   engine_llrmap    2,752 places (placement refused)  2,783 ports
-#   engine_records   5,768 places (placement refused) 10,763 ports
-#   engine_update   ~9,000 places (estimate)           7,165 ports
+# Units with more ports than a 30% die has pin places on its edge get a
+# larger die. Pin places at 30% and ports:
+#   engine_llrmap    2,752 places   2,783 ports
+#   engine_records   5,768 places  10,763 ports
 ifeq ($(DESIGN_NICKNAME),engine_llrmap)
   export CORE_UTILIZATION = 20
 endif
 ifeq ($(DESIGN_NICKNAME),engine_records)
   export CORE_UTILIZATION = 6
-endif
-ifeq ($(DESIGN_NICKNAME),engine_update)
-  export CORE_UTILIZATION = 25
 endif
 
 # -----------------------------------------------------------------------------
