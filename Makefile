@@ -150,8 +150,8 @@ synth:
 # with LANES cut to 16. The record RAM and the Q FIFO of the datapath also
 # run on their own: lsh_dec_records whole, so that the record RAM is laid
 # out at full size, and lsh_dec_update with LANES cut to 64. At 128 lanes
-# (38,428 cells) its inputs missed hold at WC by 377 ps behind a clock tree
-# of 470 ps, past what hold repair could add. PNR_<unit> gives the top
+# (38,428 cells) its inputs missed hold at WC by 390 ps behind a clock tree
+# of up to 490 ps, past what hold repair could add. PNR_<unit> gives the top
 # module, then its parameters.
 PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath \
