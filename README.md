@@ -90,6 +90,9 @@ workload, which is a 3-bit soft-read mix.
 | Test-plan cover points hit | all | 76 of 81 (see dv/known_issues.txt) | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
+| Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
+| Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
+| Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
 | Control upsets under two-engine traffic, 100 upsets | only the job in hand changed | 4 of 4 tests pass | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output |
 | Synthesis, whole block, slow corner | 2.353 ns met | met, 3 ps spare, 939,767 cells, 162,002 flops | `make synth` |
 | Macros, whole block, each array at half its tile depth or more | none set | 624 macros, 327,429 um² of footprint | `make synth` |
@@ -97,6 +100,8 @@ workload, which is a 3-bit soft-read mix.
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
 | Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 6 of 8 unit runs pass, 3 units not run (see doc/physical.rst) | `make pnr` |
 | Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist) | `make gate` |
+| Lint, Verilator -Wall and slang on the shipped top | no warning unwaived | pass | `make lint` |
+| Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 
 The macros of each unit, as `make synth` reports them, are listed below.
