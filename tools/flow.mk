@@ -42,10 +42,14 @@ SLOW_LIBS  = $(foreach g,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.
                SEQ_RVT_SS_nldm_220123.lib,$(ASAP7_LIB_DIR)/asap7sc7p5t_$(g))
 MACRO_LIBS = $(foreach m,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(m).lib)
 
-# $(1) file list, $(2) top, $(3) output folder, $(4) top parameters as
-# NAME=VALUE, $(5) more options
+# Top parameters as NAME=VALUE, and a bare NAME as a define, such as a size
+# branch of the package
+TOP_ARGS = $(foreach p,$(1),$(if $(findstring =,$(p)),-G $(p),-D $(p)))
+
+# $(1) file list, $(2) top, $(3) output folder, $(4) top parameters and
+# defines, $(5) more options
 SYNTH_RUN = $(GATESYN) --top $(2) $(foreach l,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(l)) \
-            $(foreach m,$(MACRO_NAMES),--blackbox $(m)) $(foreach p,$(4),-G $(p)) \
+            $(foreach m,$(MACRO_NAMES),--blackbox $(m)) $(call TOP_ARGS,$(4)) \
             --sdc syn/lsh_top.sdc --threads $(FLOW_THREADS) --same-polarity \
             --stat $(3)/stat.txt $(5) -o $(3)/$(2).v $(MACRO_MODELS) -f $(1) \
             > $(3)/synth.log 2>&1 || { tail -n 40 $(3)/synth.log; exit 1; }
@@ -82,15 +86,25 @@ PNR_RUN = mkdir -p $(PNR_RESULTS) && cp $(4) $(PNR_RESULTS)/1_2_yosys.v \
 # their pins. The checker refuses inputs in its working folder, so they lie
 # one folder below it, and only exit 0 passes. Where the reference holds an
 # x (a read past the end of an array), the netlist may take any value there.
-# $(1) file list, $(2) top, $(3) top parameters, $(4) routed netlist,
-# $(5) synthesis stages folder, $(6) working folder
+# The stages instantiate the macros without declaring them, and eqcheck
+# leaves out every stage that it cannot read ("ladder left out"), which left
+# the proof of lsh_output unguided and open after 19 minutes. Each stage copy
+# therefore gets the box declarations of the reference appended.
+# $(1) file list, $(2) top, $(3) top parameters and defines, $(4) routed
+# netlist, $(5) synthesis stages folder, $(6) working folder
 EQUIV_BUDGET_S ?= 3600
 EQUIV_RUN = rm -rf $(6) && mkdir -p $(6)/in \
             && cp $(4) $(6)/in/routed.v && cp -r $(5) $(6)/in/stages \
             && $(GATESYN) ref --top $(2) $(foreach l,$(SLOW_LIBS),--lib $(l)) \
-               $(foreach m,$(MACRO_NAMES),--blackbox $(m)) $(foreach p,$(3),-G $(p)) \
+               $(foreach m,$(MACRO_NAMES),--blackbox $(m)) $(call TOP_ARGS,$(3)) \
                -o $(6)/in/ref.v --findings $(6)/in/findings.txt $(MACRO_MODELS) -f $(1) \
                > $(6)/ref.log 2>&1 \
+            && if [ -s $(6)/in/ref.v.boxes ]; then \
+                 for stage in $(6)/in/stages/*.v; do \
+                   [ ! -f $$stage ] || cat $(6)/in/ref.v.boxes >> $$stage; done; \
+                 for stage in $(6)/in/stages/*.v.gz; do \
+                   [ ! -f $$stage ] || gzip -c $(6)/in/ref.v.boxes >> $$stage; done; \
+               fi \
             && { echo "input_paths:"; \
                  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
                  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
