@@ -143,18 +143,21 @@ synth:
 # Place and route, unit by unit (outside CI)
 # =============================================================================
 
-# Each unit runs whole at full size, but for the engine (about 370,000
-# cells), which runs as its parts: lsh_dec_ctrl, lsh_dec_tables and
-# lsh_dec_unload whole, lsh_llrmap with LANES cut from 256 to 128 (3,807
-# ports at 256 lanes pass the pin room of its die), and lsh_dec_datapath
-# with LANES cut to 16. PNR_<unit> gives the top module, then its
-# parameters.
+# Each unit runs whole at full size, but for three. lsh_sched (53,737
+# cells) runs with 16 queues and lsh_retry (73,683 cells) with 8 slots,
+# the size branches LSH_16_QUEUES and LSH_8_SLOTS of lsh_pkg, which bring
+# each under 40,000 cells. The engine (about 370,000 cells) runs as its
+# parts: lsh_dec_ctrl, lsh_dec_tables and lsh_dec_unload whole, lsh_llrmap
+# with LANES cut from 256 to 128 (3,807 ports at 256 lanes pass the pin
+# room of its die), and lsh_dec_datapath with LANES cut to 16. PNR_<unit>
+# gives the top module, then its parameters as NAME=VALUE and the define
+# of a package size branch by its bare name.
 PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath
 
 PNR_intake          := lsh_intake
-PNR_sched           := lsh_sched
-PNR_retry           := lsh_retry
+PNR_sched           := lsh_sched LSH_16_QUEUES
+PNR_retry           := lsh_retry LSH_8_SLOTS
 PNR_assembler       := lsh_assembler
 PNR_cwbuf           := lsh_cwbuf
 PNR_output          := lsh_output

@@ -13,6 +13,16 @@ package lsh_pkg;
   localparam int NUM_QUEUES = 4;
   localparam int QUEUE_DEPTH = 4;
   localparam int NUM_SLOTS = 4;
+`elsif LSH_16_QUEUES
+  // reduced queues for the scheduler layout
+  localparam int NUM_QUEUES = 16;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int NUM_SLOTS = 32;
+`elsif LSH_8_SLOTS
+  // reduced slots for the retry layout
+  localparam int NUM_QUEUES = 32;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int NUM_SLOTS = 8;
 `else
   localparam int NUM_QUEUES = 32;
   localparam int QUEUE_DEPTH = 16;
