@@ -5,7 +5,9 @@
 module lsh_retry_formal
   import lsh_pkg::*;
   import lsh_retry_pkg::*;
-(
+#(
+    parameter int ENGINES = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,9 +32,9 @@ module lsh_retry_formal
     input logic                  assembler_retry_done_valid,
     input lsh_sense_done_t       assembler_retry_done,
 
-    // Engine
-    input logic            engine_result_valid_in,
-    input lsh_dec_result_t engine_result_in,
+    // Engines
+    input logic            [ENGINES-1:0] engine_result_valid_in,
+    input lsh_dec_result_t [ENGINES-1:0] engine_result_in,
 
     // Output
     input logic                      output_retry_verdict_valid,
@@ -41,12 +43,19 @@ module lsh_retry_formal
     input logic                      output_retry_end_done_valid,
     input logic         [SLOT_W-1:0] output_retry_end_done_slot,
 
-    // upset of one slot's phase register
-    input logic [NUM_SLOTS-1:0] upset_phase
+    // upset of one slot's phase register or of the issue state
+    input logic [NUM_SLOTS-1:0] upset_phase,
+    input logic                 upset_issue
 );
 
-  localparam int ENGINES = 1;
   localparam int DECODE_W = STAGE_CNT_W + 1;
+  localparam int COUNT_W = STAGE_CNT_W + 2;
+
+  // issue states, as coded in lsh_retry_issue
+  localparam logic [3:0] ISSUE_IDLE = 4'b0001;
+  localparam logic [3:0] ISSUE_TABLE = 4'b0010;
+  localparam logic [3:0] ISSUE_EXPECT = 4'b0100;
+  localparam logic [3:0] ISSUE_EMIT = 4'b1000;
 
   // ===========================================================================
   // Unit
@@ -73,8 +82,10 @@ module lsh_retry_formal
   logic                             retry_output_end_valid;
   lsh_job_end_t                     retry_output_end;
 
-  assign engine_retry_result_valid[0] = engine_result_valid_in;
-  assign engine_retry_result[0]       = engine_result_in;
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    assign engine_retry_result_valid[e] = engine_result_valid_in[e];
+    assign engine_retry_result[e]       = engine_result_in[e];
+  end
 
   lsh_retry #(
       .NUM_ENGINES(ENGINES)
@@ -128,7 +139,8 @@ module lsh_retry_formal
   // ===========================================================================
 
   // Sense data is free, because the slot takes only that of its present
-  // epoch and phase. Results, drops and verdicts follow the jobs given out.
+  // epoch and phase. Results, drops and verdicts follow the jobs given out,
+  // with free flags and timing.
   logic first_q = 1'b1;
   logic end_fire;
 
@@ -189,6 +201,7 @@ module lsh_retry_formal
   logic [NUM_SLOTS-1:0] end_taken_q;
   logic [NUM_SLOTS-1:0] record_done_q;
   logic [NUM_SLOTS-1:0] upset_q;
+  logic                 upset_issue_q;
 
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
@@ -197,15 +210,34 @@ module lsh_retry_formal
   // Jobs out with the scheduler and engines, from the ready message to the
   // result or drop, and with the output, from a converged result to its
   // verdict, with the epoch each was given.
-  logic [NUM_SLOTS-1:0] engine_has_q;
-  logic [NUM_SLOTS-1:0] stop_sent_q;
-  logic [NUM_SLOTS-1:0] output_has_q;
-  logic [  EPOCH_W-1:0] engine_epoch_q [NUM_SLOTS];
-  logic [  EPOCH_W-1:0] output_epoch_q [NUM_SLOTS];
-  logic                 result_decoded;
+  logic            [NUM_SLOTS-1:0] engine_has_q;
+  logic            [NUM_SLOTS-1:0] stop_sent_q;
+  logic            [NUM_SLOTS-1:0] output_has_q;
+  logic            [  EPOCH_W-1:0] engine_epoch_q      [NUM_SLOTS];
+  logic            [  EPOCH_W-1:0] output_epoch_q      [NUM_SLOTS];
+  logic            [  ENGINES-1:0] result_taken;
+  logic            [  ENGINES-1:0] result_decoded;
+  logic            [  ENGINES-1:0] result_waiting_q;
+  lsh_dec_result_t [  ENGINES-1:0] result_waiting_data_q;
 
-  assign result_decoded = engine_result_in.converged && !engine_result_in.aborted
-      && !engine_result_in.fault && !engine_result_in.parity_error;
+  for (genvar e = 0; e < ENGINES; e++) begin : g_result
+    assign result_taken[e] = engine_result_valid_in[e] && retry_engine_result_ready[e];
+    assign result_decoded[e] = engine_result_in[e].converged && !engine_result_in[e].aborted
+        && !engine_result_in[e].fault && !engine_result_in[e].parity_error;
+  end
+
+  // an engine holds a result that was not taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_waiting_q      <= '0;
+      result_waiting_data_q <= '0;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        result_waiting_q[e]      <= engine_result_valid_in[e] && !retry_engine_result_ready[e];
+        result_waiting_data_q[e] <= engine_result_in[e];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,11 +261,13 @@ module lsh_retry_formal
         if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_W'(s)) begin
           engine_has_q[s] <= 1'b0;
         end
-        if (engine_result_valid_in && engine_result_in.jid.slot == SLOT_W'(s)) begin
-          engine_has_q[s] <= 1'b0;
-          if (result_decoded) begin
-            output_has_q[s]   <= 1'b1;
-            output_epoch_q[s] <= engine_result_in.jid.epoch;
+        for (int e = 0; e < ENGINES; e++) begin
+          if (result_taken[e] && engine_result_in[e].jid.slot == SLOT_W'(s)) begin
+            engine_has_q[s] <= 1'b0;
+            if (result_decoded[e]) begin
+              output_has_q[s]   <= 1'b1;
+              output_epoch_q[s] <= engine_result_in[e].jid.epoch;
+            end
           end
         end
         if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s)) begin
@@ -250,8 +284,10 @@ module lsh_retry_formal
       end_taken_q   <= '0;
       record_done_q <= '0;
       upset_q       <= '0;
+      upset_issue_q <= 1'b0;
     end else begin
-      upset_q <= upset_phase;
+      upset_q       <= upset_phase;
+      upset_issue_q <= upset_issue;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         // admission and release
         if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
@@ -300,31 +336,60 @@ module lsh_retry_formal
               && !record_done_q[output_retry_end_done_slot]);
     end
 
-    // An engine returns one result for each job it was given, and the
-    // scheduler drops only a job it holds after a stop for it. The output
-    // gives one verdict for each converged decode.
-    if (engine_result_valid_in) begin
-      assume (engine_has_q[engine_result_in.jid.slot]
-              && engine_result_in.jid.epoch == engine_epoch_q[engine_result_in.jid.slot]);
+    // An engine returns one result for each job it was given and holds it
+    // until it is taken. The scheduler drops only a job it holds after a
+    // stop for it. The output gives one verdict for each converged decode.
+    for (int e = 0; e < ENGINES; e++) begin
+      if (engine_result_valid_in[e]) begin
+        assume (engine_has_q[engine_result_in[e].jid.slot]
+                && engine_result_in[e].jid.epoch == engine_epoch_q[engine_result_in[e].jid.slot]);
+      end
+      if (result_waiting_q[e]) begin
+        assume (engine_result_valid_in[e] && engine_result_in[e] == result_waiting_data_q[e]);
+      end
+      for (int f = e + 1; f < ENGINES; f++) begin
+        if (engine_result_valid_in[e] && engine_result_valid_in[f]) begin
+          assume (engine_result_in[e].jid.slot != engine_result_in[f].jid.slot);
+        end
+      end
+      if (sched_retry_drop_valid && engine_result_valid_in[e]) begin
+        assume (engine_result_in[e].jid.slot != sched_retry_drop_slot);
+      end
     end
     if (sched_retry_drop_valid) begin
       assume (engine_has_q[sched_retry_drop_slot] && stop_sent_q[sched_retry_drop_slot]);
-      assume (!(engine_result_valid_in && engine_result_in.jid.slot == sched_retry_drop_slot));
+    end
+
+    // a read returns only after its command went out
+    if (assembler_retry_pkt_valid && assembler_retry_pkt.jid.slot == u_retry.u_issue.issue_slot_q
+        && assembler_retry_pkt.jid.epoch == u_retry.u_issue.issue_epoch_q) begin
+      assume (u_retry.u_issue.issue_state_q != ISSUE_EXPECT);
+      assume (u_retry.slot_q[assembler_retry_pkt.jid.slot].outstanding
+              > READS_W'($countones(u_retry.u_issue.issue_unsent_q)));
+    end
+    if (assembler_retry_done_valid
+        && assembler_retry_done.jid.slot == u_retry.u_issue.issue_slot_q
+        && assembler_retry_done.jid.epoch == u_retry.u_issue.issue_epoch_q) begin
+      assume (u_retry.u_issue.issue_state_q != ISSUE_EXPECT
+              && u_retry.u_issue.issue_unsent_q == '0);
     end
     if (output_retry_verdict_valid) begin
       assume (output_has_q[output_retry_verdict.jid.slot]
               && output_retry_verdict.jid.epoch == output_epoch_q[output_retry_verdict.jid.slot]);
     end
 
-    // an upset leaves an illegal phase in one slot
+    // an upset leaves an illegal phase in one slot or in the issue state
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (upset_q[s]) begin
         assume ($countones(u_retry.slot_q[s].phase) != 1);
       end
     end
-    assume ($countones(upset_phase) <= 1);
+    if (upset_issue_q) begin
+      assume ($countones(u_retry.u_issue.issue_state_q) != 1);
+    end
+    assume ($countones({upset_phase, upset_issue}) <= 1);
     if (!rst_n) begin
-      assume (upset_phase == '0);
+      assume (upset_phase == '0 && !upset_issue);
     end
   end
 
@@ -337,6 +402,54 @@ module lsh_retry_formal
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       stage_limit[s] = (u_retry.slot_q[s].length == '0) ? STAGE_CNT_W'(1) : u_retry.slot_q[s].length;
+    end
+  end
+
+  // Hand-outs to the engines and stage starts of the job in each slot
+  logic [COUNT_W-1:0] handout_count_q[NUM_SLOTS];
+  logic [COUNT_W-1:0] start_count_q  [NUM_SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        handout_count_q[s] <= '0;
+        start_count_q[s]   <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
+          handout_count_q[s] <= '0;
+          start_count_q[s]   <= '0;
+        end else begin
+          if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
+            handout_count_q[s] <= handout_count_q[s] + 1'b1;
+          end
+          if (u_retry.issue_pick_valid && u_retry.issue_pick_slot == SLOT_W'(s)) begin
+            start_count_q[s] <= start_count_q[s] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Each repeat is paid for by the parity or fault mark it set, and a job
+  // that ends early owes one hand-out or stage that was never counted. The
+  // recovery phase has set the fault mark before its hand-out comes back.
+  logic [  COUNT_W-1:0] repeat_budget[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] stage_open;
+  logic [NUM_SLOTS-1:0] recovering;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      repeat_budget[s] = COUNT_W'(u_retry.slot_q[s].decodes)
+          + COUNT_W'(u_retry.slot_q[s].parity_seen) + COUNT_W'(u_retry.slot_q[s].fault_seen)
+          + COUNT_W'(u_retry.slot_q[s].ended
+                     && DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s]));
+      recovering[s] = u_retry.slot_q[s].phase == PH_RECOVER;
+      stage_open[s] = !u_retry.slot_q[s].ended && !u_retry.slot_q[s].output_held
+          && u_retry.slot_q[s].phase != PH_START && u_retry.slot_q[s].phase != PH_VERDICT
+          && u_retry.slot_q[s].phase != PH_ENDED && u_retry.slot_q[s].phase != PH_IDLE
+          && !recovering[s];
     end
   end
 
@@ -374,10 +487,22 @@ module lsh_retry_formal
         if (owned_q[s]) begin
           assert (DECODE_W'(u_retry.slot_q[s].decodes) <= DECODE_W'(stage_limit[s]));
         end
+
+        // at most two repeats on top, one for a parity error and one for a
+        // control or engine fault
+        if (owned_q[s]) begin
+          assert (handout_count_q[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2));
+          assert (start_count_q[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2));
+        end
       end
 
       // ghost state against the slot state, for the induction
       for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (u_retry.slot_q[s].owned) begin
+          assert (handout_count_q[s] + COUNT_W'(recovering[s])
+                  <= repeat_budget[s] + COUNT_W'(u_retry.slot_q[s].engine_held));
+          assert (start_count_q[s] <= repeat_budget[s] + COUNT_W'(stage_open[s]));
+        end
         assert (engine_has_q[s] == u_retry.slot_q[s].engine_held);
         assert (output_has_q[s] == u_retry.slot_q[s].output_held);
         assert (stop_sent_q[s] == u_retry.slot_q[s].stop_sent || !engine_has_q[s]);
@@ -447,12 +572,76 @@ module lsh_retry_formal
         assert (!record_done_q[retry_output_end.jid.slot]);
       end
 
+      // the issue sequence against the slot it serves
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (!u_retry.slot_q[s].owned) begin
+          assert (u_retry.slot_q[s].outstanding == '0);
+        end
+        if (u_retry.slot_q[s].phase == PH_ISSUE) begin
+          assert (u_retry.u_issue.issue_slot_q == SLOT_W'(s)
+                  && (u_retry.u_issue.issue_state_q == ISSUE_TABLE
+                      || u_retry.u_issue.issue_state_q == ISSUE_EXPECT
+                      || $countones(u_retry.u_issue.issue_state_q) != 1));
+        end
+      end
+      if (u_retry.u_issue.issue_state_q == ISSUE_TABLE) begin
+        assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].owned
+                && !u_retry.slot_q[u_retry.u_issue.issue_slot_q].ended);
+      end
+      if (u_retry.u_issue.issue_state_q == ISSUE_EXPECT) begin
+        assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].owned
+                && !u_retry.slot_q[u_retry.u_issue.issue_slot_q].record_done);
+      end
+      if (u_retry.u_issue.issue_state_q == ISSUE_EMIT) begin
+        assert (u_retry.u_issue.issue_strobe_q <= u_retry.u_issue.issue_last_strobe_q);
+        for (int k = 0; k < MASK_W; k++) begin
+          assert (u_retry.u_issue.issue_unsent_q[k]
+                  == (k >= int'(u_retry.u_issue.issue_strobe_q)
+                      && k <= int'(u_retry.u_issue.issue_last_strobe_q)));
+        end
+      end
+      if (u_retry.u_issue.issue_state_q == ISSUE_IDLE
+          || u_retry.u_issue.issue_state_q == ISSUE_TABLE
+          || u_retry.u_issue.issue_state_q == ISSUE_EXPECT) begin
+        assert (u_retry.u_issue.issue_unsent_q == '0);
+      end
+      if (u_retry.u_issue.issue_state_q == ISSUE_TABLE
+          || u_retry.u_issue.issue_state_q == ISSUE_EXPECT) begin
+        assert (u_retry.u_issue.issue_epoch_q
+                == u_retry.slot_q[u_retry.u_issue.issue_slot_q].epoch + 1'b1);
+      end
+      if (u_retry.u_issue.issue_unsent_q != '0) begin
+        assert (u_retry.u_issue.issue_epoch_q
+                == u_retry.slot_q[u_retry.u_issue.issue_slot_q].epoch);
+        assert (!u_retry.slot_q[u_retry.u_issue.issue_slot_q].engine_held
+                && !u_retry.slot_q[u_retry.u_issue.issue_slot_q].output_held);
+        assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase == PH_SENSE
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase == PH_START
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase == PH_ENDED
+                || $countones(u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase) != 1);
+        assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].owned
+                && u_retry.slot_q[u_retry.u_issue.issue_slot_q].outstanding
+                   >= READS_W'($countones(u_retry.u_issue.issue_unsent_q)));
+      end
+
       // no stage and no decode starts for a stopped job
       if (u_retry.issue_pick_valid) begin
         assert (!u_retry.slot_q[u_retry.issue_pick_slot].stop_pending);
       end
       if (u_retry.ready_pick_fire) begin
         assert (!u_retry.slot_q[u_retry.ready_pick_slot].stop_pending);
+      end
+
+      // stages start and jobs are handed out only for live jobs
+      if (u_retry.issue_pick_valid) begin
+        assert (u_retry.slot_q[u_retry.issue_pick_slot].owned
+                && !u_retry.slot_q[u_retry.issue_pick_slot].ended
+                && u_retry.slot_q[u_retry.issue_pick_slot].phase == PH_START);
+      end
+      if (u_retry.ready_pick_fire) begin
+        assert (u_retry.slot_q[u_retry.ready_pick_slot].owned
+                && !u_retry.slot_q[u_retry.ready_pick_slot].ended
+                && !u_retry.slot_q[u_retry.ready_pick_slot].engine_held);
       end
     end
   end

@@ -289,6 +289,16 @@ module lsh_retry_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ready_pick_fire |-> !slot_q[ready_pick_slot].stop_pending);
 
+  // stages start and jobs are handed out only for live jobs
+  a_start_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_pick_valid |-> slot_q[issue_pick_slot].owned && !slot_q[issue_pick_slot].ended
+        && slot_q[issue_pick_slot].phase == PH_START);
+
+  a_ready_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ready_pick_fire |-> slot_q[ready_pick_slot].owned && !slot_q[ready_pick_slot].ended);
+
   // one counted decode per stage of the table, across control faults
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_slot
     logic [STAGE_CNT_W-1:0] stage_limit;
@@ -298,6 +308,71 @@ module lsh_retry_checker
     a_decodes_within_table :
     assert property (@(posedge clk) disable iff (!rst_n)
       live_q[s] |-> DECODE_COUNT_W'(slot_q[s].decodes) <= DECODE_COUNT_W'(stage_limit));
+  end
+
+  // ===========================================================================
+  // Formal proof properties: repeats after parity errors and faults
+  // ===========================================================================
+
+  localparam int REPEAT_COUNT_W = STAGE_CNT_W + 2;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_repeat
+    logic [   STAGE_CNT_W-1:0] stage_limit;
+    logic [REPEAT_COUNT_W-1:0] handout_count_q;
+    logic [REPEAT_COUNT_W-1:0] start_count_q;
+    logic [REPEAT_COUNT_W-1:0] repeat_budget;
+    logic                      recovering;
+    logic                      stage_open;
+
+    assign stage_limit = (slot_q[s].length == '0) ? STAGE_CNT_W'(1) : slot_q[s].length;
+
+    // hand-outs to the engines and stage starts of the job in the slot
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        handout_count_q <= '0;
+        start_count_q   <= '0;
+      end else if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
+        handout_count_q <= '0;
+        start_count_q   <= '0;
+      end else begin
+        if (ready_pick_fire && ready_pick_slot == SLOT_W'(s)) begin
+          handout_count_q <= handout_count_q + 1'b1;
+        end
+        if (issue_pick_valid && issue_pick_slot == SLOT_W'(s)) begin
+          start_count_q <= start_count_q + 1'b1;
+        end
+      end
+    end
+
+    // Each repeat is paid for by the parity or fault mark it set, and a job
+    // that ends early owes one hand-out or stage that was never counted.
+    assign repeat_budget = REPEAT_COUNT_W'(slot_q[s].decodes)
+        + REPEAT_COUNT_W'(slot_q[s].parity_seen) + REPEAT_COUNT_W'(slot_q[s].fault_seen)
+        + REPEAT_COUNT_W'(slot_q[s].ended
+                          && DECODE_COUNT_W'(slot_q[s].decodes) < DECODE_COUNT_W'(stage_limit));
+    assign recovering = slot_q[s].phase == PH_RECOVER;
+    assign stage_open = !slot_q[s].ended && !slot_q[s].output_held
+        && slot_q[s].phase != PH_START && slot_q[s].phase != PH_VERDICT
+        && slot_q[s].phase != PH_ENDED && slot_q[s].phase != PH_IDLE && !recovering;
+
+    // L counted decodes, one repeat after a parity error and one after a
+    // control or engine fault
+    a_handouts_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] |-> handout_count_q <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2));
+
+    a_starts_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] |-> start_count_q <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2));
+
+    a_handouts_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned |-> handout_count_q + REPEAT_COUNT_W'(recovering)
+        <= repeat_budget + REPEAT_COUNT_W'(slot_q[s].engine_held));
+
+    a_starts_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned |-> start_count_q <= repeat_budget + REPEAT_COUNT_W'(stage_open));
   end
 
 endmodule
