@@ -212,10 +212,11 @@ Upsets are modelled with the abstract pass of Yosys. A free enable input of
 the harness loads an arbitrary value into one chosen register at a clock
 edge. The FIFO harness has one enable for each pointer copy and one for the
 count, at most one of them active in a cycle and none in reset. The retry
-harness has one enable for the phase register of each slot, at most one in a
-cycle, and assumes that the value loaded is not one-hot, since recovery is
-specified for illegal states only. The proof script names the phase bits of
-each slot in the flattened slot register. The harness finds the phase field
+harness has one enable for the phase register of each slot and one for the
+state of the stage issue, at most one in a cycle, and assumes that the value
+loaded is not one-hot, since recovery is specified for illegal states only.
+The proof script names the phase bits of each slot in the flattened slot
+register. The harness finds the phase field
 in slot_state_t and stops the build when those bits no longer match, so a
 change of the slot record cannot move an upset onto another field.
 
@@ -250,15 +251,20 @@ Deficits       A context is read in the cycle after its grant and names the
 Retry          The scheduler admits only a released slot, and the output
                writes one record for each job end it took. A decode result
                names a job given to the scheduler and not yet returned, with
-               the epoch it was given, and may come in any later cycle with
-               any flags. The scheduler drops only such a job after a stop
-               for it, never with its result. The output gives one verdict
-               for each converged result, with its epoch. Sense reports,
-               aborts and history-cache answers are free, because the slot
-               takes only those of its present epoch and phase. The watchdog
-               deadline may be reached in any cycle, and the job-table and
-               retry-table read data are free. The history cache is replaced
-               by a module with the same ports and free answers.
+               the epoch it was given, and may come on either of two result
+               ports in any later cycle with any flags. A result that is not
+               taken stays on its port, and the two ports never name the same
+               slot. The scheduler drops only a job it holds after a stop for
+               it, never while a port offers its result. The output gives one
+               verdict for each converged result, with its epoch. A read of
+               the stage being issued returns only after its command has gone
+               out, and that stage is reported done only after all its
+               commands have gone out. Other sense reports, aborts and
+               history-cache answers are free, because the slot takes only
+               those of its present epoch and phase. The watchdog deadline
+               may be reached in any cycle, and the job-table and retry-table
+               read data are free. The history cache is replaced by a module
+               with the same ports and free answers.
 ============== =================================================================
 
 3.3 Results
@@ -270,72 +276,105 @@ below.
 === ================================================ =============== ================ ============== ============ ======= ========
 No. Property                                         Unit            Size             Engine         Depth        Result  Time
 === ================================================ =============== ================ ============== ============ ======= ========
-1   count equals pushes less pops, and pop_valid     lsh_fifo_dup    DEPTH 4, 3 and   smtbmc         unbounded    pass    7 s
+1   count equals pushes less pops, and pop_valid     lsh_fifo_dup    DEPTH 4, 3 and   smtbmc         unbounded    pass    5 s
     and push_ready follow it, through upsets                         8, WIDTH 4       bitwuzla       (k = 4)
 2   every entry leaves at its turn with its own      lsh_fifo_dup    as above         as above       unbounded    pass
     data, so none is lost, duplicated or reordered                                                   (k = 4)
 3   one upset of a pointer copy or the count in a    lsh_fifo_dup    as above         as above       unbounded    pass
     cycle is repaired in the next cycle, never                                                       (k = 4)
     fatal, and split copies are always flagged
-4   a commit takes a slot that no job holds, and     lsh_sched       4 slots,         smtbmc         unbounded    pass    10 s
+4   a commit takes a slot that no job holds, and     lsh_sched       4 slots,         smtbmc         unbounded    pass    7 s
     the free set is the complement of the held                       4 queues,        bitwuzla       (k = 4)
     slots                                                            2 engines
 5   one admission for each commit and each intake    lsh_sched       as above         as above       unbounded    pass
     pop, naming the committed slot                                                                   (k = 4)
 6   slots used and each queue's holding equal the    lsh_sched       as above         as above       unbounded    pass
     slots held                                                                                       (k = 4)
-7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    53 s
+7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    44 s
     decode (C = 28,800 engine cycles)                                2 engines                       from reset
 8   a deficit plus the charges of the queue still    lsh_sched_wdrr  as above         as above       12 cycles    pass
     on the engines never exceeds 5 C                                                                 from reset
 9   a queue is charged only from a deficit of zero   lsh_sched_wdrr  as above         as above       12 cycles    pass
     or more, and every charge is at most C                                                           from reset
-10  a slot is released only while held, once per     lsh_retry       4 slots, one     smtbmc yices   unbounded    pass    39 s
-    job, after its end was taken by the output and                   result port                     (k = 4)
+10  a slot is released only while held, once per     lsh_retry       4 slots, two     smtbmc yices   unbounded    pass    53 s
+    job, after its end was taken by the output and                   result ports                    (k = 4)
     its record written, with no read outstanding
 11  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
     end once                                                                                         (k = 4)
 12  a held job never returns to idle before its      lsh_retry       as above         as above       unbounded    pass
-    release, across phase upsets, aborts and                                                         (k = 4)
+    release, across control upsets, aborts and                                                       (k = 4)
     watchdog expiry
-13  a job counts at most L decodes, across phase     lsh_retry       as above         as above       unbounded    pass
+13  a job counts at most L decodes, across control   lsh_retry       as above         as above       unbounded    pass
     upsets, aborts and watchdog expiry                                                               (k = 4)
 14  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
                                                                                                      (k = 4)
+15  a job is handed to the engines at most L + 2     lsh_retry       as above         as above       unbounded    pass
+    times, across parity errors, engine faults,                                                      (k = 4)
+    aborted decodes, drops, control upsets, aborts
+    and watchdog expiry
+16  a job starts at most L + 2 stages, across the    lsh_retry       as above         as above       unbounded    pass
+    same events                                                                                      (k = 4)
+17  a stage starts, and a job is handed out, only    lsh_retry       as above         as above       unbounded    pass
+    for a held job that has not ended                                                                (k = 4)
 === ================================================ =============== ================ ============== ============ ======= ========
 
 The time is that of the whole proof file, given on its first row, and was
 measured with two proofs running in parallel on a shared machine. The whole
-run took 60 s. The deficit proof is bounded, because neither k-induction
-with yices, bitwuzla, boolector or z3 nor abc pdr decided the arithmetic
-invariant in runs of five to ten minutes. Its 12 cycles from reset cover
-only a few charges and refunds, not the long runs in which a deficit reaches
-its bounds, so the bounds rest on the same properties in the scheduler
-tests. The retry proof models a single result port, because the arbitration
-of the two engines' results in lsh_retry passes one result per cycle to the
-slots either way. The harnesses also assert strengthening invariants that
-tie their ghost state to the slot and pointer registers, which the induction
-needs.
+run took 61 s. The deficit proof is bounded, because neither k-induction
+with yices, bitwuzla, boolector, z3 or cvc5 nor abc pdr decided the
+arithmetic invariant in runs of five to ten minutes. The floor and the
+charge properties need the ceiling (property 8) in the induction, to rule
+out a wrap of the deficit register, so they stay bounded with it. With the
+charges of each queue kept in a ledger for each engine, and each property
+checked against the others of the cycle before, every property but the
+ceiling was 1-inductive within seconds in trial runs. The step of the
+ceiling is a linear inequality over sums of 28-bit values, which none of
+those solvers decided in five minutes. The same step written in 21-bit
+arithmetic is decided at once, but it needs a range lemma on the deficit
+that was not proved, so the trial harness is not part of ``make formal``.
+Its 12 cycles from reset cover only a few charges and refunds, not the long
+runs in which a deficit reaches its bounds, so the bounds rest on the same
+properties in the scheduler tests. The retry proof models two result ports, so a result held on one
+port while the other is taken is covered. Control upsets of the retry
+proof are upsets of a slot phase or of the stage-issue state. The harnesses
+also assert strengthening invariants that tie their ghost state to the slot,
+issue and pointer registers, which the induction needs. Those of the retry
+proof include, for each job, the count of its hand-outs against its counted
+decodes, its parity and fault marks and its engine hold, and the count of
+its stage starts against the same marks and its open stage.
 
 3.4 Bound on the decodes of a job
 ---------------------------------
 
 The specification bounds the decodes of a job by the stages of its retry
-table, and states no per-stage overhead in cycles. The bound proved on the
-retry sequencer is therefore in decodes, not in cycles. A job of a table of
-L stages (L taken as 1 when the table length is 0) counts at most L decodes,
-also when an upset of its phase register strikes after a counted decode. A
-job whose phase is lost while its converged decode awaits the verdict keeps
+table, and states no per-stage overhead in cycles. The bounds proved on the
+retry sequencer are therefore counts of decodes and stages, not cycles. A
+job of a table of L stages (L taken as 1 when the table length is 0) counts
+at most L decodes, also when an upset strikes after a counted decode. A job
+whose phase is lost while its converged decode awaits the verdict keeps
 waiting for that verdict, and a stage is restarted only where no decode of
-it was counted. Each decode stops at the cap of its profile. Once a job is
-stopped by an abort or its watchdog, it starts no further stage and is sent
-to no further decode. The repeat of a stage after a codeword-buffer parity
-error and the repeat of a decode after an engine fault are not counted as
-decodes, and no proof bounds their number. A bounded run of the same harness
-with the bound tightened to fewer than L decodes fails at cycle 7, so the
-harness rules leave counted decodes reachable. The time a job spends waiting
-for sense data, for a ready list or for the output is outside the bound,
-because it depends on the NAND channel and the other jobs.
+it was counted. Once a job is stopped by an abort or its watchdog, it starts
+no further stage and is sent to no further decode.
+
+The repeats that are not counted as decodes are bounded as well. A parity
+error sets the job's parity mark and repeats the stage, and a control fault
+or an engine fault sets its fault mark and restarts the stage or repeats the
+decode, as section 10 of the specification lists. A second parity error or
+a second fault ends the job, so each mark pays for one repeat. A job is
+therefore handed to the engines at most L + 2 times and starts at most
+L + 2 stages, with parity errors, engine faults, aborted decodes, drops,
+upsets of the slot phase and of the stage issue, aborts and watchdog expiry
+all free. Each hand-out runs at most one decode, which the engine stops at
+the cap of its profile, so the engine time of a job is at most L + 2 capped
+decodes. The time a job spends waiting for sense data, for a ready list or
+for the output is outside the bound, because it depends on the NAND channel
+and the other jobs.
+
+Both bounds are reached. Bounded runs of the harness with either bound
+tightened to L + 1, and with the job held to slot 0 without aborts, fail on
+a table of one stage: at cycle 17 for hand-outs, after a parity error and
+then an engine fault, and at cycle 12 for stage starts, after a parity error
+and then an upset of the stage issue.
 
 4 Control upsets
 ================
