@@ -324,15 +324,15 @@ run took 61 s. The deficit proof is bounded, because neither k-induction
 with yices, bitwuzla, boolector, z3 or cvc5 nor abc pdr decided the
 arithmetic invariant in runs of five to ten minutes. The floor and the
 charge properties need the ceiling (property 8) in the induction, to rule
-out a wrap of the deficit register, so they stay bounded with it. With the
-charges of each queue kept in a ledger for each engine, and each property
-checked against the others of the cycle before, every property but the
-ceiling was 1-inductive within seconds in trial runs. The step of the
-ceiling is a linear inequality over sums of 28-bit values, which none of
-those solvers decided in five minutes. The same step written in 21-bit
-arithmetic is decided at once, but it needs a range lemma on the deficit
-that was not proved, so the trial harness is not part of ``make formal``.
-Its 12 cycles from reset cover only a few charges and refunds, not the long
+out a wrap of the deficit register, so they stay bounded with it. A trial
+harness kept the charges of a queue in a ledger for each engine and checked
+each property against the others of the cycle before. For queue 0, with
+the deficits of the other queues left free, every property but the ceiling
+was then 1-inductive within seconds. The step of the ceiling is a linear
+inequality over sums of 28-bit values, which none of those solvers decided
+in five minutes. The same step written in 21-bit arithmetic is decided at
+once, but it needs a range lemma on the deficit that was not proved, so the
+proof stays bounded. Its 12 cycles from reset cover only a few charges and refunds, not the long
 runs in which a deficit reaches its bounds, so the bounds rest on the same
 properties in the scheduler tests. The retry proof models two result ports, so a result held on one
 port while the other is taken is covered. Control upsets of the retry
