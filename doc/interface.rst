@@ -303,7 +303,10 @@ at most one decode for each stage of its table, also after a control fault,
 because a stage is restarted after a fault only when no decode of it was
 counted. The repeat of a stage after a codeword-buffer parity error and the
 repeat of a decode after an engine fault (section 10) are not counted as
-decodes. The time a job waits for sense data, a ready list or the output is
+decodes. Each of them happens at most once for a job, because a second
+parity error or a second fault ends it, so a job of a table of L stages is
+handed to an engine at most L + 2 times, starts at most L + 2 stages and
+uses at most L + 2 capped decodes of engine time. The time a job waits for sense data, a ready list or the output is
 not bounded by the block.
 
 A stage holds a signed read offset o, a strobe count code (0, 1, 2 or 3 for

@@ -88,7 +88,7 @@ workload, which is a 3-bit soft-read mix.
 | Line coverage of the shipped RTL | 90% | 98.2% | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 96.9% | `make coverage` |
 | Test-plan cover points hit | all | 76 of 81 (see dv/known_issues.txt) | `make coverage` |
-| Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded | `make formal` |
+| Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds a job's hand-outs and stage starts at L + 2 for a table of L stages | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
