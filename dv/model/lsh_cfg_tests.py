@@ -17,8 +17,8 @@ from lsh_top_tests import DEAD, FRESH, LONG_RETAINED, RETAINED, WORN, WORN_RETAI
 # Flags and fields beyond the shared vectors
 # =============================================================================
 
-FLAG_STATUS_ONLY = 1 << 6
-FLAG_UPSET_OK = 1 << 7
+FLAG_STATUS_ONLY = 1 << 7
+FLAG_UPSET_OK = 1 << 8
 
 STATUS_DISABLED = 0x001
 STATUS_BANK = 0x002

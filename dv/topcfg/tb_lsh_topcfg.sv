@@ -33,8 +33,8 @@ module tb_lsh_topcfg;
   localparam logic [31:0] QUANTUM_PROBE = 32'h55;
 
   // flags beyond those of the shared vectors
-  localparam int FLAG_STATUS_ONLY = 6;
-  localparam int FLAG_UPSET_OK = 7;
+  localparam int FLAG_STATUS_ONLY = 7;
+  localparam int FLAG_UPSET_OK = 8;
 
   localparam int STATUS_ABORTED = 3;
   localparam int STATUS_CTRL_FAULT = 10;
