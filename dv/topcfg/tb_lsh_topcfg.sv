@@ -454,6 +454,15 @@ module tb_lsh_topcfg;
   int upsets_done;
   int refused_writes;
 
+  // sums of the records taken, per queue, against QCOUNT
+  int record_done[32];
+  int record_fail[32];
+  int record_iters[32];
+  int record_retries[32];
+
+  // events read from ERRLOG by log_check, per code and unit
+  int event_tally[16][16];
+
   // the block may hold at most ring size - 1 records that software has not taken
   always @(posedge clk) begin
     if (rst_n && ring_size_log2 > 0 &&
@@ -547,6 +556,10 @@ module tb_lsh_topcfg;
     job_seen[job] = 1'b1;
     queue_outstanding[desc_queue_of(job)]--;
     completions++;
+    record_done[desc_queue_of(job)]++;
+    if (status != 0) record_fail[desc_queue_of(job)]++;
+    record_iters[desc_queue_of(job)] += int'(record[37:32]);
+    if (record[48:44] != 0) record_retries[desc_queue_of(job)] += int'(record[48:44]) - 1;
     if (!job_flags[job][FLAG_OPTIONAL]) required_seen++;
     if (int'(record[20:16]) != desc_queue_of(job))
       fail($sformatf(
@@ -838,6 +851,7 @@ module tb_lsh_topcfg;
         $display(
             "%0d: event code %0d unit %0d slot %0d", cycle, entry[3:0], entry[19:16], entry[12:8]
         );
+      event_tally[entry[3:0]][entry[19:16]]++;
       if (!allowed[{1'b0, entry[3:0]}])
         fail($sformatf(
              "event code %0d unit %0d slot %0d not expected here",
@@ -850,6 +864,53 @@ module tb_lsh_topcfg;
     if (entry[31]) fail("event log still holds entries after 20 reads");
     if (!found)
       fail($sformatf("event code %0d of unit %0d not logged", required >> 4, required & 15));
+  endtask
+
+  // ===========================================================================
+  // Queue counters against the records
+  // ===========================================================================
+
+  // QCOUNT of every queue in mask must equal the sums of the records taken,
+  // so it is read only once every record has landed.
+  task automatic count_records(logic [31:0] mask);
+    logic [31:0] value;
+    logic [1:0] response;
+    int expected[4];
+    for (int q = 0; q < 32; q++) begin
+      if (!mask[q]) continue;
+      expected = '{record_done[q], record_fail[q], record_iters[q], record_retries[q]};
+      for (int w = 0; w < 4; w++) begin
+        axil_read(16'h0200 + 16'(16 * q + 4 * w), value, response);
+        if (response != 2'b00 || value != 32'(expected[w]))
+          fail($sformatf(
+               "queue %0d counter %0d reads %0d (%0d), its records add up to %0d",
+               q,
+               w,
+               value,
+               response,
+               expected[w]
+               ));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Quiet engines
+  // ===========================================================================
+
+  // Waits until every job in flight other than target is queued or waits for
+  // a read, so target's is the next codeword load. The other jobs must be
+  // held, or this never ends.
+  task automatic wait_quiet(int target);
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int j = 0; j < num_jobs; j++) begin
+        if (j == target || !job_sent[j] || job_seen[j] || job_codeword[j] < 0) continue;
+        if (admit_cycle[j] >= 0 && u_nand.job_outstanding[j] == 0) busy = 1'b1;
+      end
+    end while (busy);
   endtask
 
   // ===========================================================================
@@ -961,6 +1022,7 @@ module tb_lsh_topcfg;
     int count;
     int a;
     int b;
+    int events;
     logic [31:0] word;
     logic [31:0] mask;
     logic [31:0] data;
@@ -1185,6 +1247,34 @@ module tb_lsh_topcfg;
           count = $sscanf(line, "UPSET %s %h", command, word);
           upset(command, word);
         end
+        "PARITY": begin
+          if (!inject_present) $fatal(1, "PARITY needs the inject module in the file list");
+          inject_request = 1;
+          while (inject_request != 0) @(posedge clk);
+        end
+        "WAIT_QUIET": begin
+          count = $sscanf(line, "WAIT_QUIET %d", a);
+          wait_quiet(a);
+        end
+        "WAIT_RECORD": begin
+          count = $sscanf(line, "WAIT_RECORD %d", a);
+          while (!job_seen[a]) @(posedge clk);
+        end
+        "COUNT_RECORDS": begin
+          count = $sscanf(line, "COUNT_RECORDS %h", word);
+          count_records(word);
+        end
+        "EVENTS_MIN": begin
+          count = $sscanf(line, "EVENTS_MIN %d %d %d", a, b, events);
+          if (event_tally[a][b] < events)
+            fail($sformatf(
+                 "event code %0d of unit %0d read %0d times, expected %0d or more",
+                 a,
+                 b,
+                 event_tally[a][b],
+                 events
+                 ));
+        end
         "END":   break;
         default: $fatal(1, "%s line %0d: unknown command %s", path, line_number, command);
       endcase
@@ -1227,6 +1317,14 @@ module tb_lsh_topcfg;
     nand_latency_min = 50;
     nand_latency_max = 400;
     stale_request = 1'b0;
+    inject_request = 0;
+    for (int q = 0; q < 32; q++) begin
+      record_done[q] = 0;
+      record_fail[q] = 0;
+      record_iters[q] = 0;
+      record_retries[q] = 0;
+    end
+    for (int c = 0; c < 16; c++) for (int u = 0; u < 16; u++) event_tally[c][u] = 0;
     last_record_cycle = 0;
     watchdog_limit = DEFAULT_WATCHDOG;
 
