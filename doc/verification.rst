@@ -557,3 +557,69 @@ waived    024, 026                          reset values that no port can show, 
 Rows 001 to 023 were last run as a whole in one ``make mutants`` on the
 current RTL. Rows 025, 027, 030 and 031 were run alone on the same RTL, and
 the proofs of rows 021, 022, 028 and 029 were run alone.
+
+7 Mixed-feature soak
+====================
+
+7.1 Stimulus
+------------
+
+top_soak_mixed runs the features that the other top-level tests take one at
+a time together in one run. It uses the configuration testbench of
+dv/topcfg with the storage-fault module of dv/top bound as well (file list
+dv/topsoak/tb_lsh_topsoak.f). dv/model/lsh_soak_tests.py writes the vectors
+from one seed, which also seeds the testbench. The test of the list runs
+seed 51, and top_soak_mixed_sN runs seed N outside the list
+(``make sim T=top_soak_mixed_sN SIM=main SOAK_SEEDS=N``).
+
+Six queues with weights of 1 to 4, reservations of 0 to 4 and caps of 4 to
+32 carry 124 jobs of the mixed wear set over all four page types and eight
+profiles, so stages of a hard read and of 2, 4 and 6 strobes decode on both
+engines. Every channel of the block, the host's B and R included, is
+stalled on 60% of the cycles, reads return 20 to 2,500 cycles after their
+command in any order, and the ring of 16 entries is left full for 5,000
+cycles. The events below are placed in that traffic in the order listed.
+
+===================== =============================================== ===============================================
+Event                 Placement                                       Expected outcome
+===================== =============================================== ===============================================
+write errors          SLVERR and DECERR on the first data burst of    DMA_ERROR for the two jobs, RING_WRITE_ERR
+                      two jobs, SLVERR on the record of a third       logged, the record still counted
+table rewrite and     the inactive bank written whole, a QCFG weight  every job decodes with the bank that was
+COMMIT, twice         and QUANTUM midway, while the other bank runs   active at its admission
+slot phase upset      target's first-stage reads held at the upset    first stage reissued once with a new epoch,
+                      and released 1,000 cycles later                 otherwise the model's result
+pointer and           Q FIFO write pointer of engine 0, write pointer no job changed, PTR_REPAIRED and FSM_ILLEGAL
+admission upsets      of queue 5, admission state of the scheduler    logged
+watchdog              WATCHDOG of 12,000 while one held job is        TIMEOUT with no decode
+                      admitted alone
+buffer parity         every other job held at its reads until the     first stage reissued once, otherwise the
+                      engines are idle, so the next load is the       model's result
+                      target's first
+queue abort           two jobs held at their reads, three running     held and queued jobs ABORTED, running jobs
+                      free, three queued behind the cap of 6          their own result or ABORTED without data, a
+                                                                      later descriptor QUEUE_DISABLED, then
+                                                                      ABORT_DONE and the queue enabled again
+every slot            32 jobs held at their reads after the traffic   SLOTS_USED reads 32
+===================== =============================================== ===============================================
+
+Every job has a history-cache index of its own, so the order in which jobs
+end changes no walk. The jobs sent before a COMMIT are all admitted before
+it, so the bank of every job is known.
+
+7.2 Checks
+----------
+
+The run checks the points below, beside the port and ring checks of the
+testbench and the bound checkers.
+
+* Every record gives the model's status, iters, stage and decodes, every
+  read the model's offset and every OK job the model's data with a matching
+  CRC-32C in memory, apart from the allowed outcomes of the table above.
+* The counters of the five queues that are not aborted equal the model's,
+  and the counters of every queue equal the sums of its records.
+* The event log holds only the codes of the events placed, each placed event
+  is read from it, and at least two DMA_ERROR and one RING_WRITE_ERR are read.
+* SLOTS_USED, BANK_USE, ABORT_DONE and QUEUE_ABORT read 0 at the end, and
+  DISABLED sets once ENABLE is cleared.
+* The run ends within 1,000,000 cycles, or the testbench's watchdog fails it.
