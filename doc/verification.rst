@@ -575,10 +575,12 @@ seed 51, and top_soak_mixed_sN runs seed N outside the list
 Six queues with weights of 1 to 4, reservations of 0 to 4 and caps of 4 to
 32 carry 124 jobs of the mixed wear set over all four page types and eight
 profiles, so stages of a hard read and of 2, 4 and 6 strobes decode on both
-engines. Every channel of the block, the host's B and R included, is
-stalled on 60% of the cycles, reads return 20 to 2,500 cycles after their
-command in any order, and the ring of 16 entries is left full for 5,000
-cycles. The events below are placed in that traffic in the order listed.
+engines. At seed 51 every channel of the block, the host's B and R
+included, is stalled on 60% of the cycles and reads return 20 to 2,500
+cycles after their command in any order. Other seeds take a stall level of
+25%, 60% or 85% and a read latency of 5 to 400, 20 to 2,500 or 200 to 6,000
+cycles from the seed. The ring of 16 entries is left full for 5,000 cycles.
+The events below are placed in that traffic in the order listed.
 
 ===================== =============================================== ===============================================
 Event                 Placement                                       Expected outcome

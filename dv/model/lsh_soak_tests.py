@@ -55,6 +55,10 @@ EVENTS_ALLOWED = cfg.event_mask(
     m.EV_RING_WRITE_ERR,
 )
 
+# stall level and read latency, both chosen by the seed
+STALL_LEVELS = [2, 3, 1]
+LATENCIES = [(20, 2500), (5, 400), (200, 6000)]
+
 UNIT_SCHED = 2
 UNIT_ENGINE0 = 6
 
@@ -71,6 +75,7 @@ def event_key(code, unit):
 class SoakTest(cfg.CfgTest):
     def __init__(self, name, seed):
         super().__init__(name, seed)
+        self.seed = seed
         self.unlatched = []
 
     def mixed(self, count, queues, **extra):
@@ -144,8 +149,9 @@ def test_soak_mixed(test):
     """
     p = test.program
     test.setup(queues=list(QUEUES), ring_log2=4, qcfg=QUEUES)
-    p.add("BP", 2)
-    p.add("NAND", 20, 2500)
+    step = test.seed - DEFAULT_SEED
+    p.add("BP", STALL_LEVELS[step % 3])
+    p.add("NAND", *LATENCIES[(step // 3) % 3])
     p.add("LIMIT", m.QUEUE_DEPTH)
 
     # -------------------------------------------------------------------------
@@ -325,11 +331,7 @@ def test_soak_mixed(test):
     p.write(m.REG_CTRL, 0)
     test.poll(m.REG_STATUS, cfg.STATUS_DISABLED, cfg.STATUS_SLOTS | cfg.STATUS_DISABLED)
 
-    counts = {}
-    for job in test.jobs:
-        key = m.STATUS_NAMES.get(job.status, "none")
-        counts[key] = counts.get(key, 0) + 1
-    test.note = f"{len(test.jobs)} jobs"
+    test.note = f"{len(test.jobs)} jobs, stall level {STALL_LEVELS[step % 3]}, reads {LATENCIES[(step // 3) % 3]} cycles"
 
 
 # =============================================================================
