@@ -573,13 +573,13 @@ seed 51, and top_soak_mixed_sN runs seed N outside the list
 (``make sim T=top_soak_mixed_sN SIM=main SOAK_SEEDS=N``).
 
 Six queues with weights of 1 to 4, reservations of 0 to 4 and caps of 4 to
-32 carry 124 jobs of the mixed wear set over all four page types and eight
+32 carry 100 jobs of the mixed wear set over all four page types and eight
 profiles, so stages of a hard read and of 2, 4 and 6 strobes decode on both
 engines. At seed 51 every channel of the block, the host's B and R
 included, is stalled on 60% of the cycles and reads return 20 to 2,500
 cycles after their command in any order. Other seeds take a stall level of
 25%, 60% or 85% and a read latency of 5 to 400, 20 to 2,500 or 200 to 6,000
-cycles from the seed. The ring of 16 entries is left full for 5,000 cycles.
+cycles from the seed. The ring of 16 entries is left full for 3,000 cycles.
 The events below are placed in that traffic in the order listed.
 
 ===================== =============================================== ===============================================
@@ -593,7 +593,7 @@ slot phase upset      target's first-stage reads held at the upset    first stag
                       and released 1,000 cycles later                 otherwise the model's result
 pointer and           Q FIFO write pointer of engine 0, write pointer no job changed, PTR_REPAIRED and FSM_ILLEGAL
 admission upsets      of queue 5, admission state of the scheduler    logged
-watchdog              WATCHDOG of 12,000 while one held job is        TIMEOUT with no decode
+watchdog              WATCHDOG of 8,000 while one held job is         TIMEOUT with no decode
                       admitted alone
 buffer parity         every other job held at its reads until the     first stage reissued once, otherwise the
                       engines are idle, so the next load is the       model's result

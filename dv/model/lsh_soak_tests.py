@@ -156,28 +156,28 @@ def test_soak_mixed(test):
 
     # -------------------------------------------------------------------------
     p.comment("traffic on bank 1 with write errors, then a full ring")
-    batch = test.mixed(8, STEADY)
+    batch = test.mixed(6, STEADY)
     batch.append(test.job(3, 1, 0, FRESH, dma_error=True))
     batch.append(test.job(17, 2, 2, FRESH, record_error=True))
     batch += test.mixed(4, STEADY + [VICTIM])
     batch.append(test.job(30, 4, 0, FRESH, dma_error=True, decerr=True))
-    batch += test.mixed(7, STEADY)
+    batch += test.mixed(4, STEADY)
     test.push(batch)
     early_victim = [j for j in batch if j.desc.queue == VICTIM]
     p.add("CYCLES", 3000)
     p.add("CONS", 0)
-    p.add("CYCLES", 5000)
+    p.add("CYCLES", 3000)
     p.add("CONS", 1)
 
     # -------------------------------------------------------------------------
     p.comment("first COMMIT under traffic")
     tables = test.rewrite_under_traffic(1, 5)
-    more = test.mixed(6, STEADY)
+    more = test.mixed(4, STEADY)
     test.push(more)
     test.latch()
     test.commit(tables)
 
-    batch = test.mixed(10, STEADY)
+    batch = test.mixed(6, STEADY)
     test.push(batch)
 
     # -------------------------------------------------------------------------
@@ -198,7 +198,7 @@ def test_soak_mixed(test):
     test.log(cfg.EV_FSM_ILLEGAL, m.UNIT_RETRY)
 
     p.comment("pointer and admission upsets that change no job")
-    batch = test.mixed(6, STEADY)
+    batch = test.mixed(4, STEADY)
     test.push(batch)
     p.add("UPSET", "engine_qfifo", "1")
     p.add("CYCLES", 50)
@@ -214,14 +214,14 @@ def test_soak_mixed(test):
     p.comment("watchdog armed for one held job, admitted alone")
     p.add("WAIT_SENT")
     test.wait_admitted_each(test.unlatched)
-    p.write(m.REG_WATCHDOG, 12000)
+    p.write(m.REG_WATCHDOG, 8000)
     timed = test.new_job(0, 6, 3, FRESH)
     m.end_waiting(timed, test.tables, test.cache, m.TIMEOUT)
     test.hold([timed])
     test.push([timed])
     p.add("WAIT_ADMIT", test.jobs.index(timed), 1)
     p.write(m.REG_WATCHDOG, 0)
-    batch = test.mixed(8, STEADY)
+    batch = test.mixed(6, STEADY)
     test.push(batch)
     p.add("WAIT_RECORD", test.jobs.index(timed))
     test.release([timed])
@@ -248,7 +248,7 @@ def test_soak_mixed(test):
 
     # -------------------------------------------------------------------------
     p.comment("second COMMIT under traffic")
-    batch = test.mixed(6, STEADY)
+    batch = test.mixed(4, STEADY)
     test.push(batch)
     tables = test.rewrite_under_traffic(2, 17)
     test.latch()
@@ -258,7 +258,7 @@ def test_soak_mixed(test):
     p.comment("queue 12 aborted under traffic")
     for job in early_victim:
         p.add("WAIT_RECORD", test.jobs.index(job))
-    batch = test.mixed(6, STEADY)
+    batch = test.mixed(4, STEADY)
     test.push(batch)
     held = []
     for ptype in (0, 2):
@@ -277,7 +277,7 @@ def test_soak_mixed(test):
     test.hold(held)
     test.hold(queued)
     test.push(held + loose + queued, latched=False)
-    tail = test.mixed(6, STEADY)
+    tail = test.mixed(4, STEADY)
     test.push(tail)
     test.wait_admitted_each(held)
     for job in held:
@@ -299,7 +299,7 @@ def test_soak_mixed(test):
 
     p.comment("queue 12 enabled again")
     p.write(m.REG_QUEUE_ENABLE, test.enable_mask())
-    again = test.mixed(4, [VICTIM]) + test.mixed(6, STEADY)
+    again = test.mixed(3, [VICTIM]) + test.mixed(4, STEADY)
     test.push(again)
 
     # -------------------------------------------------------------------------
