@@ -900,12 +900,13 @@ module tb_lsh_topcfg;
 
   // Waits until every job in flight other than target is queued or waits for
   // a read, so target's is the next codeword load. The other jobs must be
-  // held, or this never ends.
+  // held, or this never ends. A hold does not stop a packet that has begun,
+  // so its job counts as busy until the packet ends.
   task automatic wait_quiet(int target);
     bit busy;
     do begin
       @(posedge clk);
-      busy = 1'b0;
+      busy = u_nand.current_active && !u_nand.current_stale && u_nand.current.job != target;
       for (int j = 0; j < num_jobs; j++) begin
         if (j == target || !job_sent[j] || job_seen[j] || job_codeword[j] < 0) continue;
         if (admit_cycle[j] >= 0 && u_nand.job_outstanding[j] == 0) busy = 1'b1;
