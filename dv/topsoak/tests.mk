@@ -25,6 +25,11 @@ endef
 TESTS += top_soak_mixed
 $(eval $(call SOAK_RUN,top_soak_mixed,51))
 
+# 85% stalls and reads of 200 to 6,000 cycles, the seed that caught a sense
+# packet still running past the hold before the parity load
+TESTS += top_soak_mixed_s58
+$(eval $(call SOAK_RUN,top_soak_mixed_s58,58))
+
 # =============================================================================
 # Other seeds, outside the test list: make sim T=top_soak_mixed_sN SOAK_SEEDS=N
 # =============================================================================
