@@ -625,3 +625,28 @@ testbench and the bound checkers.
 * SLOTS_USED, BANK_USE, ABORT_DONE and QUEUE_ABORT read 0 at the end, and
   DISABLED sets once ENABLE is cleared.
 * The run ends within 1,000,000 cycles, or the testbench's watchdog fails it.
+
+7.3 Results
+-----------
+
+The runs below were made with the present test and testbench on a shared
+machine whose load average was 13 to 40, so the run times are wall times
+of the simulation alone and vary with the load. Seeds 51 and 58 are in the
+test list, and seeds 59, 60 and 64 were run in the main simulator only.
+
+==== ==================== ========== ====== ======== ========
+Seed Stalls, read latency Simulator  Result Cycles   Run time
+==== ==================== ========== ====== ======== ========
+51   60%, 20 to 2,500     main       pass   181,484  118 s
+51   60%, 20 to 2,500     Verilator  pass   181,484  157 s
+58   85%, 200 to 6,000    main       pass   343,273  109 s
+58   85%, 200 to 6,000    Verilator  pass   343,273  277 s
+59   25%, 200 to 6,000    main       pass   149,998  184 s
+60   60%, 20 to 2,500     main       pass   136,642  110 s
+64   85%, 5 to 400        main       pass   354,077  171 s
+==== ==================== ========== ====== ======== ========
+
+Seed 58 first stopped at the parity event. A sense packet of another job
+had begun before that job was held and ended after the quiet point, so that
+job's load took the parity error and the target's stage was never
+reissued. The quiet wait now counts a running packet as busy.
