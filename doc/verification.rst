@@ -8,7 +8,7 @@ Lashio-LDPC Verification
 The block is verified by module-based SystemVerilog testbenches with
 bus-functional models, against one transaction-level reference model in
 dv/model. Unit tests sit beside each unit in dv, and the top-level tests in
-dv/top, dv/topcfg and dv/topfair drive every port of lsh_top.
+dv/top, dv/topcfg, dv/topfair and dv/topsoak drive every port of lsh_top.
 
 2 Coverage
 ==========
