@@ -85,9 +85,9 @@ workload, which is a 3-bit soft-read mix.
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 in both simulators | `make test LONG=1` (top_e2e_long, _2, _3) |
-| Line coverage of the shipped RTL | 90% | 98.2% | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 96.9% | `make coverage` |
-| Test-plan cover points hit | all | 76 of 81 (see dv/known_issues.txt) | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.2% (3,608 of 3,676) | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 96.9% (1,505 of 1,553) | `make coverage` |
+| Test-plan cover points hit | all | 81 of 81 | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds a job's hand-outs and stage starts at L + 2 for a table of L stages | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
@@ -130,8 +130,8 @@ both simulators and the Python model self-tests, and fails on any failure
 not listed in dv/known_issues.txt. Every Verilator run also writes its line,
 branch and cover-point data for `make coverage`. CI runs `.ci/run`, which
 installs the packages it needs and runs `make lint`, `make elab`,
-`make test`, `make formal` and `make mutants`. `make coverage` is not yet
-part of CI (see dv/known_issues.txt).
+`make test`, `make coverage` on the data of that test run, `make formal`
+and `make mutants`.
 
 | Target | Does |
 | --- | --- |
