@@ -112,55 +112,39 @@ c_upset_ptr_* (3 points)                 PTR_REPAIRED from the intake queues and
 2.5 Results
 -----------
 
-The figures below come from one run of the Verilator half of the suite
-(``make -j 4 test SIMS=verilator``, 63 Verilator tests, all passed, 1 hour
-52 minutes on a shared machine) and ``make coverage`` on its data files,
-which fails because cover points were missed.
+The figures below come from one clean run of ``make -j8 test`` (all 165
+results passed, 2 hours 4 minutes on a shared and heavily loaded machine)
+followed by ``make coverage`` on the data files of its 82 Verilator runs.
+CI runs the same two steps, and ``make coverage`` passes.
 
 =========================== ============ =================================
 Quantity                    Target       Measured
 =========================== ============ =================================
-Line coverage               90%          3,488 of 3,525 lines, 99.0%
-Branch coverage             90%          1,459 of 1,497 branches, 97.5%
-Cover points hit            every point  54 of 81, 27 missed
+Line coverage               90%          3,608 of 3,676 lines, 98.2%
+Branch coverage             90%          1,505 of 1,553 branches, 96.9%
+Cover points hit            every point  81 of 81
 =========================== ============ =================================
 
-Every shipped file has at least 95% of its lines covered. The files with
-the lowest figures are listed below with the behaviour that no test reaches.
+The files with the lowest figures are listed below with the behaviour that
+no test reaches.
 
 ================================ ============ ============= ===========================================
 File                             Lines        Branches      Not reached
 ================================ ============ ============= ===========================================
-lsh_output_records.sv            97/102       33/36         recovery of a held or issued record after an
-                                                            illegal state of the record FSM
+lsh_ram_1r1w.sv                  9/48         6/22          the kind-choice functions, which run only at
+                                                            elaboration and, unlike those of
+                                                            lsh_ram_1rw.sv, are not excluded
 lsh_sched_wdrr.sv                128/133      59/63         a profile cap of 0 or above 32 (unwritten table)
 lsh_dec_unload.sv                82/85        29/33         a second unload request while one is queued
-lsh_intake_ring.sv               32/32        19/22         IRQ_COALESCE COUNT of 0, and 255 records pending
 lsh_regs_counters.sv             29/30        13/14         one counter update arm
 lsh_dec_cnu.sv, lsh_dec_update   143/147,     41/44,        saturation of an APP value at +-APP_MAX
                                  136/139      48/50
+lsh_intake_ring.sv               32/32        19/22         IRQ_COALESCE COUNT of 0, and 255 records pending
 ================================ ============ ============= ===========================================
 
-The cover points missed are listed below. The four control-upset points
-still missed (FSM_ILLEGAL of the intake, engine 1 and the output, and
-PTR_REPAIRED of engine 1) wait for the control-upset tests of the top
-level. The others have no top-level test yet.
-
-====================================== ===================================================
-Point                                  Missing stimulus
-====================================== ===================================================
-cg_top_full_table (all 16 bins)        no top-level test loads a retry table of 16 stages
-cg_top_status.buf_parity               a second codeword-buffer parity error on one job
-c_event_buf_parity                     a codeword-buffer parity error at the top level
-c_event_ptr_fatal, c_event_read_lost   an irreconcilable pointer pair, and a read that
-                                       never returns for 2^20 cycles
-c_queue_disabled_reserved              QUEUE_ENABLE cleared while the queue holds slots
-                                       and has a reservation
-c_revoke_miss                          a revoke that finds the loaded job already started
-                                       (now in lsh_engine_cover, reached by
-                                       engine_revoke_miss)
-c_axi_bresp_decerr                     a DECERR write response (the tests use SLVERR)
-====================================== ===================================================
+The tests added after this run (top_reset_offer, top_soak_mixed,
+top_soak_mixed_s58 and the new shapes of ram_tiling and cwbuf_random) were
+not part of it, and CI measures them with the rest.
 
 The cost of the instrumentation was measured on one engine and one
 top-level test, each built once with and once without the two coverage
