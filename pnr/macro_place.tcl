@@ -13,6 +13,13 @@
 set pin_channel 12.0
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
+# A pin edge of more than wide_pins signal pins (fakeram7_256x256 has 523 on
+# 84 um) floods a 12 um channel, and rows of such pairs stacked at the
+# bottom of the core leave all their nets to cross the rows above. Such
+# designs get channels widened in proportion to the pin count, and the rows
+# spread over the whole core with the spare width and height shared out.
+set wide_pins 256
+
 set block [ord::get_db_block]
 set macros {}
 foreach inst [$block getInsts] {
@@ -51,6 +58,25 @@ proc macro_pin_side {master} {
   return mixed
 }
 
+# Signal pin shapes of a macro, all on its one pin edge
+proc macro_pin_count {master} {
+  set count 0
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] eq "SIGNAL"} {
+      incr count [llength [$mterm getMPins]]
+    }
+  }
+  return $count
+}
+
+# Column of the tile array in the instance name, so one bit slice stays together
+proc macro_slice {inst} {
+  if {[regexp {g_col\\?\[([0-9]+)\\?\]} [$inst getName] -> slice]} {
+    return $slice
+  }
+  return 0
+}
+
 proc snap {value origin step} {
   return [expr {$origin + int(ceil(double($value - $origin) / $step)) * $step}]
 }
@@ -69,8 +95,104 @@ foreach inst $macros {
   lappend sides [macro_pin_side [$inst getMaster]]
 }
 
+set most_pins 0
+foreach inst $macros {
+  set most_pins [expr {max($most_pins, [macro_pin_count [$inst getMaster]])}]
+}
+
 if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
   puts "macro_place.tcl: pins not on one vertical edge, left to the macro placer"
+} elseif {$most_pins > $wide_pins} {
+  set core [$block getCoreArea]
+  set channel [ord::microns_to_dbu [expr {$pin_channel * $most_pins / double($wide_pins)}]]
+  set gap [ord::microns_to_dbu [expr {2 * $halo_x}]]
+  set row_gap [ord::microns_to_dbu [expr {2 * $halo_y}]]
+  set site [ord::microns_to_dbu 0.054]
+  set track [ord::microns_to_dbu 0.048]
+
+  # Tallest first, then by bit slice and name
+  set order [lsort -command {apply {{a b} {
+    set height [expr {[[$b getMaster] getHeight] - [[$a getMaster] getHeight]}]
+    if {$height != 0} {
+      return $height
+    }
+    set slice [expr {[macro_slice $a] - [macro_slice $b]}]
+    if {$slice != 0} {
+      return $slice
+    }
+    return [string compare -nocase [$a getName] [$b getName]]
+  }}} $macros]
+
+  # Pairs into rows, each row with its width and height
+  set rows {}
+  set row {}
+  set row_width $channel
+  set row_height 0
+  for {set index 0} {$index < [llength $order]} {incr index 2} {
+    set pair [lrange $order $index [expr {$index + 1}]]
+    set width 0
+    set height 0
+    foreach inst $pair {
+      set width [expr {$width + [[$inst getMaster] getWidth]}]
+      set height [expr {max($height, [[$inst getMaster] getHeight])}]
+    }
+    if {[llength $pair] == 2} {
+      set width [expr {$width + $gap}]
+    }
+    if {[llength $row] > 0 && $row_width + $width + $channel > [$core dx]} {
+      lappend rows [list $row $row_width $row_height]
+      set row {}
+      set row_width $channel
+      set row_height 0
+    }
+    lappend row $pair
+    set row_width [expr {$row_width + $width + $channel}]
+    set row_height [expr {max($row_height, $height)}]
+  }
+  lappend rows [list $row $row_width $row_height]
+
+  # Spare height shared between the rows and the core edges
+  set rows_height 0
+  foreach entry $rows {
+    set rows_height [expr {$rows_height + [lindex $entry 2]}]
+  }
+  set spare_height [expr {[$core dy] - $rows_height - 2 * [ord::microns_to_dbu $halo_y]}]
+  set row_space [expr {$spare_height / ([llength $rows] + 1)}]
+  if {$row_space < $row_gap} {
+    error "macro_place.tcl: the macros do not fit the core in pairs"
+  }
+
+  set y [expr {[$core yMin] + [ord::microns_to_dbu $halo_y] + $row_space}]
+  foreach entry $rows {
+    lassign $entry row row_width row_height
+    if {$row_width > [$core dx]} {
+      error "macro_place.tcl: a macro pair does not fit the core width"
+    }
+    set y [snap $y 0 $track]
+
+    # Spare width shared between the channels of the row
+    set row_channel [expr {$channel + ([$core dx] - $row_width) / ([llength $row] + 1)}]
+    set x [expr {[$core xMin] + $row_channel}]
+    foreach pair $row {
+      lassign $pair first second
+      set x [snap $x [$core xMin] $site]
+
+      # Pins of the first macro face left, of the second right
+      set first_side [macro_pin_side [$first getMaster]]
+      place_at $first $x $y [expr {$first_side eq "left" ? "R0" : "MY"}]
+      set x [expr {$x + [[$first getMaster] getWidth]}]
+      if {$second ne ""} {
+        set second_x [snap [expr {$x + $gap}] [$core xMin] $site]
+        set second_side [macro_pin_side [$second getMaster]]
+        place_at $second $second_x $y [expr {$second_side eq "left" ? "MY" : "R0"}]
+        set x [expr {$second_x + [[$second getMaster] getWidth]}]
+      }
+      set x [expr {$x + $row_channel}]
+    }
+    set y [expr {$y + $row_height + $row_space}]
+  }
+  puts "macro_place.tcl: [llength $macros] macros placed in pairs, [llength $rows] rows,\
+    channels of [ord::dbu_to_microns $channel] um or more"
 } else {
   set core [$block getCoreArea]
   set channel [ord::microns_to_dbu $pin_channel]
