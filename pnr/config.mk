@@ -75,13 +75,6 @@ ifeq ($(DESIGN_NICKNAME),engine_records)
   export CORE_UTILIZATION = 6
 endif
 
-# The read data of the codeword buffer banks meet in a hub of port muxes in
-# the middle of the core, which global route found over capacity at 0.55.
-# Its cells fill under 2% of the core, so they are spread further.
-ifeq ($(DESIGN_NICKNAME),cwbuf)
-  export PLACE_DENSITY = 0.35
-endif
-
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
