@@ -136,102 +136,131 @@ block        162,002  624     327,428.90
 ---------
 
 The block is far past what one layout run takes, so it is laid out unit by
-unit from the same configuration and SDC. Every unit but the engine runs
-whole at full size. The engine (about 370,000 cells) has no size parameter
-of its own and runs as its parts. lsh_dec_ctrl, lsh_dec_tables and
-lsh_dec_unload run whole. lsh_llrmap runs at 128 lanes, because at 256
-lanes its 3,807 ports exceed the 3,744 pin places on the edge of its die.
-lsh_dec_datapath runs at 16 lanes, which brings it under 40,000 cells. The
-glue logic of lsh_engine itself is in none of these runs. The layout runs
-below were made on the RTL before the engine's check records moved to a
-deep record memory and before the last control-path recovery changes, and
-have not been repeated on the RTL of this release. The synthesized cell
-counts of the runs are given below.
+unit from the same configuration and SDC. A unit under 40,000 synthesized
+cells runs whole. lsh_sched and lsh_retry run at reduced sizes through the
+size branches LSH_16_QUEUES (16 queues of 16 entries, 32 slots) and
+LSH_8_SLOTS (32 queues, 8 slots) of lsh_pkg, which are used by no other
+build. The engine (about 370,000 cells) has no size parameter of its own
+and runs as its parts. lsh_llrmap, lsh_dec_datapath and lsh_dec_update run
+with fewer lanes. lsh_dec_records, which holds the 128 x 672 check-record
+RAM, runs whole, and lsh_dec_update carries the Q FIFO. The glue logic of
+lsh_engine and of lsh_top is in none of these runs. Every run below was
+made on the RTL of this release. The synthesized cell counts of the runs
+are given below.
 
-================ ================= ========== ==============================
-Run              Top module        Cells      Size
-================ ================= ========== ==============================
-intake           lsh_intake        10,345     whole
-sched            lsh_sched         54,004     whole
-retry            lsh_retry         70,453     whole
-assembler        lsh_assembler     9,422      whole
-cwbuf            lsh_cwbuf         83,811     whole
-output           lsh_output        17,095     whole
-regs             lsh_regs          21,751     whole
-engine_ctrl      lsh_dec_ctrl      4,138      whole
-engine_tables    lsh_dec_tables    6,697      whole
-engine_llrmap    lsh_llrmap        22,082     whole (256 lanes), then LANES = 128
-engine_unload    lsh_dec_unload    7,274      whole, 256 lanes
-engine_datapath  lsh_dec_datapath  29,954     LANES = 16 of 256
-================ ================= ========== ==============================
+================ ================= =========== ========== ==================================
+Run              Top module        Full size   Run size   Size of the run
+================ ================= =========== ========== ==================================
+intake           lsh_intake        10,345      10,345     whole
+sched            lsh_sched         53,737      30,082     16 queues (LSH_16_QUEUES)
+retry            lsh_retry         73,683      38,671     8 slots (LSH_8_SLOTS)
+assembler        lsh_assembler     10,542      10,542     whole
+cwbuf            lsh_cwbuf         26,917      26,917     whole
+output           lsh_output        17,121      17,121     whole
+regs             lsh_regs          21,751      21,751     whole
+engine_ctrl      lsh_dec_ctrl      4,157       4,157      whole
+engine_tables    lsh_dec_tables    6,697       6,697      whole
+engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
+engine_unload    lsh_dec_unload    7,274       7,274      whole, 256 lanes
+engine_datapath  lsh_dec_datapath  n/a         30,194     LANES = 16 of 256
+engine_records   lsh_dec_records   20,334      20,334     whole
+engine_update    lsh_dec_update    74,965      19,861     LANES = 64 of 256
+================ ================= =========== ========== ==================================
+
+lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
+bits of the 4,096-entry history cache. The full size of lsh_dec_datapath was
+not synthesized on its own, nor that of lsh_llrmap.
 
 3.2 Results
 -----------
 
 The results of the last run of each unit are listed below, as
-pnr/check_reports.py reads them from the reports of make pnr. Cells are the
-placed instances without fill, tap and other physical-only cells. Slack is
-in ps, on the parasitics extracted from the routed layout. DRC is the count
-of the router's final DRC report, and Minutes is the time of the layout
-flow alone. A unit passes when every net is routed, DRC is 0, no slack is
-negative and equivalence ends with exit status 0.
+pnr/check_reports.py reads them from the reports of make pnr (each unit by
+``make build/pnr/<run>/done``). Cells are the placed instances without
+fill, tap and other physical-only cells. Slack is in ps, on the parasitics
+extracted from the routed layout. DRC is the count of the router's final
+DRC report, and Minutes is the time of the layout flow alone. A unit passes
+when every net is routed, DRC is 0, no slack is negative and equivalence
+ends with exit status 0.
 
 =============== ====== ====== ========== ================== ================= ================== ================= === =========== ======= ======
 Run             Cells  Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
 =============== ====== ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          13,005 8      13,862     321.9 / 0.0        42.0 / 0.0        678.7 / 0.0        6.5 / 0.0         0   pass        9       pass  
-assembler       16,706 0      4,920      687.2 / 0.0        16.3 / 0.0        793.4 / 0.0        2.7 / 0.0         0   pass        3       pass  
-regs            33,541 0      11,746     879.0 / 0.0        55.8 / 0.0        1335.6 / 0.0       0.4 / 0.0         0   pass        4       pass  
-output          38,109 24     31,112     810.8 / 0.0        93.7 / 0.0        1225.0 / 0.0       8.8 / 0.0         0   stopped     4       fail  
-engine_ctrl     7,032  0      2,209      542.6 / 0.0        22.7 / 0.0        718.9 / 0.0        2.9 / 0.0         0   pass        6       pass  
-engine_tables   15,946 19     21,640     407.4 / 0.0        28.9 / 0.0        668.2 / 0.0        -14.3 / -10568.1  0   pass        3       fail  
-engine_unload   10,943 0      3,123      1113.7 / 0.0       33.1 / 0.0        1348.9 / 0.0       6.7 / 0.0         0   pass        2       pass  
-engine_datapath 53,923 23     34,963     238.8 / 0.0        33.5 / 0.0        597.7 / 0.0        13.6 / 0.0        0   pass        5       pass  
+intake          13,658 8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
+sched           43,484 0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
+retry           66,027 2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
+assembler       20,038 0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
+cwbuf           117,015 80     595,913    -166.5 / -8,868.2  90.0 / 0.0        469.3 / 0.0        7.8 / 0.0         0   pass        40      fail
+output          36,905 24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
+regs            37,258 0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
+engine_ctrl     8,191  0      2,211      547.6 / 0.0        43.8 / 0.0        724.3 / 0.0        20.7 / 0.0        0   pass        2       pass
+engine_tables   17,586 19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
+engine_llrmap   15,201 0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
+engine_unload   12,154 0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
+engine_datapath 53,993 18     29,711     295.7 / 0.0        25.3 / 0.0        633.6 / 0.0        14.5 / 0.0        0   pass        4       pass
+engine_records  62,163 11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
+engine_update   57,368 19     24,529     300.2 / 0.0        28.0 / 0.0        631.3 / 0.0        16.1 / 0.0        0   pass        4       pass
 =============== ====== ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
 ------------
 
-A unit that failed was run a second time after a change of the common
-configuration, and a unit that failed twice is recorded with its best run.
-The changes and the runs they came from are listed below.
+A unit that failed was run a second time after a change of the layout
+settings, and a unit that failed twice is recorded with its best run. The
+failed attempts on the RTL of this release are listed below. The other
+units passed at their first run.
 
 ================ ======== ===========================================================
 Run              Attempt  Outcome
 ================ ======== ===========================================================
-engine_tables    1        1,553 DRC violations at the pin edges of the register files,
-                          which the macro placer had packed a few microns apart
-engine_tables    2        DRC 0 and equivalent, BC hold -14.3 ps with TNS -10,568 ps,
-                          after hold repair in the clock tree step stopped at its buffer
-                          limit (RSZ-0508)
-output           1        3,460 DRC violations with the paired placement and the
-                          abstracts as shipped
-engine_llrmap    1        at 256 lanes, 3,807 ports for 3,744 pin places; the run
-                          stopped at pin placement
-output           2        layout passes, equivalence stopped by hand after 19 minutes
-                          with no answer, so the run does not pass
-engine_datapath  1        DRC 0 and equivalent, BC hold -2.1 ps with TNS -2.3 ps
-engine_datapath  2        pass, with the second hold repair of pnr/hold_repair.tcl
+engine_llrmap    1        2,783 ports for 2,752 pin places at 30% utilization,
+                          stopped at pin placement; passed at 20%
+engine_records   1        10,763 ports for 5,768 pin places, stopped at pin
+                          placement; passed at 6%
+engine_update    1        at LANES = 128, WC hold -389.8 ps on about 11,000 input
+                          endpoints after the clock tree step, past the buffer limit
+                          of the hold repair; passed at LANES = 64
+output           1        layout clean, equivalence gave no answer in 10 minutes,
+                          because the checker dropped every synthesis stage that
+                          lacked the macro declaration; passed once the stages
+                          carry it
+cwbuf            1        with the 12 um pin channels, global routing stayed over
+                          capacity (3.2 million tracks after 7 of 30 extra passes),
+                          stopped after 38 minutes
+cwbuf            2        with pin channels widened by pin count and rows spread over
+                          the core, routed with DRC 0, hold met and equivalent, WC
+                          setup -166.5 ps (TNS -8,868 ps); this is the best run and
+                          the unit is left with the miss
 ================ ======== ===========================================================
 
-The configuration grew over these runs in the order below. intake,
-assembler, regs, engine_ctrl and engine_unload ran before the last three
-changes. They have no register-file macro, and their hold slack was
-positive without the margin, so the changes would not have applied to
-them, but those runs were not repeated with the final configuration unless
-the results table says so.
+The layout settings that apply to every unit are the paired macro
+placement with 12 um pin channels (pnr/macro_place.tcl), widened in
+proportion to the pin count and spread over the core for macros with more
+than 256 signal pins (only fakeram7_256x256, in cwbuf), the abstract
+copies with the M4 pin strip closed (pnr/macro_lefs.py), a hold margin of
+20 ps, and a second hold repair after the clock tree that may add up to
+the instance count in buffers (pnr/hold_repair.tcl). Units whose ports
+exceed the pin places of a 30% die get a lower utilization in
+pnr/config.mk.
 
-1. Paired macro placement with 12 um pin channels (pnr/macro_place.tcl).
-2. Abstract copies with the M4 pin strip closed (pnr/macro_lefs.py).
-3. A hold margin of 20 ps (HOLD_SLACK_MARGIN).
-4. A second hold repair after the clock tree with a buffer limit of 60%
-   (pnr/hold_repair.tcl).
+Every unit with macros builds a clock tree with 150 to 300 ps of skew,
+because the macro clock pins are reached early and the flops late. Units
+without macros show 2 to 4 ps. Together with the 50 ps clock uncertainty
+of the SDC, which also applies to hold, this is where the hold buffers go.
+In a unit run, inputs arrive at the minimum input delay of 118 ps against
+a clock tree of up to 490 ps, which no block-level path would see, because
+there the driving flops sit on the same tree.
 
-The hold misses come from the 50 ps clock uncertainty of the SDC, which
-also applies to hold. A flop whose enable feeds its own output back to its
-input through one gate needs 10 to 30 ps of added delay at BC, and a unit
-has thousands of them. No setup path of the RTL missed the clock in any
-run.
+The one setup miss, in cwbuf, comes from that hold repair. Its clock tree
+reaches 636 to 850 ps over a 772 um die with 80 macros, so the repair pads
+every input path by about 500 ps at BC. On the paths from
+assembler_cwbuf_wr through the row-parity XOR tree to write_parity_s1,
+about 55 hold buffers and the tree pass the period at WC. The RTL fix is
+to compute the write parity from the registered row one stage later, so
+that every input bit goes straight into a flop. The same run estimated
+-30 ps after global routing on cwbuf_engine_req_ready, which depends in
+the same cycle on the assembler's requests. Its routed slack is not known,
+because the report lists only the three worst paths of each corner.
 
 4 Gate level
 ============
@@ -263,20 +292,11 @@ The steps below were not run, or not in full.
 * The whole block was not placed and routed, and the unit runs do not time
   the paths between units. Each unit sees 30% of the period on each port
   instead.
-* The glue logic of lsh_engine and of lsh_top was in no layout run, and
-  lsh_llrmap and lsh_dec_datapath ran at reduced lane counts.
-* sched (54,004 cells), retry (70,453 cells) and cwbuf (83,811 cells) were
-  synthesized but not placed and routed, and engine_llrmap was not run at
-  128 lanes after its run at 256 lanes stopped. The layout runs took one
-  at a time on three cores, and these did not fit the time.
-* The equivalence of the routed output netlist was stopped after 19
-  minutes without an answer. The synthesis stages were not used as hints
-  for units with register-file macros, because the checker could not read
-  the macro instances in them, and such proofs ran longer.
-* engine_tables was left with its BC hold miss after two attempts, and was
-  not run with the second hold repair that closed engine_datapath.
-* intake, assembler, regs, engine_ctrl and engine_unload were not repeated
-  with the final configuration (section 3.3).
+* The glue logic of lsh_engine and of lsh_top was in no layout run.
+  lsh_llrmap, lsh_dec_datapath and lsh_dec_update ran at reduced lane
+  counts, and lsh_sched and lsh_retry at reduced queue and slot counts.
+* cwbuf misses WC setup by 166.5 ps after two attempts (section 3.3), and
+  its RTL was not changed.
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.

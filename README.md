@@ -99,7 +99,7 @@ workload, which is a 3-bit soft-read mix.
 | Macros, whole block, each array at half its tile depth or more | none set | 624 macros, 327,429 um² of footprint | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 6 of 8 unit runs pass, 3 units not run (see doc/physical.rst) | `make pnr` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 13 of 14 unit runs pass; cwbuf routes with DRC 0, hold met and equivalent but misses WC setup by 166.5 ps after two attempts (see doc/physical.rst) | `make pnr` |
 | Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist) | `make gate` |
 | Lint, Verilator -Wall and slang on the shipped top | no warning unwaived | pass | `make lint` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
