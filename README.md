@@ -9,6 +9,11 @@ writes corrected data and completion records to DRAM. It serves 32 job
 queues (16 NVM sets with a host-read and a relocation class each) and runs
 on one 425 MHz clock in ASAP7.
 
+This is release 1.0 of the block, and its VERSION register reads
+0x00010000. Every feature of the specification is built, and no data
+corruption or hang is known. One layout run of its sign-off misses timing
+(the codeword buffer, WC setup by 166.5 ps), as dv/known_issues.txt lists.
+
 ## Block diagram
 
 ```
