@@ -12,6 +12,15 @@ module tb_lsh_cwbuf;
   localparam int STREAM_SLACK = 16;
   localparam int WRITE_LAG = 3;
 
+  // Random traffic: every other window of the random phase aims the read
+  // lane at one bank, as short packets do, so engine reads reach the hold
+  localparam int HOT_WINDOW = 1000;
+  localparam int HOT_PERCENT = 90;
+  localparam int MERGE_WRITE_PERCENT = 90;
+  localparam int PLAIN_WRITE_PERCENT = 50;
+  localparam int ENGINE_HOLD_CYCLES = 8;
+  localparam int ENGINE_WAIT_BOUND = 12;
+
   // Layout of a bank in the macro models: rows of 256-word tiles, data in
   // 256-bit tile columns and the parity word in one tile column
   localparam int NUM_BANKS = 4;
@@ -83,27 +92,40 @@ module tb_lsh_cwbuf;
   // Reference memory and expected responses
   // ===========================================================================
 
-  logic   [SENSE_ROW_W-1:0] model_data         [NUM_SLOTS] [BASE_COLS];
-  bit                       model_poison       [NUM_SLOTS] [BASE_COLS];
-  logic   [SENSE_ROW_W-1:0] expect_data        [    PORTS] [        $];
-  bit                       expect_parity      [    PORTS] [        $];
-  logic   [     SLOT_W-1:0] expect_slot        [    PORTS] [        $];
-  bit                       error_slot_seen    [NUM_SLOTS];
+  logic         [SENSE_ROW_W-1:0] model_data          [NUM_SLOTS] [BASE_COLS];
+  bit                             model_poison        [NUM_SLOTS] [BASE_COLS];
+  logic         [SENSE_ROW_W-1:0] expect_data         [    PORTS] [        $];
+  bit                             expect_parity       [    PORTS] [        $];
+  logic         [     SLOT_W-1:0] expect_slot         [    PORTS] [        $];
+  bit                             error_slot_seen     [NUM_SLOTS];
 
-  phase_e                   phase;
-  int                       cycle;
-  int                       phase_cycle;
-  int                       fill_index;
-  int                       responses;
-  int                       parity_errors;
-  int                       parity_events;
-  int                       stream_read_row;
-  int                       stream_read_stalls;
-  int                       stream_engine_row  [  ENGINES];
-  int                       stream_engine_done [  ENGINES];
-  int                       stream_start;
-  int                       seed;
-  int                       faults_seen = 0;
+  phase_e                         phase;
+  int                             cycle;
+  int                             phase_cycle;
+  int                             fill_index;
+  int                             responses;
+  int                             parity_errors;
+  int                             parity_events;
+  int                             stream_read_row;
+  int                             stream_read_stalls;
+  int                             stream_engine_row   [  ENGINES];
+  int                             stream_engine_done  [  ENGINES];
+  int                             stream_start;
+  int                             seed;
+  int                             faults_seen = 0;
+  int                             fill_written;
+  bit                             fill_present;
+  int                             engine_wait         [  ENGINES];
+  int                             engine_wait_longest;
+  int                             engine_waits_held;
+
+  // Read lane as the buffer saw it in the last WRITE_LAG cycles, newest
+  // first. A write may only take a row that was ready WRITE_LAG cycles
+  // earlier, the rule the assembler keeps for merges and plain writes.
+  logic                           lane_ready          [WRITE_LAG];
+  logic                           lane_valid          [WRITE_LAG];
+  lsh_buf_req_t                   lane_req            [WRITE_LAG];
+  bit                             lane_fill           [WRITE_LAG];
 
   function automatic logic [SENSE_ROW_W-1:0] random_row_data();
     logic [SENSE_ROW_W-1:0] data;
@@ -119,6 +141,22 @@ module tb_lsh_cwbuf;
     req.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     req.row   = ROW_W'($urandom_range(BASE_COLS - 1));
     req.write = 1'b0;
+    return req;
+  endfunction
+
+  function automatic bit hot_window();
+    return ((phase_cycle / HOT_WINDOW) % 2) == 1;
+  endfunction
+
+  // Row on the read lane, in the hot bank for most requests of a hot window
+  function automatic lsh_buf_req_t lane_read();
+    lsh_buf_req_t req;
+    int hot_bank;
+    req = random_read();
+    hot_bank = (phase_cycle / (2 * HOT_WINDOW)) % NUM_BANKS;
+    if (hot_window() && ($urandom_range(99) < HOT_PERCENT)) begin
+      req.row = ROW_W'(NUM_BANKS * $urandom_range(ROWS_PER_BANK - 1) + hot_bank);
+    end
     return req;
   endfunction
 
@@ -160,7 +198,15 @@ module tb_lsh_cwbuf;
   // Stimulus and checks, one pass per clock
   // ===========================================================================
 
+  // The stimulus draws its numbers in this process, which the seed call of
+  // the initial block does not reach in every simulator, so it is seeded here
+  bit stimulus_seeded = 1'b0;
+
   always @(posedge clk) begin
+    if (!stimulus_seeded) begin
+      process::self().srandom(seed);
+      stimulus_seeded = 1'b1;
+    end
     if (rst_n) begin
       cycle++;
       phase_cycle++;
@@ -201,19 +247,43 @@ module tb_lsh_cwbuf;
         end
       end
 
+      // Engine waits, bounded by the bank hold
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (engine_cwbuf_req_valid[engine] && !cwbuf_engine_req_ready[engine]) begin
+          engine_wait[engine]++;
+          if (engine_wait[engine] > ENGINE_WAIT_BOUND) begin
+            fail($sformatf("engine %0d waited %0d cycles", engine, engine_wait[engine]));
+          end
+          if (engine_wait[engine] == ENGINE_HOLD_CYCLES + 1) begin
+            engine_waits_held++;
+          end
+          if (engine_wait[engine] > engine_wait_longest) begin
+            engine_wait_longest = engine_wait[engine];
+          end
+        end else begin
+          engine_wait[engine] = 0;
+        end
+      end
+
+      // Read lane history
+      for (int age = WRITE_LAG - 1; age > 0; age--) begin
+        lane_ready[age] = lane_ready[age-1];
+        lane_valid[age] = lane_valid[age-1];
+        lane_req[age]   = lane_req[age-1];
+        lane_fill[age]  = lane_fill[age-1];
+      end
+      lane_ready[0] = cwbuf_assembler_req_ready;
+      lane_valid[0] = assembler_cwbuf_req_valid;
+      lane_req[0]   = assembler_cwbuf_req;
+      lane_fill[0]  = fill_present;
+
       // Next requests
       case (phase)
+        // Each row is shown on the idle read lane, then written as a plain
+        // write WRITE_LAG cycles later
         PHASE_FILL: begin
-          if (fill_index < NUM_SLOTS * BASE_COLS) begin
-            assembler_cwbuf_wr_valid  <= 1'b1;
-            assembler_cwbuf_wr.slot   <= SLOT_W'(fill_index / BASE_COLS);
-            assembler_cwbuf_wr.row    <= ROW_W'(fill_index % BASE_COLS);
-            assembler_cwbuf_wr.write  <= 1'b1;
-            assembler_cwbuf_wr.data   <= random_row_data();
-            assembler_cwbuf_wr_poison <= 1'b0;
-            fill_index++;
-          end else begin
-            assembler_cwbuf_wr_valid <= 1'b0;
+          drive_fill();
+          if (fill_written == NUM_SLOTS * BASE_COLS) begin
             phase <= PHASE_RANDOM;
             phase_cycle = 0;
           end
@@ -282,11 +352,42 @@ module tb_lsh_cwbuf;
     end
   endtask
 
-  // Random reads and writes, a request held until it is taken
+  task automatic drive_fill();
+    if (lane_fill[WRITE_LAG-1]) begin
+      if (!lane_ready[WRITE_LAG-1]) begin
+        fail("fill row not ready with no engine read");
+      end
+      assembler_cwbuf_wr_valid  <= 1'b1;
+      assembler_cwbuf_wr        <= lane_req[WRITE_LAG-1];
+      assembler_cwbuf_wr.write  <= 1'b1;
+      assembler_cwbuf_wr.data   <= random_row_data();
+      assembler_cwbuf_wr_poison <= 1'b0;
+      fill_written++;
+    end else begin
+      assembler_cwbuf_wr_valid <= 1'b0;
+    end
+    if (fill_index < NUM_SLOTS * BASE_COLS) begin
+      assembler_cwbuf_req <= '{
+          slot: SLOT_W'(fill_index / BASE_COLS),
+          row: ROW_W'(fill_index % BASE_COLS),
+          write: 1'b0,
+          data: '0
+      };
+      fill_present = 1'b1;
+      fill_index++;
+    end else begin
+      fill_present = 1'b0;
+    end
+  endtask
+
+  // Random reads and writes, a request held until it is taken. A write
+  // follows a merge read or a plain-write row that the read lane showed
+  // ready WRITE_LAG cycles earlier, in the same slot and row.
   task automatic drive_random();
+    bit write;
     if (!assembler_cwbuf_req_valid || cwbuf_assembler_req_ready) begin
-      assembler_cwbuf_req_valid <= ($urandom_range(99) < 60);
-      assembler_cwbuf_req       <= random_read();
+      assembler_cwbuf_req_valid <= ($urandom_range(99) < (hot_window() ? 90 : 60));
+      assembler_cwbuf_req       <= lane_read();
     end
     for (int engine = 0; engine < ENGINES; engine++) begin
       if (!engine_cwbuf_req_valid[engine] || cwbuf_engine_req_ready[engine]) begin
@@ -294,8 +395,14 @@ module tb_lsh_cwbuf;
         engine_cwbuf_req[engine]       <= random_read();
       end
     end
-    assembler_cwbuf_wr_valid  <= ($urandom_range(99) < 50);
-    assembler_cwbuf_wr        <= random_read();
+
+    write = 1'b0;
+    if (lane_ready[WRITE_LAG-1]) begin
+      write = $urandom_range(99) <
+          (lane_valid[WRITE_LAG-1] ? MERGE_WRITE_PERCENT : PLAIN_WRITE_PERCENT);
+    end
+    assembler_cwbuf_wr_valid  <= write;
+    assembler_cwbuf_wr        <= lane_req[WRITE_LAG-1];
     assembler_cwbuf_wr.write  <= 1'b1;
     assembler_cwbuf_wr.data   <= random_row_data();
     assembler_cwbuf_wr_poison <= ($urandom_range(99) < 5);
@@ -485,6 +592,19 @@ module tb_lsh_cwbuf;
     cycle = 0;
     phase_cycle = 0;
     fill_index = 0;
+    fill_written = 0;
+    fill_present = 1'b0;
+    engine_wait_longest = 0;
+    engine_waits_held = 0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_wait[engine] = 0;
+    end
+    for (int age = 0; age < WRITE_LAG; age++) begin
+      lane_ready[age] = 1'b0;
+      lane_valid[age] = 1'b0;
+      lane_req[age]   = '0;
+      lane_fill[age]  = 1'b0;
+    end
     responses = 0;
     parity_errors = 0;
     parity_events = 0;
@@ -522,9 +642,14 @@ module tb_lsh_cwbuf;
     if (parity_errors == 0 || parity_events == 0 || parity_events > parity_errors) begin
       fail($sformatf("%0d parity errors gave %0d events", parity_errors, parity_events));
     end
+    if (engine_waits_held == 0) begin
+      fail("no engine read waited long enough to hold its bank");
+    end
     $display("responses %0d, parity errors %0d, events %0d, engine loads %0d and %0d cycles",
              responses, parity_errors, parity_events, stream_engine_done[0] - stream_start,
              stream_engine_done[1] - stream_start);
+    $display("engine reads past the hold %0d, longest wait %0d cycles (bound %0d)",
+             engine_waits_held, engine_wait_longest, ENGINE_WAIT_BOUND);
     $display("single-bit faults flagged: %0d data bits, %0d parity bits", SENSE_ROW_W,
              faults_seen - SENSE_ROW_W);
     $display("TEST PASSED");

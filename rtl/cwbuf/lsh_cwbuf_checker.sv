@@ -12,7 +12,7 @@ module lsh_cwbuf_checker
     /* verilator lint_off VARHIDDEN */
     parameter int NUM_ENGINES = lsh_pkg::NUM_ENGINES,
     /* verilator lint_on VARHIDDEN */
-    parameter int ENGINE_WAIT_MAX = 16,
+    parameter int ENGINE_WAIT_MAX = 12,
     parameter int NUM_BANKS = 4
 ) (
     input logic clk,
@@ -40,6 +40,7 @@ module lsh_cwbuf_checker
 );
 
   localparam int RSP_LATENCY = 3;
+  localparam int WRITE_LAG = 3;
 
   // ===========================================================================
   // Assembler lanes
@@ -79,6 +80,27 @@ module lsh_cwbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     assembler_cwbuf_req_valid && cwbuf_assembler_req_ready
     |-> !bank_hold_s0[assembler_cwbuf_req.row[1:0]]);
+
+  // A write takes only a row that the read lane showed ready three cycles
+  // before, as a merge read or a plain write. The engine wait bound below
+  // rests on this rule.
+  logic [WRITE_LAG-1:0]            lane_ready_q;
+  logic [WRITE_LAG-1:0][ROW_W-1:0] lane_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_ready_q <= '0;
+      lane_row_q   <= '0;
+    end else begin
+      lane_ready_q <= {lane_ready_q[WRITE_LAG-2:0], cwbuf_assembler_req_ready};
+      lane_row_q   <= {lane_row_q[WRITE_LAG-2:0], assembler_cwbuf_req.row};
+    end
+  end
+
+  a_write_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_wr_valid
+    |-> lane_ready_q[WRITE_LAG-1] && (lane_row_q[WRITE_LAG-1] == assembler_cwbuf_wr.row));
 
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,9 +164,7 @@ module lsh_cwbuf_checker
 
     // A request that has waited eight cycles holds its bank, the assembler's
     // writes to it stop three cycles later and the other engine can go first
-    // once, so behind the assembler a wait ends within twelve cycles. The
-    // bound stays wider because the unit testbench drives a random write lane
-    // that ignores the hold.
+    // once, so a wait ends within twelve cycles.
     a_engine_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
       (engine_valid && !engine_ready) [* ENGINE_WAIT_MAX]
