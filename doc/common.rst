@@ -78,6 +78,11 @@ fakeregfile_64x64   64    64    8.36 x 28.00     395.52
 fakeregfile_32x46   32    46    6.08 x 16.80     209.66
 =================== ===== ===== ================ ==================
 
+With these footprints an array above 4,096 bits takes fakeregfile_32x46 when
+it holds 16 to 32 words, fakeregfile_64x64 when it holds 33 to 64 words and
+fakeregfile_128x64 when it is deeper, whatever its width. The two smaller
+kinds are therefore only ever used as one row of tiles.
+
 The lsh_ram_1r1w arrays of the block larger than 4,096 bits and their tiling
 are listed below, per instance. Each engine has four APP sets, and the block
 has two engines. Every other lsh_ram_1r1w array is built from flops.
@@ -267,10 +272,17 @@ fifo_dup        FIFOs of 16 x 32 and 12 x 8 bits on flops and 256 x 40 bits on
                 reset in mid-traffic is followed by a push in the first cycle
                 after it. Seeds 1, 2 and 3.
 ram_tiling      nine lsh_ram_1rw shapes, one on flops and one for each macro
-                kind with partly used rows or columns, and three lsh_ram_1r1w
-                shapes (flops, a 3 x 2 tile grid, one row of 32 tiles), each
-                with random reads and writes against a reference array, held
-                read data and same-address read and write. Seeds 1 and 2.
+                kind with partly used rows or columns, and eight lsh_ram_1r1w
+                shapes: 32 x 64 on flops, 300 x 100 and 74 x 2,048 on
+                128 x 64 tiles, 20 x 300 and 16 x 260 on 32 x 46 tiles (the
+                second at exactly half the tile depth), and 50 x 200, 64 x 100
+                and 33 x 150 on 64 x 64 tiles (the last two where 128 x 64
+                tiles or two rows of 32 x 46 tiles also qualify). The shapes
+                on 32 x 46 and 64 x 64 tiles all have a partly used last
+                column. Each shape checks the kind the wrapper chose, and the grid for
+                lsh_ram_1r1w, and runs random reads and writes against a
+                reference array, with held read data and same-address read and
+                write. Seeds 1 and 2.
 common_cells    lsh_fsm_check over every 5-bit state, lsh_reset_sync release,
                 assertion between edges and a short pulse.
 =============== ==============================================================

@@ -3,10 +3,10 @@
 // =============================================================================
 
 module ram_1r1w_harness #(
-    parameter int DEPTH        = 128,
-    parameter int WIDTH        = 64,
-    parameter int CYCLES       = 3000,
-    parameter bit EXPECT_FLOPS = 1'b0
+    parameter int DEPTH         = 128,
+    parameter int WIDTH         = 64,
+    parameter int CYCLES        = 3000,
+    parameter int EXPECTED_KIND = 0
 ) (
     input  logic        clk,
     input  logic [31:0] seed,
@@ -16,6 +16,20 @@ module ram_1r1w_harness #(
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int HOT_ADDRS = 24;
+
+  // Kinds in the wrapper's numbering: flops, 128 x 64, 64 x 64, 32 x 46
+  localparam int KIND_FLOPS = 0;
+  localparam int KIND_128X64 = 1;
+  localparam int KIND_64X64 = 2;
+  localparam int KIND_32X46 = 3;
+
+  localparam int TILE_DEPTH = (EXPECTED_KIND == KIND_128X64) ? 128 :
+                              (EXPECTED_KIND == KIND_64X64) ? 64 :
+                              (EXPECTED_KIND == KIND_32X46) ? 32 : DEPTH;
+  localparam int TILE_WIDTH = (EXPECTED_KIND == KIND_32X46) ? 46 :
+                              (EXPECTED_KIND == KIND_FLOPS) ? WIDTH : 64;
+  localparam int TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int TILE_COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
 
   logic              ren;
   logic [ADDR_W-1:0] raddr;
@@ -103,16 +117,23 @@ module ram_1r1w_harness #(
     wait (start);
     random_state = seed;
 
-    if (dut.USE_FLOPS != EXPECT_FLOPS) begin
-      $error("1R1W %0d x %0d: flops %0b, expected %0b", DEPTH, WIDTH, dut.USE_FLOPS, EXPECT_FLOPS);
+    if (dut.TILE_KIND != EXPECTED_KIND) begin
+      $error("1R1W %0d x %0d: tile kind %0d, expected %0d", DEPTH, WIDTH, dut.TILE_KIND,
+             EXPECTED_KIND);
       $fatal(1, "tile kind");
     end
+    if ((EXPECTED_KIND != KIND_FLOPS) && ((dut.ROWS != TILE_ROWS) || (dut.COLS != TILE_COLS))) begin
+      $error("1R1W %0d x %0d: %0d x %0d tiles, expected %0d x %0d", DEPTH, WIDTH, dut.ROWS,
+             dut.COLS, TILE_ROWS, TILE_COLS);
+      $fatal(1, "tile grid");
+    end
 
+    // tile edges: the first and last word of a row of tiles and their neighbours
     hot_addr[0] = 0;
     hot_addr[1] = DEPTH - 1;
     for (int i = 2; i < HOT_ADDRS; i++) begin
       hot_addr[i] = (i % 2 == 0) ? random_below(DEPTH) :
-          ((128 * random_below((DEPTH + 127) / 128) + random_below(3) - 1 + DEPTH) % DEPTH);
+          ((TILE_DEPTH * random_below(TILE_ROWS) + random_below(3) - 1 + DEPTH) % DEPTH);
     end
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -150,8 +171,8 @@ module ram_1r1w_harness #(
       $error("1R1W %0d x %0d: no read met a write", DEPTH, WIDTH);
       $fatal(1, "collisions");
     end
-    $display("1R1W %0d x %0d: %0d reads checked, %0d on the written address", DEPTH, WIDTH,
-             reads_checked, collisions);
+    $display("1R1W %0d x %0d kind %0d: %0d reads checked, %0d on the written address", DEPTH,
+             WIDTH, EXPECTED_KIND, reads_checked, collisions);
     done = 1'b1;
   end
 

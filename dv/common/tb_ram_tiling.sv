@@ -4,7 +4,7 @@
 
 module tb_ram_tiling;
 
-  localparam int NUM_HARNESSES = 12;
+  localparam int NUM_HARNESSES = 17;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int CYCLES = 3000;
 
@@ -18,6 +18,12 @@ module tb_ram_tiling;
   localparam int KIND_64X21 = 6;
   localparam int KIND_64X25 = 7;
   localparam int KIND_64X28 = 8;
+
+  // tile kinds of lsh_ram_1r1w
+  localparam int KIND_RF_FLOPS = 0;
+  localparam int KIND_RF_128X64 = 1;
+  localparam int KIND_RF_64X64 = 2;
+  localparam int KIND_RF_32X46 = 3;
 
   logic clk;
   logic [31:0] seed;
@@ -148,10 +154,10 @@ module tb_ram_tiling;
 
   // flops
   ram_1r1w_harness #(
-      .DEPTH       (32),
-      .WIDTH       (64),
-      .CYCLES      (CYCLES),
-      .EXPECT_FLOPS(1'b1)
+      .DEPTH        (32),
+      .WIDTH        (64),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_FLOPS)
   ) u_1r1w_32x64 (
       .clk  (clk),
       .seed (seed ^ 32'h0a000fbe),
@@ -159,12 +165,12 @@ module tb_ram_tiling;
       .done (done[9])
   );
 
-  // regfile tiles, partial rows and columns
+  // 128 x 64 tiles, partial last row and column
   ram_1r1w_harness #(
-      .DEPTH       (300),
-      .WIDTH       (100),
-      .CYCLES      (CYCLES),
-      .EXPECT_FLOPS(1'b0)
+      .DEPTH        (300),
+      .WIDTH        (100),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_128X64)
   ) u_1r1w_300x100 (
       .clk  (clk),
       .seed (seed ^ 32'h0b001151),
@@ -172,17 +178,82 @@ module tb_ram_tiling;
       .done (done[10])
   );
 
-  // one row of 32 regfile tiles
+  // one row of 32 tiles of 128 x 64
   ram_1r1w_harness #(
-      .DEPTH       (74),
-      .WIDTH       (2048),
-      .CYCLES      (CYCLES),
-      .EXPECT_FLOPS(1'b0)
+      .DEPTH        (74),
+      .WIDTH        (2048),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_128X64)
   ) u_1r1w_74x2048 (
       .clk  (clk),
       .seed (seed ^ 32'h0c0012e4),
       .start(start),
       .done (done[11])
+  );
+
+  // 32 x 46 tiles, partial depth and last column
+  ram_1r1w_harness #(
+      .DEPTH        (20),
+      .WIDTH        (300),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_32X46)
+  ) u_1r1w_20x300 (
+      .clk  (clk),
+      .seed (seed ^ 32'h0d001477),
+      .start(start),
+      .done (done[12])
+  );
+
+  // 32 x 46 tiles filled to exactly half their depth
+  ram_1r1w_harness #(
+      .DEPTH        (16),
+      .WIDTH        (260),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_32X46)
+  ) u_1r1w_16x260 (
+      .clk  (clk),
+      .seed (seed ^ 32'h0e00160a),
+      .start(start),
+      .done (done[13])
+  );
+
+  // 64 x 64 tiles, partial depth and last column
+  ram_1r1w_harness #(
+      .DEPTH        (50),
+      .WIDTH        (200),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_64X64)
+  ) u_1r1w_50x200 (
+      .clk  (clk),
+      .seed (seed ^ 32'h0f00179d),
+      .start(start),
+      .done (done[14])
+  );
+
+  // 64 x 64 tiles by area, with 128 x 64 also filled to half its depth
+  ram_1r1w_harness #(
+      .DEPTH        (64),
+      .WIDTH        (100),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_64X64)
+  ) u_1r1w_64x100 (
+      .clk  (clk),
+      .seed (seed ^ 32'h10001930),
+      .start(start),
+      .done (done[15])
+  );
+
+  // 64 x 64 tiles by area, with two rows of 32 x 46 also allowed
+  ram_1r1w_harness #(
+      .DEPTH        (33),
+      .WIDTH        (150),
+      .CYCLES       (CYCLES),
+      .EXPECTED_KIND(KIND_RF_64X64)
+  ) u_1r1w_33x150 (
+      .clk  (clk),
+      .seed (seed ^ 32'h11001ac3),
+      .start(start),
+      .done (done[16])
   );
 
   initial begin
