@@ -90,6 +90,7 @@ workload, which is a 3-bit soft-read mix.
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 in both simulators | `make test LONG=1` (top_e2e_long, _2, _3) |
+| Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
 | Line coverage of the shipped RTL | 90% | 98.2% (3,608 of 3,676) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 96.9% (1,505 of 1,553) | `make coverage` |
 | Test-plan cover points hit | all | 81 of 81 | `make coverage` |
