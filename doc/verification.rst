@@ -112,10 +112,11 @@ c_upset_ptr_* (3 points)                 PTR_REPAIRED from the intake queues and
 2.5 Results
 -----------
 
-The figures below come from one clean run of ``make -j8 test`` (all 165
-results passed, 2 hours 4 minutes on a shared and heavily loaded machine)
-followed by ``make coverage`` on the data files of its 82 Verilator runs.
-CI runs the same two steps, and ``make coverage`` passes.
+The figures below come from a clean run of .ci/run on this release before
+the last change to the buffer and RAM-tiling testbenches. Its
+``make -j8 test`` passed all 171 results, and its ``make coverage`` read
+the data files of its Verilator runs and passed. An earlier clean run
+without top_reset_offer and the two soak tests gave the same figures.
 
 =========================== ============ =================================
 Quantity                    Target       Measured
@@ -141,10 +142,6 @@ lsh_dec_cnu.sv, lsh_dec_update   143/147,     41/44,        saturation of an APP
                                  136/139      48/50
 lsh_intake_ring.sv               32/32        19/22         IRQ_COALESCE COUNT of 0, and 255 records pending
 ================================ ============ ============= ===========================================
-
-The tests added after this run (top_reset_offer, top_soak_mixed,
-top_soak_mixed_s58 and the new shapes of ram_tiling and cwbuf_random) were
-not part of it, and CI measures them with the rest.
 
 The cost of the instrumentation was measured on one engine and one
 top-level test, each built once with and once without the two coverage
