@@ -173,7 +173,8 @@ Bits        Field      Meaning
 [39:38]     --         zero
 [43:40]     stage      retry-table index of the last decode, 0 if none ran
 [48:44]     decodes    number of decodes the job ran, 0 to 16
-[255:49]    --         zero
+[53:49]     stalls     number of those decodes that ended stalled, section 4.5
+[255:54]    --         zero
 =========== ========== ===================================================
 
 3.6 Code table
@@ -260,7 +261,8 @@ codeword. The reported iteration count is the iteration (numbered from 1)
 that holds the stopping layer.
 
 A decode that has not stopped at the end of iteration cap, the cap of its
-profile, has failed, and its iteration count is cap.
+profile, has failed, and its iteration count is cap. A decode can also end
+earlier as stalled (section 4.5), which is a failure as well.
 
 4.4 Schedule profiles and bands
 -------------------------------
@@ -273,6 +275,71 @@ Iteration 1 uses band 3. For a later iteration i, U is the sum of the
 unsatisfied counts of the 16 layers of iteration i - 1. The band is 3 when
 U >= t3, else 2 when U >= t2, else 1 when U >= t1, else 0. Every layer of
 iteration i uses entry (i, band).
+
+A profile also holds a stall window W (0 to 15) and a stall margin M (0 to
+255) for section 4.5. A window of 0 turns stall detection off, and the
+decode then runs exactly as in release 1.0.
+
+4.5 Stall detection
+-------------------
+
+A decode that stops making progress is ended early as stalled. U_i is the
+sum of the unsatisfied counts of the 16 layers of iteration i, the sum that
+also selects the band of iteration i + 1. The decode keeps two values: best,
+the U of the iteration at which count was last cleared, and count, the
+iterations since then without progress. Both are cleared when the decode
+starts, and W and M are taken from its profile then.
+
+At the end of iteration i the margin m = min(M, floor(best / 2)) is formed
+from best before the update, and the first row of the table below that
+applies is taken.
+
+=========================== ===========================================
+Condition                   Update
+=========================== ===========================================
+i = 1                       best = U_1, count = 0
+U_i = 0                     best and count unchanged
+U_i + m < best              best = U_i, count = 0
+otherwise                   count = count + 1
+=========================== ===========================================
+
+A stall is found at the end of iteration i when W is not 0, count has
+reached W and i is below the cap. The rule is applied when the status of
+the last layer of iteration i arrives, after that layer has been counted
+in the run of clean layers of section 4.3 and before any later layer.
+
+- A stall found when the last layer of iteration i is not clean takes effect
+  at once, and the decode ends after that layer.
+- A stall found when that layer is clean waits for the run to end. It takes
+  effect at the first later layer that is not clean, and the decode ends
+  after that layer. If the run reaches 16 layers first, the decode stops as
+  converged and no stall is reported.
+
+A stalled decode has not converged. Its iteration count is the iteration
+that holds the layer at which the stall took effect, and the APP values of
+the layers after it are discarded as after a convergence stop. A decode
+that reaches the end of iteration cap without a stall in effect fails at its
+cap as before, also when count reaches W in that iteration. An abort that
+meets a stall at the same layer ends the decode as aborted.
+
+The examples below all have cap 8 unless stated.
+
+=============================== ===========================================
+W, M, U_1, U_2, ...             Outcome
+=============================== ===========================================
+W = 3, M = 0: 60, 6, 6, 7, 7    count is 3 at the end of iteration 5. If
+                                layers 3 to 15 of iteration 5 are clean the
+                                stall waits, and a decode whose layers 0 to 2
+                                of iteration 6 are clean converges there.
+W = 3, M = 8, cap 16:           best 300, 40, 7, then m = 3 and count 1,
+300, 40, 7, 5, 3, 2             then best 3, then m = 1 and count 1. No
+                                stall.
+W = 3, M = 10: 100, 95, 92, 89  count 1, 2, then 89 + 10 < 100 clears it.
+                                No stall.
+W = 2, M = 0: 40, 30, 45, 0,    best 30, count 1, unchanged at U = 0, best
+5, 8                            5, count 1. No stall.
+W = 1, M = 0: 50, 50            stall found at the end of iteration 2.
+=============================== ===========================================
 
 5 Job processing
 ================
@@ -326,8 +393,11 @@ Outcome of the decode                 Next step
 converged, CRC matches, writes OKAY   job ends OK
 converged, CRC matches, write error   job ends DMA_ERROR
 converged, CRC mismatch               next stage, or CRC_MISMATCH after the last
-not converged                         next stage, or UNCORRECTABLE after the last
+not converged, stalled or at its cap  next stage, or UNCORRECTABLE after the last
 ===================================== ==========================================
+
+The stalls field of the completion record counts the job's counted decodes
+that ended stalled, so it never exceeds decodes.
 
 5.3 Sense data
 --------------
@@ -492,7 +562,8 @@ Value  Name              Returned when
 11     DMA_ERROR         a data burst got an error response
 ====== ================= ====================================================
 
-A completion for status 4, 5 or 6 has iters, stage and decodes zero.
+A completion for status 4, 5 or 6 has iters, stage, decodes and stalls
+zero.
 
 7 Registers
 ===========
@@ -523,7 +594,7 @@ The control and status registers are listed below with their reset values.
 Offset  Name           Access Reset      Fields
 ======= ============== ====== ========== ==========================================
 0x000   ID             RO     0x4C534831
-0x004   VERSION        RO     0x00010000
+0x004   VERSION        RO     0x00010100 [31:16] MAJOR, [15:8] MINOR, [7:0] PATCH
 0x008   CTRL           RW     0          [0] ENABLE
 0x00C   STATUS         RO     0x1        [0] DISABLED, [1] ACTIVE_BANK, [2] FATAL,
                                          [13:8] SLOTS_USED
@@ -550,13 +621,15 @@ Offset  Name           Access Reset      Fields
                                          [21:16] CAP
 0x200   QCOUNT[q]      RO     0          at 0x200 + 16q: +0 DONE, +4 FAIL, +8 ITERS,
                                          +12 RETRIES
+0x400   QSTALL[q]      RO     0          at 0x400 + 4q: stalled decodes of the queue
 ======= ============== ====== ========== ==========================================
 
 QCFG resets to weight 1, reservation 0 and cap 32. A cap above 32 or a
 reservation above 32 is out of range. The counters of a queue wrap at 2^32.
 DONE counts its completions, FAIL those with a status other than OK, ITERS
 adds the iters field of every record and RETRIES adds decodes - 1 for every
-record with decodes of 1 or more.
+record with decodes of 1 or more. QSTALL adds the stalls field of every
+record, in the same cycle as the other counters of the record.
 
 STATUS.DISABLED is set when CTRL.ENABLE is clear, no slot is in use and no
 completion is waiting. Clearing ENABLE stops the intake and admission only.
@@ -622,6 +695,7 @@ Offset Window       Banked   Entry
 ====== ============ ======== =========================================================
 0x1000 LLR          yes      0x1000 + 4(8t + b): [4:0] channel value of bin b in table t
 0x1400 PROFILE      yes      0x1400 + 16p + 4w: w = 0 [5:0] cap 1 to 32,
+                             [11:8] stall window W, [23:16] stall margin M,
                              w = 1, 2, 3 [12:0] t1, t2, t3
 0x1800 RETRY        yes      0x1800 + 4(16 ptype + s): [7:0] offset, [9:8] strobe code,
                              [13:10] step, [15:14] llr_class

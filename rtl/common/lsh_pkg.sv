@@ -86,6 +86,8 @@ package lsh_pkg;
   localparam int MAX_ITER = 32;
   localparam int ITER_W = $clog2(MAX_ITER + 1);
   localparam int NUM_BANDS = 4;
+  localparam int STALL_WINDOW_W = 4;
+  localparam int STALL_MARGIN_W = 8;
   localparam int BAND_W = $clog2(NUM_BANDS);
   localparam int NUM_PAGE_TYPES = 4;
   localparam int PTYPE_W = $clog2(NUM_PAGE_TYPES);
@@ -226,7 +228,8 @@ package lsh_pkg;
 
   // Completion record beat
   typedef struct packed {
-    logic [206:0]           reserved_hi;
+    logic [201:0]           reserved_hi;
+    logic [STAGE_CNT_W-1:0] stalls;
     logic [STAGE_CNT_W-1:0] decodes;
     logic [STAGE_W-1:0]     stage;
     logic [1:0]             reserved_2;
@@ -259,8 +262,10 @@ package lsh_pkg;
     logic [OFFSET_W-1:0] offset;
   } lsh_sched_entry_t;
 
-  // Decoder profile
+  // Decoder profile, a stall window of 0 turns stall detection off
   typedef struct packed {
+    logic [STALL_MARGIN_W-1:0] stall_margin;
+    logic [STALL_WINDOW_W-1:0] stall_window;
     logic [ITER_W-1:0]  cap;
     logic [UNSAT_W-1:0] thresh1;
     logic [UNSAT_W-1:0] thresh2;
@@ -366,6 +371,7 @@ package lsh_pkg;
   typedef struct packed {
     lsh_jid_t                        jid;
     logic                            converged;
+    logic                            stalled;
     logic                            parity_error;
     logic                            aborted;
     logic                            fault;
@@ -402,6 +408,7 @@ package lsh_pkg;
     logic [ITER_W-1:0]      iterations;
     logic [STAGE_W-1:0]     stage;
     logic [STAGE_CNT_W-1:0] decodes;
+    logic [STAGE_CNT_W-1:0] stalls;
   } lsh_job_end_t;
 
   // Intake completion
@@ -416,6 +423,7 @@ package lsh_pkg;
     logic [QUEUE_W-1:0]     queue;
     logic [ITER_W-1:0]      iterations;
     logic [STAGE_CNT_W-1:0] decodes;
+    logic [STAGE_CNT_W-1:0] stalls;
     logic                   failed;
   } lsh_count_t;
 
