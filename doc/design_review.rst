@@ -74,4 +74,42 @@ S5   A data burst answered with an error was     high     The verdict waits for 
      still reported as a success.                         and an error ends the job with DMA_ERROR.
 ==== ========================================== ======== ============================================ ==========================
 
+3 Stall detection review
+========================
+
+Stall detection was added after release 1.0, and the plan's section on it
+was reviewed the same way, by a reviewer who had no part in it and had the
+requirements, the plan and the specification of release 1.0. The cases
+below use the notation of section 4.5 of the interface specification, with U
+listed per iteration. Each is settled in the specification.
+
+==== ========================================== ======== ============================================ ==========================
+Ref  Failing case                               Severity Fix                                          Covered by
+==== ========================================== ======== ============================================ ==========================
+T1   Cap 8, W = 3, M = 0, U = 60, 6, 6, 7, 7.    medium   A stall found while a run of clean layers    stall_deferred,
+     Layers 0 to 2 of iteration 5 fix the                 is open takes effect at the first layer      engine_stall
+     last wrong bits and layers 3 to 15 are               that breaks the run, and a run that reaches
+     clean, but count reaches 3 and the                   16 layers first stops the decode as
+     decode ended as stalled one layer run                converged.
+     short of converging.
+T2   M = 8, W = 3, cap 16, U = 300, 40, 7, 5,    medium   The margin is min(M, floor(best / 2)), so a  stall_margins,
+     3, 2. Once best is 7, U + 8 < 7 never                fall to half of best always counts as        top_stall_wear
+     holds, and a converging decode stalled               progress. The accuracy run includes a
+     after iteration 6.                                   profile with M > 0.
+T3   M = 10, W = 3, U = 100, 95, 92, 89 is       medium   best is the U at the last clear of count,    stall_rows,
+     progress by the table and a stall by the             rows are taken first match, and the U = 0    stall_zero
+     text, and with M = 0, W = 2, U = 40, 30,             row comes before the margin row.
+     45, 0, 5, 8 the outcome depended on
+     the order of the rows.
+T4   Profile tables are not reset and every      medium   W and M sit in the profile word that holds   topcfg_stall_rewrite,
+     profile word is in use, so fields in a               the cap, which every profile load writes,    regs_map
+     new word would hold power-up values                  and VERSION moves to 0x00010100.
+     under software of release 1.0.
+T5   A job stalls at stages 0 and 1 and          low      The retry sequencer counts stalled decodes   top_stall_counters,
+     converges at stage 2. A counter taken                among the counted decodes, the record        sched_retry
+     from a record flag adds 0 instead of 2,              carries the count and QSTALL adds it when
+     and one fed from engine results counts               the record is written.
+     a decode repeated after a fault twice.
+==== ========================================== ======== ============================================ ==========================
+
 The test names in the last column are those of the make target test.
