@@ -26,13 +26,26 @@ module lsh_engine_cover
     input logic lock_hazard_b,
 
     // channel-value load
-    input logic                              load_done_valid,
-    input logic [NUM_BINS-1:0][   LLR_W-1:0] load_llr,
-    input logic [NUM_BINS-1:0][  HIST_W-1:0] load_histogram,
+    input logic                            load_done_valid,
+    input logic [NUM_BINS-1:0][ LLR_W-1:0] load_llr,
+    input logic [NUM_BINS-1:0][HIST_W-1:0] load_histogram,
 
     // revoke answer
     input logic revoke_ack_valid,
-    input logic revoke_ack_hit
+    input logic revoke_ack_hit,
+
+    // stall rule and its end
+    input logic                      stall_rule_valid,
+    input logic                      stall_rule_first,
+    input logic                      stall_rule_zero,
+    input logic                      stall_rule_progress,
+    input logic [        ITER_W-1:0] stall_rule_iteration,
+    input logic [        ITER_W-1:0] stall_cap,
+    input logic [STALL_WINDOW_W-1:0] stall_count_next,
+    input logic                      stall_found_next,
+    input logic [STALL_WINDOW_W-1:0] stall_window,
+    input logic                      stall_pending,
+    input logic                      stall_end
 );
 
   logic all_erased;
@@ -68,5 +81,48 @@ module lsh_engine_cover
 
   c_revoke_miss :
   cover property (@(posedge clk) disable iff (!rst_n) revoke_ack_valid && !revoke_ack_hit);
+
+  // ===========================================================================
+  // Stall detection
+  // ===========================================================================
+
+  logic stall_rule_on;
+
+  assign stall_rule_on = stall_rule_valid && (stall_window != '0);
+
+  c_stall_row_first :
+  cover property (@(posedge clk) disable iff (!rst_n) stall_rule_on && stall_rule_first);
+
+  c_stall_row_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stall_rule_on && !stall_rule_first && stall_rule_zero);
+
+  c_stall_row_progress :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stall_rule_on && !stall_rule_first && !stall_rule_zero && stall_rule_progress);
+
+  c_stall_row_no_progress :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stall_rule_on && !stall_rule_first && !stall_rule_zero && !stall_rule_progress);
+
+  c_stall_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decode_end && stall_end && !stall_pending && !decode_abort);
+
+  c_stall_deferred_broken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decode_end && stall_end && stall_pending && !decode_abort);
+
+  c_stall_deferred_converged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decode_end && decode_converged && stall_pending && !decode_abort);
+
+  c_stall_found_before_cap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stall_rule_valid && stall_found_next && (stall_rule_iteration == stall_cap - ITER_W'(1)));
+
+  c_stall_window_at_cap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    stall_rule_on && (stall_count_next >= stall_window) && (stall_rule_iteration == stall_cap));
 
 endmodule

@@ -5,6 +5,8 @@
 rtl/engine/lsh_engine_checker.sv
 rtl/engine/lsh_dec_interlock_checker.sv
 rtl/engine/lsh_dec_update_checker.sv
+rtl/engine/lsh_dec_stop_checker.sv
 dv/engine/lsh_engine_bind.sv
+dv/engine/lsh_dec_stop_bind.sv
 -f dv/coverage/engine_cover.f
 dv/engine/tb_lsh_engine.sv

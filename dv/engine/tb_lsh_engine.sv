@@ -38,6 +38,8 @@ module tb_lsh_engine;
   localparam int ACT_FAULT_DEC_BEHIND = 13;
   localparam int ACT_FAULT_LOAD_START = 14;
   localparam int ACT_REVOKE_LATE = 15;
+  localparam int ACT_STOP_AT_LAYER = 16;
+  localparam int ACT_FAULT_AT_LAYER = 17;
   localparam int STATE_WAIT_LIMIT = 50_000;
 
   localparam logic [3:0] ILLEGAL_STATE = 4'b0110;
@@ -53,7 +55,7 @@ module tb_lsh_engine;
   localparam int W_ACTION = 3;
   localparam int W_DELAY = 4;
   localparam int W_PARAM = 5;
-  localparam int W_CONVERGED = 6;
+  localparam int W_END = 6;
   localparam int W_ITERATIONS = 7;
   localparam int W_UNSAT = 8;
   localparam int W_HIST = 9;
@@ -171,8 +173,24 @@ module tb_lsh_engine;
     return int'(job_word(job, W_EXPECT));
   endfunction
 
+  // end word: [0] converged, [1] stalled
+  function automatic bit job_converged(int job);
+    return job_word(job, W_END) [0];
+  endfunction
+
+  function automatic bit job_stalled(int job);
+    return job_word(job, W_END) [1];
+  endfunction
+
   function automatic bit job_unloads(int job);
-    return job_expect(job) == EXP_NORMAL && job_word(job, W_CONVERGED) != 0;
+    return job_expect(job) == EXP_NORMAL && job_converged(job);
+  endfunction
+
+  // Each stimulus process seeds its own generator from the test's seed.
+  function automatic int unsigned test_seed();
+    int unsigned value;
+    if (!$value$plusargs("seed=%d", value)) value = 1;
+    return value;
   endfunction
 
   function automatic lsh_job_ctx_t job_ctx(int job);
@@ -250,6 +268,32 @@ module tb_lsh_engine;
   // Table load
   // ===========================================================================
 
+  // Word 0 of each profile is read back from the engine's copy, its fields at
+  // the positions of the PROFILE window.
+  task automatic check_profiles();
+    for (int n = 0; n < num_writes; n++) begin
+      logic [WRITE_W-1:0] entry;
+      int bank;
+      int profile;
+      bit last;
+      entry = write_mem[n];
+      if (entry[50:48] != 3'(TBL_PROFILE) || entry[33:32] != 2'd0) continue;
+      bank    = int'(entry[44]);
+      profile = int'(entry[41:34]);
+      if (profile >= NUM_PROFILES) continue;
+      last = 1'b1;
+      for (int later = n + 1; later < num_writes; later++) begin
+        if (write_mem[later][50:32] == entry[50:32]) last = 1'b0;
+      end
+      if (!last) continue;
+      if (u_dut.u_tables.profile_q[bank][profile].cap !== entry[ITER_W-1:0] ||
+          u_dut.u_tables.profile_q[bank][profile].stall_window !== entry[11:8] ||
+          u_dut.u_tables.profile_q[bank][profile].stall_margin !== entry[23:16]) begin
+        fail($sformatf("bank %0d profile %0d: word 0 %08x not held", bank, profile, entry[31:0]));
+      end
+    end
+  endtask
+
   task automatic load_tables();
     for (int n = 0; n < num_writes; n++) begin
       logic [WRITE_W-1:0] entry;
@@ -280,7 +324,15 @@ module tb_lsh_engine;
   pending_read_t read_queue[$];
   int            last_due;
 
-  always @(posedge clk or negedge rst_n) begin
+  initial begin
+    process::self().srandom(test_seed() + 1);
+    forever begin
+      @(posedge clk or negedge rst_n);
+      cwbuf_step();
+    end
+  end
+
+  task automatic cwbuf_step();
     if (!rst_n) begin
       read_queue.delete();
       cwbuf_engine_req_ready <= 1'b0;
@@ -323,20 +375,24 @@ module tb_lsh_engine;
           0, 99
       )) < cwbuf_ready_pct;
     end
-  end
+  endtask
 
   // ===========================================================================
   // Result consumer
   // ===========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_engine_result_ready <= 1'b0;
-    end else begin
-      if (engine_retry_result_valid && retry_engine_result_ready) begin
-        check_result(engine_retry_result);
+  initial begin
+    process::self().srandom(test_seed() + 2);
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) begin
+        retry_engine_result_ready <= 1'b0;
+      end else begin
+        if (engine_retry_result_valid && retry_engine_result_ready) begin
+          check_result(engine_retry_result);
+        end
+        retry_engine_result_ready <= int'($urandom_range(0, 99)) < result_ready_pct;
       end
-      retry_engine_result_ready <= int'($urandom_range(0, 99)) < result_ready_pct;
     end
   end
 
@@ -348,12 +404,13 @@ module tb_lsh_engine;
     result_count++;
     if (job < 0) fail($sformatf("result for unknown jid %02x", result.jid));
     if (fault_armed[job]) begin
-      if (!result.fault || result.converged) begin
+      if (!result.fault || result.converged || result.stalled) begin
         fail($sformatf(
-             "job %0d: fault %0b converged %0b after a forced FSM state",
+             "job %0d: fault %0b converged %0b stalled %0b after a forced FSM state",
              job,
              result.fault,
-             result.converged
+             result.converged,
+             result.stalled
              ));
       end
       fault_armed[job] = 1'b0;
@@ -379,15 +436,12 @@ module tb_lsh_engine;
           fail($sformatf(
                "job %0d: aborted %0b parity_error %0b", job, result.aborted, result.parity_error));
         end
-        if (result.converged !== job_word(job, W_CONVERGED) [0]) begin
+        if (result.converged !== job_converged(job)) begin
           fail($sformatf(
-               "job %0d: converged %0b, model %0b",
-               job,
-               result.converged,
-               job_word(
-                   job, W_CONVERGED
-               ) [0]
-               ));
+               "job %0d: converged %0b, model %0b", job, result.converged, job_converged(job)));
+        end
+        if (result.stalled !== job_stalled(job)) begin
+          fail($sformatf("job %0d: stalled %0b, model %0b", job, result.stalled, job_stalled(job)));
         end
         if (32'(result.iterations) !== job_word(job, W_ITERATIONS)) begin
           fail($sformatf(
@@ -416,46 +470,53 @@ module tb_lsh_engine;
         end
       end
       EXP_ABORTED: begin
-        if (!result.aborted || result.converged || result.parity_error) begin
+        if (!result.aborted || result.converged || result.stalled || result.parity_error) begin
           fail($sformatf(
-               "job %0d: aborted %0b converged %0b parity_error %0b, stop expected",
+               "job %0d: aborted %0b converged %0b stalled %0b parity_error %0b, stop expected",
                job,
                result.aborted,
                result.converged,
+               result.stalled,
                result.parity_error
                ));
         end
       end
       EXP_PARITY: begin
-        if (!result.parity_error || result.converged) begin
+        if (!result.parity_error || result.converged || result.stalled) begin
           fail($sformatf(
-               "job %0d: parity_error %0b converged %0b, parity error expected",
+               "job %0d: parity_error %0b converged %0b stalled %0b, parity error expected",
                job,
                result.parity_error,
-               result.converged
+               result.converged,
+               result.stalled
                ));
         end
       end
       EXP_NONE: fail($sformatf("job %0d: no result expected after its reset", job));
       default:  fail($sformatf("job %0d: unknown expectation %0d", job, kind));
     endcase
-    $display("%0d: result job %0d jid %02x converged %0b iterations %0d unsat %0d cycles %0d%s%s",
+    $display("%0d: result job %0d jid %02x converged %0b iterations %0d unsat %0d cycles %0d%s%s%s",
              cycle, job, result.jid, result.converged, result.iterations, result.unsat,
-             result.cycles, result.aborted ? " aborted" : "", result.parity_error ? " parity" : "");
+             result.cycles, result.stalled ? " stalled" : "", result.aborted ? " aborted" : "",
+             result.parity_error ? " parity" : "");
   endtask
 
   // ===========================================================================
   // Unload consumer
   // ===========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      output_engine_unload_ready <= 1'b0;
-    end else begin
-      if (engine_output_unload_valid && output_engine_unload_ready) begin
-        check_unload();
+  initial begin
+    process::self().srandom(test_seed() + 3);
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) begin
+        output_engine_unload_ready <= 1'b0;
+      end else begin
+        if (engine_output_unload_valid && output_engine_unload_ready) begin
+          check_unload();
+        end
+        output_engine_unload_ready <= int'($urandom_range(0, 99)) < unload_ready_pct;
       end
-      output_engine_unload_ready <= int'($urandom_range(0, 99)) < unload_ready_pct;
     end
   end
 
@@ -801,6 +862,27 @@ module tb_lsh_engine;
     end
   endtask
 
+  // Waits for the done status of the decode's layer number layer, counted in
+  // processing order from 0, and returns in the low phase of that cycle.
+  task automatic wait_layer_done(int job, int layer);
+    int count;
+    int waited;
+    count  = 0;
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      waited++;
+      if (waited > CYCLE_LIMIT || result_seen[job] || decoding_job != job) begin
+        fail($sformatf("job %0d: decode ended before the status of layer %0d", job, layer));
+      end
+      if (u_dut.u_ctrl.dp_ctrl_done_valid && u_dut.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN) begin
+        if (count == layer) break;
+        count++;
+      end
+    end
+    $display("%0d: job %0d: status of layer %0d", cycle, job, layer);
+  endtask
+
   task automatic run_jobs();
     bit after_reset;
     after_reset = 1'b0;
@@ -811,7 +893,8 @@ module tb_lsh_engine;
       if (!after_reset) begin
         if (action inside {ACT_STOP_DECODE, ACT_PARITY, ACT_RESET, ACT_SERIAL, ACT_FAULT_DECODE,
                            ACT_FAULT_LOAD, ACT_PTR_UPSET, ACT_FAULT_DEC_STATE,
-                           ACT_FAULT_LOAD_STATE, ACT_FAULT_LOAD_START}) begin
+                           ACT_FAULT_LOAD_STATE, ACT_FAULT_LOAD_START, ACT_STOP_AT_LAYER,
+                           ACT_FAULT_AT_LAYER}) begin
           while (!all_complete(job)) @(posedge clk);
         end
         wait_cycles(int'(job_word(job, W_GAP)));
@@ -874,6 +957,16 @@ module tb_lsh_engine;
         end
         ACT_FAULT_LOAD_START: begin
           force_fault_at_start(job);
+        end
+        ACT_STOP_AT_LAYER: begin
+          while (start_count == starts) @(posedge clk);
+          wait_layer_done(job, int'(job_word(job, W_PARAM)));
+          pulse_stop(job);
+        end
+        ACT_FAULT_AT_LAYER: begin
+          while (start_count == starts) @(posedge clk);
+          wait_layer_done(job, int'(job_word(job, W_PARAM)));
+          force_fault(job, 1'b1);
         end
         ACT_PTR_UPSET: begin
           while (start_count == starts) @(posedge clk);
@@ -999,7 +1092,7 @@ module tb_lsh_engine;
     check_budget = $test$plusargs("check_budget");
     allow_events = $test$plusargs("allow_events");
     if (cwbuf_latency_max < 1) cwbuf_latency_max = 1;
-    void'($urandom(seed));
+    process::self().srandom(seed);
 
     $readmemh({vector_dir, "/meta.hex"}, meta_mem);
     num_jobs   = int'(meta_mem[0]);
@@ -1019,6 +1112,8 @@ module tb_lsh_engine;
     @(posedge clk);
     rst_n <= 1'b1;
     load_tables();
+    @(posedge clk);
+    check_profiles();
 
     // jobs
     last_progress = cycle;

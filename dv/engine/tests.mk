@@ -10,6 +10,13 @@ $(ENGINE_VECTORS)/%/meta.hex: $(ENGINE_MODEL)
 	@mkdir -p $(@D)
 	$(PYTHON) dv/model/gen_engine_vectors.py --test $* --out $(@D)
 
+STALL_VECTORS := $(BUILD)/vectors/stall
+STALL_MODEL   := dv/model/gen_stall_vectors.py dv/model/lsh_decoder.py
+
+$(STALL_VECTORS)/%/cases.txt: $(STALL_MODEL)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/model/gen_stall_vectors.py --test $* --out $(@D)
+
 # random codewords, hard and soft
 TESTS += engine_hard
 engine_hard_FILES := dv/engine/tb_lsh_engine.f
@@ -118,3 +125,45 @@ engine_revoke_miss_FILES := dv/engine/tb_lsh_engine.f
 engine_revoke_miss_TOP   := tb_lsh_engine
 engine_revoke_miss_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_revoke_miss +seed=16
 engine_revoke_miss_DEPS  := $(ENGINE_VECTORS)/engine_revoke_miss/meta.hex
+
+# stall detection under several profiles
+TESTS += engine_stall
+engine_stall_FILES := dv/engine/tb_lsh_engine.f
+engine_stall_TOP   := tb_lsh_engine
+engine_stall_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_stall +seed=17
+engine_stall_DEPS  := $(ENGINE_VECTORS)/engine_stall/meta.hex
+
+TESTS += engine_stall_caps
+engine_stall_caps_FILES := dv/engine/tb_lsh_engine.f
+engine_stall_caps_TOP   := tb_lsh_engine
+engine_stall_caps_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_stall_caps +seed=18
+engine_stall_caps_DEPS  := $(ENGINE_VECTORS)/engine_stall_caps/meta.hex
+
+# a stop and a decode FSM upset while a stall waits for its run to break
+TESTS += engine_stall_abort
+engine_stall_abort_FILES := dv/engine/tb_lsh_engine.f
+engine_stall_abort_TOP   := tb_lsh_engine
+engine_stall_abort_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_stall_abort +seed=19
+engine_stall_abort_DEPS  := $(ENGINE_VECTORS)/engine_stall_abort/meta.hex
+
+TESTS += engine_stall_fault
+engine_stall_fault_FILES := dv/engine/tb_lsh_engine.f
+engine_stall_fault_TOP   := tb_lsh_engine
+engine_stall_fault_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_stall_fault +seed=20 +allow_events
+engine_stall_fault_DEPS  := $(ENGINE_VECTORS)/engine_stall_fault/meta.hex
+
+# stop decision alone, against the model's layer-status cases
+STALL_TESTS := stall_rows stall_windows stall_margins stall_deferred stall_caps stall_zero \
+               stall_random
+
+TESTS += $(STALL_TESTS)
+$(foreach t,$(STALL_TESTS),$(eval $(t)_FILES := dv/engine/tb_lsh_dec_stop.f))
+$(foreach t,$(STALL_TESTS),$(eval $(t)_TOP := tb_lsh_dec_stop))
+$(foreach t,$(STALL_TESTS),$(eval $(t)_DEPS := $(STALL_VECTORS)/$(t)/cases.txt))
+stall_rows_ARGS     := +vectors=$(STALL_VECTORS)/stall_rows +seed=21
+stall_windows_ARGS  := +vectors=$(STALL_VECTORS)/stall_windows +seed=22
+stall_margins_ARGS  := +vectors=$(STALL_VECTORS)/stall_margins +seed=23
+stall_deferred_ARGS := +vectors=$(STALL_VECTORS)/stall_deferred +seed=24
+stall_caps_ARGS     := +vectors=$(STALL_VECTORS)/stall_caps +seed=25
+stall_zero_ARGS     := +vectors=$(STALL_VECTORS)/stall_zero +seed=26
+stall_random_ARGS   := +vectors=$(STALL_VECTORS)/stall_random +seed=27

@@ -8,6 +8,7 @@ rtl/engine/lsh_dec_cnu.sv
 rtl/engine/lsh_dec_update.sv
 rtl/engine/lsh_dec_records.sv
 rtl/engine/lsh_dec_datapath.sv
+rtl/engine/lsh_dec_stop.sv
 rtl/engine/lsh_dec_ctrl.sv
 rtl/engine/lsh_dec_unload.sv
 rtl/engine/lsh_llrmap.sv

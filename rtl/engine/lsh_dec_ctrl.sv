@@ -183,16 +183,14 @@ module lsh_dec_ctrl
   // Decode progress
   // ===========================================================================
 
-  logic             [               ITER_W-1:0] cap_q;
+  logic             [               ITER_W-1:0] stop_ctrl_cap;
   logic             [              UNSAT_W-1:0] thresh1_q;
   logic             [              UNSAT_W-1:0] thresh2_q;
   logic             [              UNSAT_W-1:0] thresh3_q;
-  logic             [                RUN_W-1:0] run_q;
   logic                                         stop_req_q;
-  logic             [              UNSAT_W-1:0] unsat_acc_q;
-  logic             [              UNSAT_W-1:0] unsat_done_q;
-  logic             [               ITER_W-1:0] unsat_done_iter_q;
-  logic                                         band_pending_q;
+  logic             [              UNSAT_W-1:0] stop_ctrl_sum;
+  logic             [               ITER_W-1:0] stop_ctrl_sum_iter;
+  logic                                         stop_ctrl_sum_valid;
   logic                                         sched_read_q;
   logic             [               ITER_W-1:0] sched_read_iter_q;
   logic             [               ITER_W-1:0] sched_iter_q;
@@ -202,28 +200,46 @@ module lsh_dec_ctrl
 
   logic                                         end_converged;
   logic                                         end_cap;
+  logic                                         end_stall;
   logic                                         end_abort;
   logic                                         end_decode;
-  logic             [               ITER_W-1:0] cap_profile;
 
   logic                                         result_converged_q;
+  logic                                         result_stalled_q;
   logic                                         result_aborted_q;
   logic                                         result_fault_q;
   logic             [               ITER_W-1:0] result_iterations_q;
   logic             [              UNSAT_W-1:0] result_unsat_q;
 
+  logic                                         dec_run;
+
+  assign dec_run = (dec_state_q == DEC_RUN);
+
+  // layer status, cap and stall
+  lsh_dec_stop u_stop (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctrl_stop_start    (start_decode),
+      .ctrl_stop_cap      (tables_ctrl_profile.cap),
+      .ctrl_stop_window   (tables_ctrl_profile.stall_window),
+      .ctrl_stop_margin   (tables_ctrl_profile.stall_margin),
+      .ctrl_stop_run      (dec_run),
+      .dp_stop_unsat_valid(dp_ctrl_unsat_valid),
+      .dp_stop_unsat      (dp_ctrl_unsat),
+      .dp_stop_done_valid (dp_ctrl_done_valid),
+      .dp_stop_done       (dp_ctrl_done),
+      .stop_ctrl_cap      (stop_ctrl_cap),
+      .stop_ctrl_sum_valid(stop_ctrl_sum_valid),
+      .stop_ctrl_sum      (stop_ctrl_sum),
+      .stop_ctrl_sum_iter (stop_ctrl_sum_iter),
+      .stop_ctrl_converged(end_converged),
+      .stop_ctrl_cap_end  (end_cap),
+      .stop_ctrl_stall    (end_stall)
+  );
+
   always_comb begin
-    cap_profile = tables_ctrl_profile.cap;
-    if (cap_profile == '0) begin
-      cap_profile = ITER_W'(1);
-    end else if (cap_profile > ITER_W'(MAX_ITER)) begin
-      cap_profile = ITER_W'(MAX_ITER);
-    end
-    end_converged = dp_ctrl_done_valid && dp_ctrl_done.clean && (run_q == RUN_W'(CLEAN_RUN - 1));
-    end_cap = dp_ctrl_done_valid && (dp_ctrl_done.layer == LAYER_W'(BASE_ROWS - 1))
-        && (dp_ctrl_done.iter >= cap_q);
-    end_abort = dp_ctrl_done_valid && stop_req_q;
-    end_decode = (dec_state_q == DEC_RUN) && (end_converged || end_cap || end_abort);
+    end_abort  = dp_ctrl_done_valid && stop_req_q;
+    end_decode = (dec_state_q == DEC_RUN) && (end_converged || end_cap || end_stall || end_abort);
   end
 
   // ===========================================================================
@@ -296,19 +312,17 @@ module lsh_dec_ctrl
   end
 
   // ===========================================================================
-  // Run, unsatisfied sums and band
+  // Band
   // ===========================================================================
 
-  logic [UNSAT_W-1:0] unsat_sum;
-  logic [ BAND_W-1:0] band;
+  logic [BAND_W-1:0] band;
 
   always_comb begin
-    unsat_sum = ((dp_ctrl_unsat.layer == '0) ? '0 : unsat_acc_q) + UNSAT_W'(dp_ctrl_unsat.count);
-    if (unsat_done_q >= thresh3_q) begin
+    if (stop_ctrl_sum >= thresh3_q) begin
       band = BAND_W'(3);
-    end else if (unsat_done_q >= thresh2_q) begin
+    end else if (stop_ctrl_sum >= thresh2_q) begin
       band = BAND_W'(2);
-    end else if (unsat_done_q >= thresh1_q) begin
+    end else if (stop_ctrl_sum >= thresh1_q) begin
       band = BAND_W'(1);
     end else begin
       band = BAND_W'(0);
@@ -317,48 +331,24 @@ module lsh_dec_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q             <= '0;
       stop_req_q        <= 1'b0;
-      unsat_acc_q       <= '0;
-      unsat_done_q      <= '0;
-      unsat_done_iter_q <= '0;
-      band_pending_q    <= 1'b0;
       sched_read_q      <= 1'b0;
       sched_read_iter_q <= '0;
       sched_iter_q      <= '0;
       cycles_q          <= '0;
     end else if (start_decode) begin
-      run_q             <= '0;
       stop_req_q        <= 1'b0;
-      unsat_acc_q       <= '0;
-      unsat_done_q      <= '0;
-      unsat_done_iter_q <= '0;
-      band_pending_q    <= 1'b0;
       sched_read_q      <= 1'b1;
       sched_read_iter_q <= ITER_W'(1);
       sched_iter_q      <= '0;
       cycles_q          <= CYCLE_W'(1);
     end else begin
-      if (dec_state_q == DEC_RUN) begin
-        if (dp_ctrl_done_valid) begin
-          run_q <= dp_ctrl_done.clean ? run_q + RUN_W'(1) : '0;
-        end
-        if (stop_active) begin
-          stop_req_q <= 1'b1;
-        end
-        if (dp_ctrl_unsat_valid) begin
-          unsat_acc_q <= unsat_sum;
-          if (dp_ctrl_unsat.layer == LAYER_W'(BASE_ROWS - 1)) begin
-            unsat_done_q      <= unsat_sum;
-            unsat_done_iter_q <= dp_ctrl_unsat.iter;
-            band_pending_q    <= 1'b1;
-          end
-        end
+      if (stop_active) begin
+        stop_req_q <= 1'b1;
       end
-      if (band_pending_q) begin
-        band_pending_q    <= 1'b0;
+      if (stop_ctrl_sum_valid) begin
         sched_read_q      <= 1'b1;
-        sched_read_iter_q <= unsat_done_iter_q + ITER_W'(1);
+        sched_read_iter_q <= stop_ctrl_sum_iter + ITER_W'(1);
       end else begin
         sched_read_q <= 1'b0;
       end
@@ -375,14 +365,14 @@ module lsh_dec_ctrl
   // Iteration 1 reads band 3 as the decode starts, later iterations the band
   // of the previous iteration's sum.
   always_comb begin
-    ctrl_tables_sched_ren = start_decode || band_pending_q;
+    ctrl_tables_sched_ren = start_decode || stop_ctrl_sum_valid;
     if (start_decode) begin
       ctrl_tables_sched_raddr = {
         loaded_job_q.ctx.bank, loaded_job_q.ctx.profile, SchedIterW'(0), BAND_W'(NUM_BANDS - 1)
       };
     end else begin
       ctrl_tables_sched_raddr = {
-        active_job_q.ctx.bank, active_job_q.ctx.profile, unsat_done_iter_q[SchedIterW-1:0], band
+        active_job_q.ctx.bank, active_job_q.ctx.profile, stop_ctrl_sum_iter[SchedIterW-1:0], band
       };
     end
     ctrl_tables_profile_bank = loaded_job_q.ctx.bank;
@@ -398,21 +388,21 @@ module lsh_dec_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_q               <= ITER_W'(1);
       thresh1_q           <= '0;
       thresh2_q           <= '0;
       thresh3_q           <= '0;
       result_converged_q  <= 1'b0;
+      result_stalled_q    <= 1'b0;
       result_aborted_q    <= 1'b0;
       result_fault_q      <= 1'b0;
       result_iterations_q <= '0;
       result_unsat_q      <= '0;
     end else if (start_decode) begin
-      cap_q               <= cap_profile;
       thresh1_q           <= tables_ctrl_profile.thresh1;
       thresh2_q           <= tables_ctrl_profile.thresh2;
       thresh3_q           <= tables_ctrl_profile.thresh3;
       result_converged_q  <= 1'b0;
+      result_stalled_q    <= 1'b0;
       result_aborted_q    <= 1'b0;
       result_fault_q      <= 1'b0;
       result_iterations_q <= '0;
@@ -420,14 +410,17 @@ module lsh_dec_ctrl
     end else begin
       if (decode_fault) begin
         result_converged_q <= 1'b0;
+        result_stalled_q   <= 1'b0;
         result_fault_q     <= 1'b1;
       end else if (dec_state_q == DEC_RUN && dp_ctrl_done_valid) begin
         result_iterations_q <= dp_ctrl_done.iter;
         if (dp_ctrl_done.layer == LAYER_W'(BASE_ROWS - 1)) begin
-          result_unsat_q <= unsat_done_q;
+          result_unsat_q <= stop_ctrl_sum;
         end
+        // an abort at the same layer wins over a stall
         if (end_decode) begin
           result_converged_q <= end_converged && !stop_req_q;
+          result_stalled_q   <= end_stall && !end_converged && !stop_req_q;
           result_aborted_q   <= stop_req_q;
         end
       end
@@ -530,6 +523,7 @@ module lsh_dec_ctrl
     if (report_done && active_valid_q) begin
       result_next.jid        = active_job_q.ctx.jid;
       result_next.converged  = result_converged_q && !result_fault_q;
+      result_next.stalled    = result_stalled_q && !result_fault_q;
       result_next.aborted    = result_aborted_q && !result_fault_q;
       result_next.fault      = result_fault_q;
       result_next.iterations = result_iterations_q;
@@ -667,7 +661,7 @@ module lsh_dec_ctrl
       .rst_n                   (rst_n),
       .ctrl_fetch_start        (start_decode),
       .ctrl_fetch_flush        (ctrl_dp_flush),
-      .ctrl_fetch_cap          (cap_q),
+      .ctrl_fetch_cap          (stop_ctrl_cap),
       .fetch_tables_pair_ren   (fetch_tables_pair_ren),
       .fetch_tables_pair_raddr (fetch_tables_pair_raddr),
       .tables_fetch_pair_rdata (tables_fetch_pair_rdata),

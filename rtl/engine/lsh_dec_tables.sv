@@ -34,6 +34,8 @@ module lsh_dec_tables
   // ===========================================================================
 
   localparam int ProfileWords = 4;
+  localparam int StallWindowLsb = 8;
+  localparam int StallMarginLsb = 16;
   localparam int LlrEntries = NUM_LLR_TABLES * NUM_BINS;
 
   logic write_pair;
@@ -110,7 +112,16 @@ module lsh_dec_tables
   // Profiles, both banks
   // ===========================================================================
 
-  lsh_profile_t profile_q[2][NUM_PROFILES];
+  lsh_profile_t                      profile_q          [2][NUM_PROFILES];
+
+  // word 0 holds the cap, the stall window and the stall margin
+  logic         [        ITER_W-1:0] write_cap;
+  logic         [STALL_WINDOW_W-1:0] write_stall_window;
+  logic         [STALL_MARGIN_W-1:0] write_stall_margin;
+
+  assign write_cap          = regs_all_tbl_wr.data[ITER_W-1:0];
+  assign write_stall_window = regs_all_tbl_wr.data[StallWindowLsb+:STALL_WINDOW_W];
+  assign write_stall_margin = regs_all_tbl_wr.data[StallMarginLsb+:STALL_MARGIN_W];
 
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < 2; bank++) begin
@@ -118,7 +129,11 @@ module lsh_dec_tables
         if (write_profile && (int'(regs_all_tbl_wr.bank) == bank)
             && (int'(regs_all_tbl_wr.index[9:2]) == profile)) begin
           case (regs_all_tbl_wr.index[1:0])
-            2'd0:    profile_q[bank][profile].cap <= regs_all_tbl_wr.data[ITER_W-1:0];
+            2'd0: begin
+              profile_q[bank][profile].cap          <= write_cap;
+              profile_q[bank][profile].stall_window <= write_stall_window;
+              profile_q[bank][profile].stall_margin <= write_stall_margin;
+            end
             2'd1:    profile_q[bank][profile].thresh1 <= regs_all_tbl_wr.data[UNSAT_W-1:0];
             2'd2:    profile_q[bank][profile].thresh2 <= regs_all_tbl_wr.data[UNSAT_W-1:0];
             default: profile_q[bank][profile].thresh3 <= regs_all_tbl_wr.data[UNSAT_W-1:0];

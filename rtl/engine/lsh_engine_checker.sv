@@ -182,6 +182,12 @@ module lsh_engine_checker
         && (engine_retry_result.aborted || engine_retry_result.fault
             || engine_retry_result.parity_error)));
 
+  a_result_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_retry_result_valid && engine_retry_result.stalled |-> !engine_retry_result.converged
+        && !engine_retry_result.aborted && !engine_retry_result.fault
+        && !engine_retry_result.parity_error && (engine_retry_result.iterations != '0));
+
   // ===========================================================================
   // Unload
   // ===========================================================================
