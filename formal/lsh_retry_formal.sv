@@ -150,7 +150,7 @@ module lsh_retry_formal
   localparam int SLOT_BITS = $bits(slot_state_t);
   localparam int PHASE_LSB = phase_lsb();
   localparam int UPSET_WIDTH = 8;
-  localparam int UPSET_LSB[4] = '{504, 376, 248, 120};
+  localparam int UPSET_LSB[4] = '{524, 391, 258, 125};
 
   function automatic int phase_lsb();
     slot_state_t                 probe;
@@ -222,8 +222,9 @@ module lsh_retry_formal
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_result
     assign result_taken[e] = engine_result_valid_in[e] && retry_engine_result_ready[e];
-    assign result_decoded[e] = engine_result_in[e].converged && !engine_result_in[e].aborted
-        && !engine_result_in[e].fault && !engine_result_in[e].parity_error;
+    assign result_decoded[e] = engine_result_in[e].converged && !engine_result_in[e].stalled
+        && !engine_result_in[e].aborted && !engine_result_in[e].fault
+        && !engine_result_in[e].parity_error;
   end
 
   // an engine holds a result that was not taken
@@ -487,6 +488,9 @@ module lsh_retry_formal
         if (owned_q[s]) begin
           assert (DECODE_W'(u_retry.slot_q[s].decodes) <= DECODE_W'(stage_limit[s]));
         end
+
+        // stalled decodes are counted among the decodes
+        assert (u_retry.slot_q[s].stalls <= u_retry.slot_q[s].decodes);
 
         // at most two repeats on top, one for a parity error and one for a
         // control or engine fault

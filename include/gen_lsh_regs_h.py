@@ -19,7 +19,8 @@ from pathlib import Path
 # fields are (name, lsb, width)
 REGISTERS = [
     ("ID",           0x000, "RO",  0x4C534831, []),
-    ("VERSION",      0x004, "RO",  0x00010000, []),
+    ("VERSION",      0x004, "RO",  0x00010100, [("PATCH", 0, 8), ("MINOR", 8, 8),
+                                                ("MAJOR", 16, 16)]),
     ("CTRL",         0x008, "RW",  0x0,        [("ENABLE", 0, 1)]),
     ("STATUS",       0x00C, "RO",  0x1,        [("DISABLED", 0, 1), ("ACTIVE_BANK", 1, 1),
                                                 ("FATAL", 2, 1), ("SLOTS_USED", 8, 6)]),
@@ -50,6 +51,7 @@ QUEUE_ARRAYS = [
     ("QCFG",   0x100, 4,  32, "RW", 0x00200001, [("WEIGHT", 0, 8), ("RESERVATION", 8, 6),
                                                   ("CAP", 16, 6)]),
     ("QCOUNT", 0x200, 16, 32, "RO", 0x0,        []),
+    ("QSTALL", 0x400, 4,  32, "RO", 0x0,        []),
 ]
 
 QCOUNT_WORDS = [("DONE", 0x0), ("FAIL", 0x4), ("ITERS", 0x8), ("RETRIES", 0xC)]
@@ -57,7 +59,8 @@ QCOUNT_WORDS = [("DONE", 0x0), ("FAIL", 0x4), ("ITERS", 0x8), ("RETRIES", 0xC)]
 # table windows: name, base, entries, banked, fields
 WINDOWS = [
     ("LLR",        0x1000, 128,  True,  [("VALUE", 0, 5)]),
-    ("PROFILE",    0x1400, 32,   True,  [("CAP", 0, 6), ("THRESH", 0, 13)]),
+    ("PROFILE",    0x1400, 32,   True,  [("CAP", 0, 6), ("STALL_WINDOW", 8, 4),
+                                         ("STALL_MARGIN", 16, 8), ("THRESH", 0, 13)]),
     ("RETRY",      0x1800, 64,   True,  [("OFFSET", 0, 8), ("STROBES", 8, 2), ("STEP", 10, 4),
                                          ("LLR_CLASS", 14, 2)]),
     ("RETRY_LEN",  0x1900, 4,    True,  [("STAGES", 0, 5)]),
@@ -138,8 +141,9 @@ def render():
         out.append(define(f"LSH_REG_{name}(q)", f"(0x{base:04X}u + {stride}u * (q))"))
         out.append(define(f"LSH_{name}_RESET", f"0x{reset:08X}u"))
         out.extend(field_lines(f"LSH_{name}", fields))
-    for name, offset in QCOUNT_WORDS:
-        out.append(define(f"LSH_QCOUNT_{name}", f"0x{offset:X}u"))
+        if name == "QCOUNT":
+            for word, offset in QCOUNT_WORDS:
+                out.append(define(f"LSH_QCOUNT_{word}", f"0x{offset:X}u"))
 
     out.append("")
     out.append("/* Table windows, written with WSTRB = 0xF */")

@@ -15,7 +15,13 @@
 
 /* VERSION, RO */
 #define LSH_REG_VERSION                                  0x0004u
-#define LSH_VERSION_RESET                                0x00010000u
+#define LSH_VERSION_RESET                                0x00010100u
+#define LSH_VERSION_PATCH_SHIFT                          0u
+#define LSH_VERSION_PATCH_MASK                           0x000000FFu
+#define LSH_VERSION_MINOR_SHIFT                          8u
+#define LSH_VERSION_MINOR_MASK                           0x0000FF00u
+#define LSH_VERSION_MAJOR_SHIFT                          16u
+#define LSH_VERSION_MAJOR_MASK                           0xFFFF0000u
 
 /* CTRL, RW */
 #define LSH_REG_CTRL                                     0x0008u
@@ -170,6 +176,10 @@
 #define LSH_QCOUNT_ITERS                                 0x8u
 #define LSH_QCOUNT_RETRIES                               0xCu
 
+/* QSTALL[0..31], RO */
+#define LSH_REG_QSTALL(q)                                (0x0400u + 4u * (q))
+#define LSH_QSTALL_RESET                                 0x00000000u
+
 /* Table windows, written with WSTRB = 0xF */
 
 /* LLR, 128 entries, banked */
@@ -185,6 +195,10 @@
 #define LSH_WIN_PROFILE_ADDR(p, w)                       (0x1400u + 4u * (4u * (p) + (w)))
 #define LSH_PROFILE_CAP_SHIFT                            0u
 #define LSH_PROFILE_CAP_MASK                             0x0000003Fu
+#define LSH_PROFILE_STALL_WINDOW_SHIFT                   8u
+#define LSH_PROFILE_STALL_WINDOW_MASK                    0x00000F00u
+#define LSH_PROFILE_STALL_MARGIN_SHIFT                   16u
+#define LSH_PROFILE_STALL_MARGIN_MASK                    0x00FF0000u
 #define LSH_PROFILE_THRESH_SHIFT                         0u
 #define LSH_PROFILE_THRESH_MASK                          0x00001FFFu
 

@@ -154,6 +154,31 @@ module tb_lsh_output;
   int consume_delay_max = 10;
 
   // ===========================================================================
+  // Random streams
+  // ===========================================================================
+
+  // Every process that draws random numbers seeds its own generator from
+  // +seed at its first run, because a seed set in the initial block does not
+  // reach the other processes in every simulator.
+  localparam int NUM_STREAMS = 8;
+  localparam int STREAM_ENDS = 0;
+  localparam int STREAM_RING = 1;
+  localparam int STREAM_DRAM = 2;
+  localparam int STREAM_UPSETS = 3;
+  localparam int STREAM_ENGINE = 4;
+
+  bit stream_seeded[NUM_STREAMS];
+
+  task automatic seed_stream(input int stream);
+    int unsigned seed;
+    if (!stream_seeded[stream]) begin
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      process::self().srandom(seed * NUM_STREAMS + stream);
+      stream_seeded[stream] = 1'b1;
+    end
+  endtask
+
+  // ===========================================================================
   // Scoreboard
   // ===========================================================================
 
@@ -187,6 +212,7 @@ module tb_lsh_output;
   int                          records_written = 0;
   int                          records_checked = 0;
   int                          records_counted = 0;
+  int                          records_stalled = 0;
   int                          ring_events_expected = 0;
   int                          ring_events = 0;
   int                          dma_events = 0;
@@ -298,6 +324,8 @@ module tb_lsh_output;
 
   function automatic lsh_job_end_t make_end(input end_t item);
     lsh_job_end_t value;
+    int           stalls;
+    stalls           = ($urandom % 4 == 0) ? item.job % 17 : $urandom_range(0, item.job % 17);
     value.jid        = job_jid(item.job);
     value.tag        = TAG_W'(item.job * 7 + 3);
     value.queue      = QUEUE_W'(item.job % NUM_QUEUES);
@@ -305,6 +333,7 @@ module tb_lsh_output;
     value.iterations = ITER_W'(item.job % 33);
     value.stage      = STAGE_W'(item.job % 16);
     value.decodes    = STAGE_CNT_W'(item.job % 17);
+    value.stalls     = STAGE_CNT_W'(stalls);
     return value;
   endfunction
 
@@ -319,10 +348,12 @@ module tb_lsh_output;
     rec.record.iterations = value.iterations;
     rec.record.stage      = value.stage;
     rec.record.decodes    = value.decodes;
+    rec.record.stalls     = value.stalls;
     return rec;
   endfunction
 
   always @(negedge clk) begin
+    seed_stream(STREAM_ENDS);
     if (flush || !rst_n) begin
       retry_output_end_valid = 1'b0;
       end_fired = 1'b0;
@@ -423,6 +454,7 @@ module tb_lsh_output;
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     always @(negedge clk) begin
       int k;
+      seed_stream(STREAM_ENGINE + e);
       if (flush || !rst_n) begin
         engine_output_unload_valid[e] = 1'b0;
         engine_active[e] = 1'b0;
@@ -485,6 +517,7 @@ module tb_lsh_output;
 
   // RING_PROD follows the advance one cycle late, as it would in intake.
   always @(negedge clk) begin
+    seed_stream(STREAM_RING);
     if (flush || !rst_n) begin
       ring_prod = '0;
       ring_cons = '0;
@@ -549,6 +582,7 @@ module tb_lsh_output;
       if (seen !== expected) begin
         fail($sformatf("record %0d is %h, expected %h", records_checked, seen, expected));
       end
+      if (expected.stalls != 0) records_stalled++;
     end
     records_checked++;
   endtask
@@ -562,6 +596,7 @@ module tb_lsh_output;
         if (output_regs_count.queue != rec.record.queue ||
             output_regs_count.iterations != rec.record.iterations ||
             output_regs_count.decodes != rec.record.decodes ||
+            output_regs_count.stalls != rec.record.stalls ||
             output_regs_count.failed != (rec.record.status != ST_OK)) begin
           fail($sformatf("count update %0d does not match its record", records_counted));
         end
@@ -599,6 +634,7 @@ module tb_lsh_output;
   bit b_fired = 0;
 
   always @(negedge clk) begin
+    seed_stream(STREAM_DRAM);
     if (flush || !rst_n) begin
       m_axi_awready = 1'b0;
       m_axi_wready = 1'b0;
@@ -823,6 +859,7 @@ module tb_lsh_output;
     fork
       run_phase("upset", 200);
       begin
+        seed_stream(STREAM_UPSETS);
         repeat (3000) @(negedge clk);
         force u_dut.u_writer.u_issue_check.illegal = 1'b1;
         @(negedge clk);
@@ -891,6 +928,8 @@ module tb_lsh_output;
                      state_upsets));
     end
 
+    if (records_stalled == 0) fail("no record with stalled decodes was checked");
+    $display("records with stalled decodes: %0d", records_stalled);
     $display("TEST PASSED");
     $finish;
   end

@@ -34,6 +34,7 @@ module tb_regs_map;
   localparam logic [15:0] A_ERR_COUNT = 16'h0064;
   localparam logic [15:0] A_QCFG = 16'h0100;
   localparam logic [15:0] A_QCOUNT = 16'h0200;
+  localparam logic [15:0] A_QSTALL = 16'h0400;
   localparam logic [15:0] A_LLR = 16'h1000;
   localparam logic [15:0] A_PROFILE = 16'h1400;
   localparam logic [15:0] A_RETRY = 16'h1800;
@@ -45,6 +46,9 @@ module tb_regs_map;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int WATCHDOG_CYCLES = 200000;
+
+  // VERSION fields: MAJOR 1, MINOR 1, PATCH 0
+  localparam logic [31:0] VERSION_EXPECTED = {16'd1, 8'd1, 8'd0};
 
   // ===========================================================================
   // Design under test
@@ -354,6 +358,63 @@ module tb_regs_map;
     if (tbl_count != count_before)
       fail($sformatf("window 0x%04h: refused write reached the bus", addr));
   endtask
+
+  // ===========================================================================
+  // Profile word 0 fields
+  // ===========================================================================
+
+  // Cap, stall window and stall margin reach the table bus at their register
+  // positions, and only the cap is range checked.
+  task automatic profile_fields();
+    for (int n = 0; n < 24; n++) begin
+      int          profile;
+      int          cap;
+      logic [ 3:0] window;
+      logic [ 7:0] margin;
+      logic [31:0] data;
+      profile     = $urandom_range(0, NUM_PROFILES - 1);
+      window      = (n == 0) ? 4'd15 : (n == 1) ? 4'd0 : 4'($urandom);
+      margin      = (n == 0) ? 8'd255 : (n == 1) ? 8'd0 : 8'($urandom);
+      cap         = (n < 2) ? 32 - n * 31 : $urandom_range(0, 63);
+      data        = $urandom();
+      data[5:0]   = 6'(cap);
+      data[11:8]  = window;
+      data[23:16] = margin;
+      if (cap >= 1 && cap <= 32) begin
+        table_expect(A_PROFILE + 16'(16 * profile), data, TBL_PROFILE, 4 * profile, {
+                     8'b0, margin, 4'b0, window, 2'b0, 6'(cap)}, 1'b1);
+      end else begin
+        table_refused(A_PROFILE + 16'(16 * profile), data, 4'hF);
+      end
+    end
+    table_refused(A_PROFILE + 16'(16 * 3), 32'h00FF_0F00, 4'hF);
+    table_refused(A_PROFILE + 16'(16 * 3), 32'h00FF_0F21, 4'b0111);
+  endtask
+
+  // ===========================================================================
+  // Counter updates
+  // ===========================================================================
+
+  // A record adds to QSTALL in the cycle it adds to DONE. The counters are
+  // sampled between clock edges.
+  bit          counter_watch;
+  int          counter_updates;
+  logic [31:0] stall_seen      [NUM_QUEUES];
+  logic [31:0] done_seen       [NUM_QUEUES];
+
+  always @(negedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (rst_n && counter_watch) begin
+        if ((u_dut.u_counters.stalls_q[q] !== stall_seen[q])
+            && (u_dut.u_counters.done_q[q] === done_seen[q])) begin
+          fail($sformatf("QSTALL[%0d] changed without DONE", q));
+        end
+        if (u_dut.u_counters.done_q[q] !== done_seen[q]) counter_updates++;
+      end
+      stall_seen[q] = u_dut.u_counters.stalls_q[q];
+      done_seen[q]  = u_dut.u_counters.done_q[q];
+    end
+  end
 
   // ===========================================================================
   // Event drive
@@ -704,6 +765,7 @@ module tb_regs_map;
   logic [31:0] data;
   logic [1:0] resp;
   logic [31:0] qcount_model[NUM_QUEUES][4];
+  logic [31:0] qstall_model[NUM_QUEUES];
   logic [15:0] unmapped[19] = '{
       16'h002C,
       16'h003C,
@@ -712,7 +774,7 @@ module tb_regs_map;
       16'h0068,
       16'h007C,
       16'h0180,
-      16'h0400,
+      16'h0480,
       16'h0FFC,
       16'h1200,
       16'h1480,
@@ -736,6 +798,8 @@ module tb_regs_map;
     clear_count = 0;
     commit_count = 0;
     abort_set_seen = '0;
+    counter_watch = 1'b0;
+    counter_updates = 0;
     retry_regs_bank_use[0] = '0;
     retry_regs_bank_use[1] = '0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -749,7 +813,7 @@ module tb_regs_map;
 
     // reset values
     rd(A_ID, 32'h4C53_4831);
-    rd(A_VERSION, 32'h0001_0000);
+    rd(A_VERSION, VERSION_EXPECTED);
     rd(A_CTRL, 32'h0);
     rd(A_STATUS, 32'h1);
     rd(A_BANK_USE, 32'h0);
@@ -771,6 +835,7 @@ module tb_regs_map;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       rd(A_QCFG + 16'(4 * q), 32'h0020_0001);
       for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), 32'h0);
+      rd(A_QSTALL + 16'(4 * q), 32'h0);
     end
     $display("reset values: ok");
 
@@ -786,6 +851,8 @@ module tb_regs_map;
     write_expect(A_STATUS, 32'h0, 4'hF, SLVERR);
     write_expect(A_RING_PROD, 32'h5, 4'hF, SLVERR);
     write_expect(A_QCOUNT + 16'h10, 32'h5, 4'hF, SLVERR);
+    write_expect(A_QSTALL, 32'h5, 4'hF, SLVERR);
+    write_expect(A_QSTALL + 16'h7C, 32'h5, 4'b0001, SLVERR);
     rd(A_ID, 32'h4C53_4831);
     rd(A_STATUS, 32'h1);
 
@@ -856,6 +923,7 @@ module tb_regs_map;
     table_expect(A_PROFILE + 16'(16 * 2 + 8), 32'hFFFF_FFFF, TBL_PROFILE, 10, 32'h1FFF, 1'b1);
     table_refused(A_PROFILE + 16'(16 * 7 + 0), 32'd0, 4'hF);
     table_refused(A_PROFILE + 16'(16 * 7 + 0), 32'd33, 4'hF);
+    profile_fields();
     table_expect(A_RETRY + 16'(4 * (16 * 3 + 15)), 32'h0000_ABCD, TBL_RETRY, 63, 32'hABCD, 1'b1);
     table_expect(A_RETRY_LEN + 16'd12, 32'd16, TBL_RETRY_LEN, 3, 32'd16, 1'b1);
     table_refused(A_RETRY_LEN, 32'd0, 4'hF);
@@ -928,17 +996,22 @@ module tb_regs_map;
     // per-queue counters
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int w = 0; w < 4; w++) qcount_model[q][w] = 0;
+      qstall_model[q] = 0;
     end
+    counter_watch = 1'b1;
     for (int n = 0; n < 300; n++) begin
       lsh_count_t count;
       count.queue = QUEUE_W'($urandom_range(0, 3) == 0 ? 7 : $urandom_range(0, NUM_QUEUES - 1));
       count.iterations = ITER_W'($urandom_range(0, 32));
       count.decodes = STAGE_CNT_W'($urandom_range(0, 16));
+      // every stall count from none to all of the decodes
+      count.stalls = (n % 4 == 0) ? count.decodes : STAGE_CNT_W'($urandom_range(0, count.decodes));
       count.failed = 1'($urandom_range(0, 1));
       qcount_model[count.queue][0] += 1;
       qcount_model[count.queue][1] += 32'(count.failed);
       qcount_model[count.queue][2] += 32'(count.iterations);
       qcount_model[count.queue][3] += (count.decodes != 0) ? 32'(count.decodes) - 1 : 0;
+      qstall_model[count.queue] += 32'(count.stalls);
       @(negedge clk);
       output_regs_count_valid = 1'b1;
       output_regs_count = count;
@@ -952,7 +1025,11 @@ module tb_regs_map;
     wait_cycles(3);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), qcount_model[q][w]);
+      rd(A_QSTALL + 16'(4 * q), qstall_model[q]);
     end
+    counter_watch = 1'b0;
+    if (counter_updates != 300) fail($sformatf("%0d counter updates for 300", counter_updates));
+    if (qstall_model[7] == 0) fail("no stall counted on queue 7 before the reset check");
     $display("counters: ok");
 
     // event log order, overflow and error count
@@ -1064,6 +1141,7 @@ module tb_regs_map;
     rd(A_WATCHDOG, 32'h0);
     rd(A_ERR_COUNT, 32'h0);
     rd(A_QCOUNT + 16'h70, 32'h0);
+    rd(A_QSTALL + 16'h1C, 32'h0);
 
     // write address and data on their own schedules
     model_reset();

@@ -28,6 +28,12 @@ module tb_sched_retry;
   localparam int EV_CONV_CRC = 2;
   localparam int EV_CONV_DMA = 3;
   localparam int EV_PARITY = 4;
+  localparam int EV_STALL = 5;
+
+  // One job in this many stalls at stages 0 and 1 and converges at stage 2,
+  // and with +faults its first stalled decode is lost to an engine fault.
+  localparam int STALL_JOB_SPACING = 25;
+  localparam int STALL_JOB_FIRST = 3;
 
   int unsigned seed;
   int          num_jobs;
@@ -57,6 +63,32 @@ module tb_sched_retry;
     errors++;
     $error("%s", message);
     $fatal(1, "tb_sched_retry: %s", message);
+  endtask
+
+  // ===========================================================================
+  // Random streams
+  // ===========================================================================
+
+  // Every process that draws random numbers seeds its own generator from
+  // +seed at its first run, because a seed set in the initial block does not
+  // reach the other processes in every simulator.
+  localparam int NUM_STREAMS = 8;
+  localparam int STREAM_TREADY = 0;
+  localparam int STREAM_READS = 1;
+  localparam int STREAM_PACKETS = 2;
+  localparam int STREAM_OUTPUT = 3;
+  localparam int STREAM_UPSETS = 4;
+  localparam int STREAM_ENGINE = 5;
+
+  bit stream_seeded[NUM_STREAMS];
+
+  task automatic seed_stream(input int stream);
+    int unsigned base;
+    if (!stream_seeded[stream]) begin
+      if (!$value$plusargs("seed=%d", base)) base = 1;
+      process::self().srandom(base * NUM_STREAMS + stream);
+      stream_seeded[stream] = 1'b1;
+    end
   endtask
 
   // ===========================================================================
@@ -239,6 +271,8 @@ module tb_sched_retry;
   int          job_records     [      MAX_JOBS];
   lsh_status_e exp_status      [      MAX_JOBS];
   int          exp_decodes     [      MAX_JOBS];
+  int          exp_stalls      [      MAX_JOBS];
+  bit          stall_job       [      MAX_JOBS];
   int          exp_stage       [      MAX_JOBS];
   int          exp_iters       [      MAX_JOBS];
   bit          job_written     [      MAX_JOBS];
@@ -251,12 +285,19 @@ module tb_sched_retry;
   int          drops_seen;
   int          stops_seen;
   int          abort_done_seen;
+  bit          stall_faulted   [      MAX_JOBS];
+  int          stall_results;
+  int          stall_faults;
+  int          stall_records;
+  int          stall_jobs_ok;
+  int          stall_faults_ok;
 
   function automatic int pick_event(input int parities);
     int roll;
     roll = int'($urandom_range(99));
     if (roll < 6 && parities < 2) return EV_PARITY;
-    if (roll < 55) return EV_FAIL;
+    if (roll < 40) return EV_FAIL;
+    if (roll < 55) return EV_STALL;
     if (roll < 72) return EV_CONV_CRC;
     if (roll < 97) return EV_CONV_OK;
     return EV_CONV_DMA;
@@ -297,8 +338,16 @@ module tb_sched_retry;
     done             = 1'b0;
     exp_iters[tag]   = 0;
     exp_stage[tag]   = 0;
+    exp_stalls[tag]  = 0;
+    stall_job[tag]   = fair == 0 && tag % STALL_JOB_SPACING == STALL_JOB_FIRST;
+    if (stall_job[tag]) begin
+      desc.page_type = PTYPE_W'(3);
+      job_desc[tag]  = desc;
+      length         = table_length[3];
+    end
     while (!done) begin
       job_event[tag][k] = fair != 0 ? EV_FAIL : pick_event(parities);
+      if (stall_job[tag]) job_event[tag][k] = k < 2 ? EV_STALL : EV_CONV_OK;
       job_iters[tag][k] = int'($urandom_range(1, 32));
       if (job_event[tag][k] == EV_PARITY) begin
         parities++;
@@ -308,6 +357,7 @@ module tb_sched_retry;
         end
       end else begin
         decodes++;
+        if (job_event[tag][k] == EV_STALL) exp_stalls[tag]++;
         exp_iters[tag] = job_iters[tag][k];
         exp_stage[tag] = stage;
         case (job_event[tag][k])
@@ -321,7 +371,8 @@ module tb_sched_retry;
           end
           default: begin
             if (decodes == length) begin
-              exp_status[tag] = job_event[tag][k] == EV_FAIL ? ST_UNCORRECTABLE : ST_CRC_MISMATCH;
+              exp_status[tag] = job_event[tag][k] == EV_CONV_CRC ? ST_CRC_MISMATCH
+                                                                 : ST_UNCORRECTABLE;
               done = 1'b1;
             end
             stage = (stage + 1) % length;
@@ -502,6 +553,7 @@ module tb_sched_retry;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
+    seed_stream(STREAM_TREADY);
     if (!rst_n) begin
       m_axis_rcmd_tready <= 1'b0;
     end else begin
@@ -510,6 +562,7 @@ module tb_sched_retry;
   end
 
   always @(posedge clk) begin
+    seed_stream(STREAM_READS);
     if (rst_n && retry_assembler_expect_valid) begin
       int slot;
       slot = int'(retry_assembler_expect.jid.slot);
@@ -551,6 +604,7 @@ module tb_sched_retry;
 
   // one packet end per cycle, earliest due first, and done with the last one
   always @(posedge clk or negedge rst_n) begin
+    seed_stream(STREAM_PACKETS);
     if (!rst_n) begin
       assembler_retry_pkt_valid  <= 1'b0;
       assembler_retry_done_valid <= 1'b0;
@@ -672,6 +726,7 @@ module tb_sched_retry;
     assign engine_sched_dispatch_ready[e] = phases != 0 ? !loaded_busy[e] : !engine_busy[e];
 
     always @(posedge clk or negedge rst_n) begin
+      seed_stream(STREAM_ENGINE + e);
       if (!rst_n) begin
         engine_busy[e]                   <= 1'b0;
         loaded_busy[e]                   <= 1'b0;
@@ -771,7 +826,12 @@ module tb_sched_retry;
           engine_retry_result[e].aborted <= engine_stop[e];
           engine_retry_result[e].parity_error <= !engine_stop[e] && engine_event[e] == EV_PARITY;
           engine_retry_result[e].converged     <= !engine_stop[e]
-              && engine_event[e] != EV_PARITY && engine_event[e] != EV_FAIL;
+              && engine_event[e] != EV_PARITY && engine_event[e] != EV_FAIL
+              && engine_event[e] != EV_STALL;
+          // The stall flag of a stopped decode or a parity error is left
+          // random, because such a decode is never counted.
+          engine_retry_result[e].stalled <= (engine_stop[e] || engine_event[e] == EV_PARITY)
+              ? 1'($urandom_range(1)) : engine_event[e] == EV_STALL;
           engine_retry_result[e].iterations <= ITER_W'(job_iters[tag][k]);
           engine_sched_end_valid[e] <= 1'b1;
           engine_sched_end_cycles[e] <= CYCLE_W'(cycle - engine_start[e]);
@@ -782,19 +842,23 @@ module tb_sched_retry;
           if (engine_stop[e] && phases != 0) begin
             job_dispatches[tag]--;
           end
-          if (!engine_stop[e] && faults != 0 && upset_allowed(
-                  tag
-              ) && $urandom_range(
-                  99
-              ) < (job_faulted[tag] ? 60 : 5)) begin
-            // a control fault on the engine gives the job back undecoded
+          if (!engine_stop[e] && faults != 0 && upset_allowed(tag)
+              && ($urandom_range(99) < (job_faulted[tag] ? 60 : 5)
+                  || (stall_job[tag] && engine_event[e] == EV_STALL && !job_faulted[tag]))) begin
+            // A control fault on the engine gives the job back undecoded. A
+            // decode that stalled keeps its stall flag, which is not counted.
             note_upset(tag);
             job_dispatches[tag]--;
             engine_retry_result[e].fault        <= 1'b1;
             engine_retry_result[e].parity_error <= 1'b0;
             engine_retry_result[e].converged    <= 1'b0;
+            if (engine_event[e] == EV_STALL) begin
+              stall_faults++;
+              stall_faulted[tag] = 1'b1;
+            end
           end else if (!engine_stop[e]) begin
-            if (engine_event[e] == EV_FAIL) begin
+            if (engine_event[e] == EV_STALL) stall_results++;
+            if (engine_event[e] == EV_FAIL || engine_event[e] == EV_STALL) begin
               job_stage[tag] = (job_stage[tag] + 1) % table_length[job_desc[tag].page_type];
             end else if (engine_event[e] != EV_PARITY) begin
               verdict_t verdict;
@@ -884,6 +948,7 @@ module tb_sched_retry;
   int   record_slot;
 
   always @(posedge clk or negedge rst_n) begin
+    seed_stream(STREAM_OUTPUT);
     if (!rst_n) begin
       output_retry_verdict_valid  <= 1'b0;
       output_retry_end_done_valid <= 1'b0;
@@ -934,6 +999,22 @@ module tb_sched_retry;
     end
   end
 
+  // Counted decodes follow the script in order, parity errors left out, so
+  // the first n of them hold this many stalls.
+  function automatic int script_stalls(input int tag, input int decodes);
+    int counted;
+    int stalls;
+    counted = 0;
+    stalls  = 0;
+    for (int k = 0; k < MAX_EVENTS && counted < decodes; k++) begin
+      if (job_event[tag][k] != EV_PARITY) begin
+        counted++;
+        if (job_event[tag][k] == EV_STALL) stalls++;
+      end
+    end
+    return stalls;
+  endfunction
+
   task automatic check_record(input lsh_job_end_t record);
     int tag;
     bit stopped;
@@ -944,6 +1025,15 @@ module tb_sched_retry;
     status_count[record.status]++;
     if (job_records[tag] != 1) fail($sformatf("second record of job %0d", tag));
     if (record.queue != job_desc[tag].queue) fail("record queue");
+    if (int'(record.stalls) != script_stalls(tag, int'(record.decodes))) begin
+      fail($sformatf("job %0d record stalls %0d after %0d decodes, expected %0d", tag,
+                     record.stalls, record.decodes, script_stalls(tag, int'(record.decodes))));
+    end
+    if (record.stalls != 0) stall_records++;
+    if (stall_job[tag] && record.status == ST_OK) begin
+      stall_jobs_ok++;
+      if (stall_faulted[tag] && !job_double[tag]) stall_faults_ok++;
+    end
     if (job_sense_error[tag]) begin
       if (record.status != ST_SENSE_ERROR && !(record.status == ST_TIMEOUT && stress != 0)
           && !(record.status == ST_ABORTED && queue_aborted[record.queue])) begin
@@ -967,17 +1057,21 @@ module tb_sched_retry;
       if (int'(record.decodes) > exp_decodes[tag]) fail("stopped job ran extra decodes");
       if (job_written[tag]) fail("stopped job had written its data");
     end else if (record.status != exp_status[tag] || int'(record.decodes) != exp_decodes[tag]
+        || int'(record.stalls) != exp_stalls[tag]
         || (exp_decodes[tag] != 0 && (int'(record.stage) != exp_stage[tag]
                                        || int'(record.iterations) != exp_iters[tag]))) begin
       fail($sformatf(
-           "job %0d record status %0d decodes %0d stage %0d iters %0d, expected %0d %0d %0d %0d",
+           {"job %0d record status %0d decodes %0d stalls %0d stage %0d iters %0d, ",
+            "expected %0d %0d %0d %0d %0d"},
            tag,
            record.status,
            record.decodes,
+           record.stalls,
            record.stage,
            record.iterations,
            exp_status[tag],
            exp_decodes[tag],
+           exp_stalls[tag],
            exp_stage[tag],
            exp_iters[tag]
            ));
@@ -1204,6 +1298,7 @@ module tb_sched_retry;
   // Every other job called back from the scheduler or an engine is upset
   // again while it waits in recovery.
   always @(negedge clk) begin
+    seed_stream(STREAM_UPSETS);
     if (rst_n && phases != 0 && !draining && recover_slot >= 0 && cycle >= recover_due) begin
       if (slot_kind(recover_slot) != K_RECOVER) begin
         recover_slot = -1;
@@ -1303,6 +1398,7 @@ module tb_sched_retry;
       job_faulted[tag] = 1'b0;
       job_double[tag] = 1'b0;
       job_sense_error[tag] = 1'b0;
+      stall_faulted[tag] = 1'b0;
     end
     void'($urandom(seed));
     errors                  = 0;
@@ -1408,6 +1504,17 @@ module tb_sched_retry;
     if (packets.size() != 0) fail("reads still in flight");
     if (stress != 0 && abort_done_seen != 1) fail("queue abort did not finish once");
     if (fair != 0) check_shares();
+    if (fair == 0) begin
+      $display("stalled decodes %0d, lost to faults %0d, records with stalls %0d",
+               stall_results, stall_faults, stall_records);
+      $display("jobs stalled at two stages and converged at the third: %0d, %0d after a fault",
+               stall_jobs_ok, stall_faults_ok);
+      if (stall_results == 0 || stall_records == 0) fail("no stalled decode was counted");
+      if (stall_jobs_ok == 0) fail("no job stalled twice and converged");
+      if (faults != 0 && stall_faults_ok == 0) begin
+        fail("no stalled decode was repeated after an engine fault");
+      end
+    end
     if (events_retry != injected_retry || events_sched != injected_sched) begin
       fail($sformatf(
            "upsets %0d and %0d, events %0d and %0d",

@@ -118,6 +118,17 @@ module lsh_output_checker
       record_writer_valid && record_writer_record.slot_valid |->
           !slot_busy_q[record_writer_record.slot]);
 
+  a_record_stalls_within_decodes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_writer_valid |-> record_writer_record.data.stalls <= record_writer_record.data.decodes);
+
+  // Records of rejected descriptors carry no decode fields
+  a_reject_record_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_writer_valid && !record_writer_record.slot_valid |->
+          record_writer_record.data.iterations == '0 && record_writer_record.data.stage == '0
+          && record_writer_record.data.decodes == '0 && record_writer_record.data.stalls == '0);
+
   a_record_single_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(retry_output_end_ready && intake_output_reject_ready));

@@ -93,6 +93,7 @@ package lsh_output_pkg;
     logic [ITER_W-1:0]      iterations;
     logic [STAGE_W-1:0]     stage;
     logic [STAGE_CNT_W-1:0] decodes;
+    logic [STAGE_CNT_W-1:0] stalls;
   } lsh_out_pending_t;
 
 endpackage

@@ -109,6 +109,7 @@ module lsh_output_records
       pending_q.iterations <= retry_output_end.iterations;
       pending_q.stage      <= retry_output_end.stage;
       pending_q.decodes    <= retry_output_end.decodes;
+      pending_q.stalls     <= retry_output_end.stalls;
     end else if (take_reject) begin
       pending_q.job_end    <= 1'b0;
       pending_q.slot       <= '0;
@@ -118,6 +119,7 @@ module lsh_output_records
       pending_q.iterations <= '0;
       pending_q.stage      <= '0;
       pending_q.decodes    <= '0;
+      pending_q.stalls     <= '0;
     end
   end
 
@@ -145,6 +147,7 @@ module lsh_output_records
     record_writer_record.data.iterations = pending_q.iterations;
     record_writer_record.data.stage      = pending_q.stage;
     record_writer_record.data.decodes    = pending_q.decodes;
+    record_writer_record.data.stalls     = pending_q.stalls;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,6 +252,7 @@ module lsh_output_records
       output_regs_count.queue       <= pending_q.queue_id;
       output_regs_count.iterations  <= pending_q.iterations;
       output_regs_count.decodes     <= pending_q.decodes;
+      output_regs_count.stalls      <= pending_q.stalls;
       output_regs_count.failed      <= (pending_q.status != ST_OK);
     end
   end

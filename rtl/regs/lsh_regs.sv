@@ -122,7 +122,10 @@ module lsh_regs
   localparam logic [CSR_W-1:0] CSR_ERRLOG = 5'd24;
   localparam logic [CSR_W-1:0] CSR_ERR_COUNT = 5'd25;
 
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_PATCH = 8'd0;
+  localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam logic [15:0] QUANTUM_RESET = 16'd64;
   localparam logic [31:0] COALESCE_RESET = 32'h0000_0001;
   localparam int QCFG_MAX = NUM_SLOTS;
@@ -136,11 +139,12 @@ module lsh_regs
   localparam int IRQ_ABORT_DONE = 2;
   localparam int IRQ_FATAL = 3;
 
-  typedef enum logic [2:0] {
-    REGION_NONE   = 3'b000,
-    REGION_CSR    = 3'b001,
-    REGION_QCFG   = 3'b010,
-    REGION_QCOUNT = 3'b100
+  typedef enum logic [3:0] {
+    REGION_NONE   = 4'b0000,
+    REGION_CSR    = 4'b0001,
+    REGION_QCFG   = 4'b0010,
+    REGION_QCOUNT = 4'b0100,
+    REGION_QSTALL = 4'b1000
   } region_e;
 
   function automatic logic csr_mapped(input logic [CSR_W-1:0] index);
@@ -154,8 +158,8 @@ module lsh_regs
     endcase
   endfunction
 
-  // Byte bases: CSR 0x000, QCFG 0x100, QCOUNT 0x200. The table windows are
-  // decoded in lsh_regs_window.
+  // Byte bases: CSR 0x000, QCFG 0x100, QCOUNT 0x200, QSTALL 0x400. The table
+  // windows are decoded in lsh_regs_window.
   function automatic region_e decode_region(input logic [WORD_W-1:0] word);
     region_e region;
     region = REGION_NONE;
@@ -165,6 +169,8 @@ module lsh_regs
       region = REGION_QCFG;
     end else if (word[WORD_W-1:7] == 7'h01) begin
       region = REGION_QCOUNT;
+    end else if (word[WORD_W-1:5] == 9'h008) begin
+      region = REGION_QSTALL;
     end
     return region;
   endfunction
@@ -325,7 +331,7 @@ module lsh_regs
     wr_error = 1'b0;
     unique case (wr_region)
       REGION_NONE: wr_error = !window_write_hit || window_write_error;
-      REGION_QCOUNT: wr_error = 1'b1;
+      REGION_QCOUNT, REGION_QSTALL: wr_error = 1'b1;
       REGION_QCFG: begin
         wr_error = (wr_qcfg.cap > SLOT_CNT_W'(QCFG_MAX)) ||
             (wr_qcfg.reservation > SLOT_CNT_W'(QCFG_MAX));
@@ -630,6 +636,7 @@ module lsh_regs
   // ===========================================================================
 
   logic [31:0] counter_read_data;
+  logic [31:0] stall_read_data;
 
   lsh_regs_counters u_counters (
       .clk                    (clk),
@@ -638,7 +645,9 @@ module lsh_regs
       .output_regs_count      (output_regs_count),
       .read_queue             (ar_word_q[QUEUE_W+1:2]),
       .read_word              (ar_word_q[1:0]),
-      .read_data              (counter_read_data)
+      .read_data              (counter_read_data),
+      .stall_read_queue       (ar_word_q[QUEUE_W-1:0]),
+      .stall_read_data        (stall_read_data)
   );
 
   // ===========================================================================
@@ -670,6 +679,7 @@ module lsh_regs
     unique case (rd_region)
       REGION_QCFG:   rd_data = 32'({rd_qcfg.cap, 2'b00, rd_qcfg.reservation, rd_qcfg.weight});
       REGION_QCOUNT: rd_data = counter_read_data;
+      REGION_QSTALL: rd_data = stall_read_data;
       REGION_CSR: begin
         unique case (rd_csr)
           CSR_ID:           rd_data = LSH_ID_VALUE;

@@ -13,7 +13,9 @@ module lsh_regs_counters
     input  lsh_count_t                 output_regs_count,
     input  logic       [  QUEUE_W-1:0] read_queue,
     input  logic       [          1:0] read_word,
-    output logic       [COUNTER_W-1:0] read_data
+    output logic       [COUNTER_W-1:0] read_data,
+    input  logic       [  QUEUE_W-1:0] stall_read_queue,
+    output logic       [COUNTER_W-1:0] stall_read_data
 );
 
   // ===========================================================================
@@ -34,6 +36,7 @@ module lsh_regs_counters
   logic                   count_failed_q1;
   logic [     ITER_W-1:0] count_iters_q1;
   logic [STAGE_CNT_W-1:0] count_retries_q1;
+  logic [STAGE_CNT_W-1:0] count_stalls_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,6 +52,7 @@ module lsh_regs_counters
       count_failed_q1 <= output_regs_count.failed;
       count_iters_q1 <= output_regs_count.iterations;
       count_retries_q1 <= (output_regs_count.decodes != '0) ? output_regs_count.decodes - 1'b1 : '0;
+      count_stalls_q1 <= output_regs_count.stalls;
     end
   end
 
@@ -60,16 +64,19 @@ module lsh_regs_counters
   logic [NUM_QUEUES-1:0][COUNTER_W-1:0] fail_q;
   logic [NUM_QUEUES-1:0][COUNTER_W-1:0] iters_q;
   logic [NUM_QUEUES-1:0][COUNTER_W-1:0] retries_q;
+  logic [NUM_QUEUES-1:0][COUNTER_W-1:0] stalls_q;
 
   logic [COUNTER_W-1:0] done_next;
   logic [COUNTER_W-1:0] fail_next;
   logic [COUNTER_W-1:0] iters_next;
   logic [COUNTER_W-1:0] retries_next;
+  logic [COUNTER_W-1:0] stalls_next;
 
   assign done_next    = done_q[count_queue_q1] + 1'b1;
   assign fail_next    = fail_q[count_queue_q1] + COUNTER_W'(count_failed_q1);
   assign iters_next   = iters_q[count_queue_q1] + COUNTER_W'(count_iters_q1);
   assign retries_next = retries_q[count_queue_q1] + COUNTER_W'(count_retries_q1);
+  assign stalls_next  = stalls_q[count_queue_q1] + COUNTER_W'(count_stalls_q1);
 
   // ===========================================================================
   // Counters
@@ -86,11 +93,13 @@ module lsh_regs_counters
         fail_q[q]    <= '0;
         iters_q[q]   <= '0;
         retries_q[q] <= '0;
+        stalls_q[q]  <= '0;
       end else if (count_load) begin
         done_q[q]    <= done_next;
         fail_q[q]    <= fail_next;
         iters_q[q]   <= iters_next;
         retries_q[q] <= retries_next;
+        stalls_q[q]  <= stalls_next;
       end
     end
   end
@@ -108,5 +117,7 @@ module lsh_regs_counters
       default:      read_data = '0;
     endcase
   end
+
+  assign stall_read_data = stalls_q[stall_read_queue];
 
 endmodule

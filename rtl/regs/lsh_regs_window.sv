@@ -29,6 +29,8 @@ module lsh_regs_window
   // ===========================================================================
 
   localparam int PROFILE_CAP_MAX = MAX_ITER;
+  localparam int PROFILE_WINDOW_LSB = 8;
+  localparam int PROFILE_MARGIN_LSB = 16;
   localparam int RETRY_LEN_MAX = MAX_STAGES;
   localparam int NORM_MAX = 16;
   localparam int TBL_INDEX_W = 10;
@@ -105,8 +107,13 @@ module lsh_regs_window
         tbl_id     = TBL_PROFILE;
         tbl_banked = 1'b1;
         tbl_index  = TBL_INDEX_W'(write_word[4:0]);
+        // Only the cap of word 0 is range checked.
         if (write_word[1:0] == 2'd0) begin
-          tbl_data = AXIL_DATA_W'(write_data[ITER_W-1:0]);
+          tbl_data[ITER_W-1:0] = write_data[ITER_W-1:0];
+          tbl_data[PROFILE_WINDOW_LSB+:STALL_WINDOW_W] =
+              write_data[PROFILE_WINDOW_LSB+:STALL_WINDOW_W];
+          tbl_data[PROFILE_MARGIN_LSB+:STALL_MARGIN_W] =
+              write_data[PROFILE_MARGIN_LSB+:STALL_MARGIN_W];
           range_error = (write_data[ITER_W-1:0] == '0) ||
               (write_data[ITER_W-1:0] > ITER_W'(PROFILE_CAP_MAX));
         end else begin

@@ -378,9 +378,9 @@ module lsh_retry
   end
 
   // Converged decode for the verdict
-  assign result_taken_valid = result_valid && result.converged && !result.aborted
-      && !result.fault && !result.parity_error && slot_q[result.jid.slot].engine_held
-      && slot_q[result.jid.slot].epoch == result.jid.epoch;
+  assign result_taken_valid = result_valid && result.converged && !result.stalled
+      && !result.aborted && !result.fault && !result.parity_error
+      && slot_q[result.jid.slot].engine_held && slot_q[result.jid.slot].epoch == result.jid.epoch;
 
   // ===========================================================================
   // History cache
@@ -576,6 +576,7 @@ module lsh_retry
         retry_output_end.iterations <= slot_q[end_pick_slot].iterations;
         retry_output_end.stage      <= slot_q[end_pick_slot].last_stage;
         retry_output_end.decodes    <= slot_q[end_pick_slot].decodes;
+        retry_output_end.stalls     <= slot_q[end_pick_slot].stalls;
       end else if (retry_output_end_ready) begin
         retry_output_end_valid <= 1'b0;
       end

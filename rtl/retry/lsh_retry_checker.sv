@@ -6,41 +6,47 @@ module lsh_retry_checker
   import lsh_pkg::*;
   import lsh_retry_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              sched_retry_admit_valid,
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 sched_retry_admit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The slot is all the checker needs.
-    input lsh_admit_t                        sched_retry_admit,
+    input lsh_admit_t                           sched_retry_admit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                              retry_sched_release_valid,
-    input logic         [        SLOT_W-1:0] retry_sched_release_slot,
-    input logic         [        RCMD_W-1:0] m_axis_rcmd_tdata,
-    input logic                              m_axis_rcmd_tvalid,
-    input logic                              m_axis_rcmd_tready,
-    input logic                              retry_output_end_valid,
-    input logic                              retry_output_end_ready,
-    input lsh_job_end_t                      retry_output_end,
-    input logic                              output_retry_end_done_valid,
-    input logic         [        SLOT_W-1:0] output_retry_end_done_slot,
-    input slot_state_t                       slot_q                     [NUM_SLOTS],
-    input logic                              release_pick_valid,
-    input logic         [        SLOT_W-1:0] release_pick_slot,
-    input logic                              end_pick_fire,
-    input logic         [        SLOT_W-1:0] end_pick_slot,
-    input logic                              issue_pick_valid,
-    input logic         [        SLOT_W-1:0] issue_pick_slot,
-    input logic                              ready_pick_fire,
-    input logic         [        SLOT_W-1:0] ready_pick_slot,
-    input logic                              regs_retry_commit,
-    input logic                              hcache_lookup_valid,
-    input logic         [        SLOT_W-1:0] hcache_lookup_slot,
-    input logic                              hcache_lookup_hit,
-    input logic         [HCACHE_INDEX_W-1:0] hcache_lookup_index,
-    input logic                              hcache_update_valid,
-    input logic                              hcache_update_write,
-    input logic         [        SLOT_W-1:0] hcache_update_slot,
-    input logic         [HCACHE_INDEX_W-1:0] hcache_update_index
+    input logic                                 retry_sched_release_valid,
+    input logic            [        SLOT_W-1:0] retry_sched_release_slot,
+    input logic            [        RCMD_W-1:0] m_axis_rcmd_tdata,
+    input logic                                 m_axis_rcmd_tvalid,
+    input logic                                 m_axis_rcmd_tready,
+    input logic                                 retry_output_end_valid,
+    input logic                                 retry_output_end_ready,
+    input lsh_job_end_t                         retry_output_end,
+    input logic                                 output_retry_end_done_valid,
+    input logic            [        SLOT_W-1:0] output_retry_end_done_slot,
+    input slot_state_t                          slot_q                     [NUM_SLOTS],
+    input slot_state_t                          slot_next                  [NUM_SLOTS],
+    input logic                                 release_pick_valid,
+    input logic            [        SLOT_W-1:0] release_pick_slot,
+    input logic                                 end_pick_fire,
+    input logic            [        SLOT_W-1:0] end_pick_slot,
+    input logic                                 issue_pick_valid,
+    input logic            [        SLOT_W-1:0] issue_pick_slot,
+    input logic                                 ready_pick_fire,
+    input logic            [        SLOT_W-1:0] ready_pick_slot,
+    input logic                                 result_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The histogram and cycle count are not checked here.
+    input lsh_dec_result_t                      result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                 regs_retry_commit,
+    input logic                                 hcache_lookup_valid,
+    input logic            [        SLOT_W-1:0] hcache_lookup_slot,
+    input logic                                 hcache_lookup_hit,
+    input logic            [HCACHE_INDEX_W-1:0] hcache_lookup_index,
+    input logic                                 hcache_update_valid,
+    input logic                                 hcache_update_write,
+    input logic            [        SLOT_W-1:0] hcache_update_slot,
+    input logic            [HCACHE_INDEX_W-1:0] hcache_update_index
 );
 
   // ===========================================================================
@@ -245,6 +251,50 @@ module lsh_retry_checker
       retry_output_end_valid && $stable(
       retry_output_end
   ));
+
+  // ===========================================================================
+  // Stalled decodes
+  // ===========================================================================
+
+  logic result_counted;
+
+  assign result_counted = result_valid && !result.aborted && !result.fault
+      && !result.parity_error && slot_q[result.jid.slot].engine_held
+      && slot_q[result.jid.slot].epoch == result.jid.epoch;
+
+  a_stall_not_converged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_valid && !result.aborted && !result.fault && !result.parity_error
+      |-> !(result.converged && result.stalled));
+
+  // A stalled decode goes on to the next stage or ends, never to a verdict.
+  a_stall_no_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_counted && result.stalled |-> !slot_next[result.jid.slot].output_held);
+
+  a_end_stalls_within_decodes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_output_end_valid |-> retry_output_end.stalls <= retry_output_end.decodes);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_stall
+    logic admit_here;
+    logic stall_step;
+
+    assign admit_here = sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s);
+    assign stall_step = slot_next[s].stalls == slot_q[s].stalls + 1'b1
+        && slot_next[s].decodes == slot_q[s].decodes + 1'b1;
+
+    a_stalls_within_decodes :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_q[s].stalls <= slot_q[s].decodes);
+
+    a_stalls_clear_at_admission :
+    assert property (@(posedge clk) disable iff (!rst_n) admit_here |-> slot_next[s].stalls == '0);
+
+    // Each stall is counted with its own decode.
+    a_stall_counted_with_decode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !admit_here && slot_next[s].stalls != slot_q[s].stalls |-> stall_step);
+  end
 
   // ===========================================================================
   // Formal proof properties

@@ -56,6 +56,7 @@ package lsh_retry_pkg;
     logic [STAGE_W-1:0]       stage;
     logic [STAGE_CNT_W-1:0]   length;
     logic [STAGE_CNT_W-1:0]   decodes;
+    logic [STAGE_CNT_W-1:0]   stalls;
     logic [ITER_W-1:0]        iterations;
     logic [STAGE_W-1:0]       last_stage;
     logic [LLRCLS_W-1:0]      llr_class;

@@ -253,6 +253,7 @@ module lsh_retry_slot
       state.stage          = '0;
       state.length         = admit_length;
       state.decodes        = '0;
+      state.stalls         = '0;
       state.iterations     = '0;
       state.last_stage     = '0;
       state.llr_class      = '0;
@@ -351,10 +352,12 @@ module lsh_retry_slot
           state.phase       = PH_START;
         end
       end else begin
+        // A stalled decode has failed, whatever its converged flag says.
         state.decodes    = state.decodes + 1'b1;
+        state.stalls     = state.stalls + STAGE_CNT_W'(result.stalled);
         state.iterations = result.iterations;
         state.last_stage = state.stage;
-        if (result.converged) begin
+        if (result.converged && !result.stalled) begin
           state.phase       = PH_VERDICT;
           state.output_held = 1'b1;
         end else begin
