@@ -305,6 +305,19 @@ The idle load FSM holds no job, so an upset there is only logged, and a job
 whose load has finished keeps it. Such a job starts its decode once the load
 FSM is idle again. Neither FSM's upset touches the job held by the other.
 
+The stopping decision sits in lsh_dec_stop beside the decode FSM. It keeps
+the clean run, the cap check, the iteration sum of unsatisfied counts and the
+stall rule of the interface specification (section 4.5). A layer's
+unsatisfied count reaches the control two cycles after the layer is
+finalized, and its done status at least six cycles after it. The rule
+compares the registered sum with best plus the margin in the first cycle
+after the sum is registered and updates best, count and the next margin in
+the second, so only a registered stall flag is looked at when the last
+layer's done status arrives. A bound checker asserts this order. A stall
+ends the decode through the same path as a convergence stop, so the layers
+behind it are squashed with no added cycle, and the result reports stalled
+with its real cycle count.
+
 The engine keeps a Q FIFO of 40 pairs and at most eight layers open at once.
 The load takes one row per cycle with a four-cycle tail for the histogram, the
 unload one column per cycle through a four-entry output FIFO, and every

@@ -7,6 +7,8 @@
 Example:
     dv/mutants/draw.py --unit common --list rtl/common/common.f \
         --test fifo_dup --count 3 --seed 7 --kind control
+
+A later draw may be limited to lines of one feature with --range.
 """
 
 import argparse
@@ -295,6 +297,8 @@ def main():
     parser.add_argument("--kind", choices=["control", "data", "any"], default="any")
     parser.add_argument("--exclude", action="append", default=[],
                         help="source file left out of the draw")
+    parser.add_argument("--range", action="append", default=[],
+                        help="FILE:FIRST-LAST, draw only from these lines of FILE")
     parser.add_argument("--csv", default="dv/mutants/mutants.csv")
     args = parser.parse_args()
 
@@ -307,6 +311,12 @@ def main():
         files += [f for f in read_file_list(file_list)
                   if f not in files and f not in args.exclude]
 
+    ranges = {}
+    for entry in args.range:
+        path, span = entry.rsplit(":", 1)
+        first, last = (int(value) for value in span.split("-"))
+        ranges.setdefault(path, []).append((first, last))
+
     sources = {}
     candidates = []
     for path in files:
@@ -314,6 +324,9 @@ def main():
             sources[path] = handle.readlines()
         for number, text in enumerate(sources[path], start=1):
             if (path, str(number)) in taken or not is_candidate(text):
+                continue
+            if ranges and not any(first <= number <= last
+                                  for first, last in ranges.get(path, [])):
                 continue
             if args.kind != "any" and line_kind(text) != args.kind:
                 continue
