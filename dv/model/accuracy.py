@@ -28,7 +28,11 @@ MAX_CHUNK = 64
 
 # engine testbench settings: no backpressure, so the run is as short as it can be
 SIM_ARGS = ["+cwbuf_ready=100", "+cwbuf_latency=2", "+result_ready=100", "+unload_ready=100"]
-RESULT_LINE = re.compile(r"result job (\d+) jid \S+ converged (\d) iterations (\d+)")
+RESULT_LINE = re.compile(r"result job (\d+) jid \S+ converged (\d) iterations (\d+)(.*)")
+CYCLES = re.compile(r"cycles (\d+)")
+
+# stall profiles (W, M) of the final set, W = 0 being release 1.0
+STALL_PROFILES = [(3, 0), (3, 16)]
 
 _code = None
 
@@ -52,10 +56,11 @@ def channel(rate, seed):
     return word, vectors.soft_bins(word, sigma, rng), vectors.bin_llrs(sigma)
 
 
-def exact_setup(llrs, k, cap):
+def exact_setup(llrs, k, cap, window=0, margin=0):
     # Scale the LLR table so that the strongest bin uses the full 5-bit range.
     table = vectors.quantize(llrs, 15.0 / max(abs(v) for v in llrs))
-    profile = lsh_decoder.Profile(cap, 0, 0, 0, [[(k, 0)] * 4 for _ in range(lsh_decoder.MAX_ITER)])
+    sched = [[(k, 0)] * 4 for _ in range(lsh_decoder.MAX_ITER)]
+    profile = lsh_decoder.Profile(cap, 0, 0, 0, sched, window, margin)
     return table, profile
 
 
@@ -71,6 +76,22 @@ def run_float(task):
 # =============================================================================
 
 
+class Outcome:
+    """One codeword under one profile."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.float_ok = False
+        self.float_stalled = False
+        self.exact_ok = False
+        self.converged = False
+        self.stalled = False
+        self.iterations = 0
+        self.rtl_ok = None
+        self.same = None
+        self.cycles = None
+
+
 def engine_tables(table, profile):
     tables = vectors.Tables(np.random.default_rng(0))
     for bank in range(2):
@@ -83,30 +104,35 @@ def engine_tables(table, profile):
 
 def run_chunk(task):
     """Decode one chunk in both models, write it as engine vectors and run the RTL."""
-    index, rate, seeds, k, cap, work, sim = task
+    index, label, rate, seeds, k, cap, window, margin, work, sim = task
     started = time.time()
     jobs = []
     outcomes = []
     tables = None
     for n, seed in enumerate(seeds):
         word, bins, llrs = channel(rate, seed)
-        converged, _, hard = lsh_float.decode(code(), np.array(llrs)[bins], k / 16.0, cap)
-        float_ok = bool(converged and (hard == word).all())
-        table, profile = exact_setup(llrs, k, cap)
+        outcome = Outcome(seed)
+        floating = lsh_float.decode_result(code(), np.array(llrs)[bins], k / 16.0, cap, window, margin)
+        outcome.float_ok = bool(floating.converged and (floating.hard == word).all())
+        outcome.float_stalled = floating.stalled
+        table, profile = exact_setup(llrs, k, cap, window, margin)
         if tables is None:
             tables = engine_tables(table, profile)
         job = vectors.Job(bins, word, 0, 0, 0, f"cw{seed}")
         job.dest = n << 13
         job.result = lsh_decoder.decode(code(), table, bins, profile)
         jobs.append(job)
-        exact_ok = bool(job.result.converged and (job.result.hard == word).all())
-        outcomes.append([float_ok, exact_ok, job.result.converged, job.result.iterations, None, None])
+        outcome.exact_ok = bool(job.result.converged and (job.result.hard == word).all())
+        outcome.converged = job.result.converged
+        outcome.stalled = job.result.stalled
+        outcome.iterations = job.result.iterations
+        outcomes.append(outcome)
     model_seconds = time.time() - started
 
-    if sim is None:
+    if sim is None or not jobs:
         return index, outcomes, model_seconds, 0.0, ""
 
-    folder = os.path.join(work, f"chunk_{index:03d}")
+    folder = os.path.join(work, label, f"chunk_{index:03d}")
     vectors.write_vectors(folder, code(), tables, jobs)
     started = time.time()
     log_path = os.path.join(folder, "sim.log")
@@ -118,26 +144,55 @@ def run_chunk(task):
 
     problems = []
     if proc.returncode != 0 or "TEST PASSED" not in text.splitlines():
-        problems.append(f"chunk {index}: engine testbench failed, see {log_path}")
+        problems.append(f"{label} chunk {index}: engine testbench failed, see {log_path}")
     seen = {}
     for match in RESULT_LINE.finditer(text):
-        seen[int(match.group(1))] = (int(match.group(2)) == 1, int(match.group(3)))
+        tail = match.group(4)
+        cycles = CYCLES.search(tail)
+        seen[int(match.group(1))] = (int(match.group(2)) == 1, int(match.group(3)),
+                                     " stalled" in tail, int(cycles.group(1)) if cycles else None)
     failed_jobs = {int(j) for j in re.findall(r"job (\d+)[ :]", " ".join(
         line for line in text.splitlines() if "rror" in line))}
     for n, outcome in enumerate(outcomes):
         if n not in seen:
-            problems.append(f"chunk {index} job {n}: no RTL result")
-            outcome[4] = outcome[5] = False
+            problems.append(f"{label} chunk {index} job {n}: no RTL result")
+            outcome.rtl_ok = outcome.same = False
             continue
-        rtl_converged, rtl_iterations = seen[n]
-        same = rtl_converged == outcome[2] and rtl_iterations == outcome[3] and n not in failed_jobs
+        rtl_converged, rtl_iterations, rtl_stalled, outcome.cycles = seen[n]
+        same = (rtl_converged == outcome.converged and rtl_iterations == outcome.iterations
+                and rtl_stalled == outcome.stalled and n not in failed_jobs)
+        if outcome.cycles is None:
+            problems.append(f"{label} chunk {index} job {n}: no cycle count")
+            same = False
         if not same:
-            problems.append(f"chunk {index} job {n}: RTL differs from the bit-exact model")
+            problems.append(f"{label} chunk {index} job {n}: RTL differs from the bit-exact model")
         # The testbench compares the unloaded data with the model's decision,
         # which is the transmitted word whenever exact_ok holds.
-        outcome[4] = bool(same and rtl_converged and outcome[1])
-        outcome[5] = same
+        outcome.rtl_ok = bool(same and rtl_converged and outcome.exact_ok)
+        outcome.same = same
     return index, outcomes, model_seconds, sim_seconds, "\n".join(problems)
+
+
+def run_set(pool, label, rate, seeds, args, window, margin, sim):
+    """Run one profile over seeds. Returns (outcomes, problems, model s, RTL s)."""
+    chunks = [seeds[n : n + args.chunk] for n in range(0, len(seeds), args.chunk)]
+    tasks = [(i, label, rate, c, args.k, args.cap, window, margin, os.path.abspath(args.work), sim)
+             for i, c in enumerate(chunks)]
+    results = sorted(pool.imap_unordered(run_chunk, tasks), key=lambda r: r[0])
+    outcomes = [o for _, chunk, _, _, _ in results for o in chunk]
+    problems = [p for *_, p in results if p]
+    return outcomes, problems, sum(r[2] for r in results), sum(r[3] for r in results)
+
+
+def share(outcomes, attribute):
+    return sum(1 for o in outcomes if getattr(o, attribute)) / len(outcomes) if outcomes else 0.0
+
+
+def mean_failing_cycles(outcomes):
+    cycles = [o.cycles for o in outcomes if o.cycles is not None and not o.rtl_ok]
+    if not cycles:
+        return "none", 0
+    return f"{sum(cycles) / len(cycles):.0f}", len(cycles)
 
 
 # =============================================================================
@@ -151,6 +206,33 @@ def interpolate(curve, target):
         if f0 >= target >= f1 and f0 != f1:
             return r0 + (f0 - target) / (f0 - f1) * (r1 - r0)
     return min(curve, key=lambda point: abs(point[1] - target))[0]
+
+
+def find_rate(pool, args):
+    """Raw bit error rate of the floating-point 90% point."""
+    # bisection on a small set
+    low, high = args.low, args.high
+    seeds = [args.seed * 1_000_003 + n for n in range(args.search)]
+    for _ in range(args.steps):
+        rate = 0.5 * (low + high)
+        success = sum(pool.map(run_float, [(rate, s, args.k, args.cap) for s in seeds])) / len(seeds)
+        print(f"search: raw BER {rate:.5f}, floating point {success:.3f}", flush=True)
+        if success > TARGET_FLOAT:
+            low = rate
+        else:
+            high = rate
+    center = 0.5 * (low + high)
+
+    # One search point is too coarse on the waterfall, so the 90% point is
+    # interpolated from three larger sets around it.
+    curve = []
+    seeds = [args.seed * 7_000_003 + 500_000 + n for n in range(args.curve)]
+    for factor in (0.98, 1.0, 1.02):
+        rate = center * factor
+        success = sum(pool.map(run_float, [(rate, s, args.k, args.cap) for s in seeds])) / len(seeds)
+        curve.append((rate, success))
+        print(f"curve: raw BER {rate:.5f}, floating point {success:.4f}", flush=True)
+    return interpolate(curve, TARGET_FLOAT)
 
 
 def main(argv=None):
@@ -169,7 +251,22 @@ def main(argv=None):
     parser.add_argument("--sim", help="engine testbench binary")
     parser.add_argument("--model-only", action="store_true", help="skip the RTL")
     parser.add_argument("--work", default=os.path.join("build", "accuracy"), help="vectors and logs")
+    parser.add_argument("--stall", default=",".join(f"{w}:{m}" for w, m in STALL_PROFILES),
+                        help="stall profiles W:M, comma separated, empty for none")
+    parser.add_argument("--rate", type=float, help="raw bit error rate of the final set, no search")
+    parser.add_argument("--full-release", action="store_true",
+                        help="run every codeword of the release 1.0 profile through the RTL")
     args = parser.parse_args(argv)
+
+    try:
+        stall_profiles = [tuple(int(v) for v in item.split(":")) for item in args.stall.split(",") if item]
+    except ValueError:
+        print(f"FAIL: --stall takes W:M pairs, not {args.stall}", file=sys.stderr)
+        return 1
+    for window, margin in stall_profiles:
+        if not (1 <= window <= lsh_decoder.MAX_WINDOW and 0 <= margin <= lsh_decoder.MAX_MARGIN):
+            print(f"FAIL: stall profile {window}:{margin} out of range", file=sys.stderr)
+            return 1
 
     if not args.model_only and (args.sim is None or not os.access(args.sim, os.X_OK)):
         print(f"FAIL: engine testbench binary {args.sim} not found", file=sys.stderr)
@@ -181,61 +278,77 @@ def main(argv=None):
     started = time.time()
 
     with multiprocessing.Pool(args.jobs) as pool:
-        # bisection on a small set
-        low, high = args.low, args.high
-        seeds = [args.seed * 1_000_003 + n for n in range(args.search)]
-        for _ in range(args.steps):
-            rate = 0.5 * (low + high)
-            success = sum(pool.map(run_float, [(rate, s, args.k, args.cap) for s in seeds])) / len(seeds)
-            print(f"search: raw BER {rate:.5f}, floating point {success:.3f}", flush=True)
-            if success > TARGET_FLOAT:
-                low = rate
-            else:
-                high = rate
-        center = 0.5 * (low + high)
-
-        # One search point is too coarse on the waterfall, so the 90% point is
-        # interpolated from three larger sets around it.
-        curve = []
-        seeds = [args.seed * 7_000_003 + 500_000 + n for n in range(args.curve)]
-        for factor in (0.98, 1.0, 1.02):
-            rate = center * factor
-            success = sum(pool.map(run_float, [(rate, s, args.k, args.cap) for s in seeds])) / len(seeds)
-            curve.append((rate, success))
-            print(f"curve: raw BER {rate:.5f}, floating point {success:.4f}", flush=True)
-        rate = interpolate(curve, TARGET_FLOAT)
+        if args.rate is None:
+            rate = find_rate(pool, args)
+        else:
+            rate = args.rate
+            print(f"raw BER {rate:.5f} as given, no search")
         search_seconds = time.time() - started
 
         # final set, its own seeds
         seeds = [args.seed * 11_000_003 + 900_000 + n for n in range(args.count)]
-        chunks = [seeds[n : n + args.chunk] for n in range(0, len(seeds), args.chunk)]
-        tasks = [(i, rate, c, args.k, args.cap, os.path.abspath(args.work), sim) for i, c in enumerate(chunks)]
         final_started = time.time()
-        results = sorted(pool.imap_unordered(run_chunk, tasks), key=lambda r: r[0])
+        model_seconds = sim_seconds = 0.0
+        runs = []
+
+        # release 1.0: both models on every codeword, the RTL on the failing
+        # ones only unless --full-release
+        release, problems, m, r = run_set(pool, "release", rate, seeds, args, 0, 0, None)
+        model_seconds += m
+        if sim is not None:
+            rtl_seeds = seeds if args.full_release else [o.seed for o in release if not o.exact_ok]
+            rtl_release, more, m, r = run_set(pool, "release_rtl", rate, rtl_seeds, args, 0, 0, sim)
+            problems += more
+            model_seconds += m
+            sim_seconds += r
+        else:
+            rtl_release = []
+        runs.append(((0, 0), release, rtl_release, problems))
+
+        for window, margin in stall_profiles:
+            outcomes, problems, m, r = run_set(pool, f"stall_w{window}_m{margin}", rate, seeds, args, window,
+                                               margin, sim)
+            model_seconds += m
+            sim_seconds += r
+            runs.append(((window, margin), outcomes, outcomes if sim is not None else [], problems))
         final_seconds = time.time() - final_started
 
-    outcomes = [o for _, chunk, _, _, _ in results for o in chunk]
-    problems = [p for *_, p in results if p]
-    model_seconds = sum(r[2] for r in results)
-    sim_seconds = sum(r[3] for r in results)
-    count = len(outcomes)
-    float_rate = sum(o[0] for o in outcomes) / count
-    exact_rate = sum(o[1] for o in outcomes) / count
-    mean_iterations = sum(o[3] for o in outcomes) / count
-
-    print(f"final set: raw BER {rate:.5f}, cap {args.cap}, k {args.k}/16, {count} codewords, "
-          f"mean iterations {mean_iterations:.2f} (bit-exact model)")
-    print(f"floating point {float_rate:.4f}, bit-exact model {exact_rate:.4f}")
-    verdict = exact_rate >= REQUIRED
-    if sim is not None:
-        rtl_rate = sum(o[4] for o in outcomes) / count
-        print(f"RTL {rtl_rate:.4f} in {len(chunks)} engine runs")
+    count = len(seeds)
+    release_failing = {o.seed for o in runs[0][1] if not o.exact_ok}
+    print(f"final set: raw BER {rate:.5f}, cap {args.cap}, k {args.k}/16, {count} codewords")
+    verdict = True
+    for (window, margin), outcomes, rtl_outcomes, problems in runs:
+        name = "release 1.0 (W = 0)" if window == 0 else f"stall W = {window}, M = {margin}"
+        exact_rate = share(outcomes, "exact_ok")
+        mean_iterations = sum(o.iterations for o in outcomes) / count
+        failing = [o.iterations for o in outcomes if not o.exact_ok]
+        failing_iterations = f"{sum(failing) / len(failing):.2f}" if failing else "none"
+        print(f"{name}: floating point {share(outcomes, 'float_ok'):.4f} "
+              f"(stalled {share(outcomes, 'float_stalled'):.4f}), bit-exact model {exact_rate:.4f} "
+              f"(stalled {share(outcomes, 'stalled'):.4f}), mean iterations {mean_iterations:.2f}, "
+              f"{failing_iterations} over the {len(failing)} failing decodes")
+        verdict = verdict and exact_rate >= REQUIRED
+        if sim is None:
+            continue
         for line in problems:
             print(line)
-        same = sum(1 for o in outcomes if o[5])
-        print(f"RTL equal to the bit-exact model on {same} of {count} codewords")
-        verdict = verdict and rtl_rate >= REQUIRED and not problems
-    else:
+        same = sum(1 for o in rtl_outcomes if o.same)
+        cycles, failing = mean_failing_cycles(rtl_outcomes)
+        if window == 0 and not args.full_release:
+            print(f"{name}: RTL run on the {len(rtl_outcomes)} codewords that the bit-exact model fails only, "
+                  f"RTL equal to the model on {same} of {len(rtl_outcomes)}")
+        else:
+            rtl_rate = share(rtl_outcomes, "rtl_ok")
+            print(f"{name}: RTL {rtl_rate:.4f}, RTL equal to the bit-exact model on {same} of "
+                  f"{len(rtl_outcomes)}")
+            verdict = verdict and rtl_rate >= REQUIRED
+        print(f"{name}: mean engine cycles of the {failing} failing decodes {cycles}")
+        if window:
+            # the same codewords as the release 1.0 figure
+            cycles, failing = mean_failing_cycles([o for o in rtl_outcomes if o.seed in release_failing])
+            print(f"{name}: mean engine cycles of the {failing} decodes that release 1.0 fails {cycles}")
+        verdict = verdict and not problems and same == len(rtl_outcomes)
+    if sim is None:
         print("RTL not run (--model-only), so the verdict is the bit-exact model's alone")
     print(f"time: search {search_seconds:.0f} s, final set {final_seconds:.0f} s on {args.jobs} processes "
           f"(model {model_seconds:.0f} s, RTL {sim_seconds:.0f} s, each summed over the runs)")

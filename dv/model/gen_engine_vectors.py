@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import dataclasses
 import math
 import os
 import sys
@@ -44,6 +45,8 @@ ACT_FAULT_LOAD_BEHIND = 12
 ACT_FAULT_DEC_BEHIND = 13
 ACT_FAULT_LOAD_START = 14
 ACT_REVOKE_LATE = 15
+ACT_STOP_AT_LAYER = 16
+ACT_FAULT_AT_LAYER = 17
 
 # one-hot FSM states, as the engine encodes them
 DEC_DRAIN = 0b0100
@@ -184,7 +187,8 @@ class Tables:
                     out.append((TBL_LLR, bank, 8 * t + b, self.llr[bank][t][b] & 0x1F))
             for p in range(NUM_PROFILES):
                 prof = self.profiles[bank][p]
-                for w, value in enumerate((prof.cap, prof.t1, prof.t2, prof.t3)):
+                cap_word = prof.cap | (prof.window << 8) | (prof.margin << 16)
+                for w, value in enumerate((cap_word, prof.t1, prof.t2, prof.t3)):
                     out.append((TBL_PROFILE, bank, 4 * p + w, value))
                 for i in range(lsh_decoder.MAX_ITER):
                     for band in range(4):
@@ -264,7 +268,7 @@ def write_vectors(out_dir, code, tables, jobs):
                 job.action,
                 job.delay,
                 job.param,
-                int(r.converged) if r is not None else 0,
+                int(r.converged) | (int(r.stalled) << 1) if r is not None else 0,
                 r.iterations if r is not None else 0,
                 r.unsat if r is not None else 0,
             ]
@@ -284,7 +288,9 @@ def write_vectors(out_dir, code, tables, jobs):
             if r is not None:
                 status = (
                     f"conv={int(r.converged)} iters={r.iterations} unsat={r.unsat} "
-                    f"stop_layer={r.stop_layer} bands={''.join(str(b) for b in r.bands)}"
+                    f"stop_layer={r.stop_layer} bands={''.join(str(b) for b in r.bands)} "
+                    f"stalled={int(r.stalled)} stall_found={r.stall_found_iteration} "
+                    f"stall_deferred={int(r.stall_deferred)}"
                 )
                 if r.converged:
                     status += f" correct={int((r.hard == job.codeword).all())}"
@@ -652,6 +658,267 @@ def test_short_layers(code, rng):
     return tables, jobs, short
 
 
+# =============================================================================
+# Stall detection
+# =============================================================================
+
+# A hard read whose flipped bits are as strong as the good ones. Under a
+# schedule with k = 2 every message is 1, so the flipped bits stay wrong and
+# U repeats from one iteration to the next. After an iteration of zero
+# messages (k = 1), k = 13 corrects each of them in its second layer.
+STUCK_LLR = [15, -16, 9, -9, 4, -4, 1, -1]
+STUCK_TABLE = (1, 15)
+WEAK_SCHED = [[(2, 0)] * 4 for _ in range(lsh_decoder.MAX_ITER)]
+LATE_SCHED = [[(1, 0)] * 4] + [[(13, 0)] * 4 for _ in range(lsh_decoder.MAX_ITER - 1)]
+
+
+def set_stall(tables, bank, profile, window, margin, cap=None, sched=None):
+    prof = tables.profiles[bank][profile]
+    prof.window, prof.margin = window, margin
+    if cap is not None:
+        prof.cap = cap
+    if sched is not None:
+        prof.sched = [list(row) for row in sched]
+
+
+def add_stuck_table(tables):
+    bank, table = STUCK_TABLE
+    tables.llr[bank][table] = list(STUCK_LLR)
+    tables.kind[bank][table] = "stuck"
+
+
+def column_layers(code):
+    layers = {}
+    for layer in range(lsh_code.BASE_ROWS):
+        for _, column, _ in code.layer_circulants(layer):
+            layers.setdefault(column, []).append(layer)
+    return layers
+
+
+def stuck_job(code, tables, rng, profile, flips, last_layer=lsh_code.BASE_ROWS - 1, name="stuck", first_layer=0):
+    """Random codeword with hard flips in columns held by layers first_layer to last_layer only."""
+    bank, table = STUCK_TABLE
+    columns = sorted(
+        c for c, layers in column_layers(code).items() if min(layers) >= first_layer and max(layers) <= last_layer
+    )
+    codeword = new_codeword(code, rng)
+    bins = codeword.astype(np.int64)
+    for column in rng.choice(columns, flips, replace=False):
+        bins[lsh_code.Z * int(column) + int(rng.integers(0, lsh_code.Z))] ^= 1
+    job = Job(bins, codeword, bank, table, profile, name)
+    job.queue = int(rng.integers(0, 32))
+    job.dest = int(rng.integers(0, 1 << 35)) << 5
+    run_model(code, tables, job)
+    return job
+
+
+def stall_kind(tables, job):
+    r = job.result
+    window = tables.profiles[job.bank][job.profile].window
+    if r.stalled:
+        return "stall_deferred" if r.stall_deferred else "stall_at_once"
+    if r.converged:
+        if r.stall_found_iteration:
+            return "overtaken"
+        return "converged_off" if window == 0 else "converged_on"
+    return "failed_off" if window == 0 else "failed_on"
+
+
+def margin_decides(profile, result, from_best=False):
+    """True when, at an iteration that ends unclean, halving best rather than
+    taking M gives progress, or with from_best, when taking half of best
+    rather than half of U_i denies it."""
+    rule = lsh_decoder.StopRule(profile.cap, profile.window, profile.margin)
+    total = 0
+    for index, (unsat, clean) in enumerate(zip(result.layer_unsat, result.layer_clean)):
+        total += unsat
+        last = index % lsh_code.BASE_ROWS == lsh_code.BASE_ROWS - 1
+        if last and index >= lsh_code.BASE_ROWS and not clean and total:
+            limited = min(profile.margin, rule.best // 2)
+            if from_best:
+                if total + min(profile.margin, total // 2) < rule.best <= total + limited:
+                    return True
+            elif total + limited < rule.best <= total + profile.margin:
+                return True
+        if last:
+            total = 0
+        if rule.layer(unsat, clean) is not None:
+            return False
+    return False
+
+
+def require_kinds(tables, jobs, kinds):
+    seen = {stall_kind(tables, job) for job in jobs}
+    missing = sorted(set(kinds) - seen)
+    if missing:
+        raise SystemExit("stall vectors lack " + ", ".join(missing))
+
+
+def stall_tables(rng):
+    tables = Tables(rng)
+    add_stuck_table(tables)
+    # bank 0: random schedules
+    for profile, (window, margin, cap) in enumerate(
+        ((0, 0, None), (1, 0, None), (1, 255, None), (3, 0, None), (3, 16, None), (15, 0, 32), (2, 255, None),
+         (4, 8, None))
+    ):
+        set_stall(tables, 0, profile, window, margin, cap)
+    # bank 1: random schedules, then the stuck-bit schedules
+    for profile, (window, margin) in enumerate(((2, 4), (1, 32), (15, 255), (5, 0))):
+        set_stall(tables, 1, profile, window, margin)
+    set_stall(tables, 1, 4, 1, 255, 8, LATE_SCHED)
+    set_stall(tables, 1, 5, 1, 0, 8, WEAK_SCHED)
+    set_stall(tables, 1, 6, 15, 0, 32, WEAK_SCHED)
+    set_stall(tables, 1, 7, 1, 0, 8, LATE_SCHED)
+    return tables
+
+
+def stall_random_job(code, tables, rng, bank, profile, kind, rate, accept=None):
+    choices = [t for b, t in tables.tables_of(kind) if b == bank]
+    for _ in range(200):
+        codeword = new_codeword(code, rng)
+        if kind == "hard":
+            bins = hard_bins(codeword, rate, rng)
+        else:
+            bins = soft_bins(codeword, sigma_for_ber(rate), rng)
+        table = choices[int(rng.integers(0, len(choices)))]
+        job = Job(bins, codeword, bank, table, profile, f"{kind}_{rate:g}_p{bank}{profile}")
+        job.queue = int(rng.integers(0, 32))
+        job.dest = int(rng.integers(0, 1 << 35)) << 5
+        run_model(code, tables, job)
+        if accept is None or accept(job.result):
+            return job
+    raise RuntimeError("no codeword met the search condition")
+
+
+# Random codewords over the stall profiles, and stuck bits for the deferred
+# stalls that random reads rarely give.
+def test_stall(code, rng):
+    tables = stall_tables(rng)
+    jobs = []
+    hard_rates = [0.004, 0.008, 0.012, 0.016]
+    soft_rates = [0.012, 0.018, 0.024, 0.03]
+    for n in range(16):
+        bank = 0 if n < 12 else 1
+        profile = n % 8 if bank == 0 else n % 4
+        kind = "hard" if n % 2 == 0 else "soft"
+        rate = (hard_rates if kind == "hard" else soft_rates)[(n // 2) % 4]
+        jobs.append(stall_random_job(code, tables, rng, bank, profile, kind, rate))
+    jobs.append(stall_random_job(code, tables, rng, 0, 0, "soft", 0.012, lambda r: r.converged))
+    jobs.append(stall_random_job(code, tables, rng, 0, 2, "hard", 0.016, lambda r: r.stalled))
+    jobs.append(stall_random_job(code, tables, rng, 0, 5, "hard", 0.02, lambda r: r.stalled))
+    for kind, rate in (("hard", 0.002), ("soft", 0.008)):
+        jobs.append(stall_random_job(code, tables, rng, 0, 2, kind, rate,
+                                     lambda r: margin_decides(tables.profiles[0][2], r)))
+    jobs.append(stall_random_job(code, tables, rng, 0, 2, "hard", 0.006,
+                                 lambda r: margin_decides(tables.profiles[0][2], r, from_best=True)))
+    for flips in (1, 3):
+        jobs.append(stuck_job(code, tables, rng, 4, flips, name=f"overtaken_{flips}"))
+        jobs.append(stuck_job(code, tables, rng, 5, flips, 14, name=f"deferred_{flips}"))
+    jobs.append(stuck_job(code, tables, rng, 6, 2, 11, name="deferred_w15"))
+    jobs.append(stuck_job(code, tables, rng, 7, 2, name="late_no_stall"))
+    order = rng.permutation(len(jobs))
+    jobs = [jobs[n] for n in order]
+    for job in jobs:
+        job.gap = int(rng.integers(0, 200))
+    require_kinds(tables, jobs, ("stall_at_once", "stall_deferred", "overtaken", "converged_off", "converged_on",
+                                 "failed_on"))
+    if not any(j.result.stalled and tables.profiles[j.bank][j.profile].window == 15 for j in jobs):
+        raise SystemExit("no stall with a window of 15")
+    return tables, jobs
+
+
+# Caps 1 and 2, a stall found at cap - 1 and a count that reaches W at the cap
+def test_stall_caps(code, rng):
+    tables = stall_tables(rng)
+    set_stall(tables, 0, 0, 1, 0, 1)
+    set_stall(tables, 0, 1, 15, 255, 1)
+    set_stall(tables, 0, 2, 1, 255, 2)
+    set_stall(tables, 0, 3, 1, 0, 2)
+    set_stall(tables, 1, 0, 1, 0, 3, WEAK_SCHED)
+    set_stall(tables, 1, 1, 1, 0, 2, WEAK_SCHED)
+    set_stall(tables, 1, 2, 1, 255, 3, LATE_SCHED)
+    set_stall(tables, 1, 3, 1, 255, 2, LATE_SCHED)
+    jobs = []
+    for profile, kind, rate in ((0, "hard", 0.01), (0, "soft", 0.006), (1, "soft", 0.02), (2, "hard", 0.016),
+                                (3, "soft", 0.02), (2, "soft", 0.01)):
+        jobs.append(stall_random_job(code, tables, rng, 0, profile, kind, rate))
+    # profile 4 of bank 0 at cap f + 1 and profile 5 at cap f, f the
+    # iteration at which a cap-32 decode finds its stall
+    set_stall(tables, 0, 4, 2, 8, 32)
+    probe = stall_random_job(code, tables, rng, 0, 4, "hard", 0.014,
+                             lambda r: r.stalled and 3 <= r.stall_found_iteration <= 10)
+    found = probe.result.stall_found_iteration
+    tables.profiles[0][5] = dataclasses.replace(tables.profiles[0][4], cap=found)
+    tables.profiles[0][4].cap = found + 1
+    for profile, name in ((4, "stall_cap_minus1"), (5, "w_at_cap")):
+        job = Job(probe.bins, probe.codeword, 0, probe.table, profile, name)
+        job.queue, job.dest = probe.queue, probe.dest
+        run_model(code, tables, job)
+        jobs.append(job)
+    assert jobs[-2].result.stalled and jobs[-2].result.iterations == found
+    assert not jobs[-1].result.stalled and not jobs[-1].result.converged and jobs[-1].result.iterations == found
+    jobs.append(stuck_job(code, tables, rng, 0, 2, 14, name="deferred_cap3"))
+    jobs.append(stuck_job(code, tables, rng, 1, 2, 14, name="w_at_cap2_clean"))
+    jobs.append(stuck_job(code, tables, rng, 2, 2, name="overtaken_cap3"))
+    jobs.append(stuck_job(code, tables, rng, 3, 2, name="corrected_at_cap2"))
+    expected = {
+        "deferred_cap3": (False, True, 3),
+        "w_at_cap2_clean": (False, False, 2),
+        "overtaken_cap3": (True, False, 3),
+        "corrected_at_cap2": (False, False, 2),
+    }
+    for job in jobs:
+        if job.name in expected:
+            r = job.result
+            assert (r.converged, r.stalled, r.iterations) == expected[job.name], job.name
+    for job in jobs:
+        job.gap = int(rng.integers(0, 100))
+    return tables, jobs
+
+
+# A stop at the layer that finds a deferred stall ends the decode as aborted.
+# The flipped bits sit in layers 3 and later, so the stall or the convergence
+# comes at least three layers after the stop.
+def test_stall_abort(code, rng):
+    tables = stall_tables(rng)
+    jobs = [stall_random_job(code, tables, rng, 0, 1, "soft", 0.014)]
+    for profile, flips, last, name in ((5, 2, 14, "stop_deferred"), (4, 1, 15, "stop_overtaken"),
+                                       (6, 2, 11, "stop_deferred_w15")):
+        job = stuck_job(code, tables, rng, profile, flips, last, name=name, first_layer=3)
+        r = job.result
+        assert r.stall_deferred and r.layers_run >= lsh_code.BASE_ROWS * r.stall_found_iteration + 3
+        found = lsh_code.BASE_ROWS * r.stall_found_iteration - 1
+        job.action, job.param, job.expect = ACT_STOP_AT_LAYER, found, EXP_ABORTED
+        jobs.append(job)
+        jobs.append(stall_random_job(code, tables, rng, 0, int(rng.integers(0, 8)), "hard", 0.01))
+    jobs.append(stuck_job(code, tables, rng, 5, 2, 14, name="deferred_after"))
+    return tables, jobs
+
+
+# A decode FSM upset while a stall is pending, or with count part way to W
+def test_stall_fault(code, rng):
+    tables = stall_tables(rng)
+    jobs = [stall_random_job(code, tables, rng, 0, 3, "soft", 0.014)]
+
+    def faulted(job, layer, name):
+        job.action, job.param, job.name = ACT_FAULT_AT_LAYER, layer, name
+        assert layer < job.result.layers_run - 1
+        jobs.append(job)
+        jobs.append(stall_random_job(code, tables, rng, 0, int(rng.integers(0, 8)), "soft", 0.016))
+
+    job = stuck_job(code, tables, rng, 5, 2, 14)
+    faulted(job, lsh_code.BASE_ROWS * job.result.stall_found_iteration - 1, "fault_deferred")
+    job = stuck_job(code, tables, rng, 4, 2)
+    faulted(job, lsh_code.BASE_ROWS * job.result.stall_found_iteration - 1, "fault_overtaken")
+    job = stuck_job(code, tables, rng, 6, 1, 11)
+    faulted(job, 200, "fault_w15_count")
+    job = stall_random_job(code, tables, rng, 0, 7, "hard", 0.012,
+                           lambda r: r.stalled and not r.stall_deferred and r.stall_found_iteration >= 5)
+    faulted(job, lsh_code.BASE_ROWS * (job.result.stall_found_iteration - 1) + 7, "fault_count")
+    return tables, jobs
+
+
 TESTS = {
     "engine_hard": (test_hard, 101, False),
     "engine_soft": (test_soft, 102, False),
@@ -669,6 +936,10 @@ TESTS = {
     "engine_short_layers": (test_short_layers, 114, False),
     "engine_fault_states": (test_fault_states, 115, False),
     "engine_revoke_miss": (test_revoke_miss, 116, False),
+    "engine_stall": (test_stall, 117, False),
+    "engine_stall_caps": (test_stall_caps, 118, False),
+    "engine_stall_abort": (test_stall_abort, 119, False),
+    "engine_stall_fault": (test_stall_fault, 120, False),
 }
 
 

@@ -2,6 +2,7 @@
 # lsh_decoder.py : bit-exact layered min-sum decoder model
 # =============================================================================
 
+from collections import namedtuple
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -19,17 +20,28 @@ NUM_BINS = 8
 MAX_ITER = 32
 NUM_BANDS = 4
 CLEAN_RUN = lsh_code.BASE_ROWS
+MAX_WINDOW = 15
+MAX_MARGIN = 255
+MAX_LAYER_UNSAT = lsh_code.Z
+
+# end kinds
+END_FAILED = 0
+END_CONVERGED = 1
+END_STALLED = 2
 
 
 @dataclass
 class Profile:
-    """Decoder profile: cap, band thresholds and sched[i - 1][band] = (k, offset)."""
+    """Decoder profile: cap, band thresholds, sched[i - 1][band] = (k, offset)
+    and the stall window and margin (window 0 turns stall detection off)."""
 
     cap: int
     t1: int
     t2: int
     t3: int
     sched: list
+    window: int = 0
+    margin: int = 0
 
     def entry(self, iteration, band):
         return self.sched[iteration - 1][band]
@@ -43,9 +55,13 @@ class Result:
     unsat: int
     histogram: list
     layer_unsat: list = field(default_factory=list)
+    layer_clean: list = field(default_factory=list)
     bands: list = field(default_factory=list)
     stop_layer: int = -1
     layers_run: int = 0
+    stalled: bool = False
+    stall_found_iteration: int = 0
+    stall_deferred: bool = False
 
 
 def band_of(profile, unsat_sum):
@@ -70,6 +86,93 @@ def channel_values(llr8, bins):
 
 
 # =============================================================================
+# Stopping rule
+# =============================================================================
+
+Outcome = namedtuple("Outcome", "kind iteration end_layer")
+
+
+class StopRule:
+    """Convergence, cap and stall decision, fed one layer status at a time."""
+
+    def __init__(self, cap, window=0, margin=0):
+        if not 1 <= cap <= MAX_ITER:
+            raise ValueError("cap is 1 to 32")
+        if not 0 <= window <= MAX_WINDOW:
+            raise ValueError("stall window is 0 to 15")
+        if not 0 <= margin <= MAX_MARGIN:
+            raise ValueError("stall margin is 0 to 255")
+        self.cap = cap
+        self.window = window
+        self.margin = margin
+        self.layers = 0
+        self.run = 0
+        self.iteration_sum = 0
+        self.best = 0
+        self.count = 0
+        self.pending = False
+        self.found_iteration = 0
+        self.deferred = False
+
+    def progress(self, iteration, total):
+        margin = min(self.margin, self.best // 2)
+        if iteration == 1:
+            self.best, self.count = total, 0
+        elif total == 0:
+            pass
+        elif total + margin < self.best:
+            self.best, self.count = total, 0
+        else:
+            self.count += 1
+
+    def layer(self, unsat, clean):
+        """Count one layer. Returns the end kind, or None while the decode goes on."""
+        if not 0 <= unsat <= MAX_LAYER_UNSAT:
+            raise ValueError("layer unsatisfied count is 0 to 256")
+        if clean and unsat:
+            raise ValueError("a clean layer has no unsatisfied check")
+        iteration = self.layers // CLEAN_RUN + 1
+        last = self.layers % CLEAN_RUN == CLEAN_RUN - 1
+        self.layers += 1
+        self.iteration_sum += unsat
+        self.run = self.run + 1 if clean else 0
+
+        if self.run >= CLEAN_RUN:
+            return END_CONVERGED
+        if self.pending and not clean:
+            return END_STALLED
+        if not last:
+            return None
+
+        # end of iteration
+        total, self.iteration_sum = self.iteration_sum, 0
+        self.progress(iteration, total)
+        if self.window and self.count >= self.window and iteration < self.cap:
+            self.found_iteration = iteration
+            self.deferred = bool(clean)
+            if not clean:
+                return END_STALLED
+            self.pending = True
+            return None
+        if iteration == self.cap:
+            return END_FAILED
+        return None
+
+
+def stall_outcome(cap, window, margin, layers):
+    """End of a decode from its (unsat, clean) layer statuses in processing order.
+
+    end_layer is the processing-order index of the last layer run.
+    """
+    rule = StopRule(cap, window, margin)
+    for index, (unsat, clean) in enumerate(layers):
+        kind = rule.layer(int(unsat), bool(clean))
+        if kind is not None:
+            return Outcome(kind, index // CLEAN_RUN + 1, index)
+    raise ValueError("layer list ends before the decode does")
+
+
+# =============================================================================
 # Decode
 # =============================================================================
 
@@ -84,14 +187,12 @@ def decode(table, llr8, bins, profile, max_layers=None):
     bins = np.asarray(bins, dtype=np.int64)
     if bins.shape != (lsh_code.N_BITS,):
         raise ValueError("decode takes 148 x 256 bins")
-    if not 1 <= profile.cap <= MAX_ITER:
-        raise ValueError("cap is 1 to 32")
     app = channel_values(llr8, bins)
     histogram = np.bincount(bins, minlength=NUM_BINS).tolist()
 
     lanes = np.arange(lsh_code.Z)
     records = [None] * lsh_code.BASE_ROWS
-    run = 0
+    rule = StopRule(profile.cap, profile.window, profile.margin)
     last_sum = 0
     result = Result(False, profile.cap, None, 0, histogram)
 
@@ -147,12 +248,18 @@ def decode(table, llr8, bins, profile, max_layers=None):
             iteration_sum += unsat
             result.layer_unsat.append(unsat)
             result.layers_run += 1
-            run = run + 1 if (unsat == 0 and not flipped) else 0
+            clean = unsat == 0 and not flipped
+            result.layer_clean.append(clean)
+            end = rule.layer(unsat, clean)
+            result.stall_found_iteration = rule.found_iteration
+            result.stall_deferred = rule.deferred
 
-            if run >= CLEAN_RUN:
-                result.converged = True
+            if end in (END_CONVERGED, END_STALLED):
+                result.converged = end == END_CONVERGED
+                result.stalled = end == END_STALLED
                 result.iterations = iteration
-                result.stop_layer = layer
+                if result.converged:
+                    result.stop_layer = layer
                 result.hard = (app < 0).astype(np.uint8)
                 result.unsat = iteration_sum if layer == lsh_code.BASE_ROWS - 1 else last_sum
                 return result

@@ -2,22 +2,38 @@
 # lsh_float.py : floating-point normalized min-sum reference
 # =============================================================================
 
+from dataclasses import dataclass
+
 import numpy as np
 
 import lsh_code
+import lsh_decoder
 
 
-def decode(table, llr_float, alpha, cap):
-    """Layered normalized min-sum with the engine's layer order and stop rule.
+@dataclass
+class Result:
+    converged: bool
+    stalled: bool
+    iterations: int
+    hard: np.ndarray
+    layers: list
 
-    Returns (converged, iterations, hard).
-    """
+
+def decode(table, llr_float, alpha, cap, window=0, margin=0):
+    """Returns (converged, iterations, hard)."""
+    result = decode_result(table, llr_float, alpha, cap, window, margin)
+    return result.converged, result.iterations, result.hard
+
+
+def decode_result(table, llr_float, alpha, cap, window=0, margin=0):
+    """Layered normalized min-sum with the engine's layer order and stop rule."""
     app = np.array(llr_float, dtype=np.float64)
     if app.shape != (lsh_code.N_BITS,):
         raise ValueError("decode takes 148 x 256 values")
     lanes = np.arange(lsh_code.Z)
     records = [None] * lsh_code.BASE_ROWS
-    run = 0
+    rule = lsh_decoder.StopRule(cap, window, margin)
+    layers = []
 
     for iteration in range(1, cap + 1):
         for layer in range(lsh_code.BASE_ROWS):
@@ -49,8 +65,11 @@ def decode(table, llr_float, alpha, cap):
 
             unsat = int(np.logical_xor.reduce(read < 0, axis=0).sum())
             flipped = bool(((new < 0) != (read < 0)).any())
-            run = run + 1 if (unsat == 0 and not flipped) else 0
-            if run >= lsh_code.BASE_ROWS:
-                return True, iteration, (app < 0).astype(np.uint8)
+            clean = unsat == 0 and not flipped
+            layers.append((unsat, clean))
+            end = rule.layer(unsat, clean)
+            if end in (lsh_decoder.END_CONVERGED, lsh_decoder.END_STALLED):
+                converged = end == lsh_decoder.END_CONVERGED
+                return Result(converged, not converged, iteration, (app < 0).astype(np.uint8), layers)
 
-    return False, cap, (app < 0).astype(np.uint8)
+    return Result(False, False, cap, (app < 0).astype(np.uint8), layers)

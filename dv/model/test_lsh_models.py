@@ -13,6 +13,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 import gen_engine_vectors as vectors  # noqa: E402
+import gen_stall_vectors  # noqa: E402
 import lsh_code  # noqa: E402
 import lsh_decoder  # noqa: E402
 import lsh_float  # noqa: E402
@@ -126,6 +127,255 @@ def test_scaling_floors_and_offsets():
     assert lsh_decoder.scale(magnitude, 16, 0).tolist() == [0, 1, 15, 16, 127]
     assert lsh_decoder.scale(magnitude, 13, 1).tolist() == [0, 0, 11, 12, 102]
     assert lsh_decoder.scale(magnitude, 1, 3).tolist() == [0, 0, 0, 0, 4]
+
+
+# =============================================================================
+# Stall rule
+# =============================================================================
+
+FAILED = lsh_decoder.END_FAILED
+CONVERGED = lsh_decoder.END_CONVERGED
+STALLED = lsh_decoder.END_STALLED
+
+
+def busy_layers(*totals):
+    """Iterations of 16 layers that are not clean, each carrying its U."""
+    layers = []
+    for total in totals:
+        share, extra = divmod(total, 16)
+        layers += [(share + (1 if n < extra else 0), False) for n in range(16)]
+    return layers
+
+
+def clean_layers(count=16):
+    return [(0, True)] * count
+
+
+def stall_trace(window, margin, totals, cap=32):
+    """best and count after each iteration of busy layers."""
+    rule = lsh_decoder.StopRule(cap, window, margin)
+    trace = []
+    for unsat, clean in busy_layers(*totals):
+        assert rule.layer(unsat, clean) is None
+        if rule.layers % 16 == 0:
+            trace.append((rule.best, rule.count))
+    return trace
+
+
+def outcome(cap, window, margin, layers):
+    return tuple(lsh_decoder.stall_outcome(cap, window, margin, layers))
+
+
+# W = 3, M = 0: 60, 6, 6, 7, 7, count 3 at iteration 5
+def test_stall_example_deferred():
+    prefix = busy_layers(60, 6, 6, 7)
+    fifth = [(3, False), (2, False), (2, False)] + clean_layers(13)
+    # layers 0 to 2 of iteration 6 clean: converged at index 80 + 2
+    assert outcome(8, 3, 0, prefix + fifth + clean_layers(3) + busy_layers(5)) == (CONVERGED, 6, 82)
+    # layer 2 of iteration 6 breaks the run: the stall takes effect there
+    assert outcome(8, 3, 0, prefix + fifth + clean_layers(2) + [(1, False)]) == (STALLED, 6, 82)
+    # the last layer of iteration 5 not clean: at once
+    assert outcome(8, 3, 0, prefix + busy_layers(7)) == (STALLED, 5, 79)
+    # without the window the clean run decides alone
+    assert outcome(8, 0, 0, prefix + fifth + clean_layers(3)) == (CONVERGED, 6, 82)
+
+
+# W = 3, M = 8, cap 16: 300, 40, 7, 5, 3, 2
+def test_stall_example_margin_limit():
+    trace = stall_trace(3, 8, [300, 40, 7, 5, 3, 2], cap=16)
+    assert trace == [(300, 0), (40, 0), (7, 0), (7, 1), (3, 0), (3, 1)]
+    # converging in iteration 7 as in finding T2
+    assert outcome(16, 3, 8, busy_layers(300, 40, 7, 5, 3, 2) + clean_layers()) == (CONVERGED, 7, 111)
+    # M = 255 is limited the same way: 40 + 150 < 300 and 7 + 20 < 40
+    trace = stall_trace(3, 255, [300, 40, 7, 5, 3, 2, 1], cap=16)
+    assert trace == [(300, 0), (40, 0), (7, 0), (7, 1), (3, 0), (3, 1), (1, 0)]
+
+
+# W = 3, M = 10: 100, 95, 92, 89
+def test_stall_example_best_at_clear():
+    assert stall_trace(3, 10, [100, 95, 92, 89]) == [(100, 0), (100, 1), (100, 2), (89, 0)]
+    # count 3 first at iteration 7: 88, 87, 86 against best 89 with m = 10
+    assert outcome(8, 3, 10, busy_layers(100, 95, 92, 89, 88, 87, 86)) == (STALLED, 7, 111)
+    assert outcome(6, 3, 10, busy_layers(100, 95, 92, 89, 88, 87)) == (FAILED, 6, 95)
+
+
+# W = 2, M = 0: 40, 30, 45, 0, 5, 8
+def test_stall_example_zero_row():
+    assert stall_trace(2, 0, [40, 30, 45, 0, 5, 8]) == [(40, 0), (30, 0), (30, 1), (30, 1), (5, 0), (5, 1)]
+    assert outcome(8, 2, 0, busy_layers(40, 30, 45, 0, 5, 8) + clean_layers()) == (CONVERGED, 7, 111)
+    # a seventh 8 makes count 2
+    assert outcome(8, 2, 0, busy_layers(40, 30, 45, 0, 5, 8, 8)) == (STALLED, 7, 111)
+    # U_1 = 0 takes the first row
+    assert stall_trace(2, 0, [0, 3]) == [(0, 0), (0, 1)]
+
+
+# W = 1, M = 0: 50, 50
+def test_stall_example_window_one():
+    assert outcome(8, 1, 0, busy_layers(50, 50)) == (STALLED, 2, 31)
+    assert outcome(2, 1, 0, busy_layers(50, 50)) == (FAILED, 2, 31)
+    assert outcome(8, 1, 0, busy_layers(50, 49, 49)) == (STALLED, 3, 47)
+
+
+# finding T1: cap 8, W = 3, M = 0, U = 60, 6, 6, 7, 7 corrected in iteration 5
+def test_stall_finding_t1():
+    layers = busy_layers(60, 6, 6, 7) + [(4, False), (2, False), (1, False)] + clean_layers(13)
+    assert outcome(8, 3, 0, layers + clean_layers(16)) == (CONVERGED, 6, 82)
+    rule = lsh_decoder.StopRule(8, 3, 0)
+    assert [rule.layer(u, c) for u, c in layers] == [None] * 80
+    assert rule.found_iteration == 5 and rule.deferred
+
+
+# finding T2: M = 8, W = 3, cap 16, U = 300, 40, 7, 5, 3, 2, converging in iteration 7
+def test_stall_finding_t2():
+    sixth = [(1, False), (1, False)] + clean_layers(14)
+    layers = busy_layers(300, 40, 7, 5, 3) + sixth + clean_layers(2) + busy_layers(9)
+    assert outcome(16, 3, 8, layers) == (CONVERGED, 7, 97)
+
+
+# finding T3: both readings of each example
+def test_stall_finding_t3():
+    assert outcome(4, 3, 10, busy_layers(100, 95, 92, 89)) == (FAILED, 4, 63)
+    assert outcome(8, 2, 0, busy_layers(40, 30, 45, 0, 5, 8) + clean_layers()) == (CONVERGED, 7, 111)
+    assert outcome(6, 2, 0, busy_layers(40, 30, 45, 0, 5, 8)) == (FAILED, 6, 95)
+
+
+def test_stall_rule_limits():
+    # count reaching W at the cap is a failure at the cap
+    assert outcome(4, 3, 0, busy_layers(50, 50, 50, 50)) == (FAILED, 4, 63)
+    tail = [(50, False)] + clean_layers(15)
+    assert outcome(4, 3, 0, busy_layers(50, 50, 50) + tail) == (FAILED, 4, 63)
+    # the longest wait: only the last layer clean, the run ends 15 layers on
+    second = [(7, False)] * 15 + [(0, True)]
+    assert outcome(8, 1, 0, busy_layers(7) + second + clean_layers(15)) == (CONVERGED, 3, 46)
+    assert outcome(8, 1, 0, busy_layers(7) + second + clean_layers(14) + [(0, False)]) == (STALLED, 3, 46)
+    for bad in ((1, True), (257, False), (-1, False)):
+        try:
+            outcome(8, 1, 0, [bad])
+        except ValueError:
+            continue
+        raise AssertionError(f"layer {bad} accepted")
+    try:
+        outcome(8, 1, 0, busy_layers(50))
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a cut layer list gave an outcome")
+
+
+# Release 1.0: the first run of 16 clean layers, else the cap
+def release_outcome(cap, layers):
+    run = 0
+    for index, (_, clean) in enumerate(layers[: 16 * cap]):
+        run = run + 1 if clean else 0
+        if run == 16:
+            return (CONVERGED, index // 16 + 1, index)
+    return (FAILED, cap, 16 * cap - 1)
+
+
+def test_stall_window_zero_is_release():
+    rng = np.random.default_rng(7)
+    for _ in range(300):
+        cap = int(rng.integers(1, 33))
+        layers = []
+        for _ in range(16 * cap):
+            clean = bool(rng.random() < 0.8)
+            layers.append((0 if clean else int(rng.integers(0, 4)), clean))
+        assert outcome(cap, 0, int(rng.integers(0, 256)), layers) == release_outcome(cap, layers)
+
+
+# The rule read off a whole trace: convergence point, stall iteration, then
+# whichever of the two comes first.
+def trace_outcome(cap, window, margin, layers):
+    converge = None
+    run = 0
+    for index, (_, clean) in enumerate(layers):
+        run = run + 1 if clean else 0
+        if run == 16:
+            converge = index
+            break
+    found = None
+    best = count = 0
+    for i in range(1, cap + 1):
+        total = sum(unsat for unsat, _ in layers[16 * (i - 1) : 16 * i])
+        m = min(margin, best // 2)
+        if i == 1:
+            best, count = total, 0
+        elif total == 0:
+            pass
+        elif total + m < best:
+            best, count = total, 0
+        else:
+            count += 1
+        if window and count >= window and i < cap:
+            found = i
+            break
+    if found is None or (converge is not None and converge <= 16 * found - 1):
+        if converge is not None and converge < 16 * cap:
+            return (CONVERGED, converge // 16 + 1, converge)
+        return (FAILED, cap, 16 * cap - 1)
+    end = 16 * found - 1
+    breaks = next((j for j in range(end, len(layers)) if not layers[j][1]), None)
+    if converge is not None and (breaks is None or converge < breaks):
+        return (CONVERGED, converge // 16 + 1, converge)
+    return (STALLED, breaks // 16 + 1, breaks)
+
+
+def test_stall_rule_against_trace_reading():
+    cases = gen_stall_vectors.cases_random(120, seed=11)
+    for name, build in gen_stall_vectors.TESTS.items():
+        if name != "stall_random":
+            cases += build()
+    for case in cases:
+        layers = [(u, bool(c)) for u, c in case.layers]
+        assert outcome(case.cap, case.window, case.margin, layers) == case.expect
+        assert trace_outcome(case.cap, case.window, case.margin, layers) == case.expect, case.name
+
+
+def check_trace(result, profile):
+    kind = STALLED if result.stalled else CONVERGED if result.converged else FAILED
+    layers = list(zip(result.layer_unsat, result.layer_clean))
+    expected = outcome(profile.cap, profile.window, profile.margin, layers)
+    assert (kind, result.iterations, result.layers_run - 1) == expected
+    assert len(layers) == result.layers_run
+
+
+def test_decode_stall_follows_rule():
+    code = table()
+    rng = np.random.default_rng(4)
+    hard_llr = [8, -8, 0, 0, 0, 0, 0, 0]
+    seen = set()
+    for rate in (0.02, 0.004, 0.03):
+        word = lsh_code.encode(code, lsh_code.make_info(rng))
+        bins = vectors.hard_bins(word, rate, rng)
+        plain = flat_profile(6)
+        base = lsh_decoder.decode(code, hard_llr, bins, plain)
+        check_trace(base, plain)
+        assert not base.stalled and base.stall_found_iteration == 0
+        for window, margin in ((1, 0), (2, 255)):
+            profile = flat_profile(6)
+            profile.window, profile.margin = window, margin
+            result = lsh_decoder.decode(code, hard_llr, bins, profile)
+            check_trace(result, profile)
+            # the same layers run until the stall ends the decode
+            assert result.layer_unsat == base.layer_unsat[: result.layers_run]
+            assert result.layer_clean == base.layer_clean[: result.layers_run]
+            if not result.stalled:
+                assert (result.hard == base.hard).all() and result.iterations == base.iterations
+            seen.add("stalled" if result.stalled else "converged" if result.converged else "failed")
+    assert seen >= {"stalled", "converged"}, seen
+
+
+def test_float_stall_follows_rule():
+    code = table()
+    rng = np.random.default_rng(5)
+    word = lsh_code.encode(code, lsh_code.make_info(rng))
+    bins = vectors.hard_bins(word, 0.03, rng)
+    llr = np.where(bins == 0, 1.0, -1.0)
+    base = lsh_float.decode_result(code, llr, ALPHA_K / 16, 6)
+    result = lsh_float.decode_result(code, llr, ALPHA_K / 16, 6, window=1, margin=100)
+    assert not base.stalled and not base.converged
+    assert result.stalled and result.layers == base.layers[: len(result.layers)]
+    assert outcome(6, 1, 100, result.layers) == (STALLED, result.iterations, len(result.layers) - 1)
 
 
 # =============================================================================
