@@ -14,8 +14,12 @@ MACRO_MODELS = $(shell sed -e 's/\#.*//' rtl/macros/macros_sim.f 2>/dev/null)
 MACRO_NAMES  = $(basename $(notdir $(MACRO_MODELS)))
 
 # Main simulator: $(1) file list, $(2) top, $(3) plusargs, $(4) module
-# started from a random two-state value
-MAIN_SIM_RUN = $(POPPY) sim -f $(1) --top $(2) --seed $(SEED) $(3) \
+# started from a random two-state value. Poppy keeps the image it compiles in
+# the cache folder, and every later run of the same file list, top and options
+# loads it and only simulates. It checks the sources' file data before it
+# loads an image. A run with --two-state compiles on its own and keeps nothing.
+MAIN_SIM_CACHE ?= $(BUILD)/main-cache
+MAIN_SIM_RUN = $(POPPY) sim --cache $(MAIN_SIM_CACHE) -f $(1) --top $(2) --seed $(SEED) $(3) \
                $(if $(4),--two-state=random:$(SEED) --two-state-module $(4))
 
 # The simulator's own name works as SIM= too
