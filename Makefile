@@ -14,7 +14,8 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test elab sim mutants model synth pnr gate accuracy formal clean FORCE
+.PHONY: all lint test summary elab sim mutants mutant-checks model synth pnr gate accuracy formal \
+        ci clean FORCE
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -34,16 +35,64 @@ lint:
 # Tests
 # =============================================================================
 
-# Every Verilator build counts line, branch and cover-point hits, and every
-# run writes its own data file beside its result for make coverage
+# Every Verilator build of the test list counts line, branch and cover-point
+# hits, and every run writes its own data file beside its result for make
+# coverage. The C++ of a build is compiled at -O1 and not at Verilator's -Os,
+# which took twice the compile time on the top-level testbench and gave no
+# faster runs. -O0 made a unit run ten times slower.
 VERILATOR_COVERAGE ?= --coverage-line --coverage-user
+VERILATOR_JOBS     ?= 4
+VERILATOR_CXX_OPT  ?= -O1
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --x-assign unique --x-initial unique -j 4 -O2 $(VERILATOR_COVERAGE)
+                 --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) -O2 \
+                 -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT) OPT_GLOBAL=$(VERILATOR_CXX_OPT)' \
+                 $(VERILATOR_COVERAGE)
+
+# Plusargs added to every run, such as the number of a mutant
+PLUSARGS ?=
+
+# Set VERILATOR_REBUILD empty to run a Verilator build made before
+VERILATOR_REBUILD ?= FORCE
+
+# File lists that differ only by bound modules, which stay idle until the
+# program of a test calls on them, share one Verilator build of their union
+SHARED_LISTS       := top topcfg
+SHARED_LIST_top    := dv/top/tb_lsh_top_upset.f dv/top/tb_lsh_top_inject.f \
+                      dv/top/tb_lsh_top_cex.f dv/top/tb_lsh_top.f
+SHARED_LIST_topcfg := dv/topsoak/tb_lsh_topsoak.f dv/topcfg/tb_lsh_topcfg.f
+
+# Verilator file list of a test
+VLIST = $(or $(firstword $(foreach l,$(SHARED_LISTS),$(if $(filter $($(1)_FILES), \
+        $(SHARED_LIST_$(l))),$(BUILD)/lists/$(l).f))),$($(1)_FILES))
+
+# Tests of one Verilator file list and top share one build
+VBIN = $(BUILD)/vbin/$($(1)_TOP)@$(subst /,+,$(call VLIST,$(1)))
+
+# Builds and runs of the whole block take several times longer than those
+# of a unit, so make -j starts them first
+TEST_LISTS  := $(sort $(foreach t,$(TESTS),$($(t)_FILES)))
+BLOCK_LISTS := $(if $(TEST_LISTS),$(shell grep -l -e 'rtl/top/lsh_top\.f' -e 'dv/top/tb_lsh_top\.f' \
+                 $(wildcard $(TEST_LISTS)) /dev/null))
+BLOCK_TESTS := $(foreach t,$(TESTS),$(if $(filter $($(t)_FILES),$(BLOCK_LISTS)),$(t)))
+UNIT_TESTS  := $(filter-out $(BLOCK_TESTS),$(TESTS))
+
+# Tests that run for minutes start before the other tests of their build.
+# top_read_lost took 640 s of CPU in Verilator, longer than any build.
+LONG_TESTS := top_read_lost
+
+BLOCK_VBUILDS := $(sort $(foreach t,$(BLOCK_TESTS),$(call VBIN,$(t))/sim))
+VBUILDS       := $(BLOCK_VBUILDS) $(sort $(foreach t,$(UNIT_TESTS),$(call VBIN,$(t))/sim))
+RUNS     = $(foreach s,$(SIMS),$(foreach t,$(1),$(RESULTS)/$(t).$(s)))
 
 RUN_RESULTS := $(RESULTS)/models.python \
                $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(RESULTS)/$(t).$(s)))
 
-test: $(RUN_RESULTS)
+test: $(if $(filter verilator,$(SIMS)),$(VBUILDS)) $(call RUNS,$(filter $(LONG_TESTS),$(TESTS))) \
+      $(call RUNS,$(BLOCK_TESTS)) $(call RUNS,$(UNIT_TESTS)) $(RUN_RESULTS)
+	@sh dv/summary.sh dv/known_issues.txt $(RUN_RESULTS)
+
+# The results of the last test run, without running anything
+summary:
 	@sh dv/summary.sh dv/known_issues.txt $(RUN_RESULTS)
 
 sim: $(RESULTS)/$(T).$(SIM)
@@ -55,17 +104,30 @@ $(RESULTS)/models.python: FORCE
 	  else echo fail > $@; fi
 	@echo "models python: $$(cat $@)"
 
+# In a test run, the first test of each file list and top compiles the image of
+# the main simulator, and the other tests of that list wait for it, so that the
+# image is compiled once
+MAIN_KEY    = $($(1)_TOP)@$($(1)_FILES)
+MAIN_LEADER = $(firstword $(foreach t,$(TESTS),$(if $($(t)_RANDOM_INIT),,$(if $(filter \
+              $(call MAIN_KEY,$(t)),$(call MAIN_KEY,$(1))),$(t)))))
+MAIN_WAIT   = $(if $(filter test ci,$(MAKECMDGOALS)),$(if $($(1)_RANDOM_INIT),,$(filter-out \
+              $(RESULTS)/$(1).main,$(patsubst %,$(RESULTS)/%.main,$(call MAIN_LEADER,$(1))))))
+
 # The main simulator is named in tools/flow.mk
-$(RESULTS)/%.main: FORCE $$($$*_DEPS)
+$(RESULTS)/%.main: FORCE $$($$*_DEPS) | $$(call MAIN_WAIT,$$*)
 	@mkdir -p $(@D)
-	@if $(call MAIN_SIM_RUN,$($*_FILES),$($*_TOP),$($*_ARGS),$($*_RANDOM_INIT)) > $@.log 2>&1 \
-	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
+	@if $(call MAIN_SIM_RUN,$($*_FILES),$($*_TOP),$($*_ARGS) $(PLUSARGS),$($*_RANDOM_INIT)) \
+	    > $@.log 2>&1 && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
 	@echo "$* main: $$(cat $@)"
 
-# Tests that share a file list and a top share one Verilator build
-VBIN = $(BUILD)/vbin/$($(1)_TOP)@$(subst /,+,$($(1)_FILES))
+$(BUILD)/lists/%.f: $$(SHARED_LIST_$$*)
+	@mkdir -p $(@D)
+	@{ echo "// union of $^, written by the Makefile"; awk '!seen[$$0]++' $^; } > $@
 
-$(BUILD)/vbin/%/sim: FORCE
+# Union list of a build, where it is one
+VBIN_UNION = $(filter $(BUILD)/lists/%.f,$(subst +,/,$(lastword $(subst @, ,$(1)))))
+
+$(BUILD)/vbin/%/sim: $(VERILATOR_REBUILD) $$(call VBIN_UNION,$$*)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(VERILATOR_SIM) -f $(subst +,/,$(lastword $(subst @, ,$*))) \
@@ -74,23 +136,30 @@ $(BUILD)/vbin/%/sim: FORCE
 
 $(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
 	@mkdir -p $(@D)
-	@rm -f $@.dat
+	@rm -f $@.dat $@.log
 	@if [ -x $(call VBIN,$*)/sim ] && $(call VBIN,$*)/sim +verilator+seed+$(SEED) \
-	      +verilator+rand+reset+2 +verilator+coverage+file+$@.dat $($*_ARGS) > $@.log 2>&1 \
-	    && grep -q '^TEST PASSED' $@.log; then echo pass > $@; else echo fail > $@; fi
+	      +verilator+rand+reset+2 +verilator+coverage+file+$@.dat $($*_ARGS) $(PLUSARGS) \
+	      > $@.log 2>&1 && grep -q '^TEST PASSED' $@.log; then echo pass > $@; \
+	  else echo fail > $@; fi
 	@echo "$* verilator: $$(cat $@)"
 
 # =============================================================================
 # Coverage of the last make test, from its Verilator runs
 # =============================================================================
 
-.PHONY: coverage
+.PHONY: coverage coverage-checks
 
 COVERAGE_RESULTS := $(foreach t,$(TESTS),$(RESULTS)/$(t).verilator)
+COVERAGE_RUN      = $(PYTHON) dv/coverage/coverage.py --work-dir $(BUILD)/coverage \
+                    --top-f $(TOP_F) --exclusions dv/coverage/exclusions.txt $(COVERAGE_RESULTS)
 
 coverage:
-	$(PYTHON) dv/coverage/coverage.py --work-dir $(BUILD)/coverage --top-f $(TOP_F) \
-	  --exclusions dv/coverage/exclusions.txt $(COVERAGE_RESULTS)
+	$(COVERAGE_RUN)
+
+# The same report as soon as the Verilator runs of the same make are done
+coverage-checks: $(COVERAGE_RESULTS)
+	@$(COVERAGE_RUN) > $(BUILD)/coverage.log 2>&1; status=$$?; cat $(BUILD)/coverage.log; \
+	exit $$status
 
 # Decoding accuracy of both models and the engine RTL against the floating-point bar
 ACCURACY_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
@@ -107,15 +176,32 @@ accuracy: $(ACCURACY_SIM)
 # Survivors that equiv.py proves equivalent to the source in the same run
 MUTANT_PROVED := 007 012 013 021 022 028 029
 
-# The proofs run beside the simulations, and either failing fails the target
+# Each test of the table runs its mutants on one build, and each proof is a
+# job of its own, so that make -j shares the cores among them
+MUTANT_TESTS  := $(sort $(shell awk -F, '/^[0-9]/ {print $$NF}' dv/mutants/mutants.csv))
+MUTANT_RUNS   := $(foreach t,$(MUTANT_TESTS),$(BUILD)/mutants/$(t).done)
+MUTANT_PROOFS := $(foreach i,$(MUTANT_PROVED),$(BUILD)/equiv/$(i).status)
+EQUIV_JOBS    ?= 1
+
 mutants:
-	@mkdir -p $(BUILD)
-	@$(PYTHON) dv/mutants/equiv.py --ids $(MUTANT_PROVED) --work-dir $(BUILD)/equiv \
-	  --jobs $(MUTANT_JOBS) > $(BUILD)/equiv.log 2>&1 & proofs=$$!; \
-	$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS) --known dv/known_issues.txt --proved $(MUTANT_PROVED); \
-	sims=$$?; wait $$proofs; proved=$$?; cat $(BUILD)/equiv.log; \
-	[ $$sims -eq 0 ] && [ $$proved -eq 0 ]
+	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) mutant-checks
+
+# Either a survivor that is not proved or a proof that fails fails the target
+mutant-checks: $(MUTANT_PROOFS) $(MUTANT_RUNS)
+	@cat $(MUTANT_PROOFS:.status=.log)
+	@$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants --report-only \
+	  --known dv/known_issues.txt --proved $(MUTANT_PROVED); \
+	sims=$$?; ! grep -q -v -x 0 $(MUTANT_PROOFS) && [ $$sims -eq 0 ]
+
+$(BUILD)/mutants/%.done: FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants --tests $* \
+	  --run-only > $(@D)/$*.log 2>&1; echo "mutants of $*: exit $$?" | tee $@
+
+$(BUILD)/equiv/%.status: FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/mutants/equiv.py --ids $* --work-dir $(BUILD)/equiv --jobs $(EQUIV_JOBS) \
+	  > $(@D)/$*.log 2>&1; echo $$? > $@; echo "proof of mutant $*: exit $$(cat $@)"
 
 # =============================================================================
 # Elaboration and synthesis
@@ -232,6 +318,16 @@ model:
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
 	  timeout 300 $(BUILD)/model/$$name || exit 1; \
 	done
+
+# =============================================================================
+# Continuous integration
+# =============================================================================
+
+# Every check of CI in one make graph, so that make -j keeps the cores busy
+# with proofs, mutants and coverage while the tests run. The longest jobs
+# are named first, because make -j starts jobs in the order of the list.
+ci: $(if $(filter verilator,$(SIMS)),$(BLOCK_VBUILDS)) $(MUTANT_PROOFS) $(MUTANT_RUNS) \
+    lint elab test coverage-checks formal mutant-checks
 
 clean:
 	rm -rf $(BUILD)

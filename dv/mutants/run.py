@@ -20,6 +20,28 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+# Package of the shared builds, which selects one mutant by +mutant=N
+SELECT_PACKAGE = "lsh_mutant_pkg"
+SELECT_TEXT = f"""// Written by dv/mutants/run.py for a shared mutant build
+package {SELECT_PACKAGE};
+
+  function automatic int unsigned chosen();
+    int unsigned number;
+    if (!$value$plusargs("mutant=%d", number)) number = 0;
+    return number;
+  endfunction
+
+  int unsigned active = chosen();
+
+endpackage
+"""
+
+# A whole statement that assigns a variable, a continuous assignment, and the
+# head of an if with a begin
+STATEMENT_RE = re.compile(r"^[A-Za-z_][\w.]*(\s*\[[^\]]*\])*(\.[\w.]+)?\s*(<=|=)(?!=).*;$")
+ASSIGN_RE = re.compile(r"^assign\s+([^=;]+?)\s*=(?!=)\s*(.+);$")
+IF_RE = re.compile(r"^if\s*\((.+)\)\s*begin$")
+
 # =============================================================================
 # Table and test lookup
 # =============================================================================
@@ -71,18 +93,18 @@ def flatten_list(path, copy_root, seen=None):
 
 
 # =============================================================================
-# One mutant
+# Mutated copies
 # =============================================================================
 
 
-def apply_mutant(row, copy_root):
-    """Copy rtl/ and change the one line. False when the line is gone."""
+def copy_rtl(copy_root):
     if os.path.exists(copy_root):
         shutil.rmtree(copy_root)
     shutil.copytree("rtl", os.path.join(copy_root, "rtl"))
-    target = os.path.join(copy_root, row["file"])
-    with open(target, encoding="utf-8") as handle:
-        lines = handle.readlines()
+
+
+def find_line(row, lines):
+    """Index of the drawn line, or None when its text is gone."""
     # A line that moved since the draw is found again by its text, taking the
     # copy nearest to the drawn line number.
     number = int(row["line"])
@@ -90,14 +112,102 @@ def apply_mutant(row, copy_root):
         matches = [index + 1 for index, line in enumerate(lines)
                    if line.split("//")[0].strip() == row["old_text"]]
         if not matches:
-            return False
+            return None
         number = min(matches, key=lambda match: abs(match - number))
-    text = lines[number - 1]
-    indent = text[:len(text) - len(text.lstrip())]
-    lines[number - 1] = indent + row["new_text"] + "\n"
-    with open(target, "w", encoding="utf-8") as handle:
+    return number - 1
+
+
+def rewrite(path, change):
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    result = change(lines)
+    with open(path, "w", encoding="utf-8") as handle:
         handle.writelines(lines)
-    return True
+    return result
+
+
+def apply_mutant(row, copy_root):
+    """Copy rtl/ and change the one line. False when the line is gone."""
+    copy_rtl(copy_root)
+
+    def change(lines):
+        index = find_line(row, lines)
+        if index is None:
+            return False
+        text = lines[index]
+        indent = text[:len(text) - len(text.lstrip())]
+        lines[index] = indent + row["new_text"] + "\n"
+        return True
+
+    return rewrite(os.path.join(copy_root, row["file"]), change)
+
+
+def guarded_text(row):
+    """The old and new text of a row as one line that +mutant=N switches.
+
+    None where the line is not a whole statement, continuous assignment or if
+    head, so the mutant needs a build of its own.
+    """
+    old = row["old_text"]
+    new = row["new_text"]
+    select = f"({SELECT_PACKAGE}::active == {int(row['id'])})"
+    old_assign = ASSIGN_RE.match(old)
+    new_assign = ASSIGN_RE.match(new)
+    if old_assign and new_assign:
+        if old_assign.group(1).strip() != new_assign.group(1).strip():
+            return None
+        return (f"assign {old_assign.group(1).strip()} = {select} ? ({new_assign.group(2)}) "
+                f": ({old_assign.group(2)});")
+    old_if = IF_RE.match(old)
+    new_if = IF_RE.match(new)
+    if old_if and new_if:
+        return f"if ({select} ? ({new_if.group(1)}) : ({old_if.group(1)})) begin"
+    if STATEMENT_RE.match(old) and STATEMENT_RE.match(new) and not old.startswith("assign"):
+        return f"if {select} {new} else {old}"
+    return None
+
+
+def apply_shared(rows, copy_root):
+    """Copy rtl/ once with every row switched by +mutant=N.
+
+    Returns the rows placed in the copy, the rows whose line is gone and the
+    rows whose line another row holds.
+    """
+    copy_rtl(copy_root)
+    placed = []
+    gone = []
+    taken = []
+    changed = set()
+    for row in rows:
+
+        def change(lines, row=row):
+            index = find_line(row, lines)
+            if index is None:
+                return "gone"
+            if (row["file"], index) in changed:
+                return "taken"
+            text = lines[index]
+            indent = text[:len(text) - len(text.lstrip())]
+            lines[index] = indent + guarded_text(row) + "\n"
+            changed.add((row["file"], index))
+            return "placed"
+
+        result = rewrite(os.path.join(copy_root, row["file"]), change)
+        if result == "placed":
+            placed.append(row)
+        elif result == "gone":
+            gone.append(row)
+        else:
+            taken.append(row)
+    with open(os.path.join(copy_root, "rtl", f"{SELECT_PACKAGE}.sv"), "w",
+              encoding="utf-8") as handle:
+        handle.write(SELECT_TEXT)
+    return placed, gone, taken
+
+
+# =============================================================================
+# Runs
+# =============================================================================
 
 
 def run_make(arguments, timeout):
@@ -137,68 +247,122 @@ def classify(results_dir, test, sim):
     return "error"
 
 
-def run_one(row, args, file_lists):
-    copy_root = os.path.join(args.work_dir, row["id"])
-    if row["test"] not in file_lists:
-        return "no test", 0.0
-    if not apply_mutant(row, copy_root):
-        return "line gone", 0.0
-
-    flat = flatten_list(file_lists[row["test"]], copy_root)
-    flat_list = os.path.join(copy_root, f"{row['test']}.f")
-    with open(flat_list, "w", encoding="utf-8") as handle:
+def write_list(test, file_lists, copy_root, first=()):
+    flat = list(first) + flatten_list(file_lists[test], copy_root)
+    path = os.path.join(copy_root, f"{test}.f")
+    with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(flat) + "\n")
+    return path
 
+
+def make_sim(args, test, copy_root, flat_list, extra, log_name):
+    """One make sim of a mutated copy, without coverage counters."""
     build_dir = os.path.join(copy_root, "build")
-    command = ["make", "-s", "sim", f"T={row['test']}", f"SIM={args.sim}",
-               f"BUILD={build_dir}", f"{row['test']}_FILES={flat_list}"]
+    results = os.path.join(build_dir, "results")
+    for suffix in ("", ".log"):
+        if os.path.exists(os.path.join(results, f"{test}.{args.sim}{suffix}")):
+            os.remove(os.path.join(results, f"{test}.{args.sim}{suffix}"))
+    command = ["make", "-s", "sim", f"T={test}", f"SIM={args.sim}", f"BUILD={build_dir}",
+               f"{test}_FILES={flat_list}", "VERILATOR_COVERAGE="] + extra
     start = time.monotonic()
     output = run_make(command, args.timeout)
     elapsed = time.monotonic() - start
     if output is None:
         return "timeout", elapsed
-    with open(os.path.join(copy_root, "make.log"), "w", encoding="utf-8") as handle:
+    with open(os.path.join(copy_root, log_name), "w", encoding="utf-8") as handle:
         handle.write(output)
-    return classify(os.path.join(build_dir, "results"), row["test"], args.sim), elapsed
+    outcome = classify(results, test, args.sim)
+    log = os.path.join(results, f"{test}.{args.sim}.log")
+    if os.path.exists(log):
+        shutil.copyfile(log, os.path.join(copy_root, log_name.replace("make", "run")))
+    return outcome, elapsed
+
+
+def run_one(row, args, file_lists):
+    copy_root = os.path.join(args.work_dir, row["id"])
+    if row["test"] not in file_lists:
+        return {row["id"]: ("no test", 0.0)}
+    if not apply_mutant(row, copy_root):
+        return {row["id"]: ("line gone", 0.0)}
+    flat_list = write_list(row["test"], file_lists, copy_root)
+    return {row["id"]: make_sim(args, row["test"], copy_root, flat_list, [], "make.log")}
+
+
+def run_shared(rows, args, file_lists):
+    """Rows of one test on one build, each chosen by +mutant=N.
+
+    The build is first run with no mutant chosen and must pass. Otherwise, and
+    for every row that cannot be switched, each row gets a build of its own.
+    """
+    test = rows[0]["test"]
+    copy_root = os.path.join(args.work_dir, f"shared_{test}")
+    outcomes = {}
+    placed, gone, taken = apply_shared(rows, copy_root)
+    for row in gone:
+        outcomes[row["id"]] = ("line gone", 0.0)
+    package = os.path.join(copy_root, "rtl", f"{SELECT_PACKAGE}.sv")
+    flat_list = write_list(test, file_lists, copy_root, first=[package])
+    baseline, elapsed = make_sim(args, test, copy_root, flat_list, ["PLUSARGS=+mutant=0"],
+                                 "make_none.log")
+    print(f"shared build of {test}: {len(placed)} mutants, no mutant {baseline}, "
+          f"{elapsed:.1f} s", flush=True)
+    if baseline != "survived":
+        return outcomes, placed + taken
+    for row in placed:
+        outcomes[row["id"]] = make_sim(args, test, copy_root, flat_list,
+                                       [f"PLUSARGS=+mutant={int(row['id'])}",
+                                        "VERILATOR_REBUILD="], f"make_{row['id']}.log")
+    return outcomes, taken
+
+
+def run_group(rows, args, file_lists):
+    """Every row of one test, on a shared build where the rows allow it."""
+    if rows[0]["test"] not in file_lists:
+        return {row["id"]: ("no test", 0.0) for row in rows}
+    outcomes = {}
+    alone = [row for row in rows if guarded_text(row) is None]
+    shared = [row for row in rows if guarded_text(row) is not None]
+    if args.shared and shared:
+        result, failed = run_shared(shared, args, file_lists)
+        outcomes.update(result)
+        alone += failed
+    else:
+        alone += shared
+    for row in alone:
+        outcomes.update(run_one(row, args, file_lists))
+    return outcomes
 
 
 # =============================================================================
-# Main
+# Outcomes
 # =============================================================================
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--sim", required=True, help="simulator name as make sim takes it")
-    parser.add_argument("--csv", default="dv/mutants/mutants.csv")
-    parser.add_argument("--ids", nargs="*", help="mutant ids, all when left out")
-    parser.add_argument("--unit", help="only the mutants of this unit")
-    parser.add_argument("--work-dir", default="build/mutants")
-    parser.add_argument("--timeout", type=float, default=900.0, help="seconds per mutant")
-    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
-    parser.add_argument("--known", help="known-issues list whose 'mutant NNN:' lines are open survivors")
-    parser.add_argument("--proved", nargs="*", default=[],
-                        help="survivors proved equivalent by equiv.py in the same run")
-    args = parser.parse_args()
+def outcome_path(args, identifier):
+    return os.path.join(args.work_dir, f"{identifier}.outcome")
 
-    rows = read_table(args.csv)
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
-    if args.unit:
-        rows = [row for row in rows if row["unit"] == args.unit]
-    if not rows:
-        sys.exit("no mutants selected")
 
-    file_lists = test_file_lists()
-    os.makedirs(args.work_dir, exist_ok=True)
+def save_outcomes(args, outcomes):
+    for identifier, (outcome, elapsed) in outcomes.items():
+        with open(outcome_path(args, identifier), "w", encoding="utf-8") as handle:
+            handle.write(f"{outcome} {elapsed:.1f}\n")
+
+
+def load_outcome(args, identifier):
+    words = read_text(outcome_path(args, identifier)).split()
+    if len(words) != 2:
+        return "not run", 0.0
+    return words[0], float(words[1])
+
+
+def report(rows, args):
+    """Print every row and the summary. True when no row fails."""
     outcomes = []
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        runs = [(row, pool.submit(run_one, row, args, file_lists)) for row in rows]
-        for row, future in runs:
-            outcome, elapsed = future.result()
-            outcomes.append((row, outcome))
-            print(f"{row['id']} {row['unit']:12} {row['test']:20} {outcome:9} {elapsed:6.1f} s",
-                  flush=True)
+    for row in rows:
+        outcome, elapsed = load_outcome(args, row["id"])
+        outcomes.append((row, outcome))
+        print(f"{row['id']} {row['unit']:12} {row['test']:20} {outcome:9} {elapsed:6.1f} s",
+              flush=True)
 
     summary = os.path.join(args.work_dir, f"results.{args.sim}.csv")
     with open(summary, "w", encoding="utf-8", newline="") as handle:
@@ -228,7 +392,62 @@ def main():
             print(f"known survivor: {row['id']}")
     if unexpected:
         print("not killed: " + " ".join(unexpected))
-    sys.exit(1 if unexpected else 0)
+    return not unexpected
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--sim", required=True, help="simulator name as make sim takes it")
+    parser.add_argument("--csv", default="dv/mutants/mutants.csv")
+    parser.add_argument("--ids", nargs="*", help="mutant ids, all when left out")
+    parser.add_argument("--unit", help="only the mutants of this unit")
+    parser.add_argument("--tests", nargs="*", help="only the mutants of these tests")
+    parser.add_argument("--work-dir", default="build/mutants")
+    parser.add_argument("--timeout", type=float, default=900.0, help="seconds per build or run")
+    parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
+    parser.add_argument("--no-shared", dest="shared", action="store_false",
+                        help="a build of its own for every mutant")
+    parser.add_argument("--run-only", action="store_true",
+                        help="write the outcome files and leave the verdict to --report-only")
+    parser.add_argument("--report-only", action="store_true",
+                        help="judge the outcome files of an earlier --run-only")
+    parser.add_argument("--known", help="known-issues list whose 'mutant NNN:' lines are open survivors")
+    parser.add_argument("--proved", nargs="*", default=[],
+                        help="survivors proved equivalent by equiv.py in the same run")
+    args = parser.parse_args()
+
+    rows = read_table(args.csv)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.unit:
+        rows = [row for row in rows if row["unit"] == args.unit]
+    if args.tests:
+        rows = [row for row in rows if row["test"] in args.tests]
+    if not rows:
+        sys.exit("no mutants selected")
+    os.makedirs(args.work_dir, exist_ok=True)
+
+    if not args.report_only:
+        for row in rows:
+            if os.path.exists(outcome_path(args, row["id"])):
+                os.remove(outcome_path(args, row["id"]))
+        file_lists = test_file_lists()
+        groups = {}
+        for row in rows:
+            groups.setdefault(row["test"], []).append(row)
+        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            runs = [pool.submit(run_group, group, args, file_lists) for group in groups.values()]
+            for future in runs:
+                save_outcomes(args, future.result())
+        if args.run_only:
+            return
+
+    sys.exit(0 if report(rows, args) else 1)
 
 
 if __name__ == "__main__":
