@@ -162,6 +162,43 @@ module tb_lsh_assembler;
     $fatal(1, "cycle %0d: %s", cycle, message);
   endtask
 
+  // ===========================================================================
+  // Stimulus seeds
+  // ===========================================================================
+
+  // Each always block that draws seeds itself from +seed at its first run,
+  // with a stream number of its own, because a simulator may seed static
+  // processes from its own seed and not from $urandom(seed) of the sequence.
+  localparam int STREAM_NOISE = 0;
+  localparam int STREAMS = 1;
+
+  int unsigned stimulus_digest[STREAMS];
+  bit          stream_seeded  [STREAMS];
+
+  function automatic int unsigned stream_seed(input int stream);
+    int unsigned base;
+    if (!$value$plusargs("seed=%d", base)) base = 1;
+    return base * 32'd1_000_003 + 32'(stream);
+  endfunction
+
+  task automatic seed_stream(input int stream);
+    if (!stream_seeded[stream]) begin
+      process::self().srandom(stream_seed(stream));
+      stream_seeded[stream] = 1'b1;
+    end
+  endtask
+
+  // every draw of a stream is folded into its digest
+  function automatic int unsigned draw(input int stream, input int unsigned low,
+                                       input int unsigned high);
+    int unsigned value;
+    value = $urandom_range(high, low);
+    stimulus_digest[stream] = stimulus_digest[stream] * 32'd31 + value;
+    return value;
+  endfunction
+
+  final $display("stimulus digest: noise %08x", stimulus_digest[STREAM_NOISE]);
+
   // Sense bits of one beat, a fixed function of the packet and beat
   function automatic logic [SENSE_W-1:0] beat_bits(input int id, input int beat);
     logic [SENSE_W-1:0] bits;
@@ -413,14 +450,15 @@ module tb_lsh_assembler;
   bit noise_enable;
 
   always @(posedge clk) begin
+    seed_stream(STREAM_NOISE);
     if (!rst_n) begin
       engine_cwbuf_req_valid[1] <= 1'b0;
       engine_cwbuf_req[1]       <= '0;
     end else if (!engine_cwbuf_req_valid[1] || cwbuf_engine_req_ready[1]) begin
-      engine_cwbuf_req_valid[1] <= noise_enable && ($urandom_range(99) < 60);
+      engine_cwbuf_req_valid[1] <= noise_enable && (draw(STREAM_NOISE, 0, 99) < 60);
       engine_cwbuf_req[1] <= '{
-          slot: SLOT_W'($urandom_range(NUM_SLOTS - 1)),
-          row: ROW_W'($urandom_range(BASE_COLS - 1)),
+          slot: SLOT_W'(draw(STREAM_NOISE, 0, NUM_SLOTS - 1)),
+          row: ROW_W'(draw(STREAM_NOISE, 0, BASE_COLS - 1)),
           write: 1'b0,
           data: '0
       };

@@ -61,6 +61,46 @@ module tb_lsh_sched;
   endtask
 
   // ===========================================================================
+  // Stimulus seeds
+  // ===========================================================================
+
+  // Each always block that draws seeds itself from +seed at its first run,
+  // with a stream number of its own, because a simulator may seed static
+  // processes from its own seed and not from $urandom(seed) of the sequence.
+  localparam int STREAM_RETRY = 0;
+  localparam int STREAM_ENGINE = 1;
+  localparam int STREAMS = STREAM_ENGINE + ENGINES;
+
+  int unsigned stimulus_digest[STREAMS];
+  bit          stream_seeded  [STREAMS];
+
+  function automatic int unsigned stream_seed(input int stream);
+    int unsigned base;
+    if (!$value$plusargs("seed=%d", base)) base = 1;
+    return base * 32'd1_000_003 + 32'(stream);
+  endfunction
+
+  // In Verilator every process draws from the one generator that the
+  // initial $urandom(seed) sets, so the streams are left as they were there,
+  // which keeps the light-job cases that sched_s1 measures at its seed.
+  task automatic seed_stream(input int stream);
+    if (!stream_seeded[stream]) begin
+`ifndef VERILATOR
+      process::self().srandom(stream_seed(stream));
+`endif
+      stream_seeded[stream] = 1'b1;
+    end
+  endtask
+
+  // every draw of a stream is folded into its digest
+  function automatic int draw(input int stream, input int low, input int high);
+    int unsigned value;
+    value = $urandom_range(high, low);
+    stimulus_digest[stream] = stimulus_digest[stream] * 32'd31 + value;
+    return int'(value);
+  endfunction
+
+  // ===========================================================================
   // Design
   // ===========================================================================
 
@@ -253,6 +293,7 @@ module tb_lsh_sched;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
+    seed_stream(STREAM_RETRY);
     if (!rst_n) begin
       retry_sched_ready_valid   <= 1'b0;
       retry_sched_ready         <= '0;
@@ -276,9 +317,9 @@ module tb_lsh_sched;
         ready_list.push_back(tag);
         // S1 holds the heavy job back so that the idle bank is often free
         if (mode == MODE_S1 && job_queue[tag] == 0) begin
-          ready_due.push_back(cycle + int'($urandom_range(300, 600)));
+          ready_due.push_back(cycle + draw(STREAM_RETRY, 300, 600));
         end else begin
-          ready_due.push_back(cycle + int'($urandom_range(4, 24)));
+          ready_due.push_back(cycle + draw(STREAM_RETRY, 4, 24));
         end
       end
 
@@ -360,6 +401,7 @@ module tb_lsh_sched;
     assign engine_sched_start_valid[e] = start_now;
 
     always @(posedge clk or negedge rst_n) begin
+      seed_stream(STREAM_ENGINE + e);
       if (!rst_n) begin
         loaded_valid                     <= 1'b0;
         loaded_report                    <= 1'b0;
@@ -373,7 +415,7 @@ module tb_lsh_sched;
         bit revoke_hit;
         bit end_now;
         engine_sched_end_valid[e] <= 1'b0;
-        engine_start_wins[e]      <= mode == MODE_RACE && $urandom_range(3) == 0;
+        engine_start_wins[e]      <= mode == MODE_RACE && draw(STREAM_ENGINE + e, 0, 3) == 0;
 
         // revoke answer
         revoke_hit = sched_engine_revoke_valid[e] && loaded_valid && !loaded_report && !start_now;
@@ -423,7 +465,8 @@ module tb_lsh_sched;
           end_cycles.push_back(cycle - active_start);
           end_backlogged.push_back(intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0);
           job_complete(active_tag);
-          if (mode == MODE_RACE && loaded_valid && !loaded_report && $urandom_range(3) == 0) begin
+          if (mode == MODE_RACE && loaded_valid && !loaded_report
+              && draw(STREAM_ENGINE + e, 0, 3) == 0) begin
             stop_request.push_back(loaded_tag);
           end
         end else if (loaded_valid && loaded_report && !revoke_hit) begin
@@ -452,7 +495,8 @@ module tb_lsh_sched;
         end
 
         // a stop close to a revoke, in the revoke cycle or the answer cycle
-        if (mode == MODE_RACE && sched_engine_revoke_valid[e] && $urandom_range(3) == 0) begin
+        if (mode == MODE_RACE && sched_engine_revoke_valid[e]
+            && draw(STREAM_ENGINE + e, 0, 3) == 0) begin
           stop_request.push_back(loaded_tag);
         end
       end
@@ -642,6 +686,9 @@ module tb_lsh_sched;
     if (sched_regs_slots_used != '0) fail("slots still in use");
     $display("jobs %0d, revokes %0d, hits %0d, drops %0d, cycles %0d", num_jobs, revokes,
              revoke_hits, drops, cycle);
+    $display("stimulus digest: retry %08x, engine 0 %08x, engine 1 %08x",
+             stimulus_digest[STREAM_RETRY], stimulus_digest[STREAM_ENGINE],
+             stimulus_digest[STREAM_ENGINE+1]);
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();
     if (mode == MODE_RACE && (revoke_hits == 0 || revokes == revoke_hits)) begin

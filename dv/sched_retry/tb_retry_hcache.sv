@@ -48,6 +48,44 @@ module tb_retry_hcache;
   endtask
 
   // ===========================================================================
+  // Stimulus seeds
+  // ===========================================================================
+
+  // Each always block that draws seeds itself from +seed at its first run,
+  // with a stream number of its own, because a simulator may seed static
+  // processes from its own seed and not from $urandom(seed) of the sequence.
+  localparam int STREAM_CHANNEL = 0;
+  localparam int STREAM_PACKET = 1;
+  localparam int STREAM_ENGINE = 2;
+  localparam int STREAM_RECORD = 3;
+  localparam int STREAMS = 4;
+
+  int unsigned stimulus_digest[STREAMS];
+  bit          stream_seeded  [STREAMS];
+
+  function automatic int unsigned stream_seed(input int stream);
+    int unsigned base;
+    if (!$value$plusargs("seed=%d", base)) base = 1;
+    return base * 32'd1_000_003 + 32'(stream);
+  endfunction
+
+  task automatic seed_stream(input int stream);
+    if (!stream_seeded[stream]) begin
+      process::self().srandom(stream_seed(stream));
+      stream_seeded[stream] = 1'b1;
+    end
+  endtask
+
+  // every draw of a stream is folded into its digest
+  function automatic int unsigned draw(input int stream, input int unsigned low,
+                                       input int unsigned high);
+    int unsigned value;
+    value = $urandom_range(high, low);
+    stimulus_digest[stream] = stimulus_digest[stream] * 32'd31 + value;
+    return value;
+  endfunction
+
+  // ===========================================================================
   // DUT
   // ===========================================================================
 
@@ -423,11 +461,13 @@ module tb_retry_hcache;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
+    seed_stream(STREAM_CHANNEL);
     if (!rst_n) m_axis_rcmd_tready <= 1'b0;
-    else m_axis_rcmd_tready <= $urandom_range(99) < 75;
+    else m_axis_rcmd_tready <= draw(STREAM_CHANNEL, 0, 99) < 75;
   end
 
   always @(posedge clk) begin
+    seed_stream(STREAM_PACKET);
     if (rst_n && retry_assembler_expect_valid) begin
       int slot;
       int tag;
@@ -461,7 +501,7 @@ module tb_retry_hcache;
       check_command(command);
       packet.jid    = command.tag;
       packet.strobe = int'(command.strobe);
-      packet.due    = cycle + int'($urandom_range(4, 60));
+      packet.due    = cycle + int'(draw(STREAM_PACKET, 4, 60));
       if (hold_strobe >= 0 && int'(command.strobe) == hold_strobe) begin
         // a read held by the channel, or never returned
         packet.due  = hold_cycles < 0 ? -1 : cycle + hold_cycles;
@@ -535,6 +575,7 @@ module tb_retry_hcache;
   assign engine_retry_result[1]       = '0;
 
   always @(posedge clk or negedge rst_n) begin
+    seed_stream(STREAM_ENGINE);
     if (!rst_n) begin
       engine_retry_result_valid[0] <= 1'b0;
       engine_retry_result[0]       <= '0;
@@ -549,7 +590,7 @@ module tb_retry_hcache;
         lsh_job_ctx_t ctx;
         ctx = ready_list.pop_front();
         engine_busy                <= 1'b1;
-        engine_due                 <= cycle + int'($urandom_range(3, 40));
+        engine_due                 <= cycle + int'(draw(STREAM_ENGINE, 3, 40));
         engine_tag                 <= slot_job[ctx.jid.slot];
         engine_retry_result[0]     <= '0;
         engine_retry_result[0].jid <= ctx.jid;
@@ -562,10 +603,12 @@ module tb_retry_hcache;
         engine_retry_result[0].converged <= outcome != OUT_FAIL;
         engine_retry_result[0].iterations <= ITER_W'(job_iters[engine_tag][run]);
         engine_retry_result[0].histogram        <= outcome != OUT_FAIL
-            ? exp_histogram[engine_tag] : {$urandom, $urandom, $urandom, $urandom};
+            ? exp_histogram[engine_tag]
+            : {draw(STREAM_ENGINE, 0, '1), draw(STREAM_ENGINE, 0, '1),
+               draw(STREAM_ENGINE, 0, '1), draw(STREAM_ENGINE, 0, '1)};
         if (outcome != OUT_FAIL) begin
           verdict_t verdict;
-          verdict.due     = cycle + int'($urandom_range(4, 30));
+          verdict.due     = cycle + int'(draw(STREAM_ENGINE, 4, 30));
           verdict.jid     = engine_retry_result[0].jid;
           verdict.outcome = outcome;
           verdicts.push_back(verdict);
@@ -579,6 +622,7 @@ module tb_retry_hcache;
   int   record_slot;
 
   always @(posedge clk or negedge rst_n) begin
+    seed_stream(STREAM_RECORD);
     if (!rst_n) begin
       output_retry_verdict_valid  <= 1'b0;
       output_retry_verdict        <= '0;
@@ -603,13 +647,12 @@ module tb_retry_hcache;
       if (retry_output_end_valid && retry_output_end_ready) begin
         check_record(retry_output_end);
         record_pending <= 1'b1;
-        record_due     <= cycle + int'($urandom_range(2, 10));
+        record_due     <= cycle + int'(draw(STREAM_RECORD, 2, 10));
         record_slot    <= int'(retry_output_end.jid.slot);
       end
       retry_output_end_ready <= !record_pending
-          && !(retry_output_end_valid && retry_output_end_ready) && $urandom_range(
-          99
-      ) < 60;
+          && !(retry_output_end_valid && retry_output_end_ready)
+          && draw(STREAM_RECORD, 0, 99) < 60;
       if (record_pending && cycle >= record_due) begin
         record_pending              <= 1'b0;
         output_retry_end_done_valid <= 1'b1;
@@ -911,6 +954,9 @@ module tb_retry_hcache;
              seen_wrap, seen_invalidate);
     $display("offset raise %0d lower %0d keep %0d saturate %0d", seen_raise, seen_lower, seen_keep,
              seen_saturate);
+    $display("stimulus digest: channel %08x, packet %08x, engine %08x, record %08x",
+             stimulus_digest[STREAM_CHANNEL], stimulus_digest[STREAM_PACKET],
+             stimulus_digest[STREAM_ENGINE], stimulus_digest[STREAM_RECORD]);
     if (seen_hit == 0 || seen_tag_miss == 0 || seen_ptype_miss == 0 || seen_commit_miss == 0
         || seen_clamp == 0 || seen_wrap == 0 || seen_invalidate == 0 || seen_raise == 0
         || seen_lower == 0 || seen_keep == 0 || seen_saturate < 2) begin
