@@ -153,17 +153,44 @@ engine_stall_fault_ARGS  := +vectors=$(ENGINE_VECTORS)/engine_stall_fault +seed=
 engine_stall_fault_DEPS  := $(ENGINE_VECTORS)/engine_stall_fault/meta.hex
 
 # stop decision alone, against the model's layer-status cases
-STALL_TESTS := stall_rows stall_windows stall_margins stall_deferred stall_caps stall_zero \
-               stall_random
+TESTS += stall_rows
+stall_rows_FILES := dv/engine/tb_lsh_dec_stop.f
+stall_rows_TOP   := tb_lsh_dec_stop
+stall_rows_ARGS  := +vectors=$(STALL_VECTORS)/stall_rows +seed=21
+stall_rows_DEPS  := $(STALL_VECTORS)/stall_rows/cases.txt
 
-TESTS += $(STALL_TESTS)
-$(foreach t,$(STALL_TESTS),$(eval $(t)_FILES := dv/engine/tb_lsh_dec_stop.f))
-$(foreach t,$(STALL_TESTS),$(eval $(t)_TOP := tb_lsh_dec_stop))
-$(foreach t,$(STALL_TESTS),$(eval $(t)_DEPS := $(STALL_VECTORS)/$(t)/cases.txt))
-stall_rows_ARGS     := +vectors=$(STALL_VECTORS)/stall_rows +seed=21
+TESTS += stall_windows
+stall_windows_FILES := dv/engine/tb_lsh_dec_stop.f
+stall_windows_TOP   := tb_lsh_dec_stop
 stall_windows_ARGS  := +vectors=$(STALL_VECTORS)/stall_windows +seed=22
+stall_windows_DEPS  := $(STALL_VECTORS)/stall_windows/cases.txt
+
+TESTS += stall_margins
+stall_margins_FILES := dv/engine/tb_lsh_dec_stop.f
+stall_margins_TOP   := tb_lsh_dec_stop
 stall_margins_ARGS  := +vectors=$(STALL_VECTORS)/stall_margins +seed=23
-stall_deferred_ARGS := +vectors=$(STALL_VECTORS)/stall_deferred +seed=24
-stall_caps_ARGS     := +vectors=$(STALL_VECTORS)/stall_caps +seed=25
-stall_zero_ARGS     := +vectors=$(STALL_VECTORS)/stall_zero +seed=26
-stall_random_ARGS   := +vectors=$(STALL_VECTORS)/stall_random +seed=27
+stall_margins_DEPS  := $(STALL_VECTORS)/stall_margins/cases.txt
+
+TESTS += stall_deferred
+stall_deferred_FILES := dv/engine/tb_lsh_dec_stop.f
+stall_deferred_TOP   := tb_lsh_dec_stop
+stall_deferred_ARGS  := +vectors=$(STALL_VECTORS)/stall_deferred +seed=24
+stall_deferred_DEPS  := $(STALL_VECTORS)/stall_deferred/cases.txt
+
+TESTS += stall_caps
+stall_caps_FILES := dv/engine/tb_lsh_dec_stop.f
+stall_caps_TOP   := tb_lsh_dec_stop
+stall_caps_ARGS  := +vectors=$(STALL_VECTORS)/stall_caps +seed=25
+stall_caps_DEPS  := $(STALL_VECTORS)/stall_caps/cases.txt
+
+TESTS += stall_zero
+stall_zero_FILES := dv/engine/tb_lsh_dec_stop.f
+stall_zero_TOP   := tb_lsh_dec_stop
+stall_zero_ARGS  := +vectors=$(STALL_VECTORS)/stall_zero +seed=26
+stall_zero_DEPS  := $(STALL_VECTORS)/stall_zero/cases.txt
+
+TESTS += stall_random
+stall_random_FILES := dv/engine/tb_lsh_dec_stop.f
+stall_random_TOP   := tb_lsh_dec_stop
+stall_random_ARGS  := +vectors=$(STALL_VECTORS)/stall_random +seed=27
+stall_random_DEPS  := $(STALL_VECTORS)/stall_random/cases.txt
