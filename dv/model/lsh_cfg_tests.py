@@ -9,6 +9,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import lsh_code  # noqa: E402
 import lsh_system as m  # noqa: E402
 import lsh_top_tests as top  # noqa: E402
 from lsh_top_tests import DEAD, FRESH, LONG_RETAINED, RETAINED, WORN, WORN_RETAINED  # noqa: E402
@@ -19,6 +20,8 @@ from lsh_top_tests import DEAD, FRESH, LONG_RETAINED, RETAINED, WORN, WORN_RETAI
 
 FLAG_STATUS_ONLY = 1 << 7
 FLAG_UPSET_OK = 1 << 8
+FLAG_STOP_TIMEOUT = 1 << 9
+FLAG_STALL_EXACT = 1 << 10
 
 STATUS_DISABLED = 0x001
 STATUS_BANK = 0x002
@@ -125,6 +128,7 @@ class CfgTest(top.TopTest):
 
     def counters(self, queues, jobs=None, done_only=()):
         table = m.queue_counters(self.jobs if jobs is None else jobs)
+        stalls = m.queue_stalls(self.jobs if jobs is None else jobs)
         for q in queues:
             done, fail, iters, retries = table.get(q, (0, 0, 0, 0))
             base = m.REG_QCOUNT + 16 * q
@@ -134,6 +138,8 @@ class CfgTest(top.TopTest):
             self.program.read(base + 4, fail)
             self.program.read(base + 8, iters)
             self.program.read(base + 12, retries)
+            if q in self.stall_queues:
+                self.program.read(m.REG_QSTALL + 4 * q, stalls.get(q, 0))
 
     def end(self, count_queues, jobs=None, done_only=(), log_allowed=None):
         p = self.program
@@ -157,6 +163,10 @@ class CfgTest(top.TopTest):
                 flags |= FLAG_STATUS_ONLY
             if getattr(job, "upset_ok", False):
                 flags |= FLAG_UPSET_OK
+            if getattr(job, "stop_timeout", False):
+                flags |= FLAG_STOP_TIMEOUT
+            if getattr(job, "stall_exact", False):
+                flags |= FLAG_STALL_EXACT
             words[7] = str(flags)
             lines[n + 1] = " ".join(words) + "\n"
         with open(path, "w") as handle:
@@ -558,6 +568,220 @@ def test_ctrl_upset(test):
 
 
 # =============================================================================
+# Stall fields rewritten under traffic
+# =============================================================================
+
+# windows and margins of the banks written in turn, on the caps and schedules
+# of the stall profiles
+STALL_BANKS = [
+    [(1, 0), (0, 0), (3, 0), (0, 0), (2, 40), (15, 0), (0, 0), (1, 8)],
+    [(0, 0)] * 8,
+    [(2, 0), (1, 255), (1, 0), (3, 0), (0, 0), (4, 10), (1, 0), (0, 0)],
+    [(0, 0)] * 8,
+]
+
+
+# profiles of the held jobs of each batch, with a window of 1 in one of the two banks
+HELD_PROFILES = [(0, 7), (1, 2), (2, 6), (3, 4)]
+
+
+def stall_bank(step):
+    profiles = [
+        (cap, window, margin, scale)
+        for (cap, _, _, scale), (window, margin) in zip(top.STALL_PROFILES, STALL_BANKS[step % len(STALL_BANKS)])
+    ]
+    return top.stall_tables(top.base_tables(), profiles)
+
+
+def outcome(job):
+    return (job.status, job.iters, job.stage, job.decodes, job.stalls)
+
+
+def test_stall_rewrite(test):
+    """The stall fields of every profile move between off and on at each COMMIT.
+
+    Batches are built as in top_tables_under_traffic. The two held jobs of
+    each batch decode after the next COMMIT, and each is chosen so that the
+    stall fields of the new bank would give it another outcome. The banks
+    that turn detection off are written with cap-only profile words.
+    """
+    p = test.program
+    queues = [0, 1, 2, 3]
+    test.tables = stall_bank(0)
+    test.setup(queues=queues, ring_log2=5)
+    mix = [(WORN, 0), (DEAD, 2), (WORN_RETAINED, 1), (RETAINED, 2), (LONG_RETAINED, 1), (WORN, 2)]
+    stalling = [WORN_RETAINED, LONG_RETAINED, DEAD, top.SOFT_EIGHT]
+    held_before = []
+    phases = 3
+    for phase in range(phases + 1):
+        p.comment(f"batch {phase} on bank {test.active_bank}")
+        following = stall_bank(phase + 1)
+        held = []
+        for n in range(2):
+            profile = HELD_PROFILES[phase][n]
+            ptype = 2 * n
+
+            def differs(job):
+                other = m.Job(desc=job.desc, volts=job.volts)
+                m.run_job(other, following, m.HistoryCache())
+                return phase == phases or outcome(other) != outcome(job)
+
+            held.append(test.job_where(queues[n], profile, ptype, stalling, differs, tries=200))
+        batch = list(held)
+        for n in range(2, 6):
+            setting, ptype = mix[(n + phase) % len(mix)]
+            batch.append(test.job(queues[(n + phase) % 4], (n + 3 * phase) % 8, ptype, setting))
+        if phase % 2 == 0:
+            assert any(job.stalls for job in batch), "no stalled decode in a batch of a bank with detection on"
+        test.hold(held)
+        test.send(batch)
+        test.wait_admitted(batch)
+
+        p.comment("the previous batch lets go of the other bank")
+        if held_before:
+            test.release(held_before)
+        test.poll(m.REG_BANK_USE, 0, bank_use_mask(test.active_bank ^ 1), 4000)
+        if phase == phases:
+            test.release(held)
+            break
+
+        p.comment("the other bank rewritten under traffic, stall fields " + ("off" if phase % 2 == 0 else "on"))
+        writes = following.banked_writes()
+        for addr, data in writes:
+            p.write(addr, data)
+        test.commit(following)
+        held_before = held
+    test.stall_queues = queues
+    test.end(queues)
+    p.add("COUNT_STALLS", f"{sum(1 << q for q in queues):08x}")
+
+
+# =============================================================================
+# Aborts, watchdog expiries and upsets that meet a deferred stall
+# =============================================================================
+
+ENGINE_DEC_ILLEGAL = 0x6
+UNIT_ENGINE = 6  # engine 0, and 7 for engine 1
+# engine cycles of one layer, close to a 282-cycle iteration over 16 layers
+LAYER_CYCLES = 18
+EVENT_STEPS = 4
+
+
+def first_stage_only(tables):
+    tables.retry = [[stages[0]] for stages in tables.retry]
+    return tables
+
+
+def pending_deltas(job):
+    """Offsets from the model's result time that span the decode's pending stall."""
+    end = job.results[0]
+    pending = (end.layers - lsh_code.BASE_ROWS * end.found) * LAYER_CYCLES
+    low = -(pending + 3 * LAYER_CYCLES)
+    return [int(round(low + (0 - low) * k / (EVENT_STEPS - 1))) for k in range(EVENT_STEPS)]
+
+
+def test_stall_events(test):
+    """Queue aborts, watchdog expiries and decode-FSM upsets swept across a pending stall.
+
+    Each target job decodes a codeword whose stall is found while a clean run
+    is open, one that the run then breaks and one that it completes. The same
+    codeword first runs alone to measure its admission-to-result time, and
+    every event is then placed at offsets from that time that span the
+    pending stall. A held job and a stream of jobs on other queues are in
+    flight meanwhile. A target may end with its own result or be stopped, an
+    upset target must repeat its decode without counting it again, and every
+    other job must match the model.
+    """
+    p = test.program
+    test.tables = first_stage_only(top.stall_tables(test.tables))
+    traffic_queues = [0, 1]
+    victims = list(range(8, 8 + 2 * 2 * EVENT_STEPS))
+    assert victims[-1] < m.NUM_QUEUES
+    queues = traffic_queues + [4] + victims
+    test.setup(queues=queues, ring_log2=5)
+    p.add("NAND", 200, 200)
+    cases = top.stall_cases("deferred")[:1] + top.stall_cases("overtaken")[:1]
+    allowed = event_mask(EV_FSM_ILLEGAL, m.EV_WATCHDOG, m.EV_SENSE_STALE)
+
+    def traffic(count, offset, upset=False):
+        jobs = []
+        for n in range(count):
+            setting = [WORN, FRESH, RETAINED, WORN_RETAINED][(n + offset) % 4]
+            job = test.job(traffic_queues[n % 2], (n + offset) % 8, (n + offset) % 3, setting)
+            if upset:
+                job.upset_ok = True
+                job.repeat_reads = [(r + 1, s, o) for (r, s, o) in job.reads]
+            jobs.append(job)
+        return jobs
+
+    victim = iter(victims)
+    for case in cases:
+        p.comment(f"{case[0]} stall measured alone")
+        probe = top.case_job(test, 4, case)
+        assert probe.results[0].deferred
+        test.send([probe])
+        p.add("WAIT_IDLE")
+        p.add("MEASURE", test.jobs.index(probe))
+        deltas = pending_deltas(probe)
+
+        p.comment("queue aborts across the pending stall")
+        for delta in deltas:
+            queue = next(victim)
+            held = traffic(1, delta)
+            test.hold(held)
+            target = top.case_job(test, queue, case, may_stop=True)
+            stream = traffic(2, delta + 1)
+            test.send(held + [target] + stream)
+            p.add("AT_RESULT", test.jobs.index(target), delta)
+            p.write(m.REG_QUEUE_ABORT, 1 << queue)
+            test.release(held)
+            p.add("WAIT_IDLE")
+            test.poll(m.REG_ABORT_DONE, 1 << queue, 1 << queue, 4000)
+            p.write(m.REG_ABORT_DONE, 1 << queue)
+        p.add("LOG_CHECK", "0", f"{allowed:08x}")
+
+        p.comment("watchdog expiries across the pending stall")
+        for delta in deltas:
+            queue = next(victim)
+            held = traffic(1, delta + 2)
+            test.hold(held)
+            test.send(held)
+            test.wait_admitted(held)
+            p.add("WATCHDOG_REL", delta)
+            target = top.case_job(test, queue, case, may_stop=True)
+            target.stop_timeout = True
+            test.send([target])
+            p.add("WAIT_RECORD", test.jobs.index(target))
+            p.write(m.REG_WATCHDOG, 0)
+            test.release(held)
+            test.send(traffic(2, delta + 3))
+            p.add("WAIT_IDLE")
+        p.add("LOG_CHECK", "0", f"{allowed:08x}")
+
+        p.comment("decode-FSM upsets across the pending stall")
+        for delta in deltas:
+            held = traffic(1, delta + 4, upset=True)
+            test.hold(held)
+            target = top.case_job(test, 4, case)
+            target.upset_ok = target.stall_exact = True
+            target.repeat_reads = [(r + 1, s, o) for (r, s, o) in target.reads]
+            stream = traffic(2, delta + 5, upset=True)
+            test.send(held + [target] + stream)
+            p.add("AT_RESULT", test.jobs.index(target), delta)
+            p.add("UPSET_DECODE", test.jobs.index(target), f"{ENGINE_DEC_ILLEGAL:x}")
+            test.release(held)
+            p.add("WAIT_IDLE")
+        p.add("LOG_CHECK", "0", f"{allowed:08x}")
+
+    test.stall_queues = queues
+    test.end(queues, done_only=(4,) + tuple(victims), log_allowed=allowed)
+    p.add("COUNT_STALLS", f"{sum(1 << q for q in queues):08x}")
+
+    # every upset but the last of each sweep lands inside its decode
+    p.add("ENGINE_EVENTS_MIN", EV_FSM_ILLEGAL, UNIT_ENGINE, len(cases) * (EVENT_STEPS - 1))
+
+
+# =============================================================================
 # Entry
 # =============================================================================
 
@@ -568,6 +792,8 @@ TESTS = {
     "top_reset_first_cycle": (test_reset_first_cycle, 44),
     "top_abort_queue": (test_abort_queue, 45),
     "top_ctrl_upset": (test_ctrl_upset, 46),
+    "topcfg_stall_rewrite": (test_stall_rewrite, 47),
+    "topcfg_stall_events": (test_stall_events, 48),
 }
 
 

@@ -23,6 +23,8 @@ from lsh_top_tests import DEAD, FRESH, WORN, TopTest  # noqa: E402
 LIGHT_QUEUE = 5
 HEAVY_QUEUE = 12
 PROFILE = 0
+STALL_PROFILE = 1
+STALL_CAPPED = 1
 PTYPE = 0
 LIGHT_ITERS = range(1, 4)
 LIGHT_RESERVATION = 12
@@ -79,21 +81,33 @@ def light_pool(test, count):
     return pool
 
 
-def heavy_pool(test, count):
-    """Codewords whose hard-read decode runs to the cap and fails."""
+def heavy_pool(test, count, profile_number=PROFILE):
+    """Codewords whose hard-read decode fails, at the cap or, with stall
+    detection on, mostly stalled with STALL_CAPPED of them at the cap."""
     stage = test.tables.retry[PTYPE][0]
     llr = test.tables.llr_table(PTYPE, stage.llr_class)
-    profile = test.tables.profiles[PROFILE]
+    profile = test.tables.profiles[profile_number]
+    capped = count if not profile.window else STALL_CAPPED
     pool = []
-    while len(pool) < count:
+    stalled = []
+    tries = 0
+    while len(pool) < capped or len(pool) + len(stalled) < count:
+        tries += 1
+        if tries > 100 * count:
+            raise RuntimeError("too few heavy codewords")
         info = lsh_code.make_info(test.rng)
         word = lsh_code.encode(test.tables.code, info)
         volts = DEAD.sample(test.rng, word)
         bins = m.read_cells(volts, stage.strobe_offsets(0)[0])
         result = _cached_decode(test.tables.code, llr, bins, profile)
-        if not result.converged and result.iterations == profile.cap:
+        if result.converged:
+            continue
+        if result.iterations == profile.cap and not result.stalled and len(pool) < capped:
             pool.append((info, volts, result.iterations))
-    return pool
+        elif result.stalled and len(stalled) < count - capped:
+            stalled.append((info, volts, result.iterations))
+    # the capped codeword comes first, so the capped decode is seen early
+    return pool + stalled
 
 
 # =============================================================================
@@ -105,18 +119,24 @@ def decode_cycles(iterations):
     return ITER_CYCLES * iterations
 
 
-def build(test, isolated, windows, warmup, cap, light_count=16, heavy_count=6):
+def build(test, isolated, windows, warmup, cap, light_count=16, heavy_count=6, stall=None):
+    """stall = (window, margin) turns stall detection on for the heavy queue's profile."""
     tables = test.tables
     tables.profiles[PROFILE] = m.default_profile(cap)
     tables.retry[PTYPE] = [m.Stage(0, 0, 0, 0)]
+    heavy_profile = PROFILE
+    if stall is not None:
+        heavy_profile = STALL_PROFILE
+        tables.profiles[heavy_profile] = m.default_profile(cap)
+        tables.profiles[heavy_profile].window, tables.profiles[heavy_profile].margin = stall
 
     lights = light_pool(test, light_count)
-    heavies = heavy_pool(test, heavy_count)
+    heavies = heavy_pool(test, heavy_count, heavy_profile)
 
     # Both lists must outlast the measured run at either share limit. The
     # testbench stops feeding once the run is measured, so the rest is unused.
     light_mean = np.mean([decode_cycles(i) for _, _, i in lights])
-    heavy_mean = decode_cycles(cap)
+    heavy_mean = np.mean([decode_cycles(i) for _, _, i in heavies])
     decodes = warmup + windows * WINDOW
     light_mixed = heavy_mixed = 0
     for share in SHARE_LIMITS:
@@ -138,7 +158,7 @@ def build(test, isolated, windows, warmup, cap, light_count=16, heavy_count=6):
 
     def add_job(queue, pool, index):
         info, volts, _ = pool[index % len(pool)]
-        job = test.new_job(queue, PROFILE, PTYPE, None)
+        job = test.new_job(queue, PROFILE if queue == LIGHT_QUEUE else heavy_profile, PTYPE, None)
         job.info, job.volts = info, volts
         job.setting = "light" if queue == LIGHT_QUEUE else "heavy"
         test.run(job)
@@ -156,7 +176,11 @@ def build(test, isolated, windows, warmup, cap, light_count=16, heavy_count=6):
         if job.desc.queue == LIGHT_QUEUE:
             assert job.status == m.OK and job.iters in LIGHT_ITERS, "light job outside three iterations"
         else:
-            assert job.status == m.UNCORRECTABLE and job.iters == cap, "heavy job below the cap"
+            assert job.status == m.UNCORRECTABLE, "heavy job decoded"
+            assert job.iters == cap or (stall and job.stalls == 1), "heavy job below the cap without a stall"
+    if stall is not None:
+        heavy_jobs = [job for job in test.jobs if job.desc.queue == HEAVY_QUEUE]
+        assert any(job.stalls for job in heavy_jobs) and any(not job.stalls for job in heavy_jobs)
 
     # the testbench feeds the descriptors itself, so the program waits for the last one
     p.add("WAIT_READS", len(test.jobs) - 1, 1)
@@ -174,6 +198,8 @@ def build(test, isolated, windows, warmup, cap, light_count=16, heavy_count=6):
         f"isolated {isolated}, mixed lists light {light_mixed} heavy {heavy_mixed}, cap {cap}, "
         f"light iterations {sorted(i for _, _, i in lights)}"
     )
+    if stall is not None:
+        test.note += f", heavy stall window {stall[0]} margin {stall[1]}, heavy iterations {[i for _, _, i in heavies]}"
 
 
 def write(test, out_dir):
@@ -212,6 +238,7 @@ def write(test, out_dir):
 TESTS = {
     "top_fairness": (lambda t: build(t, isolated=32, windows=2, warmup=48, cap=16), 41),
     "top_fairness_long": (lambda t: build(t, isolated=64, windows=8, warmup=64, cap=16), 42),
+    "top_fairness_stall": (lambda t: build(t, isolated=32, windows=2, warmup=48, cap=16, stall=(3, 0)), 43),
 }
 
 

@@ -2,6 +2,7 @@
 # lsh_system.py : end-to-end transaction model of the block
 # =============================================================================
 
+from collections import namedtuple
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -76,6 +77,7 @@ REG_ERRLOG = 0x060
 REG_ERR_COUNT = 0x064
 REG_QCFG = 0x100
 REG_QCOUNT = 0x200
+REG_QSTALL = 0x400
 WIN_LLR = 0x1000
 WIN_PROFILE = 0x1400
 WIN_RETRY = 0x1800
@@ -85,7 +87,7 @@ WIN_CODE_PAIR = 0x4000
 WIN_CODE_LAYER = 0x4800
 
 ID_VALUE = 0x4C534831
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010100
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
@@ -178,6 +180,11 @@ def default_profile(cap=20):
     return lsh_decoder.Profile(cap, 40, 300, 1500, sched)
 
 
+def profile_word(profile):
+    """Word 0 of a profile: cap, stall window and stall margin."""
+    return profile.cap | (profile.window << 8) | (profile.margin << 16)
+
+
 @dataclass
 class Tables:
     code: lsh_code.CodeTable
@@ -189,7 +196,10 @@ class Tables:
         return Tables(
             self.code,
             [list(t) for t in self.llr],
-            [lsh_decoder.Profile(p.cap, p.t1, p.t2, p.t3, [list(r) for r in p.sched]) for p in self.profiles],
+            [
+                lsh_decoder.Profile(p.cap, p.t1, p.t2, p.t3, [list(r) for r in p.sched], p.window, p.margin)
+                for p in self.profiles
+            ],
             [list(r) for r in self.retry],
         )
 
@@ -208,7 +218,7 @@ class Tables:
             for b, value in enumerate(table):
                 writes.append((WIN_LLR + 4 * (8 * t + b), value & 0x1F))
         for p, profile in enumerate(self.profiles):
-            writes.append((WIN_PROFILE + 16 * p, profile.cap))
+            writes.append((WIN_PROFILE + 16 * p, profile_word(profile)))
             writes.append((WIN_PROFILE + 16 * p + 4, profile.t1))
             writes.append((WIN_PROFILE + 16 * p + 8, profile.t2))
             writes.append((WIN_PROFILE + 16 * p + 12, profile.t3))
@@ -332,9 +342,11 @@ class Job:
     iters: int = 0
     stage: int = 0
     decodes: int = 0
+    stalls: int = 0
     data: np.ndarray = None
     reads: list = field(default_factory=list)
     runs: list = field(default_factory=list)
+    results: list = field(default_factory=list)
 
     @property
     def writes_data(self):
@@ -488,6 +500,10 @@ def tracked_update(tracked, stage, histogram):
     return tracked
 
 
+# stall outcome of one counted decode, kept with its job
+DecodeEnd = namedtuple("DecodeEnd", "converged stalled deferred found iterations layers")
+
+
 def run_job(job, tables, cache):
     """Walk the retry table of one admitted job and fill its expectation."""
     desc = job.desc
@@ -498,9 +514,11 @@ def run_job(job, tables, cache):
     job.reads = []
     job.runs = []
     job.decodes = 0
+    job.stalls = 0
     job.iters = 0
     job.stage = 0
     job.data = None
+    job.results = []
 
     for run in range(len(stages)):
         index = (start + run) % len(stages)
@@ -515,9 +533,20 @@ def run_job(job, tables, cache):
         llr = tables.llr_table(desc.ptype, stage.llr_class)
         result = lsh_decoder.decode(tables.code, llr, bins, profile)
         job.decodes += 1
+        job.stalls += int(result.stalled)
         job.iters = result.iterations
         job.stage = index
         job.runs.append((index, result.converged, result.iterations))
+        job.results.append(
+            DecodeEnd(
+                result.converged,
+                result.stalled,
+                result.stall_deferred,
+                result.stall_found_iteration,
+                result.iterations,
+                result.layers_run,
+            )
+        )
         last = run == len(stages) - 1
         if result.converged:
             info = result.hard[: lsh_code.K_BITS]
@@ -550,7 +579,7 @@ def end_waiting(job, tables, cache, status):
     start, tracked = (min(hit[0], len(stages) - 1), hit[1]) if hit else (0, 0)
     job.reads = [(0, strobe, offset) for strobe, offset in enumerate(stages[start].strobe_offsets(tracked))]
     job.status = status
-    job.iters = job.stage = job.decodes = 0
+    job.iters = job.stage = job.decodes = job.stalls = 0
     return job
 
 
@@ -571,8 +600,10 @@ def stop_after_decode(job, tables, cache, status):
     job.iters = first[2]
     job.stage = first[0]
     job.decodes = 1
+    job.stalls = int(job.results[0].stalled)
     job.data = None
     job.runs = job.runs[:1]
+    job.results = job.results[:1]
     if len(stages) < 2:
         job.reads = [r for r in keep if r[0] == 0]
     return job
@@ -591,7 +622,7 @@ def parity_on_first_load(job, tables, cache, errors):
     job.reads = [r for r in job.reads if r[0] == 0] + first + later
     if errors == 2:
         job.status = BUF_PARITY
-        job.iters = job.stage = job.decodes = 0
+        job.iters = job.stage = job.decodes = job.stalls = 0
         job.data = None
         job.runs = []
         job.reads = job.reads[: 2 * len(first)]
@@ -600,7 +631,7 @@ def parity_on_first_load(job, tables, cache, errors):
 
 def reject(job, status):
     job.status = status
-    job.iters = job.stage = job.decodes = 0
+    job.iters = job.stage = job.decodes = job.stalls = 0
     job.reads = []
     return job
 
@@ -621,6 +652,16 @@ def queue_counters(jobs):
         iters += job.iters
         retries += max(0, job.decodes - 1)
         counters[job.desc.queue] = (done, fail, iters, retries)
+    return counters
+
+
+def queue_stalls(jobs):
+    """QSTALL of every queue that has a counted record: the sum of the stalls fields."""
+    counters = {}
+    for job in jobs:
+        if job.status is None or job.optional:
+            continue
+        counters[job.desc.queue] = counters.get(job.desc.queue, 0) + job.stalls
     return counters
 
 
@@ -700,7 +741,7 @@ def write_vectors(out_dir, jobs, program, note=""):
             handle.write(
                 f"{n} {job.desc.pack():032x} {status} {job.iters} {job.stage} {job.decodes} "
                 f"{cw_index.get(id(job), -1)} {flags} {len(job.reads)} "
-                f"{dup[0]} {dup[1]} {dup[2]} {mal[0]} {mal[1]} {mal[2]}\n"
+                f"{dup[0]} {dup[1]} {dup[2]} {mal[0]} {mal[1]} {mal[2]} {job.stalls}\n"
             )
 
     with open(os.path.join(out_dir, "reads.txt"), "w") as handle:
@@ -734,5 +775,5 @@ def write_vectors(out_dir, jobs, program, note=""):
             handle.write(
                 f"job {n} q{job.desc.queue} p{job.desc.profile} t{job.desc.ptype} {job.setting} "
                 f"{STATUS_NAMES.get(job.status, 'none')} iters {job.iters} stage {job.stage} "
-                f"decodes {job.decodes} runs {job.runs}\n"
+                f"decodes {job.decodes} stalls {job.stalls} runs {job.runs}\n"
             )

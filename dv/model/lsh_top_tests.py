@@ -72,6 +72,7 @@ class TopTest:
         self.enabled = set()
         self.note = ""
         self.logged = 0
+        self.stall_queues = ()
 
     # -------------------------------------------------------------------------
     # jobs
@@ -186,6 +187,9 @@ class TopTest:
                 p.read(base + 4, fail)
                 p.read(base + 8, iters)
                 p.read(base + 12, retries)
+            stalls = m.queue_stalls(self.jobs)
+            for q in self.stall_queues:
+                p.read(m.REG_QSTALL + 4 * q, stalls.get(q, 0))
         if irq:
             p.read(m.REG_IRQ_STATUS, 1, 1)
             p.add("IRQ", 1)
@@ -1151,6 +1155,252 @@ def test_ptr_fatal(test):
     test.finish()
 
 
+# =============================================================================
+# Stall detection
+# =============================================================================
+
+STALL_CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "stall_codewords.txt")
+SETTINGS = {s.name: s for s in (FRESH, WORN, RETAINED, WORN_RETAINED, LONG_RETAINED, SOFT_EIGHT, SOFT_NINE, DEAD)}
+
+# profile: cap, window, margin, scale of bands 0 and 1 (0 keeps the default)
+STALL_PROFILES = [
+    (16, 1, 0, 0),
+    (12, 0, 0, 0),
+    (20, 3, 0, 6),
+    (8, 0, 0, 0),
+    (14, 2, 40, 6),
+    (32, 15, 0, 0),
+    (10, 0, 0, 10),
+    (16, 1, 8, 10),
+]
+
+
+def stall_profile(cap, window=0, margin=0, scale=0):
+    """A profile whose lower bands can be scaled down.
+
+    A scale of 10 slows the last iterations, so a stall is found just before
+    convergence and is overtaken. A scale of 6 lets a decode drift away from
+    the codeword with a clean last layer, so a stall is found and deferred.
+    """
+    profile = m.default_profile(cap)
+    profile.window = window
+    profile.margin = margin
+    if scale:
+        for i in range(2, 33):
+            for band in (0, 1):
+                profile.sched[i - 1][band] = (scale, 0)
+    return profile
+
+
+def stall_tables(tables, profiles=STALL_PROFILES):
+    for p, fields in enumerate(profiles):
+        tables.profiles[p] = stall_profile(*fields)
+    return tables
+
+
+def decode_kind(end):
+    """Stall outcome of one decode, as the stall cases name it."""
+    if end.deferred:
+        return "overtaken" if end.converged else "deferred"
+    if end.stalled:
+        return "stalled"
+    return "converged" if end.converged else "capped"
+
+
+def job_kinds(job, tables):
+    kinds = {decode_kind(end) for end in job.results}
+    if job.stalls >= 2 and job.status == m.OK:
+        kinds.add("stalls_then_ok")
+    if job.stalls and len(job.results) > 1:
+        kinds.add("stall_multi_stage")
+    if job.stalls and tables.profiles[job.desc.profile].window == 15:
+        kinds.add("window15")
+    return kinds
+
+
+def stall_cases(kind=None):
+    """Codewords found to meet a stall case: (kind, setting, ptype, profile, seed)."""
+    cases = []
+    with open(STALL_CASES) as handle:
+        for line in handle:
+            words = line.split("#")[0].split()
+            if words and (kind is None or words[0] == kind):
+                cases.append((words[0], words[1], int(words[2]), int(words[3]), int(words[4])))
+    if not cases:
+        raise RuntimeError(f"no stall case {kind} in {STALL_CASES}")
+    return cases
+
+
+def codeword_of(test, setting, seed):
+    rng = np.random.default_rng(seed)
+    info = lsh_code.make_info(rng)
+    return info, SETTINGS[setting].sample(rng, lsh_code.encode(test.tables.code, info))
+
+
+def case_job(test, queue, case, run=True, **extra):
+    """A job on the codeword of one stall case, checked to meet it."""
+    kind, setting, ptype, profile, seed = case
+    job = test.new_job(queue, profile, ptype, None, **extra)
+    job.info, job.volts = codeword_of(test, setting, seed)
+    job.setting = setting
+    if run:
+        test.run(job)
+        if kind not in job_kinds(job, test.tables):
+            raise AssertionError(f"stall case {case} gives {sorted(job_kinds(job, test.tables))}")
+    return job
+
+
+def require_kinds(test, kinds):
+    seen = set()
+    for job in test.jobs:
+        seen |= job_kinds(job, test.tables)
+    missing = set(kinds) - seen
+    if missing:
+        raise AssertionError(f"no decode of the kinds {sorted(missing)}")
+    return seen
+
+
+def kind_note(jobs):
+    counts = {}
+    for job in jobs:
+        for end in job.results:
+            kind = decode_kind(end)
+            counts[kind] = counts.get(kind, 0) + 1
+    return " ".join(f"{k}={v}" for k, v in sorted(counts.items()))
+
+
+def test_stall_wear(test, count=40):
+    """Use case 1 with stall detection on in five of the eight profiles."""
+    queues = list(range(8))
+    stall_tables(test.tables)
+    test.stall_queues = queues
+    test.setup(queues=queues, ring_log2=4)
+    cases = stall_cases()
+    every = max(1, count // len(cases))
+    mixed = 0
+    for case in cases:
+        mixed_jobs(test, every, queues)
+        mixed += every
+        case_job(test, queues[len(test.jobs) % len(queues)], case)
+    mixed_jobs(test, max(0, count - mixed), queues)
+    require_kinds(test, ["stalled", "deferred", "overtaken", "capped", "stall_multi_stage", "window15"])
+    assert any(j.decodes > 1 for j in test.jobs if test.tables.profiles[j.desc.profile].window == 0)
+    assert any(j.stalls and test.tables.profiles[j.desc.profile].margin for j in test.jobs), "no M > 0 stall"
+    test.program.add("BP", 1)
+    test.program.add("NAND", 40, 1500)
+    test.program.add("LIMIT", m.QUEUE_DEPTH)
+    test.send(test.jobs)
+    test.finish()
+    test.note = kind_note(test.jobs)
+
+
+def test_stall_counters(test):
+    """QSTALL against the records, with a job that stalls twice and then converges."""
+    p = test.program
+    queues = [0, 1, 2, 9, 31]
+    stall_tables(test.tables)
+    test.stall_queues = range(m.NUM_QUEUES)
+    test.setup(queues=queues, ring_log2=5)
+
+    p.comment("a parity error on the first load of a stalling job")
+    stalling = case_job(test, 2, stall_cases("stalled")[0], run=False)
+    m.parity_on_first_load(stalling, test.tables, test.cache, 1)
+    assert stalling.stalls >= 1 and stalling.decodes >= 1, status_text(stalling)
+    test.send([stalling])
+    p.add("PARITY")
+    p.add("WAIT_IDLE")
+    p.read(m.REG_ERR_COUNT, 1)
+    test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)])
+
+    p.comment("stalls at two stages, then converged")
+    twice = [case_job(test, 1, case) for case in stall_cases("stalls_then_ok")]
+    for job in twice:
+        assert job.status == m.OK and job.stalls >= 2 and job.decodes >= 3, status_text(job)
+    traffic = []
+    for n in range(18):
+        setting, ptype, _ = MIX[(3 * n + 1) % len(MIX)]
+        traffic.append(test.run(test.new_job(queues[n % len(queues)], n % 8, ptype, setting)))
+    traffic += [case_job(test, 9, case) for case in stall_cases("deferred")[:1] + stall_cases("overtaken")[:1]]
+    test.send(twice + traffic)
+    p.add("WAIT_IDLE")
+    stalls = m.queue_stalls(test.jobs)
+    assert stalls.get(1, 0) >= 2 and sum(1 for q in stalls if stalls[q]) >= 3, stalls
+    p.add("BP", 2)
+    p.add("NAND", 10, 900)
+    tail = []
+    for n in range(10):
+        setting = [WORN_RETAINED, DEAD, WORN][n % 3]
+        tail.append(test.run(test.new_job(queues[n % len(queues)], (n * 3) % 8, n % 3, setting)))
+    test.send(tail)
+    test.finish()
+    test.note = kind_note(test.jobs) + f"; QSTALL {sorted(stalls.items())}"
+
+
+# =============================================================================
+# Stall case search
+# =============================================================================
+
+CASE_SETTINGS = ["worn", "retained", "worn_retained", "soft_eight", "long_retained", "dead"]
+CASE_WANTED = {"deferred": 3, "overtaken": 3, "stalls_then_ok": 2, "window15": 1, "stalled": 1}
+
+
+def screen(profile, statuses):
+    """Stall kind of a decode from the layer statuses of its run without detection."""
+    rule = lsh_decoder.StopRule(profile.cap, profile.window, profile.margin)
+    for unsat, clean in statuses:
+        end = rule.layer(unsat, clean)
+        if end is not None:
+            break
+    if rule.deferred:
+        return "overtaken" if end == lsh_decoder.END_CONVERGED else "deferred"
+    return "stalled" if end == lsh_decoder.END_STALLED else "other"
+
+
+def find_stall_cases(first_seed, count):
+    """Seeds whose codewords meet each stall case, printed as lines of the case file.
+
+    Each codeword is decoded once per schedule without stall detection, every
+    profile is screened on its layer statuses (a layer without unsatisfied
+    checks taken as clean), and a hit is confirmed by the full walk.
+    """
+    test = TopTest("find_stall_cases", 0)
+    stall_tables(test.tables)
+    scales = sorted({fields[3] for fields in STALL_PROFILES})
+    open_run = {scale: stall_profile(32, scale=scale) for scale in scales}
+    found = {kind: 0 for kind in CASE_WANTED}
+    for seed in range(first_seed, first_seed + count):
+        setting = CASE_SETTINGS[seed % len(CASE_SETTINGS)]
+        ptype = (seed // len(CASE_SETTINGS)) % 3
+        info, volts = codeword_of(test, setting, seed)
+        stage = test.tables.retry[ptype][0]
+        bins = m.stage_bins(m.Job(desc=None, volts=volts), 0, stage.strobe_offsets(0))
+        llr = test.tables.llr_table(ptype, stage.llr_class)
+        statuses = {}
+        for scale, probe in open_run.items():
+            result = lsh_decoder.decode(test.tables.code, llr, bins, probe)
+            statuses[scale] = [(u, u == 0) for u in result.layer_unsat]
+        for number, fields in enumerate(STALL_PROFILES):
+            profile = test.tables.profiles[number]
+            if not profile.window:
+                continue
+            kind = screen(profile, statuses[fields[3]])
+            if kind == "stalled" and profile.window == 15:
+                kind = "window15"
+            if kind == "stalled" and found["stalls_then_ok"] < CASE_WANTED["stalls_then_ok"]:
+                kind = "stalls_then_ok"
+            if kind == "other" or found[kind] >= CASE_WANTED[kind]:
+                continue
+            job = test.new_job(0, number, ptype, None)
+            job.info, job.volts = info, volts
+            test.run(job)
+            if kind in job_kinds(job, test.tables):
+                found[kind] += 1
+                print(f"{kind} {setting} {ptype} {number} {seed}", flush=True)
+        if all(found[k] >= n for k, n in CASE_WANTED.items()):
+            break
+    return found
+
+
 TESTS = {
     "top_smoke": (test_smoke, 11),
     "top_e2e_wear": (test_e2e_wear, 12),
@@ -1180,14 +1430,23 @@ TESTS = {
     "top_buf_parity": (test_buf_parity, 44),
     "top_ptr_fatal": (test_ptr_fatal, 45),
     "top_reset_offer": (test_reset_offer, 46),
+    "top_stall_wear": (test_stall_wear, 47),
+    "top_stall_counters": (test_stall_counters, 48),
     "top_throughput_long": (lambda t: test_throughput(t, 400), 22),
     "top_e2e_long": (lambda t: test_e2e_wear(t, 700), 23),
     "top_e2e_long_2": (lambda t: test_e2e_wear(t, 700), 25),
     "top_e2e_long_3": (lambda t: test_e2e_wear(t, 700), 26),
+    "top_e2e_stall_long": (lambda t: test_stall_wear(t, 700), 49),
 }
 
 
 def main(argv=None):
+    argv = sys.argv[1:] if argv is None else argv
+    if argv[:1] == ["--find-stall-cases"]:
+        first, count = int(argv[1]), int(argv[2])
+        found = find_stall_cases(first, count)
+        print("# found " + " ".join(f"{k}={v}" for k, v in sorted(found.items())))
+        return 0
     parser = argparse.ArgumentParser(description="write the vectors of one top-level test")
     parser.add_argument("test", choices=sorted(TESTS))
     parser.add_argument("out", help="output folder")

@@ -48,6 +48,7 @@ package lsh_tb_pkg;
   int job_iters[MAX_JOBS];
   int job_stage[MAX_JOBS];
   int job_decodes[MAX_JOBS];
+  int job_stalls[MAX_JOBS];
   int job_codeword[MAX_JOBS];
   int job_flags[MAX_JOBS];
   int job_reads[MAX_JOBS];
@@ -227,7 +228,7 @@ package lsh_tb_pkg;
     for (int n = 0; n < num_jobs; n++) begin
       count = $fscanf(
           file,
-          "%d %h %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           job,
           job_desc[n],
           job_status[n],
@@ -242,9 +243,10 @@ package lsh_tb_pkg;
           dup_copy[n],
           malformed_run[n],
           malformed_strobe[n],
-          malformed_beats[n]
+          malformed_beats[n],
+          job_stalls[n]
       );
-      if (count != 15 || job != n) $fatal(1, "bad line for job %0d in %s", n, path);
+      if (count != 16 || job != n) $fatal(1, "bad line for job %0d in %s", n, path);
     end
     $fclose(file);
 

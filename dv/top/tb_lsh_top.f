@@ -15,7 +15,9 @@ dv/cwbuf/lsh_cwbuf_bind.sv
 rtl/engine/lsh_engine_checker.sv
 rtl/engine/lsh_dec_interlock_checker.sv
 rtl/engine/lsh_dec_update_checker.sv
+rtl/engine/lsh_dec_stop_checker.sv
 dv/engine/lsh_engine_bind.sv
+dv/engine/lsh_dec_stop_bind.sv
 rtl/output/lsh_output_checker.sv
 rtl/output/lsh_axi_writer_checker.sv
 rtl/output/lsh_output_fifo_checker.sv

@@ -587,17 +587,20 @@ module tb_lsh_top;
     status = int'(record[27:24]);
     if (verbose)
       $display(
-          "%0d: record at %0d: job %0d status %0d iters %0d stage %0d decodes %0d",
+          "%0d: record at %0d: job %0d status %0d iters %0d stage %0d decodes %0d stalls %0d",
           cycle,
           ring_cons,
           job,
           status,
           record[37:32],
           record[43:40],
-          record[48:44]
+          record[48:44],
+          record[53:49]
       );
-    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:49] != 0)
+    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:54] != 0)
       fail($sformatf("record with reserved bits set: %h", record));
+    if (record[53:49] > record[48:44])
+      fail($sformatf("record with %0d stalls in %0d decodes: %h", record[53:49], record[48:44], record));
     if (job >= num_jobs || !job_sent[job]) begin
       fail($sformatf("record for tag %0d, which was never accepted", job));
       return;
@@ -622,18 +625,21 @@ module tb_lsh_top;
       return;
     end
     if (status != job_status[job] || int'(record[37:32]) != job_iters[job] ||
-        int'(record[43:40]) != job_stage[job] || int'(record[48:44]) != job_decodes[job])
+        int'(record[43:40]) != job_stage[job] || int'(record[48:44]) != job_decodes[job] ||
+        int'(record[53:49]) != job_stalls[job])
       fail($sformatf(
-           "job %0d record status %0d iters %0d stage %0d decodes %0d, model %0d %0d %0d %0d",
+           "job %0d record status %0d iters %0d stage %0d decodes %0d stalls %0d, model %0d %0d %0d %0d %0d",
            job,
            status,
            record[37:32],
            record[43:40],
            record[48:44],
+           record[53:49],
            job_status[job],
            job_iters[job],
            job_stage[job],
-           job_decodes[job]
+           job_decodes[job],
+           job_stalls[job]
            ));
     // a stage that ran to its decode has every read back, copies aside
     if ((status inside {0, 1, 2, 11}) && u_nand.job_outstanding[job] != 0)

@@ -4,7 +4,8 @@
 
 TOP_VECTORS := $(BUILD)/vectors/top
 TOP_MODEL   := dv/model/lsh_top_tests.py dv/model/lsh_system.py dv/model/lsh_code.py \
-               dv/model/lsh_decoder.py dv/tests/cases/code_table.hex
+               dv/model/lsh_decoder.py dv/tests/cases/code_table.hex \
+               dv/tests/cases/stall_codewords.txt
 
 $(TOP_VECTORS)/%/program.txt: $(TOP_MODEL)
 	$(PYTHON) dv/model/lsh_top_tests.py $* $(@D)
@@ -182,6 +183,13 @@ top_e2e_long_3_FILES := dv/top/tb_lsh_top.f
 top_e2e_long_3_TOP   := tb_lsh_top
 top_e2e_long_3_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_long_3 +seed=15 +watchdog=20000000
 top_e2e_long_3_DEPS  := $(TOP_VECTORS)/top_e2e_long_3/program.txt
+
+# use case 1 with stall detection on in five of the eight profiles
+TESTS += top_e2e_stall_long
+top_e2e_stall_long_FILES := dv/top/tb_lsh_top.f
+top_e2e_stall_long_TOP   := tb_lsh_top
+top_e2e_stall_long_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_stall_long +seed=16 +watchdog=20000000
+top_e2e_stall_long_DEPS  := $(TOP_VECTORS)/top_e2e_stall_long/program.txt
 endif
 
 # =============================================================================
@@ -232,3 +240,21 @@ top_reset_offer_FILES := dv/top/tb_lsh_top.f
 top_reset_offer_TOP   := tb_lsh_top
 top_reset_offer_ARGS  := +vectors=$(TOP_VECTORS)/top_reset_offer +seed=46
 top_reset_offer_DEPS  := $(TOP_VECTORS)/top_reset_offer/program.txt
+
+# =============================================================================
+# Stall detection
+# =============================================================================
+
+# wear and retention mix with stalled, deferred and overtaken stalls
+TESTS += top_stall_wear
+top_stall_wear_FILES := dv/top/tb_lsh_top.f
+top_stall_wear_TOP   := tb_lsh_top
+top_stall_wear_ARGS  := +vectors=$(TOP_VECTORS)/top_stall_wear +seed=47
+top_stall_wear_DEPS  := $(TOP_VECTORS)/top_stall_wear/program.txt
+
+# QSTALL of every queue against the records, with a parity error on a load
+TESTS += top_stall_counters
+top_stall_counters_FILES := dv/top/tb_lsh_top_inject.f
+top_stall_counters_TOP   := tb_lsh_top
+top_stall_counters_ARGS  := +vectors=$(TOP_VECTORS)/top_stall_counters +seed=48
+top_stall_counters_DEPS  := $(TOP_VECTORS)/top_stall_counters/program.txt

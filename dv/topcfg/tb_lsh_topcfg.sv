@@ -35,8 +35,11 @@ module tb_lsh_topcfg;
   // flags beyond those of the shared vectors
   localparam int FLAG_STATUS_ONLY = 7;
   localparam int FLAG_UPSET_OK = 8;
+  localparam int FLAG_STOP_TIMEOUT = 9;
+  localparam int FLAG_STALL_EXACT = 10;
 
   localparam int STATUS_ABORTED = 3;
+  localparam int STATUS_TIMEOUT = 7;
   localparam int STATUS_CTRL_FAULT = 10;
 
   // ===========================================================================
@@ -459,6 +462,7 @@ module tb_lsh_topcfg;
   int record_fail[32];
   int record_iters[32];
   int record_retries[32];
+  int record_stalls[32];
 
   // events read from ERRLOG by log_check, per code and unit
   int event_tally[16][16];
@@ -534,17 +538,20 @@ module tb_lsh_topcfg;
     status = int'(record[27:24]);
     if (verbose)
       $display(
-          "%0d: record at %0d: job %0d status %0d iters %0d stage %0d decodes %0d",
+          "%0d: record at %0d: job %0d status %0d iters %0d stage %0d decodes %0d stalls %0d",
           cycle,
           ring_cons,
           job,
           status,
           record[37:32],
           record[43:40],
-          record[48:44]
+          record[48:44],
+          record[53:49]
       );
-    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:49] != 0)
+    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:54] != 0)
       fail($sformatf("record with reserved bits set: %h", record));
+    if (record[53:49] > record[48:44])
+      fail($sformatf("record with %0d stalls in %0d decodes: %h", record[53:49], record[48:44], record));
     if (job >= num_jobs || !job_sent[job]) begin
       fail($sformatf("record for tag %0d, which was never accepted", job));
       return;
@@ -560,6 +567,7 @@ module tb_lsh_topcfg;
     if (status != 0) record_fail[desc_queue_of(job)]++;
     record_iters[desc_queue_of(job)] += int'(record[37:32]);
     if (record[48:44] != 0) record_retries[desc_queue_of(job)] += int'(record[48:44]) - 1;
+    record_stalls[desc_queue_of(job)] += int'(record[53:49]);
     if (!job_flags[job][FLAG_OPTIONAL]) required_seen++;
     if (int'(record[20:16]) != desc_queue_of(job))
       fail($sformatf(
@@ -568,8 +576,8 @@ module tb_lsh_topcfg;
 
     // stopped by an abort before its data write, or finished on its own
     if (job_flags[job][FLAG_MAY_STOP] && status != job_status[job]) begin
-      if (status != STATUS_ABORTED)
-        fail($sformatf("job %0d ended %0d, expected %0d or ABORTED", job, status, job_status[job]));
+      if (status != STATUS_ABORTED && !(status == STATUS_TIMEOUT && job_flags[job][FLAG_STOP_TIMEOUT]))
+        fail($sformatf("job %0d ended %0d, expected %0d or a stop", job, status, job_status[job]));
       if (data_written[job]) fail($sformatf("job %0d aborted after writing data", job));
       stopped_jobs++;
       return;
@@ -586,7 +594,8 @@ module tb_lsh_topcfg;
     // the job in hand at an upset may restart its stage or end CTRL_FAULT
     if (job_flags[job][FLAG_UPSET_OK] && (status != job_status[job] ||
         int'(record[37:32]) != job_iters[job] || int'(record[43:40]) != job_stage[job] ||
-        int'(record[48:44]) != job_decodes[job] || reads_seen[job] != job_reads[job])) begin
+        int'(record[48:44]) != job_decodes[job] || int'(record[53:49]) != job_stalls[job] ||
+        reads_seen[job] != job_reads[job])) begin
       upset_jobs++;
       $display("%0d: job %0d changed by an upset: status %0d iters %0d decodes %0d reads %0d",
                cycle, job, status, record[37:32], record[48:44], reads_seen[job]);
@@ -597,6 +606,22 @@ module tb_lsh_topcfg;
         if (data_written[job]) fail($sformatf("job %0d ended CTRL_FAULT but wrote data", job));
         return;
       end
+      // a decode repeated after an engine fault is not counted
+      if (job_flags[job][FLAG_STALL_EXACT] && (int'(record[37:32]) != job_iters[job] ||
+          int'(record[43:40]) != job_stage[job] || int'(record[48:44]) != job_decodes[job] ||
+          int'(record[53:49]) != job_stalls[job]))
+        fail($sformatf(
+             "job %0d after an upset: iters %0d stage %0d decodes %0d stalls %0d, model %0d %0d %0d %0d",
+             job,
+             record[37:32],
+             record[43:40],
+             record[48:44],
+             record[53:49],
+             job_iters[job],
+             job_stage[job],
+             job_decodes[job],
+             job_stalls[job]
+             ));
       if (status != job_status[job])
         fail($sformatf(
              "job %0d ended %0d after an upset, expected %0d or CTRL_FAULT",
@@ -616,18 +641,21 @@ module tb_lsh_topcfg;
     end
 
     if (status != job_status[job] || int'(record[37:32]) != job_iters[job] ||
-        int'(record[43:40]) != job_stage[job] || int'(record[48:44]) != job_decodes[job])
+        int'(record[43:40]) != job_stage[job] || int'(record[48:44]) != job_decodes[job] ||
+        int'(record[53:49]) != job_stalls[job])
       fail($sformatf(
-           "job %0d record status %0d iters %0d stage %0d decodes %0d, model %0d %0d %0d %0d",
+           "job %0d record status %0d iters %0d stage %0d decodes %0d stalls %0d, model %0d %0d %0d %0d %0d",
            job,
            status,
            record[37:32],
            record[43:40],
            record[48:44],
+           record[53:49],
            job_status[job],
            job_iters[job],
            job_stage[job],
-           job_decodes[job]
+           job_decodes[job],
+           job_stalls[job]
            ));
     if (status != STATUS_ABORTED && status != 7 && reads_seen[job] != job_reads[job])
       fail($sformatf(
@@ -894,6 +922,24 @@ module tb_lsh_topcfg;
     end
   endtask
 
+  // QSTALL of every queue in mask against the stalls fields of its records
+  task automatic count_stalls(logic [31:0] mask);
+    logic [31:0] value;
+    logic [1:0] response;
+    for (int q = 0; q < 32; q++) begin
+      if (!mask[q]) continue;
+      axil_read(16'h0400 + 16'(4 * q), value, response);
+      if (response != 2'b00 || value != 32'(record_stalls[q]))
+        fail($sformatf(
+             "queue %0d QSTALL reads %0d (%0d), its records add up to %0d stalls",
+             q,
+             value,
+             response,
+             record_stalls[q]
+             ));
+    end
+  endtask
+
   // ===========================================================================
   // Quiet engines
   // ===========================================================================
@@ -1001,6 +1047,50 @@ module tb_lsh_topcfg;
     if (waited >= 100000) fail($sformatf("upset %s: its state never came", name));
     upsets_done++;
     $display("%0d: upset %s = %h", cycle, name, value);
+  endtask
+
+  // ===========================================================================
+  // Timed events in a decode
+  // ===========================================================================
+
+  // engine that last took each job, from the dispatches
+  int job_engine[MAX_JOBS];
+
+  initial for (int j = 0; j < MAX_JOBS; j++) job_engine[j] = -1;
+
+  always @(posedge clk) begin
+    int job;
+    for (int e = 0; e < lsh_pkg::NUM_ENGINES; e++) begin
+      if (u_dut.sched_engine_dispatch_valid[e] && u_dut.engine_sched_dispatch_ready[e]) begin
+        job = int'((longint'(u_dut.sched_engine_dispatch[e].dest_addr) - longint'(DATA_BASE)) /
+                   longint'(JOB_STRIDE));
+        if (job >= 0 && job < num_jobs) job_engine[job] = e;
+      end
+    end
+  end
+
+  function automatic bit decoding(int engine);
+    if (engine == 0)
+      return u_dut.g_engine[0].g_built.u_engine.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN;
+    return u_dut.g_engine[1].g_built.u_engine.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN;
+  endfunction
+
+  // One-cycle deposit into the decode FSM of the engine that holds job,
+  // made only while that engine decodes
+  task automatic upset_decode(int job, logic [3:0] value);
+    int engine;
+    @(negedge clk);
+    engine = job_engine[job];
+    if (engine < 0 || !decoding(engine)) begin
+      $display("%0d: decode upset for job %0d missed, engine %0d not decoding", cycle, job, engine);
+      return;
+    end
+    if (engine == 0)
+      u_dut.g_engine[0].g_built.u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value);
+    else u_dut.g_engine[1].g_built.u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value);
+    upsets_done++;
+    $display("%0d: decode upset for job %0d on engine %0d, %0d cycles after admission", cycle, job,
+             engine, cycle - admit_cycle[job]);
   endtask
 
   // ===========================================================================
@@ -1191,6 +1281,15 @@ module tb_lsh_topcfg;
           count = $sscanf(line, "WATCHDOG_REL %d", a);
           host_write(16'h0018, 32'(measured_cycles + longint'(a)), 0);
         end
+        "AT_RESULT": begin
+          count = $sscanf(line, "AT_RESULT %d %d", a, b);
+          while (admit_cycle[a] < 0) @(posedge clk);
+          while (cycle < admit_cycle[a] + measured_cycles + longint'(b)) @(posedge clk);
+        end
+        "UPSET_DECODE": begin
+          count = $sscanf(line, "UPSET_DECODE %d %h", a, word);
+          upset_decode(a, word[3:0]);
+        end
         "READS_EQ": begin
           count = $sscanf(line, "READS_EQ %d %d", a, b);
           if (reads_seen[a] != b)
@@ -1265,6 +1364,10 @@ module tb_lsh_topcfg;
           count = $sscanf(line, "COUNT_RECORDS %h", word);
           count_records(word);
         end
+        "COUNT_STALLS": begin
+          count = $sscanf(line, "COUNT_STALLS %h", word);
+          count_stalls(word);
+        end
         "EVENTS_MIN": begin
           count = $sscanf(line, "EVENTS_MIN %d %d %d", a, b, events);
           if (event_tally[a][b] < events)
@@ -1273,6 +1376,17 @@ module tb_lsh_topcfg;
                  a,
                  b,
                  event_tally[a][b],
+                 events
+                 ));
+        end
+        // both engines together, whose units follow each other
+        "ENGINE_EVENTS_MIN": begin
+          count = $sscanf(line, "ENGINE_EVENTS_MIN %d %d %d", a, b, events);
+          if (event_tally[a][b] + event_tally[a][b + 1] < events)
+            fail($sformatf(
+                 "event code %0d of the engines read %0d times, expected %0d or more",
+                 a,
+                 event_tally[a][b] + event_tally[a][b + 1],
                  events
                  ));
         end
@@ -1324,6 +1438,7 @@ module tb_lsh_topcfg;
       record_fail[q] = 0;
       record_iters[q] = 0;
       record_retries[q] = 0;
+      record_stalls[q] = 0;
     end
     for (int c = 0; c < 16; c++) for (int u = 0; u < 16; u++) event_tally[c][u] = 0;
     last_record_cycle = 0;

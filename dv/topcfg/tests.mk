@@ -4,7 +4,8 @@
 
 CFG_VECTORS := $(BUILD)/vectors/topcfg
 CFG_MODEL   := dv/model/lsh_cfg_tests.py dv/model/lsh_top_tests.py dv/model/lsh_system.py \
-               dv/model/lsh_code.py dv/model/lsh_decoder.py dv/tests/cases/code_table.hex
+               dv/model/lsh_code.py dv/model/lsh_decoder.py dv/tests/cases/code_table.hex \
+               dv/tests/cases/stall_codewords.txt
 
 $(CFG_VECTORS)/%/program.txt: $(CFG_MODEL)
 	$(PYTHON) dv/model/lsh_cfg_tests.py $* $(@D)
@@ -44,3 +45,17 @@ top_ctrl_upset_FILES := dv/topcfg/tb_lsh_topcfg.f
 top_ctrl_upset_TOP   := tb_lsh_topcfg
 top_ctrl_upset_ARGS  := +vectors=$(CFG_VECTORS)/top_ctrl_upset +seed=46
 top_ctrl_upset_DEPS  := $(CFG_VECTORS)/top_ctrl_upset/program.txt
+
+# stall fields moved between off and on at each COMMIT under traffic
+TESTS += topcfg_stall_rewrite
+topcfg_stall_rewrite_FILES := dv/topcfg/tb_lsh_topcfg.f
+topcfg_stall_rewrite_TOP   := tb_lsh_topcfg
+topcfg_stall_rewrite_ARGS  := +vectors=$(CFG_VECTORS)/topcfg_stall_rewrite +seed=47
+topcfg_stall_rewrite_DEPS  := $(CFG_VECTORS)/topcfg_stall_rewrite/program.txt
+
+# aborts, watchdog expiries and decode upsets across a pending stall
+TESTS += topcfg_stall_events
+topcfg_stall_events_FILES := dv/topcfg/tb_lsh_topcfg.f
+topcfg_stall_events_TOP   := tb_lsh_topcfg
+topcfg_stall_events_ARGS  := +vectors=$(CFG_VECTORS)/topcfg_stall_events +seed=48
+topcfg_stall_events_DEPS  := $(CFG_VECTORS)/topcfg_stall_events/program.txt

@@ -31,3 +31,13 @@ top_fairness_long_TOP   := tb_lsh_topfair
 top_fairness_long_ARGS  := +vectors=$(FAIR_VECTORS)/top_fairness_long +seed=42 +watchdog=20000000
 top_fairness_long_DEPS  := $(FAIR_VECTORS)/top_fairness_long/program.txt
 endif
+
+# =============================================================================
+# Stall detection on for the heavy queue's profile
+# =============================================================================
+
+TESTS += top_fairness_stall
+top_fairness_stall_FILES := dv/topfair/tb_lsh_topfair.f
+top_fairness_stall_TOP   := tb_lsh_topfair
+top_fairness_stall_ARGS  := +vectors=$(FAIR_VECTORS)/top_fairness_stall +seed=43
+top_fairness_stall_DEPS  := $(FAIR_VECTORS)/top_fairness_stall/program.txt

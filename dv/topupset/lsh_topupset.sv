@@ -133,6 +133,7 @@ module lsh_topupset
   int original_flags[MAX_JOBS];
   bit record_checked[MAX_JOBS];
   int results_seen[MAX_JOBS];
+  int stalls_seen[MAX_JOBS];
   int decodes_at_hard_read[MAX_JOBS];
 
   function automatic void fail(string message);
@@ -475,6 +476,7 @@ module lsh_topupset
       hand_count[j] = 0;
       record_checked[j] = 1'b0;
       results_seen[j] = 0;
+      stalls_seen[j] = 0;
       decodes_at_hard_read[j] = -1;
     end
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "+vectors=DIR is required");
@@ -641,6 +643,7 @@ module lsh_topupset
           !engine_retry_result[e].parity_error) begin
         job = slot_job(int'(engine_retry_result[e].jid.slot));
         if (job >= 0) results_seen[job]++;
+        if (job >= 0 && engine_retry_result[e].stalled) stalls_seen[job]++;
       end
     end
   end
@@ -675,11 +678,12 @@ module lsh_topupset
       return;
     end
     if (status != job_status[job] || int'(record[37:32]) != job_iters[job] ||
-        int'(record[43:40]) != job_stage[job] || int'(record[48:44]) != job_decodes[job]) begin
+        int'(record[43:40]) != job_stage[job] || int'(record[48:44]) != job_decodes[job] ||
+        int'(record[53:49]) != job_stalls[job]) begin
       fail($sformatf(
-           "job %0d in hand of an upset: status %0d iters %0d stage %0d decodes %0d, model %0d %0d %0d %0d or CTRL_FAULT",
-           job, status, record[37:32], record[43:40], record[48:44], job_status[job],
-           job_iters[job], job_stage[job], job_decodes[job]));
+           "job %0d in hand of an upset: status %0d iters %0d stage %0d decodes %0d stalls %0d, model %0d %0d %0d %0d %0d or CTRL_FAULT",
+           job, status, record[37:32], record[43:40], record[48:44], record[53:49], job_status[job],
+           job_iters[job], job_stage[job], job_decodes[job], job_stalls[job]));
       return;
     end
     if (status == 0) tb_lsh_top.check_result_data(job);
@@ -695,6 +699,9 @@ module lsh_topupset
     if (results_seen[job] != int'(record[48:44]))
       fail($sformatf("job %0d: %0d decodes reported to the retry sequencer, record says %0d",
                      job, results_seen[job], record[48:44]));
+    if (stalls_seen[job] != int'(record[53:49]))
+      fail($sformatf("job %0d: %0d stalled decodes reported to the retry sequencer, record says %0d",
+                     job, stalls_seen[job], record[53:49]));
   endfunction
 
   always @(posedge clk) begin
