@@ -7,7 +7,8 @@
 A unit passes when the flow ended without error, every net is routed, the
 router's DRC report lists no violation, setup and hold slack are not
 negative at the WC and BC corners, and the equivalence run ended with exit
-status 0. A missing file, line or corner is a failure.
+status 0. A missing file, line or corner is a failure. The count of hold
+buffers is a figure only, and is shown as - where a report lacks it.
 """
 
 import re
@@ -18,6 +19,7 @@ CORNERS = ("WC", "BC")
 CORNER_RE = re.compile(
     r"^corner (\S+) setup_wns (\S+) setup_tns (\S+) hold_wns (\S+) hold_tns (\S+)$")
 CELLS_RE = re.compile(r"^cells (\d+) macros (\d+) macro_area (\S+) die_area (\S+)$")
+HOLD_RE = re.compile(r"^hold_buffers (\d+)$")
 
 
 class Miss(Exception):
@@ -62,6 +64,9 @@ def check_unit(folder):
             if match:
                 figures.update(cells=int(match.group(1)), macros=int(match.group(2)),
                                macro_area=float(match.group(3)), die_area=float(match.group(4)))
+            match = HOLD_RE.match(line)
+            if match:
+                figures["hold"] = int(match.group(1))
         need("cells" in figures, "no cell count in 6_corners.rpt")
         for corner in CORNERS:
             if corner not in seen:
@@ -98,7 +103,7 @@ def main():
         return 1
     failed = 0
     print(f"{'unit':<18}{'cells':>8}{'macros':>7}{'die um2':>10}{'WC setup':>18}{'WC hold':>16}"
-          f"{'BC setup':>18}{'BC hold':>16}{'drc':>5}{'eq':>4}{'s':>7}  result")
+          f"{'BC setup':>18}{'BC hold':>16}{'hold bufs':>10}{'drc':>5}{'eq':>4}{'s':>7}  result")
     for folder in folders:
         figures, misses = check_unit(folder)
         columns = [f"{figures['unit']:<18}", f"{figures.get('cells', '-'):>8}",
@@ -107,7 +112,8 @@ def main():
         for corner in CORNERS:
             columns.append(f"{slack(figures, corner, 0) + ' / ' + slack(figures, corner, 1):>18}")
             columns.append(f"{slack(figures, corner, 2) + ' / ' + slack(figures, corner, 3):>16}")
-        columns += [f"{figures.get('drc', '-'):>5}", f"{figures.get('equiv', '-'):>4}",
+        columns += [f"{figures.get('hold', '-'):>10}", f"{figures.get('drc', '-'):>5}",
+                    f"{figures.get('equiv', '-'):>4}",
                     f"{figures.get('seconds', '-'):>7}"]
         print("".join(columns) + ("  pass" if not misses else "  FAIL: " + "; ".join(misses)))
         failed += bool(misses)

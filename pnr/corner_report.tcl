@@ -24,6 +24,7 @@ set physical_only [find_physical_only_masters]
 set cells 0
 set macros 0
 set macro_area 0.0
+set hold_buffers 0
 set block [ord::get_db_block]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -31,6 +32,9 @@ foreach inst [$block getInsts] {
     continue
   }
   incr cells
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
   if {[$master isBlock]} {
     incr macros
     set macro_area [expr {$macro_area + [ord::dbu_to_microns [$master getWidth]] \
@@ -41,6 +45,9 @@ set die [$block getDieArea]
 set die_area [expr {[ord::dbu_to_microns [$die dx]] * [ord::dbu_to_microns [$die dy]]}]
 puts $report [format "cells %d macros %d macro_area %.2f die_area %.2f" \
   $cells $macros $macro_area $die_area]
+
+# Buffers of the hold repair, which names each one hold and a number
+puts $report "hold_buffers $hold_buffers"
 close $report
 
 # Worst paths of each corner

@@ -10,7 +10,14 @@ set out_max [expr {$period * 0.30}]
 set out_min [expr {$period * 0.05}]
 
 create_clock -name clk -period $period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold has an uncertainty of its own. A hold check launches and captures on
+# the same clock edge, so jitter drops out, and after the clock tree step the
+# skew is timed on the propagated tree. The 10 ps left covers the error of
+# that skew at the fast corner, about half a clock buffer delay there. The
+# 50 ps of setup on hold would cost thousands of hold buffers.
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Data ports, every input but the clock and the reset
 set data_inputs {}
