@@ -194,21 +194,33 @@ output_retry_end_done_slot     in    [SLOT_W-1:0]
 lsh_assembler checks each packet against the expectation of its slot and
 accumulates the bins. A merge needs a read and a write for every sense beat,
 so the assembler has a read lane and a write lane. lsh_cwbuf serves the
-assembler and each engine's load in request order on each port. A read
-accepted in cycle t returns in cycle t + 3 and sees every write accepted
-before it. In each bank the write lane wins, then the assembler read, then
-the engines in turn. A row whose merge read failed its parity check is
+assembler and each engine's load in request order on each port. A read on
+the assembler lane accepted in cycle t returns in cycle t + 3. Each engine
+lane has a queue of two entries, and cwbuf_engine_req_ready is low only
+while that queue is full, so it never depends on the assembler's requests.
+While the queue is empty an engine read goes straight to the bank
+arbitration and is queued only when it loses its bank. An engine read
+accepted in cycle t therefore returns in cycle t + 3 when its bank is free
+and in cycle t + 28 at the latest. A response in cycle r carries the row as
+written by every write accepted up to cycle r - 3. In each bank the write
+lane wins, then the assembler read, then the engine reads in turn. The
+slot, row and write data of every lane are registered before the bank
+addresses and the write parity are formed, so no input reaches a flop
+through an adder or the row-parity tree. A row whose merge read failed its parity check is
 written back poisoned, so the engine load reports the error.
 
 Short packets can keep one bank busy on both assembler lanes in every cycle,
-so an engine read that has waited 8 cycles holds its bank, and
+so an engine read that has waited 8 cycles at the head of its lane holds
+its bank, and
 cwbuf_assembler_req_ready is then low for every row of that bank until the
 engine is granted. The assembler lets a plain write (the first packet of a
 stage) leave its issue stage only with ready for its row as well, so every
 write follows a ready row by exactly 3 cycles and the bank is clear of the
 assembler 3 cycles after the hold starts. An engine read is therefore granted
 after at most 12 cycles of waiting (8 to the hold, 3 for the writes in
-flight and 1 behind the other engine). The rows of a 148-beat packet visit
+flight and 1 behind the other engine), and returns at most 28 cycles after
+it was accepted (1 into the queue, 12 behind the read ahead of it, 12 of
+its own and 3 to the data). The rows of a 148-beat packet visit
 the four banks in turn, so an engine read never waits long enough to set the
 hold during ordinary traffic and the assembler keeps taking one beat per
 cycle.
@@ -239,7 +251,7 @@ assembler_cwbuf_wr_poison      out   logic                       store the row w
 cwbuf_assembler_rsp_valid      in    logic                       read data
 cwbuf_assembler_rsp            in    lsh_buf_rsp_t
 engine_cwbuf_req_valid         in    logic [NUM_ENGINES]         read of one row
-cwbuf_engine_req_ready         out   logic [NUM_ENGINES]
+cwbuf_engine_req_ready         out   logic [NUM_ENGINES]         low only while the lane's queue is full
 engine_cwbuf_req               in    lsh_buf_req_t [NUM_ENGINES]
 cwbuf_engine_rsp_valid         out   logic [NUM_ENGINES]
 cwbuf_engine_rsp               out   lsh_buf_rsp_t [NUM_ENGINES]

@@ -12,6 +12,15 @@ module tb_lsh_cwbuf;
   localparam int STREAM_SLACK = 16;
   localparam int WRITE_LAG = 3;
 
+  // Port timing of the buffer. An assembler read returns RSP_LATENCY cycles
+  // after it was accepted, and an engine read from ENGINE_RSP_MIN to
+  // ENGINE_RSP_MAX cycles after. A response in cycle r carries every write
+  // accepted up to cycle r - WRITE_SEEN.
+  localparam int RSP_LATENCY = 3;
+  localparam int ENGINE_RSP_MIN = 3;
+  localparam int ENGINE_RSP_MAX = 28;
+  localparam int WRITE_SEEN = 3;
+
   // Random traffic: every other window of the random phase aims the read
   // lane at one bank, as short packets do, so engine reads reach the hold
   localparam int HOT_WINDOW = 1000;
@@ -30,7 +39,13 @@ module tb_lsh_cwbuf;
   localparam int DATA_TILE_BITS = 256;
   localparam int DATA_TILE_COLS = SENSE_ROW_W / DATA_TILE_BITS;
   localparam int PARITY_BITS = 32;
-  localparam int FAULT_WAIT = 8;
+
+  // A fault's read is answered within ENGINE_RSP_MAX cycles and its event
+  // follows within EVENT_WAIT. The counts are checked again FAULT_SETTLE
+  // cycles later, so a second event is caught.
+  localparam int EVENT_WAIT = 4;
+  localparam int FAULT_WAIT = 1 + ENGINE_RSP_MAX + EVENT_WAIT;
+  localparam int FAULT_SETTLE = 4;
 
   typedef enum int {
     PHASE_FILL,
@@ -92,12 +107,29 @@ module tb_lsh_cwbuf;
   // Reference memory and expected responses
   // ===========================================================================
 
+  // Reads wait for their response with the cycle they were accepted in, and
+  // writes wait to reach the model until responses can see them
+  typedef struct packed {
+    logic [31:0]       cycle;
+    logic [SLOT_W-1:0] slot;
+    logic [ROW_W-1:0]  row;
+  } read_t;
+
+  typedef struct packed {
+    logic [31:0]            cycle;
+    logic [SLOT_W-1:0]      slot;
+    logic [ROW_W-1:0]       row;
+    logic                   poison;
+    logic [SENSE_ROW_W-1:0] data;
+  } write_t;
+
   logic         [SENSE_ROW_W-1:0] model_data          [NUM_SLOTS] [BASE_COLS];
   bit                             model_poison        [NUM_SLOTS] [BASE_COLS];
-  logic         [SENSE_ROW_W-1:0] expect_data         [    PORTS] [        $];
-  bit                             expect_parity       [    PORTS] [        $];
-  logic         [     SLOT_W-1:0] expect_slot         [    PORTS] [        $];
+  read_t                          expect_reads        [    PORTS] [        $];
+  write_t                         write_queue         [        $];
   bit                             error_slot_seen     [NUM_SLOTS];
+  bit                             engine_ready_last   [  ENGINES];
+  bit                             engine_accept_last  [  ENGINES];
 
   phase_e                         phase;
   int                             cycle;
@@ -166,21 +198,37 @@ module tb_lsh_cwbuf;
   endtask
 
   function automatic void expect_read(input int port, input lsh_buf_req_t req);
-    expect_data[port].push_back(model_data[req.slot][req.row]);
-    expect_parity[port].push_back(model_poison[req.slot][req.row]);
-    expect_slot[port].push_back(req.slot);
+    expect_reads[port].push_back('{cycle: cycle, slot: req.slot, row: req.row});
+  endfunction
+
+  // Writes up to cycle - WRITE_SEEN, the ones a response of this cycle sees
+  function automatic void apply_writes();
+    while (write_queue.size() > 0 && int'(write_queue[0].cycle) <= cycle - WRITE_SEEN) begin
+      write_t write;
+      write = write_queue.pop_front();
+      model_data[write.slot][write.row] = write.data;
+      model_poison[write.slot][write.row] = write.poison;
+    end
   endfunction
 
   task automatic check_response(input int port, input lsh_buf_rsp_t rsp);
+    read_t read;
     logic [SENSE_ROW_W-1:0] data;
     bit parity;
-    logic [SLOT_W-1:0] slot;
-    if (expect_data[port].size() == 0) begin
+    int latency;
+    if (expect_reads[port].size() == 0) begin
       fail($sformatf("port %0d returned data with no read outstanding", port));
     end
-    data   = expect_data[port].pop_front();
-    parity = expect_parity[port].pop_front();
-    slot   = expect_slot[port].pop_front();
+    read    = expect_reads[port].pop_front();
+    data    = model_data[read.slot][read.row];
+    parity  = model_poison[read.slot][read.row];
+    latency = cycle - int'(read.cycle);
+    if (port == 0 && latency != RSP_LATENCY) begin
+      fail($sformatf("assembler read returned after %0d cycles", latency));
+    end
+    if (port != 0 && (latency < ENGINE_RSP_MIN || latency > ENGINE_RSP_MAX)) begin
+      fail($sformatf("engine %0d read returned after %0d cycles", port - 1, latency));
+    end
     if (rsp.parity_error !== parity) begin
       fail($sformatf("port %0d parity flag %b, expected %b", port, rsp.parity_error, parity));
     end
@@ -190,7 +238,20 @@ module tb_lsh_cwbuf;
     responses++;
     if (parity) begin
       parity_errors++;
-      error_slot_seen[slot] = 1'b1;
+      error_slot_seen[read.slot] = 1'b1;
+    end
+  endtask
+
+  // Late reads, against the bound of the oldest outstanding read
+  task automatic check_outstanding();
+    if (expect_reads[0].size() > 0 && cycle - int'(expect_reads[0][0].cycle) > RSP_LATENCY) begin
+      fail("assembler read not answered in time");
+    end
+    for (int port = 1; port < PORTS; port++) begin
+      if (expect_reads[port].size() > 0
+          && cycle - int'(expect_reads[port][0].cycle) > ENGINE_RSP_MAX) begin
+        fail($sformatf("engine %0d read not answered in time", port - 1));
+      end
     end
   endtask
 
@@ -214,6 +275,9 @@ module tb_lsh_cwbuf;
         fail("watchdog expired");
       end
 
+      // Writes that this cycle's responses see
+      apply_writes();
+
       // Handshakes of this cycle
       if (assembler_cwbuf_req_valid && cwbuf_assembler_req_ready) begin
         expect_read(0, assembler_cwbuf_req);
@@ -224,8 +288,20 @@ module tb_lsh_cwbuf;
         end
       end
       if (assembler_cwbuf_wr_valid) begin
-        model_data[assembler_cwbuf_wr.slot][assembler_cwbuf_wr.row]   = assembler_cwbuf_wr.data;
-        model_poison[assembler_cwbuf_wr.slot][assembler_cwbuf_wr.row] = assembler_cwbuf_wr_poison;
+        write_queue.push_back('{cycle: cycle, slot: assembler_cwbuf_wr.slot,
+                              row: assembler_cwbuf_wr.row, poison: assembler_cwbuf_wr_poison,
+                              data: assembler_cwbuf_wr.data});
+      end
+
+      // Engine ready falls only in the cycle after its lane accepted a read
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (!cwbuf_engine_req_ready[engine] && engine_ready_last[engine]
+            && !engine_accept_last[engine]) begin
+          fail($sformatf("engine %0d ready fell with no read accepted", engine));
+        end
+        engine_ready_last[engine] = cwbuf_engine_req_ready[engine];
+        engine_accept_last[engine] = engine_cwbuf_req_valid[engine]
+                                     && cwbuf_engine_req_ready[engine];
       end
 
       // Responses
@@ -246,6 +322,7 @@ module tb_lsh_cwbuf;
           fail($sformatf("parity event for slot %0d without an error", cwbuf_regs_event.slot));
         end
       end
+      check_outstanding();
 
       // Engine waits, bounded by the bank hold
       for (int engine = 0; engine < ENGINES; engine++) begin
@@ -320,7 +397,7 @@ module tb_lsh_cwbuf;
         end
 
         PHASE_FAULT: begin
-          if (fault_index > 0 || fault_step > 0 || phase_cycle > FAULT_WAIT) begin
+          if (fault_index > 0 || fault_step > 0 || phase_cycle > ENGINE_RSP_MAX) begin
             drive_faults();
           end
         end
@@ -517,15 +594,16 @@ module tb_lsh_cwbuf;
   endtask
 
   // Every data bit and every parity bit of a row is inverted in turn, each
-  // in a random slot and row, and the engine read of that row must flag it.
-  // One fault takes FAULT_WAIT cycles: the deposit and the read, the wait
-  // for the response and the event, then the check and the repair.
+  // in a random slot and row, and the engine read of that row must flag it
+  // with one error and one event. The bit is then repaired.
   int fault_index;
   int fault_step;
   int fault_slot;
   int fault_row;
   int fault_errors;
   int fault_events;
+  int fault_settle;
+  bit fault_flagged;
 
   task automatic drive_faults();
     bit parity;
@@ -534,13 +612,18 @@ module tb_lsh_cwbuf;
     bit_index = parity ? fault_index - SENSE_ROW_W : fault_index;
     engine_cwbuf_req_valid[0] <= 1'b0;
     if (fault_step == 0) begin
+      if (write_queue.size() != 0) begin
+        fail("fault deposit with writes in flight");
+      end
       // a row stored poisoned already carries one fault
       do begin
         fault_slot = $urandom_range(NUM_SLOTS - 1);
         fault_row  = $urandom_range(BASE_COLS - 1);
       end while (model_poison[fault_slot][fault_row]);
-      fault_errors = parity_errors;
-      fault_events = parity_events;
+      fault_errors  = parity_errors;
+      fault_events  = parity_events;
+      fault_flagged = 1'b0;
+      fault_settle  = 0;
       flip_bit(fault_slot, fault_row, bit_index, parity);
       model_poison[fault_slot][fault_row] = 1'b1;
       engine_cwbuf_req_valid[0] <= 1'b1;
@@ -554,7 +637,11 @@ module tb_lsh_cwbuf;
     if (fault_step == 1 && !cwbuf_engine_req_ready[0]) begin
       fail("fault read not taken");
     end
-    if (fault_step == FAULT_WAIT) begin
+    if (!fault_flagged && parity_errors == fault_errors + 1 && parity_events == fault_events + 1)
+    begin
+      fault_flagged = 1'b1;
+    end
+    if (fault_flagged && fault_settle == FAULT_SETTLE) begin
       if (parity_errors != fault_errors + 1 || parity_events != fault_events + 1) begin
         fail($sformatf(
              "%s bit %0d of slot %0d row %0d: %0d errors, %0d events",
@@ -574,8 +661,22 @@ module tb_lsh_cwbuf;
       if (fault_index == SENSE_ROW_W + PARITY_BITS) begin
         phase <= PHASE_DONE;
       end
+    end else if (!fault_flagged && fault_step == FAULT_WAIT) begin
+      fail($sformatf(
+           "%s bit %0d of slot %0d row %0d: %0d errors, %0d events after %0d cycles",
+           parity ? "parity" : "data",
+           bit_index,
+           fault_slot,
+           fault_row,
+           parity_errors - fault_errors,
+           parity_events - fault_events,
+           FAULT_WAIT
+           ));
     end else begin
       fault_step++;
+      if (fault_flagged) begin
+        fault_settle++;
+      end
     end
   endtask
 
@@ -598,6 +699,8 @@ module tb_lsh_cwbuf;
     engine_waits_held = 0;
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_wait[engine] = 0;
+      engine_ready_last[engine] = 1'b1;
+      engine_accept_last[engine] = 1'b0;
     end
     for (int age = 0; age < WRITE_LAG; age++) begin
       lane_ready[age] = 1'b0;
@@ -623,11 +726,11 @@ module tb_lsh_cwbuf;
     rst_n <= 1'b1;
 
     wait (phase == PHASE_DONE);
-    repeat (8) @(posedge clk);
+    repeat (ENGINE_RSP_MAX) @(posedge clk);
 
     for (int port = 0; port < PORTS; port++) begin
-      if (expect_data[port].size() != 0) begin
-        fail($sformatf("port %0d has %0d reads unanswered", port, expect_data[port].size()));
+      if (expect_reads[port].size() != 0) begin
+        fail($sformatf("port %0d has %0d reads unanswered", port, expect_reads[port].size()));
       end
     end
     if (stream_read_stalls != 0) begin

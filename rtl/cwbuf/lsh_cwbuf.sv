@@ -15,7 +15,10 @@ module lsh_cwbuf
 
     input  logic         assembler_cwbuf_req_valid,
     output logic         cwbuf_assembler_req_ready,
+    // Only the slot and row of a read are used.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lsh_buf_req_t assembler_cwbuf_req,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic         assembler_cwbuf_wr_valid,
     // Every request on the write lane is a write, so its write flag is unused.
@@ -75,42 +78,125 @@ module lsh_cwbuf
   endfunction
 
   // ===========================================================================
-  // Request lanes
+  // Engine request queues
   // ===========================================================================
 
-  logic         port_valid_s0[NUM_PORTS];
-  lsh_buf_req_t port_req_s0  [NUM_PORTS];
-  bank_t        port_bank_s0 [NUM_PORTS];
-  bank_addr_t   port_addr_s0 [NUM_PORTS];
-  logic         port_grant_s0[NUM_PORTS];
+  // Each engine lane takes its reads into a queue of two entries, so its
+  // ready comes from the queue's own flops and never from the assembler's
+  // requests of the same cycle. The head entry goes into the bank arbitration.
+  // While the queue is empty, an engine read goes straight into the
+  // arbitration and is queued only when it loses its bank. It then returns in
+  // three cycles as on the assembler lane, and a codeword load takes no longer
+  // than with a plain handshake, because the scheduler's dispatch order
+  // depends on the load time.
+  localparam int ENGINE_QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [ROW_W-1:0]  row;
+  } queue_entry_t;
+
+  queue_entry_t                          queue_entry_q[NUM_ENGINES] [ENGINE_QUEUE_DEPTH];
+  logic         [ENGINE_QUEUE_DEPTH-1:0] queue_valid_q[NUM_ENGINES];
+  logic                                  queue_write_q[NUM_ENGINES];
+  logic                                  queue_read_q [NUM_ENGINES];
+  logic                                  queue_head_s0[NUM_ENGINES];
+  logic                                  queue_push_s0[NUM_ENGINES];
+  logic                                  queue_pop_s0 [NUM_ENGINES];
+  logic                                  port_grant_s0[  NUM_PORTS];
 
   always_comb begin
-    port_valid_s0[0] = assembler_cwbuf_req_valid;
-    port_req_s0[0]   = assembler_cwbuf_req;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      port_valid_s0[engine+1] = engine_cwbuf_req_valid[engine];
-      port_req_s0[engine+1]   = engine_cwbuf_req[engine];
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      port_bank_s0[port] = port_req_s0[port].row[BANK_W-1:0];
-      port_addr_s0[port] = bank_address(port_req_s0[port].slot, port_req_s0[port].row);
+      cwbuf_engine_req_ready[engine] = !queue_valid_q[engine][queue_write_q[engine]];
+      queue_head_s0[engine] = queue_valid_q[engine][queue_read_q[engine]];
     end
   end
 
-  bank_t      write_bank_s0;
-  bank_addr_t write_addr_s0;
+  // Queue moves
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      queue_pop_s0[engine]  = queue_head_s0[engine] && port_grant_s0[engine+1];
+      queue_push_s0[engine] = engine_cwbuf_req_valid[engine] && cwbuf_engine_req_ready[engine]
+                              && (queue_head_s0[engine] || !port_grant_s0[engine+1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        queue_valid_q[engine] <= '0;
+        queue_write_q[engine] <= 1'b0;
+        queue_read_q[engine]  <= 1'b0;
+      end
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (queue_push_s0[engine]) begin
+          queue_valid_q[engine][queue_write_q[engine]] <= 1'b1;
+          queue_write_q[engine] <= !queue_write_q[engine];
+        end
+        if (queue_pop_s0[engine]) begin
+          queue_valid_q[engine][queue_read_q[engine]] <= 1'b0;
+          queue_read_q[engine] <= !queue_read_q[engine];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      for (int entry = 0; entry < ENGINE_QUEUE_DEPTH; entry++) begin
+        if (queue_push_s0[engine] && (queue_write_q[engine] == 1'(entry))) begin
+          queue_entry_q[engine][entry] <= '{
+              slot: engine_cwbuf_req[engine].slot,
+              row: engine_cwbuf_req[engine].row
+          };
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Request lanes
+  // ===========================================================================
+
+  logic               port_valid_s0[NUM_PORTS];
+  logic  [SLOT_W-1:0] port_slot_s0 [NUM_PORTS];
+  logic  [ ROW_W-1:0] port_row_s0  [NUM_PORTS];
+  bank_t              port_bank_s0 [NUM_PORTS];
+
+  always_comb begin
+    port_valid_s0[0] = assembler_cwbuf_req_valid;
+    port_slot_s0[0]  = assembler_cwbuf_req.slot;
+    port_row_s0[0]   = assembler_cwbuf_req.row;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (queue_head_s0[engine]) begin
+        port_valid_s0[engine+1] = 1'b1;
+        port_slot_s0[engine+1]  = queue_entry_q[engine][queue_read_q[engine]].slot;
+        port_row_s0[engine+1]   = queue_entry_q[engine][queue_read_q[engine]].row;
+      end else begin
+        port_valid_s0[engine+1] = engine_cwbuf_req_valid[engine];
+        port_slot_s0[engine+1]  = engine_cwbuf_req[engine].slot;
+        port_row_s0[engine+1]   = engine_cwbuf_req[engine].row;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_bank_s0[port] = port_row_s0[port][BANK_W-1:0];
+    end
+  end
+
+  bank_t write_bank_s0;
 
   assign write_bank_s0 = assembler_cwbuf_wr.row[BANK_W-1:0];
-  assign write_addr_s0 = bank_address(assembler_cwbuf_wr.slot, assembler_cwbuf_wr.row);
 
   // ===========================================================================
   // Engine wait tracking
   // ===========================================================================
 
-  // An engine request that has waited ENGINE_HOLD_CYCLES cycles holds its
-  // bank against new assembler rows, because short packets can otherwise keep
-  // a bank busy on both assembler lanes. Only flops feed the hold, to keep the
-  // engine request out of the assembler's ready path.
+  // An engine request that has waited ENGINE_HOLD_CYCLES cycles at the head
+  // of its queue holds its bank against new assembler rows, because short
+  // packets can otherwise keep a bank busy on both assembler lanes. Only flops
+  // feed the hold, to keep the engine request out of the assembler's ready
+  // path.
   localparam int ENGINE_HOLD_CYCLES = 8;
   localparam int WAIT_COUNT_W = $clog2(ENGINE_HOLD_CYCLES + 1);
 
@@ -177,7 +263,6 @@ module lsh_cwbuf
     end
 
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      cwbuf_engine_req_ready[engine] = 1'b0;
       port_grant_s0[engine+1] = 1'b0;
     end
     bank_engine_s0 = '0;
@@ -186,8 +271,8 @@ module lsh_cwbuf
     for (int pass = 0; pass < 2; pass++) begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         if ((pass == 0) == (engine >= int'(engine_first_q))) begin
-          cwbuf_engine_req_ready[engine] = !bank_taken_s0[port_bank_s0[engine+1]];
-          port_grant_s0[engine+1] = port_valid_s0[engine+1] && cwbuf_engine_req_ready[engine];
+          port_grant_s0[engine+1] = port_valid_s0[engine+1]
+                                    && !bank_taken_s0[port_bank_s0[engine+1]];
           if (port_valid_s0[engine+1] && bank_engine_s0[port_bank_s0[engine+1]]
               && !engine_conflict_s0) begin
             engine_conflict_s0   = 1'b1;
@@ -215,62 +300,97 @@ module lsh_cwbuf
   // Bank commands
   // ===========================================================================
 
-  logic       bank_en_s0  [NUM_BANKS];
-  logic       bank_we_s0  [NUM_BANKS];
-  bank_addr_t bank_addr_s0[NUM_BANKS];
+  // Each bank takes its address from one source, the write lane or a port.
+  localparam int NUM_SOURCES = NUM_PORTS + 1;
+  localparam int SOURCE_W = $clog2(NUM_SOURCES);
+  localparam int WRITE_SOURCE = NUM_PORTS;
+
+  typedef logic [SOURCE_W-1:0] source_t;
+
+  logic    bank_en_s0    [NUM_BANKS];
+  logic    bank_we_s0    [NUM_BANKS];
+  source_t bank_source_s0[NUM_BANKS];
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_en_s0[bank]   = 1'b0;
-      bank_we_s0[bank]   = 1'b0;
-      bank_addr_s0[bank] = '0;
+      bank_en_s0[bank]     = 1'b0;
+      bank_we_s0[bank]     = 1'b0;
+      bank_source_s0[bank] = '0;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (port_grant_s0[port]) begin
-        bank_en_s0[port_bank_s0[port]]   = 1'b1;
-        bank_addr_s0[port_bank_s0[port]] = port_addr_s0[port];
+        bank_en_s0[port_bank_s0[port]]     = 1'b1;
+        bank_source_s0[port_bank_s0[port]] = source_t'(port);
       end
     end
     if (assembler_cwbuf_wr_valid) begin
-      bank_en_s0[write_bank_s0]   = 1'b1;
-      bank_we_s0[write_bank_s0]   = 1'b1;
-      bank_addr_s0[write_bank_s0] = write_addr_s0;
+      bank_en_s0[write_bank_s0]     = 1'b1;
+      bank_we_s0[write_bank_s0]     = 1'b1;
+      bank_source_s0[write_bank_s0] = source_t'(WRITE_SOURCE);
     end
   end
 
-  logic       bank_en_s1  [NUM_BANKS];
-  logic       bank_we_s1  [NUM_BANKS];
-  bank_addr_t bank_addr_s1[NUM_BANKS];
+  logic    bank_en_s1    [NUM_BANKS];
+  logic    bank_we_s1    [NUM_BANKS];
+  source_t bank_source_s1[NUM_BANKS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        bank_en_s1[bank]   <= 1'b0;
-        bank_we_s1[bank]   <= 1'b0;
-        bank_addr_s1[bank] <= '0;
+        bank_en_s1[bank]     <= 1'b0;
+        bank_we_s1[bank]     <= 1'b0;
+        bank_source_s1[bank] <= '0;
       end
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         bank_en_s1[bank] <= bank_en_s0[bank];
         if (bank_en_s0[bank]) begin
-          bank_we_s1[bank]   <= bank_we_s0[bank];
-          bank_addr_s1[bank] <= bank_addr_s0[bank];
+          bank_we_s1[bank]     <= bank_we_s0[bank];
+          bank_source_s1[bank] <= bank_source_s0[bank];
         end
       end
     end
   end
 
+  // The slot and row of every source load in every cycle, and the bank
+  // addresses are formed behind these registers. The buffer's inputs need
+  // hold buffers against its late clock tree, and an enable or an adder ahead
+  // of a register would add its delay to theirs.
+  logic [SLOT_W-1:0] source_slot_s1[NUM_SOURCES];
+  logic [ ROW_W-1:0] source_row_s1 [NUM_SOURCES];
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      source_slot_s1[port] <= port_slot_s0[port];
+      source_row_s1[port]  <= port_row_s0[port];
+    end
+    source_slot_s1[WRITE_SOURCE] <= assembler_cwbuf_wr.slot;
+    source_row_s1[WRITE_SOURCE]  <= assembler_cwbuf_wr.row;
+  end
+
+  bank_addr_t bank_addr_s1[NUM_BANKS];
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_addr_s1[bank] =
+          bank_address(source_slot_s1[bank_source_s1[bank]], source_row_s1[bank_source_s1[bank]]);
+    end
+  end
+
   // Only the write lane writes, so one data register feeds all four banks.
-  // A poisoned row is stored with parity bit 0 inverted.
+  // It loads in every cycle as the source registers do, and the parity is
+  // formed behind it, to keep the row-parity tree off the input paths. A
+  // poisoned row is stored with parity bit 0 inverted.
   logic    [SENSE_ROW_W-1:0] write_data_s1;
+  logic                      write_poison_s1;
   parity_t                   write_parity_s1;
 
   always_ff @(posedge clk) begin
-    if (assembler_cwbuf_wr_valid) begin
-      write_data_s1 <= assembler_cwbuf_wr.data;
-      write_parity_s1 <= row_parity(assembler_cwbuf_wr.data) ^ parity_t'(assembler_cwbuf_wr_poison);
-    end
+    write_data_s1   <= assembler_cwbuf_wr.data;
+    write_poison_s1 <= assembler_cwbuf_wr_poison;
   end
+
+  assign write_parity_s1 = row_parity(write_data_s1) ^ parity_t'(write_poison_s1);
 
   // ===========================================================================
   // Banks
@@ -310,8 +430,6 @@ module lsh_cwbuf
   // ===========================================================================
 
   logic               port_valid_s1[NUM_PORTS];
-  bank_t              port_bank_s1 [NUM_PORTS];
-  logic  [SLOT_W-1:0] port_slot_s1 [NUM_PORTS];
   logic               port_valid_s2[NUM_PORTS];
   bank_t              port_bank_s2 [NUM_PORTS];
   logic  [SLOT_W-1:0] port_slot_s2 [NUM_PORTS];
@@ -332,13 +450,9 @@ module lsh_cwbuf
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port_grant_s0[port]) begin
-        port_bank_s1[port] <= port_bank_s0[port];
-        port_slot_s1[port] <= port_req_s0[port].slot;
-      end
       if (port_valid_s1[port]) begin
-        port_bank_s2[port] <= port_bank_s1[port];
-        port_slot_s2[port] <= port_slot_s1[port];
+        port_bank_s2[port] <= source_row_s1[port][BANK_W-1:0];
+        port_slot_s2[port] <= source_slot_s1[port];
       end
     end
   end

@@ -42,6 +42,12 @@ module lsh_cwbuf_checker
   localparam int RSP_LATENCY = 3;
   localparam int WRITE_LAG = 3;
 
+  // An engine read that meets a free bank and an empty queue is granted at
+  // once. A read that enters behind another waits out the head's wait and
+  // then its own, so it returns within two waits of the queue head.
+  localparam int ENGINE_RSP_MIN = RSP_LATENCY;
+  localparam int ENGINE_RSP_MAX = RSP_LATENCY + 1 + 2 * ENGINE_WAIT_MAX;
+
   // ===========================================================================
   // Assembler lanes
   // ===========================================================================
@@ -131,19 +137,42 @@ module lsh_cwbuf_checker
 
     // Registered copies, because the simulator mixes up $stable and $past of
     // signals declared inside a generate loop.
-    logic                           engine_wait_q;
-    lsh_buf_req_t                   engine_req_q;
-    logic         [RSP_LATENCY-1:0] engine_grant_q;
+    logic         engine_wait_q;
+    logic         engine_ready_q;
+    logic         engine_accept_q;
+    lsh_buf_req_t engine_req_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        engine_wait_q  <= 1'b0;
-        engine_req_q   <= '0;
-        engine_grant_q <= '0;
+        engine_wait_q   <= 1'b0;
+        engine_ready_q  <= 1'b1;
+        engine_accept_q <= 1'b0;
+        engine_req_q    <= '0;
       end else begin
-        engine_wait_q  <= engine_valid && !engine_ready;
-        engine_req_q   <= engine_req;
-        engine_grant_q <= {engine_grant_q[RSP_LATENCY-2:0], engine_valid && engine_ready};
+        engine_wait_q   <= engine_valid && !engine_ready;
+        engine_ready_q  <= engine_ready;
+        engine_accept_q <= engine_valid && engine_ready;
+        engine_req_q    <= engine_req;
+      end
+    end
+
+    // Reads accepted up to each of the last cycles, newest first, against
+    // the responses given, so that response n belongs to accepted read n.
+    int unsigned engine_accepts_q[ENGINE_RSP_MAX];
+    int unsigned engine_responses_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int age = 0; age < ENGINE_RSP_MAX; age++) begin
+          engine_accepts_q[age] <= 0;
+        end
+        engine_responses_q <= 0;
+      end else begin
+        engine_accepts_q[0] <= engine_accepts_q[0] + ((engine_valid && engine_ready) ? 1 : 0);
+        for (int age = 1; age < ENGINE_RSP_MAX; age++) begin
+          engine_accepts_q[age] <= engine_accepts_q[age-1];
+        end
+        engine_responses_q <= engine_responses_q + (engine_rsp_valid ? 1 : 0);
       end
     end
 
@@ -158,13 +187,26 @@ module lsh_cwbuf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       engine_valid |-> int'(engine_req.row) < BASE_COLS);
 
-    a_engine_latency :
+    a_engine_rsp_early :
     assert property (@(posedge clk) disable iff (!rst_n)
-      engine_rsp_valid == engine_grant_q[RSP_LATENCY-1]);
+      engine_rsp_valid |-> engine_accepts_q[ENGINE_RSP_MIN-1] > engine_responses_q);
 
-    // A request that has waited eight cycles holds its bank, the assembler's
-    // writes to it stop three cycles later and the other engine can go first
-    // once, so a wait ends within twelve cycles.
+    a_engine_rsp_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      engine_accepts_q[ENGINE_RSP_MAX-1] <= engine_responses_q + (engine_rsp_valid ? 1 : 0));
+
+    // Ready is taken from the lane's queue alone, so it only falls in the
+    // cycle after the lane accepted a read.
+    a_engine_ready_fall :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !engine_ready |-> engine_accept_q || !engine_ready_q);
+
+    // The head of a queue that has waited eight cycles holds its bank, the
+    // assembler's writes to it stop three cycles later and the other engine
+    // can go first once, so the head is granted within twelve cycles. Ready
+    // is low only while the queue is full, and its head was already waiting
+    // in the cycle before, so a wait at the port ends within twelve cycles
+    // as well.
     a_engine_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
       (engine_valid && !engine_ready) [* ENGINE_WAIT_MAX]
