@@ -104,6 +104,86 @@ SETUPS = {
         "nomatch": ["*retry_sched_stop*"],
         "script": ["memory_map", "opt_clean"],
     },
+    # The stop decision in the environment that the decode control gives it,
+    # where the run is never raised before the first start after reset
+    # (asserted by lsh_dec_stop_checker). The registers of the stall rule
+    # and the sum's valid stay in their output partitions, so the proof sees
+    # best cleared at every start before it is used.
+    "032": {
+        "top": "lsh_dec_stop",
+        "list": "rtl/engine/engine.f",
+        "boxes": [],
+        "qualify": {},
+        "environment": "stop_after_start",
+        "nomatch": ["*started_q*", "*reset_done_q*", "*unit_rst_n*", "*u_unit.rst_n*",
+                    "*u_unit.ctrl_stop_run*", "*unit_sum_valid*", "*u_unit.stop_ctrl_sum_valid*",
+                    "*sum_valid_q*", "*rule_*", "*best_*",
+                    "*count_*", "*found_*", "*pending_q*"],
+        "script": [],
+    },
+}
+
+# Wrappers that give a unit the input rules of its one user
+ENVIRONMENTS = {
+    "stop_after_start": """module lsh_dec_stop_env
+  import lsh_pkg::*;
+  import lsh_dec_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      ctrl_stop_start,
+    input  logic [        ITER_W-1:0] ctrl_stop_cap,
+    input  logic [STALL_WINDOW_W-1:0] ctrl_stop_window,
+    input  logic [STALL_MARGIN_W-1:0] ctrl_stop_margin,
+    input  logic                      ctrl_stop_run,
+    input  logic                      dp_stop_unsat_valid,
+    input  lsh_dec_unsat_t            dp_stop_unsat,
+    input  logic                      dp_stop_done_valid,
+    input  lsh_dec_done_t             dp_stop_done,
+    output logic [        ITER_W-1:0] stop_ctrl_cap,
+    output logic                      stop_ctrl_sum_valid,
+    output logic [       UNSAT_W-1:0] stop_ctrl_sum,
+    output logic [        ITER_W-1:0] stop_ctrl_sum_iter,
+    output logic                      stop_ctrl_converged,
+    output logic                      stop_ctrl_cap_end,
+    output logic                      stop_ctrl_stall
+);
+  // The proof starts both copies from reset, as the block does.
+  logic reset_done_q = 1'b0;
+  logic unit_rst_n;
+  logic started_q;
+  logic unit_sum_valid;
+  always_ff @(posedge clk) reset_done_q <= 1'b1;
+  assign unit_rst_n = rst_n && reset_done_q;
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) started_q <= 1'b0;
+    else if (ctrl_stop_start) started_q <= 1'b1;
+  end
+  lsh_dec_stop u_unit (
+      .clk                (clk),
+      .rst_n              (unit_rst_n),
+      .ctrl_stop_start    (ctrl_stop_start),
+      .ctrl_stop_cap      (ctrl_stop_cap),
+      .ctrl_stop_window   (ctrl_stop_window),
+      .ctrl_stop_margin   (ctrl_stop_margin),
+      .ctrl_stop_run      (ctrl_stop_run && started_q),
+      .dp_stop_unsat_valid(dp_stop_unsat_valid),
+      .dp_stop_unsat      (dp_stop_unsat),
+      .dp_stop_done_valid (dp_stop_done_valid),
+      .dp_stop_done       (dp_stop_done),
+      .stop_ctrl_cap      (stop_ctrl_cap),
+      .stop_ctrl_sum_valid(unit_sum_valid),
+      .stop_ctrl_sum      (stop_ctrl_sum),
+      .stop_ctrl_sum_iter (stop_ctrl_sum_iter),
+      .stop_ctrl_converged(stop_ctrl_converged),
+      .stop_ctrl_cap_end  (stop_ctrl_cap_end),
+      .stop_ctrl_stall    (stop_ctrl_stall)
+  );
+  // A sum is only reported after a start, and the gate keeps the valid flop
+  // out of the output's own partition
+  assign stop_ctrl_sum_valid = unit_sum_valid && started_q;
+endmodule
+""",
 }
 
 MACRO_LIST = "rtl/macros/macros_sim.f"
@@ -259,6 +339,13 @@ def write_config(identifier, setup, work, gold_root, gate_root):
     macros = read_list(MACRO_LIST)
     box_paths = [write_box(path, boxes_dir) for path in macros + setup["boxes"]]
     view = write_view(setup, work) if setup["qualify"] or setup.get("pack") else None
+    if "environment" in setup:
+        text = ENVIRONMENTS[setup["environment"]]
+        name = re.match(r"module\s+(\w+)", text).group(1)
+        path = os.path.join(work, f"{name}.sv")
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.write(text)
+        view = (name, path)
 
     packages = {"gold": None, "gate": None}
     if "package" in setup:

@@ -62,6 +62,25 @@ module lsh_dec_stop_checker
   end
 
   // ===========================================================================
+  // Run only after a start
+  // ===========================================================================
+
+  // The equivalence proof of the stop decision's reset values takes this
+  // rule as the unit's environment.
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else if (ctrl_stop_start) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  a_run_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_stop_run |-> started_q);
+
+  // ===========================================================================
   // Timing of the rule
   // ===========================================================================
 
