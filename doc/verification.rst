@@ -107,6 +107,15 @@ c_event_* (11 points)                    each event code (Interface Specificatio
 c_upset_fsm_* (7 points)                 FSM_ILLEGAL from the intake, scheduler, retry sequencer,
                                          assembler, each engine and the output
 c_upset_ptr_* (3 points)                 PTR_REPAIRED from the intake queues and the Q FIFO of each engine
+c_stall_row_first                        the stall rule's first row (iteration 1), with a stall window set
+c_stall_row_zero                         the row for an iteration sum of 0
+c_stall_row_progress                     the row for progress past the margin
+c_stall_row_no_progress                  the row that counts an iteration without progress
+c_stall_at_once                          a stall that ends the decode at the last layer of its iteration
+c_stall_deferred_broken                  a stall that waited for an open clean run and ends where it breaks
+c_stall_deferred_converged               a waiting stall overtaken by the run reaching 16 layers
+c_stall_found_before_cap                 a stall found at iteration cap - 1
+c_stall_window_at_cap                    the count reaching the window in the cap's iteration, no stall
 ======================================== ==============================================================
 
 2.5 Results
