@@ -236,7 +236,8 @@ synth:
 # parts: lsh_dec_ctrl, lsh_dec_tables, lsh_dec_unload and lsh_dec_records
 # whole, lsh_llrmap with LANES cut from 256 to 128 (3,807 ports at 256
 # lanes pass the pin room of its die), lsh_dec_datapath with LANES cut to
-# 16, and lsh_dec_update, which holds the Q FIFO, with LANES cut to 64. At
+# 64 (at 128 lanes, 168,047 cells, global routing stayed over capacity),
+# and lsh_dec_update, which holds the Q FIFO, with LANES cut to 64. At
 # 128 lanes (38,428 cells) its inputs missed hold at WC by 390 ps behind a
 # clock tree of up to 490 ps, past what hold repair could add. PNR_<unit>
 # gives the top module, then its parameters as NAME=VALUE and the define
@@ -256,7 +257,7 @@ PNR_engine_ctrl     := lsh_dec_ctrl
 PNR_engine_tables   := lsh_dec_tables
 PNR_engine_llrmap   := lsh_llrmap LANES=128
 PNR_engine_unload   := lsh_dec_unload
-PNR_engine_datapath := lsh_dec_datapath LANES=16
+PNR_engine_datapath := lsh_dec_datapath LANES=64
 PNR_engine_records  := lsh_dec_records
 PNR_engine_update   := lsh_dec_update LANES=64
 
