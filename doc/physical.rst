@@ -25,8 +25,12 @@ make pnr and make gate run outside CI.
 ---------------
 
 One SDC, syn/lsh_top.sdc, serves synthesis and every layout run. It holds
-the clock, a clock uncertainty of 50 ps, and separate minimum and maximum
-delays on every data port. The values are given below as shares of the
+the clock, a clock uncertainty of 50 ps for setup and 10 ps for hold, and
+separate minimum and maximum delays on every data port. A hold check
+launches and captures on the same edge, so jitter drops out of it, and after
+the clock tree step the skew is timed on the propagated tree. The 10 ps
+cover the error of that skew at the fast corner, about half a clock-buffer
+delay there. The values are given below as shares of the
 period.
 
 ============================ ======== ==========
@@ -69,7 +73,13 @@ GDS_ALLOW_EMPTY            fake.*
 CORE_UTILIZATION           30
 PLACE_DENSITY              0.55
 NUM_CORES                  3
+POST_DETAIL_ROUTE_TCL      tools/routed_repair.tcl (engine_datapath)
 ========================== =========================================
+
+The datapath met setup on the global-route estimate and missed it by
+55 ps on the extracted routes, so its run repairs timing once more on the
+extracted routes after detailed routing, routes the changes and checks the
+route again, and its DRC figure is that of the repaired route.
 
 Two layout scripts handle the macros. The fakeregfile abstracts stop their
 M4 obstruction 0.1 um inside the pin edge, while the pins end at 0.024 um,
@@ -95,19 +105,25 @@ make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure. The figures below come from one run of make
-synth on the RTL of this release.
+synth on the RTL of this release with stall detection, before the last
+change to the codeword buffer (which lets an engine read bypass its empty
+queue). The flop split by unit further below is that of release 1.0, with
+the same macros.
 
 ==================== =====================
 Figure               Value
 ==================== =====================
 run time             7 min on 3 threads
 clock period         2,353 ps
-worst slack          3 ps (met)
-cells                939,767
-flops                162,002
+worst slack          0 ps (met)
+cells                944,662
+flops                163,546
 macros               624
 macro area           327,428.90 um^2
 ==================== =====================
+
+The latest path runs from the decode cycle count of engine 1's control
+(engine_sched_end_cycles) to the deficit counter of the scheduler.
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
@@ -144,8 +160,11 @@ build. The engine (about 370,000 cells) has no size parameter of its own
 and runs as its parts. lsh_llrmap, lsh_dec_datapath and lsh_dec_update run
 with fewer lanes. lsh_dec_records, which holds the 128 x 672 check-record
 RAM, runs whole, and lsh_dec_update carries the Q FIFO. The glue logic of
-lsh_engine and of lsh_top is in none of these runs. Every run below was
-made on the RTL of this release. The synthesized cell counts of the runs
+lsh_engine and of lsh_top is in none of these runs. The runs of
+engine_ctrl, engine_datapath and cwbuf were made on the RTL of this
+release, the others on that of release 1.0. Of those units, only the retry
+sequencer, the output and the register block have changed since, to carry
+the count of stalled decodes. The synthesized cell counts of the runs
 are given below.
 
 ================ ================= =========== ========== ==================================
@@ -158,11 +177,11 @@ assembler        lsh_assembler     10,542      10,542     whole
 cwbuf            lsh_cwbuf         26,917      26,917     whole
 output           lsh_output        17,121      17,121     whole
 regs             lsh_regs          21,751      21,751     whole
-engine_ctrl      lsh_dec_ctrl      4,157       4,157      whole
+engine_ctrl      lsh_dec_ctrl      4,444       4,444      whole
 engine_tables    lsh_dec_tables    6,697       6,697      whole
 engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
 engine_unload    lsh_dec_unload    7,274       7,274      whole, 256 lanes
-engine_datapath  lsh_dec_datapath  n/a         30,194     LANES = 16 of 256
+engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      19,861     LANES = 64 of 256
 ================ ================= =========== ========== ==================================
@@ -179,28 +198,29 @@ pnr/check_reports.py reads them from the reports of make pnr (each unit by
 ``make build/pnr/<run>/done``). Cells are the placed instances without
 fill, tap and other physical-only cells. Slack is in ps, on the parasitics
 extracted from the routed layout. DRC is the count of the router's final
-DRC report, and Minutes is the time of the layout flow alone. A unit passes
+DRC report, and Minutes is the time of the layout flow alone. The cell and
+die figures of the cwbuf run were not kept. A unit passes
 when every net is routed, DRC is 0, no slack is negative and equivalence
 ends with exit status 0.
 
-=============== ====== ====== ========== ================== ================= ================== ================= === =========== ======= ======
-Run             Cells  Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
-=============== ====== ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          13,658 8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
-sched           43,484 0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
-retry           66,027 2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
-assembler       20,038 0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
-cwbuf           117,015 80     595,913    -166.5 / -8,868.2  90.0 / 0.0        469.3 / 0.0        7.8 / 0.0         0   pass        40      fail
-output          36,905 24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
-regs            37,258 0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
-engine_ctrl     8,191  0      2,211      547.6 / 0.0        43.8 / 0.0        724.3 / 0.0        20.7 / 0.0        0   pass        2       pass
-engine_tables   17,586 19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
-engine_llrmap   15,201 0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
-engine_unload   12,154 0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
-engine_datapath 53,993 18     29,711     295.7 / 0.0        25.3 / 0.0        633.6 / 0.0        14.5 / 0.0        0   pass        4       pass
-engine_records  62,163 11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
-engine_update   57,368 19     24,529     300.2 / 0.0        28.0 / 0.0        631.3 / 0.0        16.1 / 0.0        0   pass        4       pass
-=============== ====== ====== ========== ================== ================= ================== ================= === =========== ======= ======
+=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+Run             Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
+=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+intake          13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
+sched           43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
+retry           66,027  2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
+assembler       20,038  0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
+cwbuf           n/a     80     n/a        -69.8 / -1,508.9   64.7 / 0.0        498.9 / 0.0        14.4 / 0.0        0   pass        33      fail
+output          36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
+regs            37,258  0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
+engine_ctrl     5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
+engine_tables   17,586  19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
+engine_llrmap   15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
+engine_unload   12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
+engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
+engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
+engine_update   57,368  19     24,529     300.2 / 0.0        28.0 / 0.0        631.3 / 0.0        16.1 / 0.0        0   pass        4       pass
+=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
 ------------
@@ -213,6 +233,18 @@ units passed at their first run.
 ================ ======== ===========================================================
 Run              Attempt  Outcome
 ================ ======== ===========================================================
+engine_datapath  1        at LANES = 64, routed with DRC 0, hold met and equivalent,
+                          WC setup -54.6 ps (TNS -229.1 ps) on the extracted routes,
+                          from the input ctrl_dp_dec_bank to the delta flops with about
+                          1,000 ps of hold buffers against a clock tree of 545 ps;
+                          passed with the timing repair after the route
+engine_datapath  1, 2     at LANES = 128 (168,047 cells), global routing 501,576
+                          tracks over capacity at 30% utilization; the second run, at
+                          20% and a density of 0.40, was stopped in global routing
+engine           1, 2     lsh_engine whole at 256 lanes (371,603 cells, 49 ps spare in
+                          synthesis): global routing 2,442,864 tracks over capacity
+                          after 95 minutes at 30%; the second run, at 15% and a
+                          density of 0.35, was stopped in global placement
 engine_llrmap    1        2,783 ports for 2,752 pin places at 30% utilization,
                           stopped at pin placement; passed at 20%
 engine_records   1        10,763 ports for 5,768 pin places, stopped at pin
@@ -229,9 +261,25 @@ cwbuf            1        with the 12 um pin channels, global routing stayed ove
                           stopped after 38 minutes
 cwbuf            2        with pin channels widened by pin count and rows spread over
                           the core, routed with DRC 0, hold met and equivalent, WC
-                          setup -166.5 ps (TNS -8,868 ps); this is the best run and
-                          the unit is left with the miss
+                          setup -166.5 ps (TNS -8,868 ps)
+cwbuf            3        RTL with the write parity formed from the registered row and
+                          a two-entry queue on each engine lane, SDC with its own hold
+                          uncertainty: routed with DRC 0, hold met and equivalent, WC
+                          setup -69.8 ps (TNS -1,508.9 ps) on input paths through the
+                          bank-address adders and the write-data enable, each with 40
+                          to 55 hold buffers against a clock tree of 497 to 738 ps;
+                          29,276 hold buffers; this is the best run
+cwbuf            4        RTL with slot, row and write data registered ahead of the
+                          adders: stopped in detailed routing after a clock tree of
+                          651 to 1,004 ps; a rerun with the clock pin placed at the
+                          middle of an edge gave a balanced tree (625 to 644 ps) but
+                          stopped over capacity in global routing, and its read-parity
+                          path missed by 845 ps after clock-tree repair
 ================ ======== ===========================================================
+
+Runs 3 and 4 count as the two attempts on the RTL of this release. The
+present buffer RTL, which also lets an engine read bypass its empty queue,
+has no completed layout.
 
 The layout settings that apply to every unit are the paired macro
 placement with 12 um pin channels (pnr/macro_place.tcl), widened in
@@ -245,22 +293,25 @@ pnr/config.mk.
 
 Every unit with macros builds a clock tree with 150 to 300 ps of skew,
 because the macro clock pins are reached early and the flops late. Units
-without macros show 2 to 4 ps. Together with the 50 ps clock uncertainty
-of the SDC, which also applies to hold, this is where the hold buffers go.
+without macros show 2 to 4 ps. This is where the hold buffers go. With the
+hold uncertainty cut from 50 to 10 ps, the decoder datapath at 16 lanes
+needs 2,068 hold buffers where it needed about 17,600 (36,525 cells, WC
+setup 338.1 ps, WC hold 51.2 ps, BC setup 679.6 ps, BC hold 16.3 ps, DRC 0,
+equivalent).
+
 In a unit run, inputs arrive at the minimum input delay of 118 ps against
 a clock tree of up to 490 ps, which no block-level path would see, because
 there the driving flops sit on the same tree.
 
 The one setup miss, in cwbuf, comes from that hold repair. Its clock tree
-reaches 636 to 850 ps over a 772 um die with 80 macros, so the repair pads
-every input path by about 500 ps at BC. On the paths from
-assembler_cwbuf_wr through the row-parity XOR tree to write_parity_s1,
-about 55 hold buffers and the tree pass the period at WC. The RTL fix is
-to compute the write parity from the registered row one stage later, so
-that every input bit goes straight into a flop. The same run estimated
--30 ps after global routing on cwbuf_engine_req_ready, which depends in
-the same cycle on the assembler's requests. Its routed slack is not known,
-because the report lists only the three worst paths of each corner.
+reaches 500 to 850 ps over a 772 um die with 80 macros, so the repair pads
+every input path by several hundred ps at BC. In release 1.0 the worst of
+these paths went from assembler_cwbuf_wr through the row-parity XOR tree to
+write_parity_s1. The parity is now formed from the registered row, and the
+engine lanes' ready comes from their own queues, so that path and the
+same-cycle path from the assembler's requests to cwbuf_engine_req_ready are
+gone. The remaining misses run through the bank-address adders and the
+write-data enable, which the present RTL also moves behind registers.
 
 4 Gate level
 ============
@@ -295,8 +346,8 @@ The steps below were not run, or not in full.
 * The glue logic of lsh_engine and of lsh_top was in no layout run.
   lsh_llrmap, lsh_dec_datapath and lsh_dec_update ran at reduced lane
   counts, and lsh_sched and lsh_retry at reduced queue and slot counts.
-* cwbuf misses WC setup by 166.5 ps after two attempts (section 3.3), and
-  its RTL was not changed.
+* cwbuf misses WC setup by 69.8 ps after two attempts on the RTL of this
+  release (section 3.3), and its present RTL has no completed layout.
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.

@@ -9,10 +9,13 @@ writes corrected data and completion records to DRAM. It serves 32 job
 queues (16 NVM sets with a host-read and a relocation class each) and runs
 on one 425 MHz clock in ASAP7.
 
-This is release 1.0 of the block, and its VERSION register reads
-0x00010000. Every feature of the specification is built, and no data
-corruption or hang is known. One layout run of its sign-off misses timing
-(the codeword buffer, WC setup by 166.5 ps), as dv/known_issues.txt lists.
+This is release 1.1 of the block, and its VERSION register reads
+0x00010100. It is release 1.0 with stall detection, the first item of the
+specification's later work. Every feature of release 1.0 and stall
+detection are built, and no data corruption or hang is known. The other
+four items of the later work are not started. One layout run of its
+sign-off misses timing (the codeword buffer, WC setup by 69.8 ps on an
+earlier form of its present RTL), as dv/known_issues.txt lists.
 
 ## Block diagram
 
@@ -68,6 +71,12 @@ corruption or hang is known. One layout run of its sign-off misses timing
   the wrappers choose the register file or SRAM kind by area.
 - History cache of 4,096 entries with threshold tracking, and quarantine of
   a slot whose read never returns.
+- Stall detection: a decode whose unsatisfied-check count stops falling for
+  a programmable window of iterations ends early as a failed decode, with
+  a margin per profile, a stall deferred while a run of clean layers is
+  open, the count of stalled decodes in each completion record and a
+  QSTALL counter per queue. With the window at 0 the block behaves as
+  release 1.0.
 
 What is not built, what fails and which targets are missed is listed in
 dv/known_issues.txt.
@@ -88,24 +97,30 @@ workload, which is a 3-bit soft-read mix.
 | Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,477.9 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
 | Light-queue share of engine cycles, every 256-job window | 45% to 55% | 50.5% to 51.5% | `make sim T=top_fairness SIM=main` |
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
+| Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 50.3% to 53.0% | `make sim T=top_fairness_stall SIM=main` |
+| Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 6,220 cycles | `make sim T=top_fairness_stall SIM=main` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
+| Same, stall detection on, W = 3, M = 0 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
+| Same, stall detection on, W = 3, M = 16 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
+| Mean engine cycles of the 208 failing decodes at that point | reported | 2,274 with W = 0 and 2,274 with either stall profile | `make accuracy` |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 in both simulators | `make test LONG=1` (top_e2e_long, _2, _3) |
+| Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 in both simulators | `make test LONG=1` (top_e2e_stall_long) |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
 | Line coverage of the shipped RTL | 90% | 98.2% (3,608 of 3,676) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 96.9% (1,505 of 1,553) | `make coverage` |
 | Test-plan cover points hit | all | 81 of 81 | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds a job's hand-outs and stage starts at L + 2 for a table of L stages | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived, and three or more on the stall rule | 24 killed, 8 proved equivalent, 2 waived, of 34 rows; the 4 rows on the stall rule: 3 killed, 1 proved | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
 | Mixed-feature soak, 100 jobs with every fault kind under traffic | every record as the model allows, counters equal to the records, no hang | pass in both simulators (seeds 51 and 58) | `make sim T=top_soak_mixed SIM=main`, and `T=top_soak_mixed_s58` |
 | Control upsets under two-engine traffic, 100 upsets | only the job in hand changed | 4 of 4 tests pass | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output |
-| Synthesis, whole block, slow corner | 2.353 ns met | met, 3 ps spare, 939,767 cells, 162,002 flops | `make synth` |
+| Synthesis, whole block, slow corner | 2.353 ns met | met, 0 ps spare, 944,662 cells, 163,546 flops (before the last buffer change) | `make synth` |
 | Macros, whole block, each array at half its tile depth or more | none set | 624 macros, 327,429 um² of footprint | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 13 of 14 unit runs pass; cwbuf routes with DRC 0, hold met and equivalent but misses WC setup by 166.5 ps after two attempts (see doc/physical.rst) | `make pnr` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 13 of 14 unit runs pass, engine_ctrl and the decoder datapath (now at 64 lanes) on this release's RTL; cwbuf routes with DRC 0, hold met and equivalent but misses WC setup by 69.8 ps after two attempts; the whole engine did not route at 256 lanes (see doc/physical.rst) | `make pnr` |
 | Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist) | `make gate` |
 | Lint, Verilator -Wall and slang on the shipped top | no warning unwaived | pass | `make lint` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
@@ -125,9 +140,13 @@ The macros of each unit, as `make synth` reports them, are listed below.
 
 The synthesis slack is the synthesis tool's estimate of the layout. The
 units that were placed and routed, their sizes and the misses are listed in
-doc/physical.rst. `make accuracy` takes about 40 minutes on three processes
+doc/physical.rst. `make accuracy` took 22 minutes on four processes
 and runs outside CI. The long runs of `make test LONG=1` take about
-30 minutes and run before a release, outside CI.
+30 minutes and run before a release, outside CI. The long runs of this
+release ran on the RTL before the last change to the codeword buffer,
+which changes no decode and keeps the buffer's load timing. The engine
+testbench of `make accuracy` models the buffer, so that run is on the
+present RTL.
 
 ## Build and test
 
@@ -148,7 +167,7 @@ and `make mutants`.
 | `make coverage` | line, branch and cover-point figures of the last `make test` |
 | `make formal` | the SymbiYosys proofs of formal/ at reduced sizes |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.csv, each on a copy of the RTL |
-| `make test LONG=1` | adds the long runs: the three 700-job wear sets and the 400-job throughput run |
+| `make test LONG=1` | adds the long runs: the three 700-job wear sets, the 712-job stall-profile set, the 400-job throughput run and the long fairness run |
 | `make accuracy` | use-case accuracy of the float model, the bit-exact model and the engine RTL (outside CI) |
 | `make model` | the Murphi slot protocol model (needs rumur, outside CI) |
 | `make synth` | synthesis of the whole block at the slow corner, with flops and macros by unit |
