@@ -531,13 +531,26 @@ a codeword counts as an RTL success only when the RTL agrees with the model
 on it and the model's decision is the transmitted codeword. The run fails on
 any disagreement, on a missing result and on an RTL success rate below 88%.
 
-5.3 Results
+5.3 Stall profiles
+------------------
+
+make accuracy also decodes the same 2,000 codewords with two stall
+profiles, W = 3 and M = 0 (the documented profile) and W = 3 and M = 16,
+in both models and in the engine RTL, and compares every result with the
+bit-exact model, the stall flag included. For the mean engine cycles of
+failing decodes without stall detection, the release 1.0 profile (W = 0)
+runs on the RTL only for the codewords that its bit-exact decode fails,
+because the others converge alike under every profile. ``--full-release``
+runs the release 1.0 profile on the RTL for every codeword, and ``--rate``
+takes a given raw bit error rate without the search.
+
+5.4 Results
 -----------
 
 The last run gave the figures below. It ran the command of make accuracy
-with four processes on a shared machine whose load average was near 50, so
-most of the wall time was spent waiting for a processor. The whole run used
-60 min of processor time, about two thirds of it in the engine runs.
+with four processes on a shared machine whose load average was 10 to 25.
+It used 1,134 s of wall time for the final set (the search took 195 s),
+with 1,747 s of model and 2,686 s of RTL processor time.
 
 ======================================= ==================
 Quantity                                Value
@@ -546,21 +559,37 @@ raw bit error rate                      0.01780
 codewords                               2,000
 floating-point successes                1,784 (89.2%)
 bit-exact model successes               1,792 (89.6%)
-engine RTL successes                    1,792 (89.6%)
-RTL equal to the model                  2,000 of 2,000
+engine RTL successes, W = 3, M = 0      1,792 (89.6%)
+engine RTL successes, W = 3, M = 16     1,792 (89.6%)
+RTL equal to the model, each profile    2,000 of 2,000
+release 1.0 profile, RTL on the 208     208 of 208 equal to the model
+codewords that the model fails
+decodes that stalled, either profile    0
 mean iterations (bit-exact model)       7.22
-wall time, whole run                    91 min
-engine runs, processor time             about 40 min
+mean engine cycles of failing decodes   2,274 with W = 0, 2,274 with each
+                                        stall profile
 ======================================= ==================
+
+No decode stalls at this point. With a cap of 8, the unsatisfied count of
+a failing decode is still falling steeply at the cap, so count never
+reaches 3, and the success rates and the cycles of failing decodes are
+those of release 1.0. Stalls appear above the waterfall and with larger
+caps (engine_stall, top_stall_wear).
 
 6 Mutants
 =========
 
-The mutant table dv/mutants/mutants.csv holds 30 deliberate test bugs, one
-line each, drawn once with shuf across the units by dv/mutants/draw.py, half
-in control logic and half in data paths. Each row gives the old text, the
+The mutant table dv/mutants/mutants.csv holds 34 deliberate test bugs, one
+line each. Rows 001 to 031 were drawn once with shuf across the units by
+dv/mutants/draw.py, half in control logic and half in data paths. Rows 032
+to 035 were drawn later by the same script on the lines of the stall rule
+in rtl/engine/lsh_dec_stop.sv (draw.py --range, seed 41). Each row gives the old text, the
 new text and the test that must catch it. ``make mutants`` applies each row
-to a copy of the RTL and runs its test in Verilator. A row is killed only by
+to a copy of the RTL and runs its test in Verilator. The rows of one test
+share one copy, in which each mutated line is switched by +mutant=N, and
+that copy must pass its test with no row selected before any row runs on
+it. Row 017 cannot be switched this way and builds alone. Mutant builds
+collect no coverage. A row is killed only by
 a failed check of its test or the testbench's cycle watchdog. A build error
 or a wall-clock time-out is not a kill. A row whose line has moved is found
 again by its text.
@@ -571,21 +600,29 @@ target, or is one of the two waivers of dv/known_issues.txt. Row 019 left the
 table when the assembler's return counting was rewritten and its line was
 gone, and row 031 was drawn for the assembler in its place.
 
+Row 032 sets the reset value of best, which the first start of a decode
+clears before any use. Its proof gives lsh_dec_stop the environment of the
+decode control, in which the run is never raised before the first start
+after reset, and lsh_dec_stop_checker asserts that rule in every engine and
+top-level test. The same set-up does not prove row 034, a real fault of the
+rule.
+
 The outcome of each row is listed below.
 
 ========= ================================= ===================================================
 Outcome   Rows                              Means
 ========= ================================= ===================================================
 killed    001 to 006, 008 to 011, 014 to    the named test fails on the mutant
-          018, 020, 023, 025, 027, 030, 031
-proved    007, 012, 013, 021, 022, 028, 029 equivalent to the source by eqy (022 at 96-bit rows)
+          018, 020, 023, 025, 027, 030,
+          031, 033, 034, 035
+proved    007, 012, 013, 021, 022, 028,     equivalent to the source by eqy (022 at 96-bit
+          029, 032                          rows, 032 in the decode control's environment)
 waived    024, 026                          reset values that no port can show, reasons in
                                             dv/known_issues.txt
 ========= ================================= ===================================================
 
-Rows 001 to 023 were last run as a whole in one ``make mutants`` on the
-current RTL. Rows 025, 027, 030 and 031 were run alone on the same RTL, and
-the proofs of rows 021, 022, 028 and 029 were run alone.
+Every row was last run, and every proof made, in the mutant stage of one
+clean run of .ci/run on the RTL of this release.
 
 7 Mixed-feature soak
 ====================
