@@ -573,8 +573,9 @@ mean engine cycles of failing decodes   2,274 with W = 0, 2,274 with each
 No decode stalls at this point. With a cap of 8, the unsatisfied count of
 a failing decode is still falling steeply at the cap, so count never
 reaches 3, and the success rates and the cycles of failing decodes are
-those of release 1.0. Stalls appear above the waterfall and with larger
-caps (engine_stall, top_stall_wear).
+those of release 1.0. Above the waterfall, at a raw bit error rate of
+0.024, the profile with W = 3 and M = 16 stalls 15% of the bit-exact
+decodes in a smaller run of the model.
 
 6 Mutants
 =========
