@@ -121,18 +121,16 @@ c_stall_window_at_cap                    the count reaching the window in the ca
 2.5 Results
 -----------
 
-The figures below come from a clean run of .ci/run on this release before
-the last change to the buffer and RAM-tiling testbenches. Its
-``make -j8 test`` passed all 171 results, and its ``make coverage`` read
-the data files of its Verilator runs and passed. An earlier clean run
-without top_reset_offer and the two soak tests gave the same figures.
+The figures below come from one clean run of .ci/run on this release. Its
+make test passed all 203 results, and its coverage step read the data files
+of its Verilator runs and passed.
 
 =========================== ============ =================================
 Quantity                    Target       Measured
 =========================== ============ =================================
-Line coverage               90%          3,608 of 3,676 lines, 98.2%
-Branch coverage             90%          1,505 of 1,553 branches, 96.9%
-Cover points hit            every point  81 of 81
+Line coverage               90%          3,748 of 3,812 lines, 98.3%
+Branch coverage             90%          1,545 of 1,589 branches, 97.2%
+Cover points hit            every point  90 of 90
 =========================== ============ =================================
 
 The files with the lowest figures are listed below with the behaviour that
@@ -145,8 +143,8 @@ lsh_ram_1r1w.sv                  9/48         6/22          the kind-choice func
                                                             elaboration and, unlike those of
                                                             lsh_ram_1rw.sv, are not excluded
 lsh_sched_wdrr.sv                128/133      59/63         a profile cap of 0 or above 32 (unwritten table)
-lsh_dec_unload.sv                82/85        29/33         a second unload request while one is queued
-lsh_regs_counters.sv             29/30        13/14         one counter update arm
+lsh_dec_unload.sv                84/85        32/33         a second unload request while one is queued
+lsh_regs_counters.sv             32/33        13/14         one counter update arm
 lsh_dec_cnu.sv, lsh_dec_update   143/147,     41/44,        saturation of an APP value at +-APP_MAX
                                  136/139      48/50
 lsh_intake_ring.sv               32/32        19/22         IRQ_COALESCE COUNT of 0, and 255 records pending

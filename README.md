@@ -99,6 +99,7 @@ workload, which is a 3-bit soft-read mix.
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 50.3% to 53.0% | `make sim T=top_fairness_stall SIM=main` |
 | Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 6,220 cycles | `make sim T=top_fairness_stall SIM=main` |
+| Heavy queue's mean engine cycles a decode, fairness runs | reported | 2,906 with stall detection (W = 3, M = 0), 4,514 without | `make sim T=top_fairness_stall SIM=main`, and `T=top_fairness` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
 | Same, stall detection on, W = 3, M = 0 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
 | Same, stall detection on, W = 3, M = 16 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
@@ -106,9 +107,9 @@ workload, which is a 3-bit soft-read mix.
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 in both simulators | `make test LONG=1` (top_e2e_long, _2, _3) |
 | Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 in both simulators | `make test LONG=1` (top_e2e_stall_long) |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.2% (3,608 of 3,676) | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 96.9% (1,505 of 1,553) | `make coverage` |
-| Test-plan cover points hit | all | 81 of 81 | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.3% (3,748 of 3,812) | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.2% (1,545 of 1,589) | `make coverage` |
+| Test-plan cover points hit | all | 90 of 90, the 9 of stall detection included | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds a job's hand-outs and stage starts at L + 2 for a table of L stages | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived, and three or more on the stall rule | 24 killed, 8 proved equivalent, 2 waived, of 34 rows; the 4 rows on the stall rule: 3 killed, 1 proved | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
@@ -154,9 +155,26 @@ The test command is `make test`. It runs every unit and top-level test in
 both simulators and the Python model self-tests, and fails on any failure
 not listed in dv/known_issues.txt. Every Verilator run also writes its line,
 branch and cover-point data for `make coverage`. CI runs `.ci/run`, which
-installs the packages it needs and runs `make lint`, `make elab`,
-`make test`, `make coverage` on the data of that test run, `make formal`
-and `make mutants`.
+installs the packages it needs and runs `make -j$(nproc) -k ci`: lint,
+elaboration, the tests of `make test`, coverage of their Verilator runs, the
+proofs and the mutants in one make graph, with the long builds and runs
+started first, then the test count of `make test`.
+
+One clean run of `.ci/run` on this release (empty HOME, CI=true, 8 cores,
+a fresh clone) passed in 2,347 s, with 203 of 203 test results passing.
+The stages overlap, so the table below gives the time from the start of
+the run at which each stage had ended.
+
+| Stage | Ended at |
+| --- | --- |
+| lint and elaboration | 728 s |
+| unit testbench builds (Verilator) | 1,034 s |
+| formal proofs | 1,230 s |
+| mutant equivalence proofs | 1,267 s |
+| top-level testbench builds (Verilator, four shared) | 1,418 s |
+| mutant runs | 1,436 s |
+| tests, last one top_read_lost in Verilator (920 s alone) | 2,338 s |
+| coverage | 2,346 s |
 
 | Target | Does |
 | --- | --- |
@@ -167,6 +185,7 @@ and `make mutants`.
 | `make coverage` | line, branch and cover-point figures of the last `make test` |
 | `make formal` | the SymbiYosys proofs of formal/ at reduced sizes |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.csv, each on a copy of the RTL |
+| `make ci` | every check of CI in one make graph, for `make -j` |
 | `make test LONG=1` | adds the long runs: the three 700-job wear sets, the 712-job stall-profile set, the 400-job throughput run and the long fairness run |
 | `make accuracy` | use-case accuracy of the float model, the bit-exact model and the engine RTL (outside CI) |
 | `make model` | the Murphi slot protocol model (needs rumur, outside CI) |
