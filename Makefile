@@ -241,10 +241,12 @@ synth:
 # 128 lanes (38,428 cells) its inputs missed hold at WC by 390 ps behind a
 # clock tree of up to 490 ps, past what hold repair could add. PNR_<unit>
 # gives the top module, then its parameters as NAME=VALUE and the define
-# of a package size branch by its bare name.
+# of a package size branch by its bare name. The engine also runs whole
+# with LANES cut to 64 (107,748 cells), so that the glue between its parts
+# is timed.
 PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath \
-             engine_records engine_update
+             engine_records engine_update engine
 
 PNR_intake          := lsh_intake
 PNR_sched           := lsh_sched LSH_16_QUEUES
@@ -260,6 +262,7 @@ PNR_engine_unload   := lsh_dec_unload
 PNR_engine_datapath := lsh_dec_datapath LANES=64
 PNR_engine_records  := lsh_dec_records
 PNR_engine_update   := lsh_dec_update LANES=64
+PNR_engine          := lsh_engine LANES=64
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
 PNR_TOP   = $(firstword $(PNR_$(1)))

@@ -77,8 +77,9 @@ endif
 
 # The decoder datapath at 64 lanes met setup on the global-route estimate
 # and missed it by 55 ps on the extracted routes, so its timing is repaired
-# once more after the route, by a hook of the router's own in tools/
-ifeq ($(DESIGN_NICKNAME),engine_datapath)
+# once more after the route, by a hook of the router's own in tools/. The
+# whole engine at reduced lanes holds that datapath and takes the same repair.
+ifneq ($(filter engine_datapath engine,$(DESIGN_NICKNAME)),)
   export POST_DETAIL_ROUTE_TCL = $(REPO_HOME)/tools/routed_repair.tcl
 endif
 

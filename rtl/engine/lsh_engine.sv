@@ -6,7 +6,8 @@ module lsh_engine
   import lsh_pkg::*;
   import lsh_dec_pkg::*;
 #(
-    parameter int ENGINE_ID = 0
+    parameter int ENGINE_ID = 0,
+    parameter int LANES     = Z
 ) (
     input logic clk,
     input logic rst_n,
@@ -103,12 +104,12 @@ module lsh_engine
   logic                               llrmap_dp_wr_valid;
   logic                               llrmap_dp_wr_bank;
   logic [      ROW_W-1:0]             llrmap_dp_wr_row;
-  logic [          Z-1:0][ APP_W-1:0] llrmap_dp_wr_data;
+  logic [      LANES-1:0][ APP_W-1:0] llrmap_dp_wr_data;
   logic                               llrmap_dp_rot_clear_valid;
   logic                               llrmap_dp_rot_clear_bank;
 
   lsh_llrmap #(
-      .LANES(Z)
+      .LANES(LANES)
   ) u_llrmap (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -243,11 +244,11 @@ module lsh_engine
   logic               unload_dp_rd_valid;
   logic               unload_dp_rd_bank;
   logic [  COL_W-1:0] unload_dp_rd_col;
-  logic [      Z-1:0] dp_unload_rd_signs;
+  logic [  LANES-1:0] dp_unload_rd_signs;
   logic [SHIFT_W-1:0] dp_unload_rd_rotation;
 
   lsh_dec_datapath #(
-      .LANES(Z)
+      .LANES(LANES)
   ) u_datapath (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -287,8 +288,10 @@ module lsh_engine
   // Unload
   // ===========================================================================
 
+  logic [LANES-1:0] unload_output_data;
+
   lsh_dec_unload #(
-      .LANES(Z)
+      .LANES(LANES)
   ) u_unload (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -303,9 +306,16 @@ module lsh_engine
       .dp_unload_rd_rotation     (dp_unload_rd_rotation),
       .engine_output_unload_valid(engine_output_unload_valid),
       .output_engine_unload_ready(output_engine_unload_ready),
-      .engine_output_unload_data (engine_output_unload_data),
+      .engine_output_unload_data (unload_output_data),
       .engine_output_unload_last (engine_output_unload_last),
       .engine_output_unload_hdr  (engine_output_unload_hdr)
   );
+
+  // Narrow builds fill the upper data bits with zeros
+  if (LANES < DATA_W) begin : g_unload_pad
+    assign engine_output_unload_data = {{(DATA_W - LANES) {1'b0}}, unload_output_data};
+  end else begin : g_unload_full
+    assign engine_output_unload_data = unload_output_data;
+  end
 
 endmodule
