@@ -39,12 +39,15 @@ lint:
 # hits, and every run writes its own data file beside its result for make
 # coverage. The C++ of a build is compiled at -O1 and not at Verilator's -Os,
 # which took twice the compile time on the top-level testbench and gave no
-# faster runs. -O0 made a unit run ten times slower.
-VERILATOR_COVERAGE ?= --coverage-line --coverage-user
-VERILATOR_JOBS     ?= 4
-VERILATOR_CXX_OPT  ?= -O1
+# faster runs. -O2 also doubled that compile time, and its runs of
+# top_read_lost were no more than 2% faster. -O0 made a unit run ten times
+# slower.
+VERILATOR_COVERAGE  ?= --coverage-line --coverage-user
+VERILATOR_JOBS      ?= 4
+LONG_VERILATOR_JOBS ?= 8
+VERILATOR_CXX_OPT   ?= -O1
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                 --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) -O2 \
+                 --x-assign unique --x-initial unique -O2 \
                  -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT) OPT_GLOBAL=$(VERILATOR_CXX_OPT)' \
                  $(VERILATOR_COVERAGE)
 
@@ -53,6 +56,13 @@ PLUSARGS ?=
 
 # Set VERILATOR_REBUILD empty to run a Verilator build made before
 VERILATOR_REBUILD ?= FORCE
+
+# Builds made by an earlier make of the same CI run, never made again
+VERILATOR_BUILT ?=
+
+# Set VERILATOR_TIDY to keep only the binary and log of a good build. A
+# top-level build leaves about 290 MB, 200 MB of it precompiled headers.
+VERILATOR_TIDY ?=
 
 # File lists that differ only by bound modules, which stay idle until the
 # program of a test calls on them, share one Verilator build of their union
@@ -77,8 +87,14 @@ BLOCK_TESTS := $(foreach t,$(TESTS),$(if $(filter $($(t)_FILES),$(BLOCK_LISTS)),
 UNIT_TESTS  := $(filter-out $(BLOCK_TESTS),$(TESTS))
 
 # Tests that run for minutes start before the other tests of their build.
-# top_read_lost took 640 s of CPU in Verilator, longer than any build.
+# top_read_lost took 670 s of CPU in Verilator, longer than any build.
 LONG_TESTS := top_read_lost
+
+# Builds and Verilator runs of the long tests
+LONG_RUN_TESTS := $(filter $(LONG_TESTS),$(TESTS))
+LONG_VBUILDS   := $(if $(filter verilator,$(SIMS)),$(sort $(foreach t,$(LONG_RUN_TESTS),$(call VBIN,$(t))/sim)))
+LONG_RUNS      := $(if $(filter verilator,$(SIMS)),$(LONG_RUN_TESTS:%=$(RESULTS)/%.verilator))
+LONG_DEPS      := $(foreach t,$(LONG_RUN_TESTS),$($(t)_DEPS))
 
 BLOCK_VBUILDS := $(sort $(foreach t,$(BLOCK_TESTS),$(call VBIN,$(t))/sim))
 VBUILDS       := $(BLOCK_VBUILDS) $(sort $(foreach t,$(UNIT_TESTS),$(call VBIN,$(t))/sim))
@@ -87,13 +103,16 @@ RUNS     = $(foreach s,$(SIMS),$(foreach t,$(1),$(RESULTS)/$(t).$(s)))
 RUN_RESULTS := $(RESULTS)/models.python \
                $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(RESULTS)/$(t).$(s)))
 
-test: $(if $(filter verilator,$(SIMS)),$(VBUILDS)) $(call RUNS,$(filter $(LONG_TESTS),$(TESTS))) \
-      $(call RUNS,$(BLOCK_TESTS)) $(call RUNS,$(UNIT_TESTS)) $(RUN_RESULTS)
-	@sh dv/summary.sh dv/known_issues.txt $(RUN_RESULTS)
+TEST_SUMMARY = sh dv/summary.sh dv/known_issues.txt $(RUN_RESULTS)
 
-# The results of the last test run, without running anything
+test: $(if $(filter verilator,$(SIMS)),$(VBUILDS)) $(call RUNS,$(LONG_RUN_TESTS)) \
+      $(call RUNS,$(BLOCK_TESTS)) $(call RUNS,$(UNIT_TESTS)) $(RUN_RESULTS)
+	@$(TEST_SUMMARY)
+
+# The results of the last test run and the stage times of the last make ci,
+# without running anything
 summary:
-	@sh dv/summary.sh dv/known_issues.txt $(RUN_RESULTS)
+	@sh dv/summary.sh -s $(STAGES) dv/known_issues.txt $(RUN_RESULTS)
 
 sim: $(RESULTS)/$(T).$(SIM)
 	@tail -n 20 $(RESULTS)/$(T).$(SIM).log
@@ -110,7 +129,7 @@ $(RESULTS)/models.python: FORCE
 MAIN_KEY    = $($(1)_TOP)@$($(1)_FILES)
 MAIN_LEADER = $(firstword $(foreach t,$(TESTS),$(if $($(t)_RANDOM_INIT),,$(if $(filter \
               $(call MAIN_KEY,$(t)),$(call MAIN_KEY,$(1))),$(t)))))
-MAIN_WAIT   = $(if $(filter test ci,$(MAKECMDGOALS)),$(if $($(1)_RANDOM_INIT),,$(filter-out \
+MAIN_WAIT   = $(if $(filter test ci ci-runs,$(MAKECMDGOALS)),$(if $($(1)_RANDOM_INIT),,$(filter-out \
               $(RESULTS)/$(1).main,$(patsubst %,$(RESULTS)/%.main,$(call MAIN_LEADER,$(1))))))
 
 # The main simulator is named in tools/flow.mk
@@ -130,9 +149,15 @@ VBIN_UNION = $(filter $(BUILD)/lists/%.f,$(subst +,/,$(lastword $(subst @, ,$(1)
 $(BUILD)/vbin/%/sim: $(VERILATOR_REBUILD) $$(call VBIN_UNION,$$*)
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(VERILATOR_SIM) -f $(subst +,/,$(lastword $(subst @, ,$*))) \
+	@$(VERILATOR_SIM) -j $(if $(filter $@,$(LONG_VBUILDS)),$(LONG_VERILATOR_JOBS),$(VERILATOR_JOBS)) \
+	  -f $(subst +,/,$(lastword $(subst @, ,$*))) \
 	  --top-module $(firstword $(subst @, ,$*)) -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  || echo "verilator build failed: $(@D)/build.log"
+	@$(if $(VERILATOR_TIDY),[ ! -x $@ ] || find $(@D) -type f ! -name sim ! -name build.log -delete)
+
+ifneq ($(strip $(VERILATOR_BUILT)),)
+$(VERILATOR_BUILT): ;
+endif
 
 $(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
 	@mkdir -p $(@D)
@@ -193,10 +218,15 @@ mutant-checks: $(MUTANT_PROOFS) $(MUTANT_RUNS)
 	  --known dv/known_issues.txt --proved $(MUTANT_PROVED); \
 	sims=$$?; ! grep -q -v -x 0 $(MUTANT_PROOFS) && [ $$sims -eq 0 ]
 
+# The copies of the RTL and their builds go once the outcomes are written,
+# and their logs and results stay
+MUTANT_IDS = $(shell awk -F, '{sub(/\r$$/, "")} /^[0-9]/ && $$NF == "$(1)" {print $$1}' dv/mutants/mutants.csv)
+
 $(BUILD)/mutants/%.done: FORCE
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants --tests $* \
 	  --run-only > $(@D)/$*.log 2>&1; echo "mutants of $*: exit $$?" | tee $@
+	@rm -rf $(foreach c,shared_$* $(call MUTANT_IDS,$*),$(addprefix $(@D)/$(c)/,rtl build/vbin build/vectors))
 
 $(BUILD)/equiv/%.status: FORCE
 	@mkdir -p $(@D)
@@ -327,11 +357,80 @@ model:
 # Continuous integration
 # =============================================================================
 
-# Every check of CI in one make graph, so that make -j keeps the cores busy
-# with proofs, mutants and coverage while the tests run. The longest jobs
-# are named first, because make -j starts jobs in the order of the list.
-ci: $(if $(filter verilator,$(SIMS)),$(BLOCK_VBUILDS)) $(MUTANT_PROOFS) $(MUTANT_RUNS) \
-    lint elab test coverage-checks formal mutant-checks
+# The builds of the long tests run first, at normal priority and with more
+# C++ jobs, and their Verilator runs then get a make of their own, because
+# make -j starts a job only when its turn in the list comes, however long
+# ago its build ended. Every other job runs under nice and takes the cores
+# that the long chain leaves.
+CI_NICE  ?= nice -n 10
+CI_START ?=
+STAGES   := $(BUILD)/stages
+
+CI_RUNS := $(filter-out $(LONG_RUNS),$(call RUNS,$(BLOCK_TESTS)) $(call RUNS,$(UNIT_TESTS)) \
+           $(RESULTS)/models.python)
+
+# End of a stage of CI: $(1) stage, $(2) exit status. A dry run writes none.
+CI_STAGES ?=
+STAGE_END  = $(if $(and $(CI_STAGES),$(if $(findstring n,$(firstword -$(MAKEFLAGS))),,yes)), \
+             echo "$$(date +%s) $(2)" > $(CI_STAGES)/$(1),true)
+
+.PHONY: ci-start ci-checks ci-tests ci-long ci-rest ci-runs block-builds drop-main-cache \
+        test-report coverage-report
+
+ci: ci-checks ci-tests
+
+# Stage times count from CI_START, where .ci/run gives it
+ci-start:
+	@rm -rf $(STAGES) && mkdir -p $(STAGES)
+	@echo $(or $(CI_START),$$(date +%s)) > $(STAGES)/start
+
+ci-checks: | ci-start
+	@$(CI_NICE) $(MAKE) --no-print-directory -k $(addprefix ci-stage-,mutant-checks formal elab lint) \
+	  CI_STAGES=$(STAGES) VERILATOR_TIDY=1
+
+# The inputs and builds of the long tests are made one at a time, each by a
+# make of its own on the one job slot that this make holds, because the
+# checks may hold every other slot for minutes. A phase that fails leaves
+# failed or missing results, which the reports count, so every phase runs.
+# The image cache of the main simulator, about 5 GB, goes once every run is
+# done.
+ci-tests: | ci-start
+	@status=0; \
+	for target in $(LONG_DEPS) $(LONG_VBUILDS); do \
+	  $(MAKE) --no-print-directory $$target VERILATOR_TIDY=1 || status=1; \
+	done; \
+	$(MAKE) --no-print-directory -k ci-long ci-rest VERILATOR_BUILT='$(LONG_VBUILDS)' \
+	  VERILATOR_TIDY=1 CI_STAGES=$(STAGES) || status=1; \
+	$(MAKE) --no-print-directory -k drop-main-cache test-report coverage-report \
+	  CI_STAGES=$(STAGES) || status=1; \
+	exit $$status
+
+ci-long:
+	@$(if $(LONG_RUNS),$(MAKE) --no-print-directory $(LONG_RUNS),true)
+
+ci-rest:
+	@$(CI_NICE) $(MAKE) --no-print-directory -k ci-runs
+
+ci-runs: $(if $(filter verilator,$(SIMS)),block-builds $(VBUILDS)) $(CI_RUNS)
+
+# A check in a make of its own, which keeps its end time
+ci-stage-%:
+	@$(MAKE) --no-print-directory $*; status=$$?; $(call STAGE_END,$*,$$status); exit $$status
+
+block-builds: $(BLOCK_VBUILDS)
+	@status=0; for build in $^; do [ -x $$build ] || status=1; done; \
+	$(call STAGE_END,block-builds,$$status); exit $$status
+
+drop-main-cache:
+	rm -rf $(MAIN_SIM_CACHE)
+
+# The test count and coverage of the results in place, without running anything
+test-report:
+	@$(TEST_SUMMARY); status=$$?; $(call STAGE_END,test-report,$$status); exit $$status
+
+coverage-report:
+	@$(COVERAGE_RUN) > $(BUILD)/coverage.log 2>&1; status=$$?; cat $(BUILD)/coverage.log; \
+	$(call STAGE_END,coverage-report,$$status); exit $$status
 
 clean:
 	rm -rf $(BUILD)

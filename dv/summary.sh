@@ -3,6 +3,13 @@
 # summary.sh : test results against the known-issues list
 # =============================================================================
 
+# Stage folder of the last make ci, with -s
+stages=
+if [ "$1" = "-s" ]; then
+  stages=$2
+  shift 2
+fi
+
 known=$1
 shift
 passed=0
@@ -24,4 +31,23 @@ for result in "$@"; do
   fi
 done
 echo "test: $passed passed, $failed failed"
+
+# Stage end times from the start of the CI run
+if [ -n "$stages" ] && [ -f "$stages/start" ]; then
+  start=$(cat "$stages/start")
+  printf '  %-14s %11s\n' "stage" "ended at"
+  for entry in lint:lint elab:elaboration block-builds:"block builds" test-report:tests \
+    coverage-report:coverage formal:formal mutant-checks:mutants; do
+    file=${entry%%:*}
+    label=${entry#*:}
+    if [ -f "$stages/$file" ]; then
+      read -r end status < "$stages/$file"
+      if [ "$status" = 0 ]; then verdict=passed; else verdict=failed; fi
+      printf '  %-14s %9s s  %s\n' "$label" "$((end - start))" "$verdict"
+    else
+      printf '  %-14s %11s\n' "$label" "not run"
+    fi
+  done
+fi
+
 [ "$passed" -gt 0 ] && [ "$unexpected" -eq 0 ]
