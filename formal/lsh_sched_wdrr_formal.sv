@@ -184,7 +184,8 @@ module lsh_sched_wdrr_formal
   // Properties
   // ===========================================================================
 
-  // charges a queue has on the engines, each refunded at most once
+  // charges a queue has on the engines or in the refund stage, each
+  // refunded at most once
   int held_charge[NUM_QUEUES];
 
   always_comb begin
@@ -197,6 +198,70 @@ module lsh_sched_wdrr_formal
         if (u_wdrr.active_valid_q[e] && u_wdrr.active_queue_q[e] == QUEUE_W'(q)) begin
           held_charge[q] = held_charge[q] + int'(u_wdrr.active_charge_q[e]);
         end
+        if (u_wdrr.refund_valid_q[e] && u_wdrr.refund_queue_q[e] == QUEUE_W'(q)) begin
+          held_charge[q] = held_charge[q] + int'(u_wdrr.refund_q[e]);
+        end
+      end
+    end
+  end
+
+  // refund owed by each end or revoke, and the queues it finds empty
+  logic [   ENGINES-1:0] refund_due;
+  logic [   CYCLE_W-1:0] refund_amount[ENGINES];
+  logic [   QUEUE_W-1:0] refund_owner [ENGINES];
+  logic [NUM_QUEUES-1:0] queue_empty;
+  logic [NUM_QUEUES-1:0] ended_empty;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_empty[q] = !queue_listed[q] && !u_wdrr.charge_pending[q];
+    end
+    ended_empty = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      refund_due[e] = end_active[e] || end_loaded[e] || revoke_hit_in[e];
+      if (revoke_hit_in[e]) begin
+        refund_owner[e]  = u_wdrr.loaded_queue_q[e];
+        refund_amount[e] = u_wdrr.loaded_charge_q[e];
+      end else if (end_active[e]) begin
+        refund_owner[e]  = u_wdrr.active_queue_q[e];
+        refund_amount[e] = (u_wdrr.active_charge_q[e] > engine_end_cycles_in[e])
+            ? u_wdrr.active_charge_q[e] - engine_end_cycles_in[e] : '0;
+      end else begin
+        refund_owner[e]  = u_wdrr.loaded_queue_q[e];
+        refund_amount[e] = (u_wdrr.loaded_charge_q[e] > engine_end_cycles_in[e])
+            ? u_wdrr.loaded_charge_q[e] - engine_end_cycles_in[e] : '0;
+      end
+      if (refund_due[e] && queue_empty[refund_owner[e]]) begin
+        ended_empty[refund_owner[e]] = 1'b1;
+      end
+    end
+  end
+
+  logic [   ENGINES-1:0] refund_due_q;
+  logic [   CYCLE_W-1:0] refund_amount_q[ENGINES];
+  logic [   QUEUE_W-1:0] refund_owner_q [ENGINES];
+  logic [NUM_QUEUES-1:0] queue_empty_q;
+  logic [NUM_QUEUES-1:0] ended_empty_q;
+  logic [NUM_QUEUES-1:0] ended_empty_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refund_due_q   <= '0;
+      queue_empty_q  <= '0;
+      ended_empty_q  <= '0;
+      ended_empty_qq <= '0;
+      for (int e = 0; e < ENGINES; e++) begin
+        refund_amount_q[e] <= '0;
+        refund_owner_q[e]  <= '0;
+      end
+    end else begin
+      refund_due_q   <= refund_due;
+      queue_empty_q  <= queue_empty;
+      ended_empty_q  <= ended_empty;
+      ended_empty_qq <= ended_empty_q;
+      for (int e = 0; e < ENGINES; e++) begin
+        refund_amount_q[e] <= refund_amount[e];
+        refund_owner_q[e]  <= refund_owner[e];
       end
     end
   end
@@ -220,6 +285,38 @@ module lsh_sched_wdrr_formal
       for (int e = 0; e < ENGINES; e++) begin
         assert (int'(u_wdrr.loaded_charge_q[e]) <= CappedDecodeMax);
         assert (int'(u_wdrr.active_charge_q[e]) <= CappedDecodeMax);
+      end
+
+      // each refund lands in the cycle after its end or revoke
+      for (int e = 0; e < ENGINES; e++) begin
+        assert (u_wdrr.refund_valid_q[e] == refund_due_q[e]);
+        if (refund_due_q[e]) begin
+          assert (u_wdrr.refund_queue_q[e] == refund_owner_q[e]);
+          assert (u_wdrr.refund_q[e] == refund_amount_q[e]);
+        end
+        assert (int'(u_wdrr.refund_q[e]) <= CappedDecodeMax);
+      end
+
+      // A queue with a refund landing is neither topped up nor passed over
+      // by a pick in that cycle, where the refund may make it eligible.
+      for (int e = 0; e < ENGINES; e++) begin
+        if (u_wdrr.refund_valid_q[e]) begin
+          if (u_wdrr.replenish) begin
+            assert (!queue_backlog[u_wdrr.refund_queue_q[e]]);
+          end
+          if (grant_valid && queue_backlog[u_wdrr.refund_queue_q[e]]
+              && !u_wdrr.charge_pending[u_wdrr.refund_queue_q[e]]) begin
+            assert (!u_wdrr.deficit_q[u_wdrr.refund_queue_q[e]][DEFICIT_W-1]);
+          end
+        end
+      end
+
+      // an empty queue keeps no credit, also from a refund that finds it
+      // empty at its end and lands a cycle later
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_empty_q[q] || ended_empty_qq[q]) begin
+          assert (u_wdrr.deficit_q[q] <= 0);
+        end
       end
 
       // a queue is charged only from a deficit of zero or more

@@ -198,9 +198,9 @@ module lsh_sched_wdrr
   logic [  SLOT_W-1:0] loaded_slot_q  [NUM_ENGINES];
   logic [CHARGE_W-1:0] loaded_charge_q[NUM_ENGINES];
   logic [  SLOT_W-1:0] charge_slot_q;
-  logic [ QUEUE_W-1:0] refund_queue   [NUM_ENGINES];
-  logic [CHARGE_W-1:0] refund         [NUM_ENGINES];
-  logic                refund_valid   [NUM_ENGINES];
+  logic                refund_valid_q [NUM_ENGINES];
+  logic [ QUEUE_W-1:0] refund_queue_q [NUM_ENGINES];
+  logic [CHARGE_W-1:0] refund_q       [NUM_ENGINES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +217,7 @@ module lsh_sched_wdrr
     logic                end_loaded;
     logic [CHARGE_W-1:0] end_charge;
     logic [CHARGE_W-1:0] refund_end;
+    logic                refund_valid;
 
     assign push = charge_valid_q && fetch_engine_q == ENGINE_IDX_W'(e);
     assign start = engine_sched_start_valid[e] && loaded_valid_q[e];
@@ -229,10 +230,23 @@ module lsh_sched_wdrr
     assign refund_end = (engine_sched_end_cycles[e] < end_charge)
         ? end_charge - engine_sched_end_cycles[e] : '0;
 
-    // Refund amount
-    assign refund_valid[e] = end_active || end_loaded || revoke_hit_valid[e];
-    assign refund_queue[e] = end_active ? active_queue_q[e] : loaded_queue_q[e];
-    assign refund[e] = revoke_hit_valid[e] ? loaded_charge_q[e] : refund_end;
+    // The end cycles come late from the engine, so the refund is registered
+    // here and reaches the deficit one cycle after the end or revoke.
+    assign refund_valid = end_active || end_loaded || revoke_hit_valid[e];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        refund_valid_q[e] <= 1'b0;
+        refund_queue_q[e] <= '0;
+        refund_q[e]       <= '0;
+      end else begin
+        refund_valid_q[e] <= refund_valid;
+        if (refund_valid) begin
+          refund_queue_q[e] <= end_active ? active_queue_q[e] : loaded_queue_q[e];
+          refund_q[e]       <= revoke_hit_valid[e] ? loaded_charge_q[e] : refund_end;
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -278,9 +292,12 @@ module lsh_sched_wdrr
   // Deficits
   // ===========================================================================
 
-  logic signed [DEFICIT_W-1:0] deficit_q [NUM_QUEUES];
-  logic        [ CREDIT_W-1:0] credit_q  [NUM_QUEUES];
-  logic                        replenish;
+  logic signed [ DEFICIT_W-1:0] deficit_q      [NUM_QUEUES];
+  logic        [  CREDIT_W-1:0] credit_q       [NUM_QUEUES];
+  logic                         replenish;
+  logic        [NUM_QUEUES-1:0] refund_pending;
+  logic        [NUM_QUEUES-1:0] refund_waiting;
+  logic        [NUM_QUEUES-1:0] queue_empty_q;
 
   // Credit per queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -301,8 +318,37 @@ module lsh_sched_wdrr
     end
   end
 
+  // Queues with a refund landing
+  always_comb begin
+    refund_pending = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (refund_valid_q[e]) begin
+        refund_pending[refund_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // A backlogged queue in debt may turn eligible when its refund lands. The
+  // top-up and the pick wait for that cycle, so that they see the queue as
+  // they would have in the cycle after the end.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      refund_waiting[q] = refund_pending[q] && queue_backlog[q] && deficit_q[q][DEFICIT_W-1]
+          && !charge_pending[q];
+    end
+  end
+
   // Top-up when none may go
-  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending);
+  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending) && !(|refund_waiting);
+
+  // Empty queues, kept for the refunds that land one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_empty_q <= '0;
+    end else begin
+      queue_empty_q <= ~queue_listed & ~charge_pending;
+    end
+  end
 
   logic signed [DEFICIT_W-1:0] deficit_next[NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] topped_up   [NUM_QUEUES];
@@ -317,8 +363,8 @@ module lsh_sched_wdrr
         deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
       end
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (refund_valid[e] && refund_queue[e] == QUEUE_W'(q)) begin
-          deficit_next[q] = deficit_next[q] + DEFICIT_W'(refund[e]);
+        if (refund_valid_q[e] && refund_queue_q[e] == QUEUE_W'(q)) begin
+          deficit_next[q] = deficit_next[q] + DEFICIT_W'(refund_q[e]);
         end
       end
 
@@ -333,8 +379,11 @@ module lsh_sched_wdrr
         end
       end
 
-      // An empty queue keeps only a debt.
-      if (!queue_listed[q] && !charge_pending[q] && deficit_next[q] > 0) begin
+      // An empty queue keeps only a debt. A refund lands one cycle after its
+      // end, so a queue that was empty at the end loses it even when a job
+      // has been listed since.
+      if (((!queue_listed[q] && !charge_pending[q]) || (refund_pending[q] && queue_empty_q[q]))
+          && deficit_next[q] > 0) begin
         deficit_next[q] = '0;
       end
     end
@@ -359,6 +408,8 @@ module lsh_sched_wdrr
   logic [NUM_QUEUES-1:0] decoding_any;
   logic [NUM_QUEUES-1:0] pick_allowed;
   logic [NUM_QUEUES-1:0] pick_request;
+  logic                  pick_hold;
+  logic                  rr_grant_valid;
 
   always_comb begin
     decoding_any = '0;
@@ -388,15 +439,20 @@ module lsh_sched_wdrr
     end
   end
 
+  // Pick held for a landing refund
+  assign pick_hold = |refund_waiting;
+
   lsh_sched_rr #(
       .N(NUM_QUEUES)
   ) u_rr (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (pick_request),
-      .advance    (pick_enable),
-      .grant_valid(grant_valid),
+      .advance    (pick_enable && !pick_hold),
+      .grant_valid(rr_grant_valid),
       .grant_index(grant_queue)
   );
+
+  assign grant_valid = rr_grant_valid && !pick_hold;
 
 endmodule

@@ -27,7 +27,15 @@ module lsh_sched_wdrr_checker
     input logic                           charge_valid_q,
     input logic        [     QUEUE_W-1:0] charge_queue_q,
     input logic        [     CYCLE_W-1:0] charge_q,
-    input logic        [ENGINE_IDX_W-1:0] fetch_engine_q
+    input logic        [ENGINE_IDX_W-1:0] fetch_engine_q,
+    input logic                           refund_valid_q          [NUM_ENGINES],
+    input logic        [     QUEUE_W-1:0] refund_queue_q          [NUM_ENGINES],
+    input logic        [     CYCLE_W-1:0] refund_q                [NUM_ENGINES],
+    input logic        [  NUM_QUEUES-1:0] queue_backlog,
+    input logic        [  NUM_QUEUES-1:0] queue_listed,
+    input logic        [  NUM_QUEUES-1:0] charge_pending,
+    input logic                           replenish,
+    input logic                           grant_valid
 );
 
   localparam longint CappedDecodeMax = longint'(MAX_ITER) * ITER_CYCLES + FILL_CYCLES;
@@ -68,7 +76,12 @@ module lsh_sched_wdrr_checker
 
   logic   [NUM_ENGINES-1:0] end_active;
   logic   [NUM_ENGINES-1:0] end_loaded;
-  longint                   held_charge[NUM_QUEUES];
+  logic   [NUM_ENGINES-1:0] refund_due;
+  logic   [ NUM_QUEUES-1:0] refund_landing;
+  logic   [    CYCLE_W-1:0] refund_amount  [NUM_ENGINES];
+  logic   [    QUEUE_W-1:0] refund_owner   [NUM_ENGINES];
+  logic   [ NUM_QUEUES-1:0] ended_empty;
+  longint                   held_charge    [ NUM_QUEUES];
 
   // Engine end split
   always_comb begin
@@ -79,7 +92,60 @@ module lsh_sched_wdrr_checker
     end
   end
 
-  // Charges still on engines
+  // Refund owed by each end or revoke
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      refund_due[e] = end_active[e] || end_loaded[e] || revoke_hit_valid[e];
+      if (revoke_hit_valid[e]) begin
+        refund_owner[e]  = loaded_queue_q[e];
+        refund_amount[e] = loaded_charge_q[e];
+      end else if (end_active[e]) begin
+        refund_owner[e] = active_queue_q[e];
+        refund_amount[e] = (active_charge_q[e] > engine_sched_end_cycles[e])
+            ? active_charge_q[e] - engine_sched_end_cycles[e] : '0;
+      end else begin
+        refund_owner[e] = loaded_queue_q[e];
+        refund_amount[e] = (loaded_charge_q[e] > engine_sched_end_cycles[e])
+            ? loaded_charge_q[e] - engine_sched_end_cycles[e] : '0;
+      end
+    end
+  end
+
+  // Queues owed a refund while empty, and queues with a refund landing
+  always_comb begin
+    ended_empty = '0;
+    refund_landing = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (refund_due[e] && !queue_listed[refund_owner[e]] && !charge_pending[refund_owner[e]]) begin
+        ended_empty[refund_owner[e]] = 1'b1;
+      end
+      if (refund_valid_q[e]) begin
+        refund_landing[refund_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // Refund expected in the next cycle
+  logic [CYCLE_W-1:0] expected_amount_q[NUM_ENGINES];
+  logic [QUEUE_W-1:0] expected_owner_q [NUM_ENGINES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        expected_amount_q[e] <= '0;
+        expected_owner_q[e]  <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (refund_due[e]) begin
+          expected_amount_q[e] <= refund_amount[e];
+          expected_owner_q[e]  <= refund_owner[e];
+        end
+      end
+    end
+  end
+
+  // Charges still on engines or in the refund stage
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       held_charge[q] = 0;
@@ -90,6 +156,9 @@ module lsh_sched_wdrr_checker
         if (active_valid_q[e] && active_queue_q[e] == QUEUE_W'(q)) begin
           held_charge[q] = held_charge[q] + longint'(active_charge_q[e]);
         end
+        if (refund_valid_q[e] && refund_queue_q[e] == QUEUE_W'(q)) begin
+          held_charge[q] = held_charge[q] + longint'(refund_q[e]);
+        end
       end
     end
   end
@@ -98,6 +167,38 @@ module lsh_sched_wdrr_checker
     a_deficit_with_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       longint'(deficit_q[q]) + held_charge[q] <= (2 * NUM_ENGINES + 1) * CappedDecodeMax);
+
+    a_empty_queue_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !queue_listed[q] && !charge_pending[q] |=> deficit_q[q] <= 0);
+
+    // The refund lands a cycle late but is still lost to a queue empty at its end.
+    a_empty_loses_refund :
+    assert property (@(posedge clk) disable iff (!rst_n) ended_empty[q] |=> ##1 deficit_q[q] <= 0);
+
+    a_topup_after_refund :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replenish && queue_backlog[q] |-> !refund_landing[q]);
+
+    // A queue that its landing refund may make eligible is not passed over.
+    a_pick_after_refund :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      refund_landing[q] && queue_backlog[q] && deficit_q[q] < 0 && !charge_pending[q]
+          |-> !grant_valid);
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_formal_refund
+    a_refund_next_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      refund_due[e] |=> refund_valid_q[e] && refund_queue_q[e] == expected_owner_q[e]
+          && refund_q[e] == expected_amount_q[e]);
+
+    a_refund_only_after_end :
+    assert property (@(posedge clk) disable iff (!rst_n) !refund_due[e] |=> !refund_valid_q[e]);
+
+    a_refund_within_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      refund_valid_q[e] |-> longint'(refund_q[e]) <= CappedDecodeMax);
   end
 
   a_charge_from_credit :
