@@ -176,7 +176,8 @@ $(RESULTS)/%.verilator: FORCE $$($$*_DEPS) $$(call VBIN,$$*)/sim
 
 COVERAGE_RESULTS := $(foreach t,$(TESTS),$(RESULTS)/$(t).verilator)
 COVERAGE_RUN      = $(PYTHON) dv/coverage/coverage.py --work-dir $(BUILD)/coverage \
-                    --top-f $(TOP_F) --exclusions dv/coverage/exclusions.txt $(COVERAGE_RESULTS)
+                    --top-f $(TOP_F) --exclusions dv/coverage/exclusions.txt --known dv/known_issues.txt \
+                    $(COVERAGE_RESULTS)
 
 coverage:
 	$(COVERAGE_RUN)

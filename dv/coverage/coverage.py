@@ -60,16 +60,35 @@ def shipped_files(top_list):
     return sorted(set(files))
 
 
-def data_files(results):
+def listed_failing(known):
+    """Tests that the known-issues list names as failing."""
+    if not known:
+        return set()
+    if not os.path.isfile(known):
+        raise CheckError(f"known-issues list not found: {known}")
+    names = set()
+    with open(known, encoding="utf-8") as handle:
+        for line in handle:
+            match = re.match(r"^([a-z][a-z0-9_]*):", line)
+            if match and match.group(1) not in ("weakness", "feature", "target"):
+                names.add(match.group(1))
+    return names
+
+
+def data_files(results, failing):
     missing = []
     found = []
     for result in results:
+        test = os.path.basename(result).rsplit(".", 1)[0]
         if not os.path.isfile(result):
             missing.append(f"{result}: no result, the test was not run")
-        elif not os.path.isfile(result + ".dat"):
-            missing.append(f"{result}: no coverage data file {result}.dat")
-        else:
+        elif os.path.isfile(result + ".dat"):
             found.append(result + ".dat")
+        elif test in failing and open(result, encoding="utf-8").read().strip() == "fail":
+            # A listed failing test that stops at its first error writes no data
+            print(f"coverage: no data from {test}, a failing test of the known-issues list")
+        else:
+            missing.append(f"{result}: no coverage data file {result}.dat")
     if not results:
         missing.append("no Verilator test results were named")
     if missing:
@@ -307,6 +326,7 @@ def main():
     parser.add_argument("--work-dir", required=True)
     parser.add_argument("--top-f", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", help="known-issues list, whose failing tests may lack data")
     parser.add_argument("results", nargs="*", help="Verilator result files of make test")
     args = parser.parse_args()
 
@@ -314,7 +334,7 @@ def main():
     try:
         files = shipped_files(args.top_f)
         rules = read_exclusions(args.exclusions)
-        dats = data_files(args.results)
+        dats = data_files(args.results, listed_failing(args.known))
         print(f"Merging {len(dats)} coverage data files")
         merged, info = merge(dats, args.work_dir)
         points = read_points(merged)
