@@ -146,7 +146,12 @@ sched_retry_drop_slot          out   [SLOT_W-1:0]
 
 Dispatch is weighted deficit round robin. A dispatch charges the queue
 cap x ITER_CYCLES + FILL_CYCLES engine cycles (parameters of lsh_sched, 896
-and 128), and the unused part is refunded at engine_sched_end. ITER_CYCLES
+and 128). The unused part, or the whole charge on a revoke, is refunded
+from a register in the cycle after engine_sched_end, so that no engine
+output reaches a deficit in its own cycle. While a refund lands on a
+backlogged queue in debt, the pick and the top-up wait one cycle, and a
+refund to a queue that was empty at the end is dropped as it would have
+been at the end. ITER_CYCLES
 assumes that every layer waits for all writes of the layer before it, so the
 charge is never less than a real capped decode. The scheduler keeps its own
 copy of the profile caps from the table bus. At a decode end the loaded job

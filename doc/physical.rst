@@ -73,7 +73,7 @@ GDS_ALLOW_EMPTY            fake.*
 CORE_UTILIZATION           30
 PLACE_DENSITY              0.55
 NUM_CORES                  3
-POST_DETAIL_ROUTE_TCL      tools/routed_repair.tcl (engine_datapath)
+POST_DETAIL_ROUTE_TCL      tools/routed_repair.tcl (engine_datapath, engine)
 ========================== =========================================
 
 The datapath met setup on the global-route estimate and missed it by
@@ -104,26 +104,23 @@ line or corner that is missing.
 make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
-buffers), not a routed figure. The figures below come from one run of make
-synth on the RTL of this release with stall detection, before the last
-change to the codeword buffer (which lets an engine read bypass its empty
-queue). The flop split by unit further below is that of release 1.0, with
-the same macros.
+buffers), not a routed figure. The figures below and the flop split by unit
+come from one run of make synth on the RTL of this release.
 
 ==================== =====================
 Figure               Value
 ==================== =====================
 run time             7 min on 3 threads
 clock period         2,353 ps
-worst slack          0 ps (met)
-cells                944,662
-flops                163,546
+worst slack          8 ps (met)
+cells                945,452
+flops                163,621
 macros               624
 macro area           327,428.90 um^2
 ==================== =====================
 
-The latest path runs from the decode cycle count of engine 1's control
-(engine_sched_end_cycles) to the deficit counter of the scheduler.
+The latest path runs inside the scheduler, from the registered refund of an
+engine end to a deficit counter.
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
@@ -132,17 +129,17 @@ footprint of each macro.
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
-regs         5,481    0       0.00
+regs         6,510    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        6,415    0       0.00
-retry        14,734   2       6,773.96       2 fakeram7_2048x39
+sched        6,493    0       0.00
+retry        14,899   2       6,773.96       2 fakeram7_2048x39
 assembler    2,550    0       0.00
-cwbuf        3,275    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
-engine 0     63,022   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-engine 1     61,462   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-output       3,998    24      6,741.50       24 fakeregfile_128x64
+cwbuf        3,297    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
+engine 0     63,498   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+engine 1     61,296   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+output       4,013    24      6,741.50       24 fakeregfile_128x64
 top          2        0       0.00
-block        162,002  624     327,428.90
+block        163,621  624     327,428.90
 ============ ======== ======= ============== ========================================
 
 3 Layout
@@ -156,8 +153,8 @@ unit from the same configuration and SDC. A unit under 40,000 synthesized
 cells runs whole. lsh_sched and lsh_retry run at reduced sizes through the
 size branches LSH_16_QUEUES (16 queues of 16 entries, 32 slots) and
 LSH_8_SLOTS (32 queues, 8 slots) of lsh_pkg, which are used by no other
-build. The engine (about 370,000 cells) has no size parameter of its own
-and runs as its parts. lsh_llrmap, lsh_dec_datapath and lsh_dec_update run
+build. The engine (about 370,000 cells) runs as its parts, and whole with
+LANES cut to 64. lsh_llrmap, lsh_dec_datapath and lsh_dec_update run
 with fewer lanes. lsh_dec_records, which holds the 128 x 672 check-record
 RAM, runs whole, and lsh_dec_update carries the Q FIFO. The glue logic of
 lsh_engine and of lsh_top is in none of these runs. The runs of
@@ -184,6 +181,7 @@ engine_unload    lsh_dec_unload    7,274       7,274      whole, 256 lanes
 engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      19,861     LANES = 64 of 256
+engine           lsh_engine        371,603     107,748    LANES = 64 of 256
 ================ ================= =========== ========== ==================================
 
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
@@ -198,8 +196,7 @@ pnr/check_reports.py reads them from the reports of make pnr (each unit by
 ``make build/pnr/<run>/done``). Cells are the placed instances without
 fill, tap and other physical-only cells. Slack is in ps, on the parasitics
 extracted from the routed layout. DRC is the count of the router's final
-DRC report, and Minutes is the time of the layout flow alone. The cell and
-die figures of the cwbuf run were not kept. A unit passes
+DRC report, and Minutes is the time of the layout flow alone. A unit passes
 when every net is routed, DRC is 0, no slack is negative and equivalence
 ends with exit status 0.
 
@@ -210,7 +207,7 @@ intake          13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        6
 sched           43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
 retry           66,027  2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
 assembler       20,038  0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
-cwbuf           n/a     80     n/a        -69.8 / -1,508.9   64.7 / 0.0        498.9 / 0.0        14.4 / 0.0        0   pass        33      fail
+cwbuf           118,916 80     595,641    -189.0 / -5,167.1  57.7 / 0.0        462.4 / 0.0        14.9 / 0.0        0   pass        37      fail
 output          36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
 regs            37,258  0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
 engine_ctrl     5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
@@ -220,6 +217,7 @@ engine_unload   12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1
 engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
 engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
 engine_update   57,368  19     24,529     300.2 / 0.0        28.0 / 0.0        631.3 / 0.0        16.1 / 0.0        0   pass        4       pass
+engine          162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
 =============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
@@ -275,11 +273,19 @@ cwbuf            4        RTL with slot, row and write data registered ahead of 
                           middle of an edge gave a balanced tree (625 to 644 ps) but
                           stopped over capacity in global routing, and its read-parity
                           path missed by 845 ps after clock-tree repair
+cwbuf            5        the present RTL, which also lets an engine read bypass its
+                          empty queue, with the settings of run 3: routed with DRC 0,
+                          hold met and equivalent, WC setup -189.0 ps (TNS -5,167.1
+                          ps) from the engine request inputs into the queue entries
+                          behind 17 hold buffers; 40,675 hold buffers in 118,916 cells
 ================ ======== ===========================================================
 
-Runs 3 and 4 count as the two attempts on the RTL of this release. The
-present buffer RTL, which also lets an engine read bypass its empty queue,
-has no completed layout.
+Runs 3 and 4 count as the two attempts on the RTL of this release. Run 5
+measures the shipped RTL with unchanged settings and is the cwbuf row of
+the results table. Its failing paths start at unit inputs, which arrive at
+118 ps against a clock tree of about 500 ps in a unit run, and the block
+layout of section 3.4 times the same logic behind flops of the other
+units.
 
 The layout settings that apply to every unit are the paired macro
 placement with 12 um pin channels (pnr/macro_place.tcl), widened in

@@ -278,37 +278,44 @@ No. Property                                         Unit            Size       
     pop, naming the committed slot                                                                   (k = 4)
 6   slots used and each queue's holding equal the    lsh_sched       as above         as above       unbounded    pass
     slots held                                                                                       (k = 4)
-7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    44 s
+7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    97 s
     decode (C = 28,800 engine cycles)                                2 engines                       from reset
 8   a deficit plus the charges of the queue still    lsh_sched_wdrr  as above         as above       12 cycles    pass
-    on the engines never exceeds 5 C                                                                 from reset
+    on the engines or in the refund register never                                                   from reset
+    exceeds 5 C
 9   a queue is charged only from a deficit of zero   lsh_sched_wdrr  as above         as above       12 cycles    pass
     or more, and every charge is at most C                                                           from reset
-10  a slot is released only while held, once per     lsh_retry       4 slots, two     smtbmc yices   unbounded    pass    53 s
+10  each end or revoke is refunded in the next       lsh_sched_wdrr  as above         as above       12 cycles    pass
+    cycle with its queue and amount, at most C, and                                                  from reset
+    a queue in debt with a refund landing is neither
+    topped up nor passed over by a pick
+11  an empty queue holds no credit in the next       lsh_sched_wdrr  as above         as above       12 cycles    pass
+    cycle, also from a refund that found it empty                                                    from reset
+    at its end
+12  a slot is released only while held, once per     lsh_retry       4 slots, two     smtbmc yices   unbounded    pass    53 s
     job, after its end was taken by the output and                   result ports                    (k = 4)
     its record written, with no read outstanding
-11  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
+13  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
     end once                                                                                         (k = 4)
-12  a held job never returns to idle before its      lsh_retry       as above         as above       unbounded    pass
+14  a held job never returns to idle before its      lsh_retry       as above         as above       unbounded    pass
     release, across control upsets, aborts and                                                       (k = 4)
     watchdog expiry
-13  a job counts at most L decodes, across control   lsh_retry       as above         as above       unbounded    pass
+15  a job counts at most L decodes, across control   lsh_retry       as above         as above       unbounded    pass
     upsets, aborts and watchdog expiry                                                               (k = 4)
-14  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
+16  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
                                                                                                      (k = 4)
-15  a job is handed to the engines at most L + 2     lsh_retry       as above         as above       unbounded    pass
+17  a job is handed to the engines at most L + 2     lsh_retry       as above         as above       unbounded    pass
     times, across parity errors, engine faults,                                                      (k = 4)
     aborted decodes, drops, control upsets, aborts
     and watchdog expiry
-16  a job starts at most L + 2 stages, across the    lsh_retry       as above         as above       unbounded    pass
+18  a job starts at most L + 2 stages, across the    lsh_retry       as above         as above       unbounded    pass
     same events                                                                                      (k = 4)
-17  a stage starts, and a job is handed out, only    lsh_retry       as above         as above       unbounded    pass
+19  a stage starts, and a job is handed out, only    lsh_retry       as above         as above       unbounded    pass
     for a held job that has not ended                                                                (k = 4)
 === ================================================ =============== ================ ============== ============ ======= ========
 
 The time is that of the whole proof file, given on its first row, and was
-measured with two proofs running in parallel on a shared machine. The whole
-run took 61 s. The deficit proof is bounded, because neither k-induction
+measured with two proofs running in parallel on a shared machine. The deficit proof is bounded, because neither k-induction
 with yices, bitwuzla, boolector, z3 or cvc5 nor abc pdr decided the
 arithmetic invariant in runs of five to ten minutes. The floor and the
 charge properties need the ceiling (property 8) in the induction, to rule
@@ -715,3 +722,47 @@ Seed 58 first stopped at the parity event. A sense packet of another job
 had begun before that job was held and ended after the quiet point, so that
 job's load took the parity error and the target's stage was never
 reissued. The quiet wait now counts a running packet as busy.
+
+8 One engine built
+==================
+
+lsh_top builds fewer engines when its parameter NUM_ENGINES_BUILT is set
+below 2, and an engine left out never takes a job. The testbenches of
+dv/topone compile the top-level testbench with one engine built (define
+LSH_TB_ENGINES_BUILT) and add a monitor that fails on any 1 or unknown
+value on the nets between the rest of the block and the absent engine, and
+on any event log entry of that engine read at the register port.
+
+Two tests run in CI. They are listed below with their results, which were
+the same in both simulators.
+
+======================== ================================================ ======== =======
+Test                     Stimulus and checks                              Result   Cycles
+======================== ================================================ ======== =======
+top_one_engine           64 jobs of the use-case-1 wear and retention     pass     231,699
+                         mix on four queues and four profiles, 19 of them
+                         retried and 2 UNCORRECTABLE, each record and its
+                         data against the model, and the decode ends of
+                         engine 0 equal to the model's decodes
+top_one_engine_fairness  the use-case-2 run of top_fairness on one        fail     788,565
+                         engine, two windows of 256 decodes after 48 of
+                         warm-up, with decodes also timed by the
+                         testbench and the backlog of both queues checked
+                         at every dispatch
+======================== ================================================ ======== =======
+
+Every record matched the model in both tests (64 and 712 jobs), and the
+absent engine showed no activity. In the fairness run the light queue had
+49.5% to 50.4% of the engine cycles in every window, and both queues stayed
+backlogged at each of 574 dispatches. The light queue's worst latency was
+11,689 cycles against its bound of 6,775 (an isolated worst of 2,295 plus a
+capped decode of 4,480), and 48 of 495 light jobs passed the bound. In the
+worst case a light job reached the head of its ready list behind a loaded
+light job, which was revoked for a heavy decode at the end of the light
+decode before it. The job itself was then loaded and revoked for the next
+heavy decode in the same way. Each revoke follows the rule of the interface
+specification (section 5.7), whose bound of one unchosen decode rests on the
+other engine. With one engine the other queue's last decode has nearly
+always started earlier, so every light decode end that finds the heavy
+queue eligible revokes the loaded light job. The test stays in the suite as
+a known issue.
