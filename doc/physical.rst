@@ -322,7 +322,7 @@ write-data enable, which the present RTL also moves behind registers.
 4 Gate level
 ============
 
-make gate runs the netlist of make synth, the whole block of 939,767 cells,
+make gate runs the netlist of make synth, the whole block of 945,452 cells,
 in the main simulator with the ASAP7 cell models and the macro models, and
 without cell timing. Flops and macros start unknown. Two tests run, listed
 below with their results.
@@ -330,7 +330,7 @@ below with their results.
 ============== ===================================================== ======== ===========
 Test           Checks                                                Result   Run time
 ============== ===================================================== ======== ===========
-top_smoke      the top-level smoke test of dv/top, on the netlist    pass     2 min
+top_smoke      the top-level smoke test of dv/top, on the netlist    pass     3 min
 gate_reset     idle known inputs, 16 cycles of reset, then 200       pass     under 1 min
                cycles with every valid, ready and irq output known
 ============== ===================================================== ======== ===========

@@ -764,5 +764,11 @@ heavy decode in the same way. Each revoke follows the rule of the interface
 specification (section 5.7), whose bound of one unchosen decode rests on the
 other engine. With one engine the other queue's last decode has nearly
 always started earlier, so every light decode end that finds the heavy
-queue eligible revokes the loaded light job. The test stays in the suite as
-a known issue.
+queue eligible revokes the loaded light job. A trial scheduler, which with
+one engine revoked a loaded job only for a queue whose job became ready
+after that job's dispatch, cleared every miss in the measured windows but
+left 12 records over the bound (worst 14,221 cycles) in the warm-up. There
+the light queue starts the mixed run in debt, and the deficit rule alone
+dispatches heavy, light and heavy in turn until the light queue's credit
+exceeds one charge. The trial was not kept, and the test stays in the suite
+as a known issue.
