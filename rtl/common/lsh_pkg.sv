@@ -23,6 +23,11 @@ package lsh_pkg;
   localparam int NUM_QUEUES = 32;
   localparam int QUEUE_DEPTH = 16;
   localparam int NUM_SLOTS = 8;
+`elsif LSH_REDUCED_TOP
+  // reduced queues and slots for the whole-block layout
+  localparam int NUM_QUEUES = 8;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int NUM_SLOTS = 16;
 `else
   localparam int NUM_QUEUES = 32;
   localparam int QUEUE_DEPTH = 16;

@@ -5,7 +5,8 @@
 module lsh_top
   import lsh_pkg::*;
 #(
-    parameter int NUM_ENGINES_BUILT = 2
+    parameter int NUM_ENGINES_BUILT = 2,
+    parameter int LANES             = Z
 ) (
     input logic clk,
     input logic rst_n,
@@ -483,7 +484,8 @@ module lsh_top
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     if (engine < NUM_ENGINES_BUILT) begin : g_built
       lsh_engine #(
-          .ENGINE_ID(engine)
+          .ENGINE_ID(engine),
+          .LANES    (LANES)
       ) u_engine (
           .clk                          (clk),
           .rst_n                        (rst_n_sync),
