@@ -93,7 +93,10 @@ PNR_RUN = mkdir -p $(PNR_RESULTS) && cp $(4) $(PNR_RESULTS)/1_2_yosys.v \
 # The stages instantiate the macros without declaring them, and eqcheck
 # leaves out every stage that it cannot read ("ladder left out"), which left
 # the proof of lsh_output unguided and open after 19 minutes. Each stage copy
-# therefore gets the box declarations of the reference appended.
+# therefore gets the box declarations of the reference appended. Large
+# stages are written gzip-packed whatever their name, so the declarations
+# go inside the packed text, where eqcheck reads them, and never after it
+# as a second member.
 # $(1) file list, $(2) top, $(3) top parameters and defines, $(4) routed
 # netlist, $(5) synthesis stages folder, $(6) working folder
 EQUIV_BUDGET_S ?= 3600
@@ -104,10 +107,13 @@ EQUIV_RUN = rm -rf $(6) && mkdir -p $(6)/in \
                -o $(6)/in/ref.v --findings $(6)/in/findings.txt $(MACRO_MODELS) -f $(1) \
                > $(6)/ref.log 2>&1 \
             && if [ -s $(6)/in/ref.v.boxes ]; then \
-                 for stage in $(6)/in/stages/*.v; do \
-                   [ ! -f $$stage ] || cat $(6)/in/ref.v.boxes >> $$stage; done; \
-                 for stage in $(6)/in/stages/*.v.gz; do \
-                   [ ! -f $$stage ] || gzip -c $(6)/in/ref.v.boxes >> $$stage; done; \
+                 for stage in $(6)/in/stages/*.v $(6)/in/stages/*.v.gz; do \
+                   [ -f $$stage ] || continue; \
+                   if gzip -t $$stage 2> /dev/null; then \
+                     { gzip -dc $$stage; cat $(6)/in/ref.v.boxes; } | gzip > $$stage.tmp \
+                       && mv $$stage.tmp $$stage || exit 1; \
+                   else cat $(6)/in/ref.v.boxes >> $$stage; fi; \
+                 done; \
                fi \
             && { echo "input_paths:"; \
                  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
