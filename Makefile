@@ -275,6 +275,11 @@ synth:
 # of a package size branch by its bare name. The engine also runs whole
 # with LANES cut to 64 (107,748 cells), so that the glue between its parts
 # is timed.
+# lsh_top runs whole at reduced sizes, 8 queues and 16 slots (the size
+# branch LSH_REDUCED_TOP) with 16 lanes in each engine, 185,012 cells, so
+# that the paths between units are timed. At 8 slots the codeword buffer
+# maps to 144 small macros, whose rows left global routing over capacity.
+# It stays out of the default list while its equivalence gives no answer.
 PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath \
              engine_records engine_update engine
@@ -294,6 +299,7 @@ PNR_engine_datapath := lsh_dec_datapath LANES=64
 PNR_engine_records  := lsh_dec_records
 PNR_engine_update   := lsh_dec_update LANES=64
 PNR_engine          := lsh_engine LANES=64
+PNR_top             := lsh_top LSH_REDUCED_TOP LANES=16
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
 PNR_TOP   = $(firstword $(PNR_$(1)))

@@ -156,12 +156,14 @@ LSH_8_SLOTS (32 queues, 8 slots) of lsh_pkg, which are used by no other
 build. The engine (about 370,000 cells) runs as its parts, and whole with
 LANES cut to 64. lsh_llrmap, lsh_dec_datapath and lsh_dec_update run
 with fewer lanes. lsh_dec_records, which holds the 128 x 672 check-record
-RAM, runs whole, and lsh_dec_update carries the Q FIFO. The glue logic of
-lsh_engine and of lsh_top is in none of these runs. The runs of
-engine_ctrl, engine_datapath and cwbuf were made on the RTL of this
-release, the others on that of release 1.0. Of those units, only the retry
-sequencer, the output and the register block have changed since, to carry
-the count of stalled decodes. The synthesized cell counts of the runs
+RAM, runs whole, and lsh_dec_update carries the Q FIFO. lsh_top runs whole
+at reduced sizes through the size branch LSH_REDUCED_TOP (8 queues, 16
+slots) with 16 lanes in each engine, so that the paths between units are
+timed. The runs of engine_ctrl, engine_datapath, engine, cwbuf and top were
+made on the RTL of this release, the others on that of release 1.0. Of
+those units, the retry sequencer, the output and the register block have
+changed since, to carry the count of stalled decodes, and the scheduler,
+whose refund is now registered. The synthesized cell counts of the runs
 are given below.
 
 ================ ================= =========== ========== ==================================
@@ -182,6 +184,7 @@ engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      19,861     LANES = 64 of 256
 engine           lsh_engine        371,603     107,748    LANES = 64 of 256
+top              lsh_top           945,452     185,012    8 queues, 16 slots, LANES = 16
 ================ ================= =========== ========== ==================================
 
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
@@ -218,6 +221,7 @@ engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        4
 engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
 engine_update   57,368  19     24,529     300.2 / 0.0        28.0 / 0.0        631.3 / 0.0        16.1 / 0.0        0   pass        4       pass
 engine          162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
+top             259,236 150    548,939    138.5 / 0.0        38.2 / 0.0         821.8 / 0.0        16.0 / 0.0        0   no answer   21      fail
 =============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
@@ -278,6 +282,12 @@ cwbuf            5        the present RTL, which also lets an engine read bypass
                           hold met and equivalent, WC setup -189.0 ps (TNS -5,167.1
                           ps) from the engine request inputs into the queue entries
                           behind 17 hold buffers; 40,675 hold buffers in 118,916 cells
+top              1        8 queues, 8 slots and 16 lanes (169,786 cells, 254 macros):
+                          the buffer's 144 fakeram7_128x64 tiles in rows 4 um apart
+                          left global routing over capacity (45,164 tracks after 30
+                          extra passes), stopped after 38 minutes
+top              2        8 queues, 16 slots and 16 lanes: routed with DRC 0, every
+                          slack positive; equivalence exit 2 (no answer)
 ================ ======== ===========================================================
 
 Runs 3 and 4 count as the two attempts on the RTL of this release. Run 5
@@ -317,7 +327,47 @@ write_parity_s1. The parity is now formed from the registered row, and the
 engine lanes' ready comes from their own queues, so that path and the
 same-cycle path from the assembler's requests to cwbuf_engine_req_ready are
 gone. The remaining misses run through the bank-address adders and the
-write-data enable, which the present RTL also moves behind registers.
+write-data enable, which the present RTL also moves behind registers. In
+the present RTL's run (5) the worst paths start at the engine request
+inputs, which the hold repair pads with 17 buffers each, and 40,675 hold
+buffers make up a third of its cells.
+
+3.4 Whole block
+---------------
+
+lsh_top is also laid out whole from the same configuration and SDC, so
+that the paths between units are timed. It runs with the size branch
+LSH_REDUCED_TOP of lsh_pkg (8 queues of 16 entries and 16 slots) and
+16 lanes in each engine, and synthesizes to 185,012 cells and 150 macros.
+Fewer lanes save little, because most of an engine does not scale with the
+lanes. At 8 slots the codeword buffer maps to 144 fakeram7_128x64 tiles,
+and global routing over their rows stayed over capacity, so that run was
+stopped. At 16 slots the block routed with DRC 0 in 21 minutes, and every
+slack is positive (section 3.2). The clock tree spans 419 to 770 ps.
+
+The paths between units were read from the routed layout with their worst
+slack. They are listed below.
+
+=============================================== ============ ==========
+Path                                            Check        Slack (ps)
+=============================================== ============ ==========
+u_regs active bank to u_sched charge limits     WC setup     304.2
+u_regs to u_retry                               WC setup     382.2
+u_sched to u_retry                              WC setup     388.3
+u_retry to u_assembler                          WC setup     586.1
+u_assembler to u_cwbuf                          WC setup     723.3
+u_sched dispatch to engine 1 loaded job         WC hold      54.4
+engine 1 unload to u_output stage               BC hold      20.7
+=============================================== ============ ==========
+
+The routed netlist was not proved equivalent. The equivalence check ended
+with exit 2 (no answer) after 21 minutes with 9,318 registers unpaired,
+because the synthesis stages of this size are packed in a form that the
+checker did not read, so its search ran unguided. A check in reset mode
+ended with exit 1 at a data pin of an output-stage macro while rst_n was
+low, with an incomplete witness and the same unpaired registers, and it is
+not known whether that is a real difference. The run therefore counts as
+failed, and top stays out of the default list of make pnr.
 
 4 Gate level
 ============
@@ -346,14 +396,15 @@ one of its 200 cycles, so an unreset control flop is seen.
 
 The steps below were not run, or not in full.
 
-* The whole block was not placed and routed, and the unit runs do not time
-  the paths between units. Each unit sees 30% of the period on each port
-  instead.
-* The glue logic of lsh_engine and of lsh_top was in no layout run.
-  lsh_llrmap, lsh_dec_datapath and lsh_dec_update ran at reduced lane
-  counts, and lsh_sched and lsh_retry at reduced queue and slot counts.
-* cwbuf misses WC setup by 69.8 ps after two attempts on the RTL of this
-  release (section 3.3), and its present RTL has no completed layout.
+* The whole block was laid out only at reduced sizes (section 3.4), and
+  its routed netlist was not proved equivalent. The paths between units
+  are timed only at those sizes.
+* lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
+  lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
+  reduced queue and slot counts.
+* cwbuf misses WC setup after two attempts on the RTL of this release, by
+  69.8 ps in its best run and by 189.0 ps on its present RTL (section
+  3.3).
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
