@@ -70,6 +70,7 @@ SHARED_LISTS       := top topcfg
 SHARED_LIST_top    := dv/top/tb_lsh_top_upset.f dv/top/tb_lsh_top_inject.f \
                       dv/top/tb_lsh_top_cex.f dv/top/tb_lsh_top.f
 SHARED_LIST_topcfg := dv/topsoak/tb_lsh_topsoak.f dv/topcfg/tb_lsh_topcfg.f
+SHARED_LIST_FILES  := $(foreach l,$(SHARED_LISTS),$(BUILD)/lists/$(l).f)
 
 # Verilator file list of a test
 VLIST = $(or $(firstword $(foreach l,$(SHARED_LISTS),$(if $(filter $($(1)_FILES), \
@@ -397,13 +398,15 @@ ci-checks: | ci-start
 
 # The inputs and builds of the long tests are made one at a time, each by a
 # make of its own on the one job slot that this make holds, because the
-# checks may hold every other slot for minutes. A phase that fails leaves
+# checks may hold every other slot for minutes. The union lists of the
+# shared builds are written here too, because a build that waited on its
+# list in the parallel make started only after every other build. A phase that fails leaves
 # failed or missing results, which the reports count, so every phase runs.
 # The image cache of the main simulator, about 5 GB, goes once every run is
 # done.
 ci-tests: | ci-start
 	@status=0; \
-	for target in $(LONG_DEPS) $(LONG_VBUILDS); do \
+	for target in $(SHARED_LIST_FILES) $(LONG_DEPS) $(LONG_VBUILDS); do \
 	  $(MAKE) --no-print-directory $$target VERILATOR_TIDY=1 || status=1; \
 	done; \
 	$(MAKE) --no-print-directory -k ci-long ci-rest VERILATOR_BUILT='$(LONG_VBUILDS)' \
