@@ -13,9 +13,13 @@ This is release 1.1 of the block, and its VERSION register reads
 0x00010100. It is release 1.0 with stall detection, the first item of the
 specification's later work. Every feature of release 1.0 and stall
 detection are built, and no data corruption or hang is known. The other
-four items of the later work are not started. One layout run of its
-sign-off misses timing (the codeword buffer, WC setup by 69.8 ps on an
-earlier form of its present RTL), as dv/known_issues.txt lists.
+four items of the later work are not started. Two checks of its sign-off
+are missed: the codeword buffer's unit layout misses WC setup (by 189.0 ps
+on its present RTL, 69.8 ps at best), and the whole-block layout at
+reduced sizes routes with every slack positive but has no equivalence
+proof. With one engine built (NUM_ENGINES_BUILT = 1) the light-queue
+latency bound of the fairness use case is not met. dv/known_issues.txt
+lists these.
 
 ## Block diagram
 
@@ -94,21 +98,24 @@ workload, which is a 3-bit soft-read mix.
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
 | Block throughput, 48 jobs, mean 8.04 iterations | 1 GB/s | 1,082.2 MB/s | `make sim T=top_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 541.1 MB/s | `make sim T=top_throughput SIM=main` |
-| Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,477.9 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
+| Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,480.2 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
 | Light-queue share of engine cycles, every 256-job window | 45% to 55% | 50.5% to 51.5% | `make sim T=top_fairness SIM=main` |
-| Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
+| Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,209 cycles | `make sim T=top_fairness SIM=main` |
 | Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 50.3% to 53.0% | `make sim T=top_fairness_stall SIM=main` |
-| Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 6,220 cycles | `make sim T=top_fairness_stall SIM=main` |
+| Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 6,092 cycles | `make sim T=top_fairness_stall SIM=main` |
 | Heavy queue's mean engine cycles a decode, fairness runs | reported | 2,906 with stall detection (W = 3, M = 0), 4,514 without | `make sim T=top_fairness_stall SIM=main`, and `T=top_fairness` |
+| Top-level jobs matching the model, one engine built | all | 64 of 64, and 712 of 712 in the one-engine fairness run, in both simulators | `make sim T=top_one_engine SIM=main` |
+| Light-queue share, one engine built, every 256-job window | 45% to 55% | 49.5% to 50.4% | `make sim T=top_one_engine_fairness SIM=main` |
+| Light-queue worst latency, one engine built | isolated worst plus one capped decode (6,775 cycles) | 11,689 cycles, missed (listed) | `make sim T=top_one_engine_fairness SIM=main` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
 | Same, stall detection on, W = 3, M = 0 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
 | Same, stall detection on, W = 3, M = 16 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
 | Mean engine cycles of the 208 failing decodes at that point | reported | 2,274 with W = 0 and 2,274 with either stall profile | `make accuracy` |
-| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 in both simulators | `make test LONG=1` (top_e2e_long, _2, _3) |
-| Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 in both simulators | `make test LONG=1` (top_e2e_stall_long) |
+| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_long, _2, _3) |
+| Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_stall_long) |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.3% (3,748 of 3,812) | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.2% (1,545 of 1,589) | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.3% (3,771 of 3,835) | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.2% (1,553 of 1,597) | `make coverage` |
 | Test-plan cover points hit | all | 90 of 90, the 9 of stall detection included | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds a job's hand-outs and stage starts at L + 2 for a table of L stages | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived, and three or more on the stall rule | 24 killed, 8 proved equivalent, 2 waived, of 34 rows; the 4 rows on the stall rule: 3 killed, 1 proved | `make mutants` |
@@ -117,12 +124,13 @@ workload, which is a 3-bit soft-read mix.
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
 | Mixed-feature soak, 100 jobs with every fault kind under traffic | every record as the model allows, counters equal to the records, no hang | pass in both simulators (seeds 51 and 58) | `make sim T=top_soak_mixed SIM=main`, and `T=top_soak_mixed_s58` |
 | Control upsets under two-engine traffic, 100 upsets | only the job in hand changed | 4 of 4 tests pass | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output |
-| Synthesis, whole block, slow corner | 2.353 ns met | met, 0 ps spare, 944,662 cells, 163,546 flops (before the last buffer change) | `make synth` |
+| Synthesis, whole block, slow corner | 2.353 ns met | met, 8 ps spare, 945,452 cells, 163,621 flops | `make synth` |
 | Macros, whole block, each array at half its tile depth or more | none set | 624 macros, 327,429 um² of footprint | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 13 of 14 unit runs pass, engine_ctrl and the decoder datapath (now at 64 lanes) on this release's RTL; cwbuf routes with DRC 0, hold met and equivalent but misses WC setup by 69.8 ps after two attempts; the whole engine did not route at 256 lanes (see doc/physical.rst) | `make pnr` |
-| Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist) | `make gate` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 14 of 15 unit runs pass, among them lsh_engine whole at 64 lanes (WC setup 35.7 ps spare) on this release's RTL; cwbuf routes with DRC 0, hold met and equivalent but misses WC setup by 189.0 ps on its present RTL (69.8 ps at best, after two attempts) | `make pnr` |
+| Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 138.5 ps and BC hold 16.0 ps spare, worst path between units 304.2 ps; equivalence no answer (exit 2), so failed | `make pnr PNR_UNITS=top` |
+| Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist of this RTL) | `make gate` |
 | Lint, Verilator -Wall and slang on the shipped top | no warning unwaived | pass | `make lint` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
@@ -143,8 +151,9 @@ The synthesis slack is the synthesis tool's estimate of the layout. The
 units that were placed and routed, their sizes and the misses are listed in
 doc/physical.rst. `make accuracy` took 22 minutes on four processes
 and runs outside CI. The long runs of `make test LONG=1` take about
-30 minutes and run before a release, outside CI. All six long runs pass
-in both simulators on the RTL of this release.
+30 minutes and run before a release, outside CI. All six long runs pass in
+the main simulator on the RTL of this release, and passed in both
+simulators before the scheduler's refund was registered.
 
 ## Build and test
 
@@ -154,24 +163,32 @@ not listed in dv/known_issues.txt. Every Verilator run also writes its line,
 branch and cover-point data for `make coverage`. CI runs `.ci/run`, which
 installs the packages it needs and runs `make -j$(nproc) -k ci`: lint,
 elaboration, the tests of `make test`, coverage of their Verilator runs, the
-proofs and the mutants in one make graph, with the long builds and runs
-started first, then the test count of `make test`.
+proofs and the mutants. The Verilator build of top_read_lost, the longest
+test, is made first at normal priority, and the test starts as soon as that
+build is done. Every other job runs beside it at a lower priority. CI keeps
+only the binary and log of each Verilator build and the logs and outcomes
+of the mutants, and removes the main simulator's image cache once the tests
+are done. The run ends with the test count and the time from its start at
+which each stage ended, which `make summary` prints again.
 
 One clean run of `.ci/run` on this release (empty HOME, CI=true, 8 cores,
-a fresh clone) passed in 2,347 s, with 203 of 203 test results passing.
-The stages overlap, so the table below gives the time from the start of
-the run at which each stage had ended.
+a fresh clone) passed in 2,256 s, with 205 of 207 test results passing and
+the two results of top_one_engine_fairness failing as listed. It left 4.7 GB
+in the build folder. The stages overlap, so the table below gives the time
+from the start of the run at which each stage had ended. The union lists of
+the shared builds were moved ahead of the parallel part after this run,
+because the topcfg build had waited on its list until the unit builds were
+done (it ended at 2,038 s and its tests closed the run).
 
 | Stage | Ended at |
 | --- | --- |
-| lint and elaboration | 728 s |
-| unit testbench builds (Verilator) | 1,034 s |
-| formal proofs | 1,230 s |
-| mutant equivalence proofs | 1,267 s |
-| top-level testbench builds (Verilator, four shared) | 1,418 s |
-| mutant runs | 1,436 s |
-| tests, last one top_read_lost in Verilator (920 s alone) | 2,338 s |
-| coverage | 2,346 s |
+| elaboration | 22 s |
+| lint | 136 s |
+| formal proofs | 242 s |
+| mutants, proofs and runs | 1,104 s |
+| top-level testbench builds (Verilator) | 2,038 s |
+| tests | 2,246 s |
+| coverage | 2,255 s |
 
 | Target | Does |
 | --- | --- |
