@@ -108,6 +108,23 @@ package lsh_pkg;
   localparam int HCACHE_INDEX_W = $clog2(HCACHE_ENTRIES);
 
   // ===========================================================================
+  // First pass
+  // ===========================================================================
+
+  // A column sees the flips of the columns at least FP_VISIBLE columns ahead
+  // of it in processing order, the depth of the update loop.
+  localparam int FP_VISIBLE = 4;
+  localparam int FP_COL_WEIGHT = 4;
+  localparam int THETA_W = 3;
+  localparam int FP_PROFILE_WORDS = 8;
+  localparam int FP_DRAIN = 16;
+
+  // Engine cycles of one capped first-pass decode, the syndrome pass included
+  function automatic logic [CYCLE_W-1:0] fp_capped_decode(input logic [ITER_W-1:0] cap);
+    return CYCLE_W'(BASE_COLS * (int'(cap) + 1) + FP_DRAIN);
+  endfunction
+
+  // ===========================================================================
   // Port widths
   // ===========================================================================
 
@@ -132,6 +149,7 @@ package lsh_pkg;
   // ===========================================================================
 
   localparam logic [3:0] DESC_OP_RECOVER = 4'h1;
+  localparam logic [3:0] DESC_OP_FIRST_PASS = 4'h2;
   localparam logic [31:0] LSH_ID_VALUE = 32'h4C53_4831;
 
   // ===========================================================================
@@ -166,7 +184,8 @@ package lsh_pkg;
     UNIT_CWBUF     = 4'd5,
     UNIT_ENGINE0   = 4'd6,
     UNIT_ENGINE1   = 4'd7,
-    UNIT_OUTPUT    = 4'd8
+    UNIT_OUTPUT    = 4'd8,
+    UNIT_FIRST     = 4'd9
   } lsh_unit_e;
 
   typedef enum logic [3:0] {
@@ -181,7 +200,8 @@ package lsh_pkg;
     EV_DMA_ERROR       = 4'd8,
     EV_WATCHDOG        = 4'd9,
     EV_READ_LOST       = 4'd10,
-    EV_RING_WRITE_ERR  = 4'd11
+    EV_RING_WRITE_ERR  = 4'd11,
+    EV_FP_UNUSABLE     = 4'd12
   } lsh_event_e;
 
   typedef struct packed {
@@ -233,7 +253,9 @@ package lsh_pkg;
 
   // Completion record beat
   typedef struct packed {
-    logic [201:0]           reserved_hi;
+    logic [199:0]           reserved_hi;
+    logic                   fp_decoded;
+    logic                   fp_ran;
     logic [STAGE_CNT_W-1:0] stalls;
     logic [STAGE_CNT_W-1:0] decodes;
     logic [STAGE_W-1:0]     stage;
@@ -292,7 +314,8 @@ package lsh_pkg;
     TBL_SCHED      = 3'd3,
     TBL_PROFILE    = 3'd4,
     TBL_RETRY      = 3'd5,
-    TBL_RETRY_LEN  = 3'd6
+    TBL_RETRY_LEN  = 3'd6,
+    TBL_FP_PROFILE = 3'd7
   } lsh_table_e;
 
   // Table write broadcast
@@ -321,8 +344,9 @@ package lsh_pkg;
     lsh_desc_t         desc;
   } lsh_admit_t;
 
-  // Job decode context
+  // Job decode context, first_pass sends the job to the first-pass engine
   typedef struct packed {
+    logic                 first_pass;
     lsh_jid_t             jid;
     logic [QUEUE_W-1:0]   queue;
     logic [PROFILE_W-1:0] profile;
@@ -414,6 +438,8 @@ package lsh_pkg;
     logic [STAGE_W-1:0]     stage;
     logic [STAGE_CNT_W-1:0] decodes;
     logic [STAGE_CNT_W-1:0] stalls;
+    logic                   fp_ran;
+    logic                   fp_decoded;
   } lsh_job_end_t;
 
   // Intake completion
@@ -429,6 +455,7 @@ package lsh_pkg;
     logic [ITER_W-1:0]      iterations;
     logic [STAGE_CNT_W-1:0] decodes;
     logic [STAGE_CNT_W-1:0] stalls;
+    logic                   fp_failed;
     logic                   failed;
   } lsh_count_t;
 
