@@ -13,6 +13,11 @@ is decoded by a layered min-sum LDPC engine. Data whose decode converged and
 whose CRC-32C matches is written to DRAM, and every accepted descriptor ends
 with exactly one completion record in a DRAM ring.
 
+A job can also ask for a first pass. Its codeword is then read once and
+decoded by a bit-flipping engine that shares the code table, and only a
+codeword that the first pass cannot decode goes on to the retry walk, in the
+same job and slot.
+
 The block has one clock and one reset. Everything seen at the ports and the
 registers is specified here. The internal structure is described in the
 architecture document.
@@ -32,7 +37,8 @@ Name           Value   Meaning
 NUM_QUEUES     32      descriptor queues
 QUEUE_DEPTH    16      descriptors held per queue
 NUM_SLOTS      32      codeword buffer slots, the jobs in flight
-NUM_ENGINES    2       decoder engines
+NUM_ENGINES    2       min-sum decoder engines
+FP_VISIBLE     4       first-pass visibility distance in columns, section 4.6
 Z              256     circulant size, lanes per column
 ADDR_W         40      AXI4 address width
 AXI_ID_W       4       AXI4 ID width, all IDs are 0
@@ -89,7 +95,8 @@ Reserved fields must be zero.
 =========== ======== =====================================================
 Bits        Field    Meaning
 =========== ======== =====================================================
-[3:0]       opcode   1 = recover a codeword, other values are illegal
+[3:0]       opcode   1 = recover a codeword, 2 = first pass, then recover,
+                     other values are illegal
 [8:4]       queue    queue 0 to 31
 [11:9]      profile  decoder profile 0 to 7
 [13:12]     ptype    page type 0 to 3, selects the retry table
@@ -104,7 +111,7 @@ Bits        Field    Meaning
 [127:88]    dest     DRAM byte address of the 4,224-byte result, 32-byte aligned
 =========== ======== =====================================================
 
-A descriptor is illegal when its opcode is not 1, when a reserved bit is set
+A descriptor is illegal when its opcode is not 1 or 2, when a reserved bit is set
 or when dest[4:0] is not zero.
 
 3.2 Codeword
@@ -174,8 +181,15 @@ Bits        Field      Meaning
 [43:40]     stage      retry-table index of the last decode, 0 if none ran
 [48:44]     decodes    number of decodes the job ran, 0 to 16
 [53:49]     stalls     number of those decodes that ended stalled, section 4.5
-[255:54]    --         zero
+[54]        fp_ran     a first-pass decode of the job gave a result
+[55]        fp_decoded that first-pass decode converged and the CRC matched
+[255:56]    --         zero
 =========== ========== ===================================================
+
+Decodes, stage and stalls count only the min-sum decodes of the retry walk.
+When fp_decoded is 1, iters holds the iterations of the first-pass decode
+and stage, decodes and stalls are zero. fp_ran is 1 also for a first pass
+that failed at once on a code table it cannot use (section 4.6).
 
 3.6 Code table
 --------------
@@ -341,6 +355,77 @@ W = 2, M = 0: 40, 30, 45, 0,    best 30, count 1, unchanged at U = 0, best
 W = 1, M = 0: 50, 50            stall found at the end of iteration 2.
 =============================== ===========================================
 
+
+4.6 First-pass decoding
+-----------------------
+
+The first pass decodes hard decisions with gradient-descent bit flipping.
+It works on the decisions x and the channel's hard read y, 148 columns of 256
+bits each, and on the syndrome S, 16 rows of 256 bits. The hard read is
+taken from the bins of stage F (section 5.2), y being 1 for a bin that is
+not zero. x starts equal to y, and S = H.y is formed before iteration 1. A
+decode whose S is zero then has converged with 0 iterations.
+
+The circulants of column c are its nonzero entries (l, s) in the code table.
+The energy of bit z of column c is
+
+  E = (x == y ? +1 : -1) + sum over (l, s) of (S_l[(z - s) mod 256] == 0 ? +1 : -1)
+
+which lies between -5 and +5 for a column of weight 4. An iteration
+processes columns 0 to 147 in order. Every bit of column c whose energy is
+at most theta_i, the threshold of iteration i, is flipped in x, and each flip
+is added modulo 2 into the row bit S_l[(z - s) mod 256] of every circulant of
+the column.
+
+The energies of column c are formed from S with the flips of every column at
+least FP_VISIBLE columns earlier in processing order and none of the flips
+of the three columns just before it. The order runs on across iterations, so
+column 0 of iteration i + 1 sees the flips of column 144 of iteration i but
+not those of columns 145 to 147. x of a column is always current, because a
+column is processed again only 148 columns later.
+
+The decode stops after the first column whose flips leave S zero. It has
+then converged, and the decoded codeword is x with the flips of that column
+and the columns before it. Flips of later columns are discarded. The
+reported iteration count is the iteration that holds that column. A decode
+whose S is not zero at the end of iteration cap has failed, with iteration
+count cap.
+
+The examples below use a column of weight 4 unless stated.
+
+================================================ =================================
+Case                                             Outcome
+================================================ =================================
+x = y, three of four checks unsatisfied          E = 1 + 1 - 3 = -1, flips when
+                                                 theta_i is -1 or 0
+x differs from y, all four checks unsatisfied    E = -1 - 4 = -5, flips at every
+                                                 threshold
+column 147 (weight 1), x differs from y, its     E = -1 + 1 = 0, flips when
+check satisfied                                  theta_i is 0
+iteration 2, the flips of column 37 leave S      converged, iteration count 2,
+zero, and columns 38 to 40 would flip            the flips of columns 38 to 40
+                                                 are discarded
+column 5 of an iteration                         sees the flips of columns 0 and 1
+                                                 of that iteration, not those of
+                                                 columns 2 to 4
+================================================ =================================
+
+The first pass uses a view of the code table by column, with up to four
+circulants a column. The view is built when CTRL.ENABLE is set after a write
+to CODE_PAIR or CODE_LAYER, and at no other enable. A code table that gives
+a column more than four circulants, or two circulants in one layer, is legal
+for the min-sum engines but cannot be used for the first pass, and
+STATUS.FP_UNUSABLE then reads 1 until a later view is built from a table
+that can. A first-pass job dispatched while FP_UNUSABLE is set fails its
+first pass at once with iteration count 0, and FP_UNUSABLE is logged then,
+so a system that sends only opcode 1 sees no event.
+
+Each profile holds a first-pass cap (1 to 32) and a threshold theta_i from
+-5 to 0 for every iteration i from 1 to 32, in the banked FP_PROFILE window
+(section 7.4). A first-pass decode takes 148 engine cycles an iteration.
+Counted from its start, it ends within one capped first-pass decode,
+148 x (cap + 1) + 16 cycles.
+
 5 Job processing
 ================
 
@@ -373,8 +458,10 @@ repeat of a decode after an engine fault (section 10) are not counted as
 decodes. Each of them happens at most once for a job, because a second
 parity error or a second fault ends it, so a job of a table of L stages is
 handed to an engine at most L + 2 times, starts at most L + 2 stages and
-uses at most L + 2 capped decodes of engine time. The time a job waits for sense data, a ready list or the output is
-not bounded by the block.
+uses at most L + 2 capped decodes of engine time. A job of opcode 2 adds at
+most two hand-outs to the first-pass engine and two starts of stage F. The
+time a job waits for sense data, a ready list or the output is not bounded
+by the block.
 
 A stage holds a signed read offset o, a strobe count code (0, 1, 2 or 3 for
 0, 2, 4 or 6 strobes), an unsigned step and an LLR class. Every stage starts
@@ -398,6 +485,30 @@ not converged, stalled or at its cap  next stage, or UNCORRECTABLE after the las
 
 The stalls field of the completion record counts the job's counted decodes
 that ended stalled, so it never exceeds decodes.
+
+A job of opcode 2 runs stage F before the walk. Stage F starts like any
+stage, by advancing the epoch, and issues one read, the hard read (strobe
+0) at offset sat8(o + t) of the stage s at which the walk would start, so a
+block with a history-cache entry is read at its cached offset first. When
+the read has returned, the job is decoded by the first-pass engine (section
+4.6) with the cap and thresholds of its profile. Its outcome is taken as
+follows.
+
+===================================== ==========================================
+Outcome of the first pass             Next step
+===================================== ==========================================
+converged, CRC matches, writes OKAY   job ends OK, fp_decoded = 1
+converged, CRC matches, write error   job ends DMA_ERROR, fp_decoded = 1
+converged, CRC mismatch               the walk starts at stage s
+not converged, or table unusable      the walk starts at stage s
+===================================== ==========================================
+
+The walk then runs exactly as for opcode 1, with a new epoch and every read
+of stage s. The read of stage F is not reused. The first-pass decode is not
+counted in decodes. A buffer parity error on its load repeats stage F once,
+and a first-pass engine fault repeats its decode once, each sharing the
+job's single allowance of section 10. A first-pass success writes no
+history-cache entry, and a first-pass failure leaves the entry as it is.
 
 5.3 Sense data
 --------------
@@ -525,6 +636,22 @@ queue that holds no job on another engine and whose last decode started
 before the last decode of the loaded job's queue. A ready job therefore
 waits behind at most one decode it did not choose.
 
+First-pass jobs are dispatched to the first-pass engine by a deficit round
+robin of their own, charged in first-pass engine cycles, with the weights
+and QUANTUM of the queues and a signed first-pass deficit per queue. A
+queue is eligible when it has a first-pass job ready and a first-pass
+deficit of zero or more. A dispatch charges C_F, one capped first-pass
+decode of the job's profile (section 4.6), and the unused part is refunded
+when the decode ends. When no queue with a first-pass job ready is
+eligible, each such queue gains weight x QUANTUM, but a top-up never raises
+a first-pass deficit above C_F of the profile with the highest first-pass
+cap. A queue whose first-pass jobs run out keeps a negative first-pass
+deficit and loses a positive one. The first-pass engine holds one decoding
+and one loaded job and revokes neither, so a ready first-pass job waits
+behind at most two capped first-pass decodes that it did not choose. A job
+that a first-pass engine fault returns goes to the head of its queue's
+first-pass ready list.
+
 5.8 Abort and watchdog
 ----------------------
 
@@ -539,6 +666,9 @@ more of its descriptors.
 
 The watchdog of a job is armed at admission with WATCHDOG cycles. On expiry
 the job is ended with TIMEOUT in the same way as an abort of that job alone.
+Both also end a job in stage F, on a first-pass ready list or in the
+first-pass engine, which drops a loaded job and stops a decode within a few
+cycles.
 
 6 Status codes
 ==============
@@ -594,10 +724,10 @@ The control and status registers are listed below with their reset values.
 Offset  Name           Access Reset      Fields
 ======= ============== ====== ========== ==========================================
 0x000   ID             RO     0x4C534831
-0x004   VERSION        RO     0x00010100 [31:16] MAJOR, [15:8] MINOR, [7:0] PATCH
+0x004   VERSION        RO     0x00010200 [31:16] MAJOR, [15:8] MINOR, [7:0] PATCH
 0x008   CTRL           RW     0          [0] ENABLE
 0x00C   STATUS         RO     0x1        [0] DISABLED, [1] ACTIVE_BANK, [2] FATAL,
-                                         [13:8] SLOTS_USED
+                                         [3] FP_UNUSABLE, [13:8] SLOTS_USED
 0x010   COMMIT         WO     --         write [0] = 1 to flip ACTIVE_BANK
 0x014   BANK_USE       RO     0          [5:0] jobs holding bank 0, [21:16] bank 1
 0x018   WATCHDOG       RW     0          job limit in cycles, 0 = off
@@ -622,6 +752,7 @@ Offset  Name           Access Reset      Fields
 0x200   QCOUNT[q]      RO     0          at 0x200 + 16q: +0 DONE, +4 FAIL, +8 ITERS,
                                          +12 RETRIES
 0x400   QSTALL[q]      RO     0          at 0x400 + 4q: stalled decodes of the queue
+0x480   QFPFAIL[q]     RO     0          at 0x480 + 4q: failed first passes of the queue
 ======= ============== ====== ========== ==========================================
 
 QCFG resets to weight 1, reservation 0 and cap 32. A cap above 32 or a
@@ -629,7 +760,8 @@ reservation above 32 is out of range. The counters of a queue wrap at 2^32.
 DONE counts its completions, FAIL those with a status other than OK, ITERS
 adds the iters field of every record and RETRIES adds decodes - 1 for every
 record with decodes of 1 or more. QSTALL adds the stalls field of every
-record, in the same cycle as the other counters of the record.
+record, in the same cycle as the other counters of the record. QFPFAIL adds
+1 for every record with fp_ran set and fp_decoded clear, in the same cycle.
 
 STATUS.DISABLED is set when CTRL.ENABLE is clear, no slot is in use and no
 completion is waiting. Clearing ENABLE stops the intake and admission only.
@@ -671,10 +803,12 @@ Code   Name                 Event
 9      WATCHDOG             a job's watchdog expired
 10     READ_LOST            a slot was quarantined with a read outstanding
 11     RING_WRITE_ERR       a completion record got an error response
+12     FP_UNUSABLE          a first-pass job met a code table it cannot use
 ====== ==================== ==================================================
 
 The units are 0 registers, 1 intake, 2 scheduler, 3 retry sequencer,
-4 assembler, 5 codeword buffer, 6 engine 0, 7 engine 1 and 8 output. The
+4 assembler, 5 codeword buffer, 6 engine 0, 7 engine 1, 8 output and 9
+first-pass engine, which logs FP_UNUSABLE. The
 assembler logs the SENSE events, the codeword buffer BUF_PARITY, the retry
 sequencer WATCHDOG and READ_LOST, and the output DMA_ERROR and
 RING_WRITE_ERR. FSM_ILLEGAL and the pointer events name the unit that holds
@@ -697,6 +831,9 @@ Offset Window       Banked   Entry
 0x1400 PROFILE      yes      0x1400 + 16p + 4w: w = 0 [5:0] cap 1 to 32,
                              [11:8] stall window W, [23:16] stall margin M,
                              w = 1, 2, 3 [12:0] t1, t2, t3
+0x1500 FP_PROFILE   yes      0x1500 + 32p + 4w: w = 0 [5:0] first-pass cap 1 to 32,
+                             w = 1 to 4 [4k+2:4k] -theta of iteration 8(w - 1) + k + 1,
+                             0 to 5, for k from 0 to 7
 0x1800 RETRY        yes      0x1800 + 4(16 ptype + s): [7:0] offset, [9:8] strobe code,
                              [13:10] step, [15:14] llr_class
 0x1900 RETRY_LEN    yes      0x1900 + 4 ptype: [4:0] stages, 1 to 16
@@ -748,6 +885,12 @@ start in one cycle                       stage
 RING_CONS write while a record waits     the record is written from the next cycle
 clearing ENABLE with jobs in flight      the jobs finish, DISABLED sets afterwards
 read and write of one register           the read returns the old value
+ENABLE set after a code-table write      the first-pass view is built before any
+                                         first-pass dispatch
+ENABLE set with no code-table write      the view stays as it was
+since the last view
+first-pass load and a strobe merge or    the load waits, the merge and the min-sum
+min-sum load on one buffer bank          load go first
 ======================================== =============================================
 
 10 Control-path protection
@@ -801,6 +944,15 @@ Output    staging buffer   the decoded codeword in the    the state is rebuilt f
 Output    record           the record taken from the      held or in flight as its checkpoint shows,
                            retry sequencer or the intake  otherwise a settle wait, then idle
 Output    burst issue      the data write in hand         resumes at its next burst
+First     decode           the job in the decoding bank   the decode pipeline drains and the job goes back
+pass                                                      to the head of its first-pass ready list; the
+                                                          job loaded in the other bank stays loaded
+First     load             the job being loaded           the load restarts from column 0
+pass
+First     unload           the job being unloaded         the output drops what it staged from the engine
+pass                                                      and the unload restarts from column 0
+First     column view      none                           the view is built again
+pass
 ========= ================ ============================== ================================================
 
 The slot keeps, apart from its phase, whether the scheduler and engines hold
