@@ -257,6 +257,14 @@ synth:
 	$(call SYNTH_RUN,$(SYNTH_F),$(SYNTH_TOP),$(BUILD)/synth/$(SYNTH_TOP),$(SYNTH_PARAMS))
 	@$(call SYNTH_REPORT,$(BUILD)/synth/$(SYNTH_TOP),$(SYNTH_TOP),$(if $(filter lsh_top,$(SYNTH_TOP)),$(SYNTH_UNITS)))
 
+# The block netlist that make gate simulates, synthesized again whenever an
+# RTL file or the constraints are newer than it
+BLOCK_NETLIST := $(BUILD)/synth/lsh_top/lsh_top.v
+RTL_SOURCES   := $(shell find rtl -name '*.sv' -o -name '*.f') syn/lsh_top.sdc
+
+$(BLOCK_NETLIST): $(RTL_SOURCES)
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=lsh_top SYNTH_F=$(TOP_F) SYNTH_PARAMS=
+
 # =============================================================================
 # Place and route, unit by unit (outside CI)
 # =============================================================================

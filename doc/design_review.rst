@@ -113,3 +113,36 @@ T5   A job stalls at stages 0 and 1 and          low      The retry sequencer co
 ==== ========================================== ======== ============================================ ==========================
 
 The test names in the last column are those of the make target test.
+
+4 First-pass review
+===================
+
+The first pass was added after release 1.1, and the plan's section on it was
+reviewed the same way, by a reviewer who had no part in it and had the
+requirements and the whole plan. Each case below is settled in the
+specification.
+
+==== ========================================== ======== ============================================ ==========================
+Ref  Failing case                               Severity Fix                                          Covered by
+==== ========================================== ======== ============================================ ==========================
+F1   Engine 0 loads slot 3, engine 1 slot 9      medium   The first-pass lane has the lowest bank      COVER_F1
+     and the first pass slot 20 while strobe              priority and never holds the assembler or a
+     4 of slot 12 merges, five accesses on                min-sum lane back. Its load uses the cycles
+     four banks. A min-sum lane lost a grant,             they leave and may take longer than 148
+     the assembler's ready dropped and the                cycles.
+     sense port stalled.
+F2   ENABLE cleared while the first pass         medium   The view is built only at the enable that    COVER_F2
+     decodes job J and set again 50 cycles                follows a code-table write, when no job is
+     later rebuilt the column view under the              in the engine, which a checker asserts.
+     decode, and J stopped on a false zero                Any other enable builds nothing.
+     syndrome.
+F3   A first-pass FSM upset flushed both         high     Recovery is per FSM: a decode fault drains   COVER_F3
+     banks but returned only the decoding                 the pipeline and returns that job, the
+     job, so the loaded job was lost, and an              loaded job stays, and an unload completes
+     unload cut short hung the output.                    or restarts with the output told to drop
+                                                          what it staged.
+F4   A table of release 1.1 with a column in     low      A status bit reports the table unusable for  COVER_F4
+     five layers decodes in min-sum, but the              the first pass, and the event is logged only
+     view check logged an error and raised irq            when a first-pass job is dispatched against
+     on a system that sends only opcode 1.                it.
+==== ========================================== ======== ============================================ ==========================

@@ -10,7 +10,7 @@ GATE_TOP_TB  := dv/top/lsh_tb_pkg.sv dv/top/lsh_desc_bfm.sv dv/top/lsh_nand_bfm.
                 dv/top/lsh_dram_bfm.sv dv/top/tb_lsh_top.sv
 
 # Cell models without timing, then the macros, the package and the netlist
-$(BUILD)/gate/%.f: FORCE
+$(BUILD)/gate/%.f: FORCE $(GATE_NETLIST)
 	@mkdir -p $(@D)
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth"; exit 1; }
 	@{ echo "-nospecify"; for m in $(GATE_MODELS); do echo "-v $$m"; done; \
