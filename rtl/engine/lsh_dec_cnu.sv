@@ -339,6 +339,7 @@ module lsh_dec_cnu
       .WIDTH(LANES)
   ) u_unsat_count (
       .clk          (clk),
+      .rst_n        (rst_n),
       .stage1_enable(f_valid),
       .bits_in      (parity),
       .stage2_enable(p1_valid),

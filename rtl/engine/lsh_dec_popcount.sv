@@ -10,6 +10,7 @@ module lsh_dec_popcount #(
     localparam int CountW = $clog2(WIDTH + 1)
 ) (
     input logic clk,
+    input logic rst_n,
 
     input logic             stage1_enable,
     input logic [WIDTH-1:0] bits_in,
@@ -37,8 +38,10 @@ module lsh_dec_popcount #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage1_enable) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_count_q <= '{default: '0};
+    end else if (stage1_enable) begin
       group_count_q <= group_count;
     end
   end
@@ -57,8 +60,10 @@ module lsh_dec_popcount #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage2_enable) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_q <= '0;
+    end else if (stage2_enable) begin
       total_q <= total;
     end
   end

@@ -247,6 +247,7 @@ module lsh_llrmap
         .WIDTH(LANES)
     ) u_bin_count (
         .clk          (clk),
+        .rst_n        (rst_n),
         .stage1_enable(rsp_take),
         .bits_in      (hit),
         .stage2_enable(map_valid_q),
