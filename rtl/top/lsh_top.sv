@@ -5,8 +5,7 @@
 module lsh_top
   import lsh_pkg::*;
 #(
-    parameter int NUM_ENGINES_BUILT = 2,
-    parameter int LANES             = Z
+    parameter int LANES = Z
 ) (
     input logic clk,
     input logic rst_n,
@@ -482,7 +481,8 @@ module lsh_top
   // ===========================================================================
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
-    if (engine < NUM_ENGINES_BUILT) begin : g_built
+    // The scope stays because the testbenches reach each engine by this path
+    if (1) begin : g_built
       lsh_engine #(
           .ENGINE_ID(engine),
           .LANES    (LANES)
@@ -518,24 +518,6 @@ module lsh_top
           .engine_regs_event_valid      (engine_regs_event_valid[engine]),
           .engine_regs_event            (engine_regs_event[engine])
       );
-    end else begin : g_absent
-      // An engine left out of the build never takes a job.
-      assign engine_sched_dispatch_ready[engine]   = 1'b0;
-      assign engine_sched_revoke_ack_valid[engine] = 1'b0;
-      assign engine_sched_revoke_ack_hit[engine]   = 1'b0;
-      assign engine_sched_start_valid[engine]      = 1'b0;
-      assign engine_sched_end_valid[engine]        = 1'b0;
-      assign engine_sched_end_cycles[engine]       = '0;
-      assign engine_cwbuf_req_valid[engine]        = 1'b0;
-      assign engine_cwbuf_req[engine]              = '0;
-      assign engine_retry_result_valid[engine]     = 1'b0;
-      assign engine_retry_result[engine]           = '0;
-      assign engine_output_unload_valid[engine]    = 1'b0;
-      assign engine_output_unload_data[engine]     = '0;
-      assign engine_output_unload_last[engine]     = 1'b0;
-      assign engine_output_unload_hdr[engine]      = '0;
-      assign engine_regs_event_valid[engine]       = 1'b0;
-      assign engine_regs_event[engine]             = '0;
     end
   end
 

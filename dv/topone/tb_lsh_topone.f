@@ -1,4 +1,0 @@
-+define+LSH_TB_ENGINES_BUILT=1
--f dv/top/tb_lsh_top.f
-dv/topone/lsh_absent_engine_monitor.sv
-dv/topone/tb_lsh_topone.sv
