@@ -19,11 +19,12 @@ from pathlib import Path
 # fields are (name, lsb, width)
 REGISTERS = [
     ("ID",           0x000, "RO",  0x4C534831, []),
-    ("VERSION",      0x004, "RO",  0x00010100, [("PATCH", 0, 8), ("MINOR", 8, 8),
+    ("VERSION",      0x004, "RO",  0x00010200, [("PATCH", 0, 8), ("MINOR", 8, 8),
                                                 ("MAJOR", 16, 16)]),
     ("CTRL",         0x008, "RW",  0x0,        [("ENABLE", 0, 1)]),
     ("STATUS",       0x00C, "RO",  0x1,        [("DISABLED", 0, 1), ("ACTIVE_BANK", 1, 1),
-                                                ("FATAL", 2, 1), ("SLOTS_USED", 8, 6)]),
+                                                ("FATAL", 2, 1), ("FP_UNUSABLE", 3, 1),
+                                                ("SLOTS_USED", 8, 6)]),
     ("COMMIT",       0x010, "WO",  None,       [("FLIP", 0, 1)]),
     ("BANK_USE",     0x014, "RO",  0x0,        [("BANK0", 0, 6), ("BANK1", 16, 6)]),
     ("WATCHDOG",     0x018, "RW",  0x0,        []),
@@ -52,6 +53,7 @@ QUEUE_ARRAYS = [
                                                   ("CAP", 16, 6)]),
     ("QCOUNT", 0x200, 16, 32, "RO", 0x0,        []),
     ("QSTALL", 0x400, 4,  32, "RO", 0x0,        []),
+    ("QFPFAIL", 0x480, 4, 32, "RO", 0x0,        []),
 ]
 
 QCOUNT_WORDS = [("DONE", 0x0), ("FAIL", 0x4), ("ITERS", 0x8), ("RETRIES", 0xC)]
@@ -65,6 +67,8 @@ WINDOWS = [
                                          ("LLR_CLASS", 14, 2)]),
     ("RETRY_LEN",  0x1900, 4,    True,  [("STAGES", 0, 5)]),
     ("SCHED",      0x2000, 1024, True,  [("OFFSET", 0, 2), ("NORM", 2, 5)]),
+    ("FP_PROFILE", 0x1500, 64,   True,  [("CAP", 0, 6)] +
+                                        [(f"THETA{k}", 4 * k, 3) for k in range(8)]),
     ("CODE_PAIR",  0x4000, 320,  False, [("A_SHIFT", 0, 8), ("A_COL", 8, 7), ("A_VALID", 15, 1),
                                          ("B_SHIFT", 16, 8), ("B_COL", 24, 7), ("B_VALID", 31, 1)]),
     ("CODE_LAYER", 0x4800, 16,   False, [("PAIRS", 0, 5)]),
@@ -77,6 +81,7 @@ WINDOW_INDEX = {
     "RETRY":      ("ptype, s", "(16u * (ptype) + (s))"),
     "RETRY_LEN":  ("ptype", "(ptype)"),
     "SCHED":      ("p, i, b", "(128u * (p) + 4u * ((i) - 1u) + (b))"),
+    "FP_PROFILE": ("p, w", "(8u * (p) + (w))"),
     "CODE_PAIR":  ("n", "(n)"),
     "CODE_LAYER": ("l", "(l)"),
 }
@@ -87,10 +92,11 @@ STATUS_CODES = ["OK", "UNCORRECTABLE", "CRC_MISMATCH", "ABORTED", "QUEUE_FULL",
 
 EVENT_CODES = [(1, "FSM_ILLEGAL"), (2, "PTR_REPAIRED"), (3, "PTR_FATAL"), (4, "SENSE_STALE"),
                (5, "SENSE_DUPLICATE"), (6, "SENSE_MALFORMED"), (7, "BUF_PARITY"),
-               (8, "DMA_ERROR"), (9, "WATCHDOG"), (10, "READ_LOST"), (11, "RING_WRITE_ERR")]
+               (8, "DMA_ERROR"), (9, "WATCHDOG"), (10, "READ_LOST"), (11, "RING_WRITE_ERR"),
+               (12, "FP_UNUSABLE")]
 
 UNITS = ["REGS", "INTAKE", "SCHED", "RETRY", "ASSEMBLER", "CWBUF", "ENGINE0", "ENGINE1",
-         "OUTPUT"]
+         "OUTPUT", "FIRST"]
 
 # -----------------------------------------------------------------------------
 # Writer

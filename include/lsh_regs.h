@@ -15,7 +15,7 @@
 
 /* VERSION, RO */
 #define LSH_REG_VERSION                                  0x0004u
-#define LSH_VERSION_RESET                                0x00010100u
+#define LSH_VERSION_RESET                                0x00010200u
 #define LSH_VERSION_PATCH_SHIFT                          0u
 #define LSH_VERSION_PATCH_MASK                           0x000000FFu
 #define LSH_VERSION_MINOR_SHIFT                          8u
@@ -38,6 +38,8 @@
 #define LSH_STATUS_ACTIVE_BANK_MASK                      0x00000002u
 #define LSH_STATUS_FATAL_SHIFT                           2u
 #define LSH_STATUS_FATAL_MASK                            0x00000004u
+#define LSH_STATUS_FP_UNUSABLE_SHIFT                     3u
+#define LSH_STATUS_FP_UNUSABLE_MASK                      0x00000008u
 #define LSH_STATUS_SLOTS_USED_SHIFT                      8u
 #define LSH_STATUS_SLOTS_USED_MASK                       0x00003F00u
 
@@ -180,6 +182,10 @@
 #define LSH_REG_QSTALL(q)                                (0x0400u + 4u * (q))
 #define LSH_QSTALL_RESET                                 0x00000000u
 
+/* QFPFAIL[0..31], RO */
+#define LSH_REG_QFPFAIL(q)                               (0x0480u + 4u * (q))
+#define LSH_QFPFAIL_RESET                                0x00000000u
+
 /* Table windows, written with WSTRB = 0xF */
 
 /* LLR, 128 entries, banked */
@@ -231,6 +237,29 @@
 #define LSH_SCHED_NORM_SHIFT                             2u
 #define LSH_SCHED_NORM_MASK                              0x0000007Cu
 
+/* FP_PROFILE, 64 entries, banked */
+#define LSH_WIN_FP_PROFILE                               0x1500u
+#define LSH_WIN_FP_PROFILE_ENTRIES                       64u
+#define LSH_WIN_FP_PROFILE_ADDR(p, w)                    (0x1500u + 4u * (8u * (p) + (w)))
+#define LSH_FP_PROFILE_CAP_SHIFT                         0u
+#define LSH_FP_PROFILE_CAP_MASK                          0x0000003Fu
+#define LSH_FP_PROFILE_THETA0_SHIFT                      0u
+#define LSH_FP_PROFILE_THETA0_MASK                       0x00000007u
+#define LSH_FP_PROFILE_THETA1_SHIFT                      4u
+#define LSH_FP_PROFILE_THETA1_MASK                       0x00000070u
+#define LSH_FP_PROFILE_THETA2_SHIFT                      8u
+#define LSH_FP_PROFILE_THETA2_MASK                       0x00000700u
+#define LSH_FP_PROFILE_THETA3_SHIFT                      12u
+#define LSH_FP_PROFILE_THETA3_MASK                       0x00007000u
+#define LSH_FP_PROFILE_THETA4_SHIFT                      16u
+#define LSH_FP_PROFILE_THETA4_MASK                       0x00070000u
+#define LSH_FP_PROFILE_THETA5_SHIFT                      20u
+#define LSH_FP_PROFILE_THETA5_MASK                       0x00700000u
+#define LSH_FP_PROFILE_THETA6_SHIFT                      24u
+#define LSH_FP_PROFILE_THETA6_MASK                       0x07000000u
+#define LSH_FP_PROFILE_THETA7_SHIFT                      28u
+#define LSH_FP_PROFILE_THETA7_MASK                       0x70000000u
+
 /* CODE_PAIR, 320 entries, one bank, written while disabled */
 #define LSH_WIN_CODE_PAIR                                0x4000u
 #define LSH_WIN_CODE_PAIR_ENTRIES                        320u
@@ -281,6 +310,7 @@
 #define LSH_EVENT_WATCHDOG                               9u
 #define LSH_EVENT_READ_LOST                              10u
 #define LSH_EVENT_RING_WRITE_ERR                         11u
+#define LSH_EVENT_FP_UNUSABLE                            12u
 
 /* Event units */
 #define LSH_UNIT_REGS                                    0u
@@ -292,5 +322,6 @@
 #define LSH_UNIT_ENGINE0                                 6u
 #define LSH_UNIT_ENGINE1                                 7u
 #define LSH_UNIT_OUTPUT                                  8u
+#define LSH_UNIT_FIRST                                   9u
 
 #endif /* LSH_REGS_H */

@@ -35,8 +35,10 @@ module tb_regs_map;
   localparam logic [15:0] A_QCFG = 16'h0100;
   localparam logic [15:0] A_QCOUNT = 16'h0200;
   localparam logic [15:0] A_QSTALL = 16'h0400;
+  localparam logic [15:0] A_QFPFAIL = 16'h0480;
   localparam logic [15:0] A_LLR = 16'h1000;
   localparam logic [15:0] A_PROFILE = 16'h1400;
+  localparam logic [15:0] A_FP_PROFILE = 16'h1500;
   localparam logic [15:0] A_RETRY = 16'h1800;
   localparam logic [15:0] A_RETRY_LEN = 16'h1900;
   localparam logic [15:0] A_SCHED = 16'h2000;
@@ -47,8 +49,8 @@ module tb_regs_map;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int WATCHDOG_CYCLES = 200000;
 
-  // VERSION fields: MAJOR 1, MINOR 1, PATCH 0
-  localparam logic [31:0] VERSION_EXPECTED = {16'd1, 8'd1, 8'd0};
+  // VERSION fields: MAJOR 1, MINOR 2, PATCH 0
+  localparam logic [31:0] VERSION_EXPECTED = {16'd1, 8'd2, 8'd0};
 
   // ===========================================================================
   // Design under test
@@ -116,6 +118,9 @@ module tb_regs_map;
   lsh_event_t                    engine_regs_event                 [NUM_ENGINES];
   logic                          output_regs_event_valid = 1'b0;
   lsh_event_t                    output_regs_event = '0;
+  logic                          bf_regs_fp_unusable = 1'b0;
+  logic                          bf_regs_event_valid = 1'b0;
+  lsh_event_t                    bf_regs_event = '0;
   logic                          irq;
 
   lsh_regs u_dut (
@@ -166,6 +171,7 @@ module tb_regs_map;
       .output_regs_busy          (output_regs_busy),
       .output_regs_count_valid   (output_regs_count_valid),
       .output_regs_count         (output_regs_count),
+      .bf_regs_fp_unusable       (bf_regs_fp_unusable),
       .intake_regs_event_valid   (intake_regs_event_valid),
       .intake_regs_event         (intake_regs_event),
       .sched_regs_event_valid    (sched_regs_event_valid),
@@ -180,6 +186,8 @@ module tb_regs_map;
       .engine_regs_event         (engine_regs_event),
       .output_regs_event_valid   (output_regs_event_valid),
       .output_regs_event         (output_regs_event),
+      .bf_regs_event_valid       (bf_regs_event_valid),
+      .bf_regs_event             (bf_regs_event),
       .irq                       (irq)
   );
 
@@ -395,11 +403,12 @@ module tb_regs_map;
   // Counter updates
   // ===========================================================================
 
-  // A record adds to QSTALL in the cycle it adds to DONE. The counters are
+  // A record adds to QSTALL and QFPFAIL in the cycle it adds to DONE. The counters are
   // sampled between clock edges.
   bit          counter_watch;
   int          counter_updates;
   logic [31:0] stall_seen      [NUM_QUEUES];
+  logic [31:0] fp_failed_seen  [NUM_QUEUES];
   logic [31:0] done_seen       [NUM_QUEUES];
 
   always @(negedge clk) begin
@@ -409,9 +418,14 @@ module tb_regs_map;
             && (u_dut.u_counters.done_q[q] === done_seen[q])) begin
           fail($sformatf("QSTALL[%0d] changed without DONE", q));
         end
+        if ((u_dut.u_counters.fp_failed_q[q] !== fp_failed_seen[q])
+            && (u_dut.u_counters.done_q[q] === done_seen[q])) begin
+          fail($sformatf("QFPFAIL[%0d] changed without DONE", q));
+        end
         if (u_dut.u_counters.done_q[q] !== done_seen[q]) counter_updates++;
       end
       stall_seen[q] = u_dut.u_counters.stalls_q[q];
+      fp_failed_seen[q] = u_dut.u_counters.fp_failed_q[q];
       done_seen[q]  = u_dut.u_counters.done_q[q];
     end
   end
@@ -429,7 +443,7 @@ module tb_regs_map;
   endfunction
 
   // drives one event on each unit whose bit is set, all in one cycle
-  task automatic drive_events(input logic [7:0] unit_mask, input int slot, input lsh_event_e code);
+  task automatic drive_events(input logic [8:0] unit_mask, input int slot, input lsh_event_e code);
     @(negedge clk);
     intake_regs_event_valid    = unit_mask[0];
     intake_regs_event          = make_event(slot, code);
@@ -447,6 +461,8 @@ module tb_regs_map;
     engine_regs_event[1]       = make_event(slot, code);
     output_regs_event_valid    = unit_mask[7];
     output_regs_event          = make_event(slot, code);
+    bf_regs_event_valid        = unit_mask[8];
+    bf_regs_event              = make_event(slot, code);
     @(negedge clk);
     intake_regs_event_valid    = 1'b0;
     sched_regs_event_valid     = 1'b0;
@@ -456,6 +472,7 @@ module tb_regs_map;
     engine_regs_event_valid[0] = 1'b0;
     engine_regs_event_valid[1] = 1'b0;
     output_regs_event_valid    = 1'b0;
+    bf_regs_event_valid        = 1'b0;
   endtask
 
   function automatic logic [31:0] errlog_word(input int unit, input int slot, input int code);
@@ -758,6 +775,232 @@ module tb_regs_map;
     end
   endtask
 
+
+  // ===========================================================================
+  // First-pass profile window
+  // ===========================================================================
+
+  // A threshold word holds eight fields of three bits at a stride of four,
+  // and the fourth bit of each is dropped.
+  function automatic logic [31:0] theta_field_mask();
+    return 32'h7777_7777;
+  endfunction
+
+  function automatic bit theta_in_range(input logic [31:0] data);
+    for (int k = 0; k < 8; k++) if (data[4*k+:3] > 3'd5) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic fp_profile_fields(input logic bank);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      logic [31:0] data;
+      data = 32'hFFFF_FFC0 | 32'(1 + p * 31 / 7);
+      table_expect(A_FP_PROFILE + 16'(32 * p), data, TBL_FP_PROFILE, 8 * p, 32'(1 + p * 31 / 7),
+                   bank);
+    end
+    table_expect(A_FP_PROFILE + 16'(32 * 5), 32'd32, TBL_FP_PROFILE, 40, 32'd32, bank);
+    table_expect(A_FP_PROFILE + 16'(32 * 6), 32'd1, TBL_FP_PROFILE, 48, 32'd1, bank);
+    table_refused(A_FP_PROFILE + 16'(32 * 6), 32'd0, 4'hF);
+    table_refused(A_FP_PROFILE + 16'(32 * 6), 32'd33, 4'hF);
+    table_refused(A_FP_PROFILE + 16'(32 * 6), 32'h0000_FFC0, 4'hF);
+    table_refused(A_FP_PROFILE + 16'(32 * 6), 32'd8, 4'b0001);
+    for (int n = 0; n < 64; n++) begin
+      int          p;
+      int          w;
+      logic [31:0] data;
+      p = $urandom_range(0, NUM_PROFILES - 1);
+      w = $urandom_range(1, 4);
+      data = 32'h0000_0000;
+      for (int k = 0; k < 8; k++) begin
+        data[4*k+:3] = 3'((n < 2) ? 5 * n : $urandom_range(0, 5));
+        data[4*k+3]  = 1'($urandom_range(0, 1));
+      end
+      // every other trial puts a 6 or a 7 in one field
+      if (n >= 8 && n % 2 == 0) data[4*$urandom_range(0, 7)+:3] = 3'($urandom_range(6, 7));
+      if (theta_in_range(data)) begin
+        table_expect(A_FP_PROFILE + 16'(32 * p + 4 * w), data, TBL_FP_PROFILE, 8 * p + w,
+                     data & theta_field_mask(), bank);
+      end else begin
+        table_refused(A_FP_PROFILE + 16'(32 * p + 4 * w), data, 4'hF);
+      end
+    end
+    table_refused(A_FP_PROFILE + 16'h4, 32'h0000_0555, 4'b1110);
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      for (int w = 0; w < 8; w++) begin
+        if (w < 5) begin
+          rd(A_FP_PROFILE + 16'(32 * p + 4 * w), 32'h0);
+        end else begin
+          read_expect(A_FP_PROFILE + 16'(32 * p + 4 * w), 32'h0, SLVERR);
+          table_refused(A_FP_PROFILE + 16'(32 * p + 4 * w), 32'h1, 4'hF);
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // State upsets
+  // ===========================================================================
+
+  localparam logic [31:0] ERRLOG_REGS_ILLEGAL = {1'b1, 11'b0, 4'd0, 3'b0, 5'd0, 4'b0, 4'd1};
+
+  int upsets_done;
+
+  // An upset writes the state with its next higher bit also set, or zero for
+  // the idle state, at a falling edge while the state is held.
+  function automatic logic [7:0] illegal_of(input logic [7:0] state, input int width);
+    logic [7:0] rotated;
+    if (state == 8'd1) return '0;
+    rotated = (state << 1) | (state >> (width - 1));
+    return (state | rotated) & ((8'd1 << width) - 8'd1);
+  endfunction
+
+  typedef enum int {
+    FSM_WRITE,
+    FSM_READ,
+    FSM_ACCESS,
+    FSM_COMMIT
+  } fsm_e;
+
+  function automatic logic [7:0] fsm_state(input fsm_e fsm);
+    case (fsm)
+      FSM_WRITE:  return 8'(u_dut.u_axil.write_state_q);
+      FSM_READ:   return 8'(u_dut.u_axil.read_state_q);
+      FSM_ACCESS: return 8'(u_dut.u_window.access_state_q);
+      default:    return 8'(u_dut.commit_state_q);
+    endcase
+  endfunction
+
+  task automatic upset(input fsm_e fsm, input logic [7:0] wanted);
+    logic [7:0] value;
+    int         width;
+    int         waited;
+    width  = (fsm == FSM_WRITE) ? 5 : (fsm == FSM_READ) ? 3 : 2;
+    waited = 0;
+    @(negedge clk);
+    while (fsm_state(fsm) != wanted) begin
+      @(negedge clk);
+      if (++waited > 200) fail($sformatf("fsm %0d never held state %b", fsm, wanted));
+    end
+    value = illegal_of(wanted, width);
+    case (fsm)
+      FSM_WRITE:  for (int b = 0; b < 5; b++) u_dut.u_axil.write_state_q[b] = value[b];
+      FSM_READ:   for (int b = 0; b < 3; b++) u_dut.u_axil.read_state_q[b] = value[b];
+      FSM_ACCESS: for (int b = 0; b < 2; b++) u_dut.u_window.access_state_q[b] = value[b];
+      default:    for (int b = 0; b < 2; b++) u_dut.commit_state_q[b] = value[b];
+    endcase
+    upsets_done++;
+  endtask
+
+  // The event of each upset is logged once, and the state is one-hot again.
+  task automatic upset_logged(input int count_before);
+    wait_cycles(3);
+    if (u_dut.u_axil.write_illegal || u_dut.u_axil.read_illegal ||
+        u_dut.u_window.access_illegal || u_dut.commit_illegal) begin
+      fail("a state is still illegal after its recovery");
+    end
+    rd(A_ERR_COUNT, 32'(count_before + 1));
+    rd(A_ERRLOG, ERRLOG_REGS_ILLEGAL);
+    rd(A_ERRLOG, 32'h0);
+  endtask
+
+  // one write with its address, data and response at their own times
+  task automatic write_staggered(input logic [15:0] addr, input logic [31:0] data,
+                                 input int aw_delay, input int w_delay, input int b_delay,
+                                 output logic [1:0] resp);
+    int b_before;
+    b_before = b_accepted;
+    fork
+      begin
+        repeat (aw_delay + 1) @(negedge clk);
+        s_axil_awaddr  = addr;
+        s_axil_awvalid = 1'b1;
+        #0.5;
+        while (!s_axil_awready) sample_point();
+        @(negedge clk);
+        s_axil_awvalid = 1'b0;
+      end
+      begin
+        repeat (w_delay + 1) @(negedge clk);
+        s_axil_wdata  = data;
+        s_axil_wstrb  = 4'hF;
+        s_axil_wvalid = 1'b1;
+        #0.5;
+        while (!s_axil_wready) sample_point();
+        @(negedge clk);
+        s_axil_wvalid = 1'b0;
+      end
+      begin
+        #0.5;
+        while (!s_axil_bvalid) sample_point();
+        repeat (b_delay) sample_point();
+        @(negedge clk);
+        s_axil_bready = 1'b1;
+        #0.5;
+        resp = s_axil_bresp;
+        @(negedge clk);
+        s_axil_bready = 1'b0;
+      end
+    join
+    repeat (6) begin
+      sample_point();
+      if (s_axil_bvalid) fail("a second write response after an upset");
+    end
+    if (b_accepted != b_before + 1) fail($sformatf("%0d write responses for one write",
+                                                   b_accepted - b_before));
+  endtask
+
+  task automatic read_delayed(input logic [15:0] addr, input int r_delay,
+                              output logic [31:0] data, output logic [1:0] resp);
+    @(negedge clk);
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    #0.5;
+    while (!s_axil_arready) sample_point();
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    #0.5;
+    while (!s_axil_rvalid) sample_point();
+    repeat (r_delay) sample_point();
+    @(negedge clk);
+    s_axil_rready = 1'b1;
+    #0.5;
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    repeat (6) begin
+      sample_point();
+      if (s_axil_rvalid) fail("a second read response after an upset");
+    end
+  endtask
+
+  // A window write in hand of a write-FSM upset reaches the bus and answers
+  // once.
+  task automatic upset_window_write(input logic [4:0] wanted, input int aw_delay,
+                                    input int w_delay, input int b_delay, input logic [31:0] data,
+                                    input logic [1:0] expected);
+    int          count_before;
+    int          tbl_before;
+    logic [ 1:0] resp;
+    logic [31:0] count;
+    logic [ 1:0] count_resp;
+    axil_read(A_ERR_COUNT, count, count_resp);
+    count_before = int'(count);
+    tbl_before   = tbl_count;
+    fork
+      write_staggered(A_LLR + 16'h8, data, aw_delay, w_delay, b_delay, resp);
+      upset(FSM_WRITE, 8'(wanted));
+    join
+    wait_cycles(2);
+    if (resp !== expected) fail($sformatf("write upset in %b: resp %b, expected %b", wanted, resp,
+                                          expected));
+    if (tbl_count != tbl_before + ((expected == OKAY) ? 1 : 0)) begin
+      fail($sformatf("write upset in %b: %0d table writes", wanted, tbl_count - tbl_before));
+    end
+    if ((expected == OKAY) && (tbl_last.data !== 32'(data[4:0]))) fail("table write data");
+    upset_logged(count_before);
+  endtask
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -766,7 +1009,8 @@ module tb_regs_map;
   logic [1:0] resp;
   logic [31:0] qcount_model[NUM_QUEUES][4];
   logic [31:0] qstall_model[NUM_QUEUES];
-  logic [15:0] unmapped[19] = '{
+  logic [31:0] qfpfail_model[NUM_QUEUES];
+  logic [15:0] unmapped[23] = '{
       16'h002C,
       16'h003C,
       16'h0054,
@@ -774,10 +1018,14 @@ module tb_regs_map;
       16'h0068,
       16'h007C,
       16'h0180,
-      16'h0480,
+      16'h0500,
       16'h0FFC,
       16'h1200,
       16'h1480,
+      16'h1514,
+      16'h1518,
+      16'h15FC,
+      16'h1600,
       16'h1910,
       16'h1A00,
       16'h3000,
@@ -836,6 +1084,7 @@ module tb_regs_map;
       rd(A_QCFG + 16'(4 * q), 32'h0020_0001);
       for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), 32'h0);
       rd(A_QSTALL + 16'(4 * q), 32'h0);
+      rd(A_QFPFAIL + 16'(4 * q), 32'h0);
     end
     $display("reset values: ok");
 
@@ -853,6 +1102,8 @@ module tb_regs_map;
     write_expect(A_QCOUNT + 16'h10, 32'h5, 4'hF, SLVERR);
     write_expect(A_QSTALL, 32'h5, 4'hF, SLVERR);
     write_expect(A_QSTALL + 16'h7C, 32'h5, 4'b0001, SLVERR);
+    write_expect(A_QFPFAIL, 32'h5, 4'hF, SLVERR);
+    write_expect(A_QFPFAIL + 16'h7C, 32'h5, 4'b0001, SLVERR);
     rd(A_ID, 32'h4C53_4831);
     rd(A_STATUS, 32'h1);
 
@@ -997,6 +1248,7 @@ module tb_regs_map;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int w = 0; w < 4; w++) qcount_model[q][w] = 0;
       qstall_model[q] = 0;
+      qfpfail_model[q] = 0;
     end
     counter_watch = 1'b1;
     for (int n = 0; n < 300; n++) begin
@@ -1007,6 +1259,8 @@ module tb_regs_map;
       // every stall count from none to all of the decodes
       count.stalls = (n % 4 == 0) ? count.decodes : STAGE_CNT_W'($urandom_range(0, count.decodes));
       count.failed = 1'($urandom_range(0, 1));
+      count.fp_failed = 1'($urandom_range(0, 1));
+      qfpfail_model[count.queue] += 32'(count.fp_failed);
       qcount_model[count.queue][0] += 1;
       qcount_model[count.queue][1] += 32'(count.failed);
       qcount_model[count.queue][2] += 32'(count.iterations);
@@ -1026,10 +1280,12 @@ module tb_regs_map;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), qcount_model[q][w]);
       rd(A_QSTALL + 16'(4 * q), qstall_model[q]);
+      rd(A_QFPFAIL + 16'(4 * q), qfpfail_model[q]);
     end
     counter_watch = 1'b0;
     if (counter_updates != 300) fail($sformatf("%0d counter updates for 300", counter_updates));
     if (qstall_model[7] == 0) fail("no stall counted on queue 7 before the reset check");
+    if (qfpfail_model[7] == 0) fail("no first-pass failure counted on queue 7");
     $display("counters: ok");
 
     // event log order, overflow and error count
@@ -1142,6 +1398,7 @@ module tb_regs_map;
     rd(A_ERR_COUNT, 32'h0);
     rd(A_QCOUNT + 16'h70, 32'h0);
     rd(A_QSTALL + 16'h1C, 32'h0);
+    rd(A_QFPFAIL + 16'h1C, 32'h0);
 
     // write address and data on their own schedules
     model_reset();
@@ -1155,6 +1412,147 @@ module tb_regs_map;
       model_check();
     end
     $display("split write channels: ok");
+
+    // first-pass status bit, profile window and event unit
+    bf_regs_fp_unusable = 1'b1;
+    rd(A_STATUS, 32'h9);
+    bf_regs_fp_unusable = 1'b0;
+    rd(A_STATUS, 32'h1);
+    fp_profile_fields(1'b1);
+    retry_regs_bank_use[1] = 6'd1;
+    table_refused(A_FP_PROFILE, 32'd4, 4'hF);
+    table_refused(A_FP_PROFILE + 16'h4, 32'h0, 4'hF);
+    retry_regs_bank_use[0] = 6'd2;
+    retry_regs_bank_use[1] = 6'd0;
+    table_expect(A_FP_PROFILE + 16'h24, 32'h5555_5555, TBL_FP_PROFILE, 9, 32'h5555_5555, 1'b1);
+    wr(A_COMMIT, 32'h1);
+    table_refused(A_FP_PROFILE, 32'd4, 4'hF);
+    retry_regs_bank_use[0] = 6'd0;
+    fp_profile_fields(1'b0);
+    wr(A_COMMIT, 32'h1);
+    rd(A_STATUS, 32'h1);
+    rd(A_ERR_COUNT, 32'h0);
+    drive_events(9'h1FF, 4, EV_FP_UNUSABLE);
+    drive_events(9'h100, 6, EV_FSM_ILLEGAL);
+    wait_cycles(3);
+    rd(A_ERR_COUNT, 32'd10);
+    for (int i = 0; i < 8; i++) rd(A_ERRLOG, errlog_word(UNIT_INTAKE + i, 4, EV_FP_UNUSABLE));
+    rd(A_ERRLOG, errlog_word(UNIT_FIRST, 4, EV_FP_UNUSABLE));
+    rd(A_ERRLOG, errlog_word(UNIT_FIRST, 6, EV_FSM_ILLEGAL));
+    rd(A_ERRLOG, 32'h0);
+    $display("first-pass registers: ok");
+
+    // state upsets of the write, read, window and commit FSMs
+    upsets_done = 0;
+    upset_window_write(5'b00010, 0, 4, 0, 32'h11, OKAY);
+    upset_window_write(5'b00100, 4, 0, 0, 32'h12, OKAY);
+    upset_window_write(5'b01000, 0, 0, 0, 32'h13, OKAY);
+    upset_window_write(5'b10000, 0, 0, 4, 32'h14, OKAY);
+    upset_window_write(5'b00001, 3, 3, 0, 32'h15, OKAY);
+    retry_regs_bank_use[1] = 6'd1;
+    upset_window_write(5'b01000, 0, 0, 0, 32'h16, SLVERR);
+    upset_window_write(5'b10000, 2, 0, 3, 32'h17, SLVERR);
+    retry_regs_bank_use[1] = 6'd0;
+    $display("write FSM upsets: ok");
+
+    // A read of ERRLOG in hand of an upset removes one entry.
+    for (int state = 0; state < 3; state++) begin
+      logic [31:0] read_data;
+      logic [ 1:0] read_resp;
+      int          count_before;
+      axil_read(A_ERR_COUNT, read_data, read_resp);
+      count_before = int'(read_data);
+      drive_events(9'h003, 7 + state, EV_SENSE_STALE);
+      wait_cycles(3);
+      fork
+        read_delayed(A_ERRLOG, 3, read_data, read_resp);
+        upset(FSM_READ, 8'd1 << state);
+      join
+      if ((read_data !== errlog_word(UNIT_INTAKE, 7 + state, EV_SENSE_STALE)) ||
+          (read_resp !== OKAY)) begin
+        fail($sformatf("ERRLOG read in hand of upset %0d: 0x%08h", state, read_data));
+      end
+      wait_cycles(3);
+      rd(A_ERR_COUNT, 32'(count_before + 3));
+      rd(A_ERRLOG, errlog_word(UNIT_SCHED, 7 + state, EV_SENSE_STALE));
+      rd(A_ERRLOG, ERRLOG_REGS_ILLEGAL);
+      rd(A_ERRLOG, 32'h0);
+    end
+    begin
+      logic [31:0] read_data;
+      logic [ 1:0] read_resp;
+      int          count_before;
+      axil_read(A_ERR_COUNT, read_data, read_resp);
+      count_before = int'(read_data);
+      fork
+        read_delayed(16'h1518, 2, read_data, read_resp);
+        upset(FSM_READ, 8'b100);
+      join
+      if ((read_data !== 32'h0) || (read_resp !== SLVERR)) fail("unmapped read in hand of an upset");
+      upset_logged(count_before);
+    end
+    $display("read FSM upsets: ok");
+
+    // The table bus write and the commit pulse go out once.
+    for (int state = 0; state < 2; state++) begin
+      logic [31:0] read_data;
+      logic [ 1:0] read_resp;
+      int          count_before;
+      int          tbl_before;
+      int          commit_before;
+      logic        bank_before;
+      axil_read(A_ERR_COUNT, read_data, read_resp);
+      count_before = int'(read_data);
+      tbl_before   = tbl_count;
+      fork
+        wr(A_FP_PROFILE + 16'h20, 32'd7 + 32'(state));
+        upset(FSM_ACCESS, 8'd1 << state);
+      join
+      wait_cycles(2);
+      if (tbl_count != tbl_before + 1) fail($sformatf("%0d table writes in hand of an upset",
+                                                      tbl_count - tbl_before));
+      if (tbl_last.data !== 32'd7 + 32'(state)) fail("table write in hand of an upset");
+      upset_logged(count_before);
+      axil_read(A_ERR_COUNT, read_data, read_resp);
+      count_before  = int'(read_data);
+      commit_before = commit_count;
+      bank_before   = regs_all_active_bank;
+      fork
+        wr(A_COMMIT, 32'h1);
+        upset(FSM_COMMIT, 8'd1 << state);
+      join
+      wait_cycles(2);
+      if (commit_count != commit_before + 1) fail($sformatf("%0d commit pulses for one commit",
+                                                            commit_count - commit_before));
+      if (regs_all_active_bank !== !bank_before) fail("commit in hand of an upset");
+      upset_logged(count_before);
+    end
+    $display("window and commit FSM upsets: ok");
+
+    // The event of an upset goes ahead of unit events of the same cycle.
+    begin
+      logic [31:0] read_data;
+      logic [ 1:0] read_resp;
+      axil_read(A_ERR_COUNT, read_data, read_resp);
+      @(negedge clk);
+      intake_regs_event_valid = 1'b1;
+      intake_regs_event       = make_event(2, EV_SENSE_DUPLICATE);
+      bf_regs_event_valid     = 1'b1;
+      bf_regs_event           = make_event(3, EV_FP_UNUSABLE);
+      for (int b = 0; b < 2; b++) u_dut.commit_state_q[b] = 1'b0;
+      @(negedge clk);
+      intake_regs_event_valid = 1'b0;
+      bf_regs_event_valid     = 1'b0;
+      wait_cycles(3);
+      rd(A_ERR_COUNT, read_data + 32'd3);
+      rd(A_ERRLOG, ERRLOG_REGS_ILLEGAL);
+      rd(A_ERRLOG, errlog_word(UNIT_INTAKE, 2, EV_SENSE_DUPLICATE));
+      rd(A_ERRLOG, errlog_word(UNIT_FIRST, 3, EV_FP_UNUSABLE));
+      rd(A_ERRLOG, 32'h0);
+      upsets_done++;
+    end
+    $display("state upsets: %0d, ok", upsets_done);
+
 
 
     if (errors == 0) $display("TEST PASSED");

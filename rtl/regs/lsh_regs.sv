@@ -71,6 +71,9 @@ module lsh_regs
     input logic       output_regs_count_valid,
     input lsh_count_t output_regs_count,
 
+    // First-pass engine, held at zero until the top level connects it
+    input logic bf_regs_fp_unusable = 1'b0,
+
     // Events
     input logic       intake_regs_event_valid,
     input lsh_event_t intake_regs_event,
@@ -86,6 +89,8 @@ module lsh_regs
     input lsh_event_t engine_regs_event         [NUM_ENGINES],
     input logic       output_regs_event_valid,
     input lsh_event_t output_regs_event,
+    input logic       bf_regs_event_valid = 1'b0,
+    input lsh_event_t bf_regs_event = '0,
 
     output logic irq
 );
@@ -123,15 +128,12 @@ module lsh_regs
   localparam logic [CSR_W-1:0] CSR_ERR_COUNT = 5'd25;
 
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd2;
   localparam logic [7:0] VERSION_PATCH = 8'd0;
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam logic [15:0] QUANTUM_RESET = 16'd64;
   localparam logic [31:0] COALESCE_RESET = 32'h0000_0001;
   localparam int QCFG_MAX = NUM_SLOTS;
-
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // IRQ_STATUS bits
   localparam int IRQ_COMPLETION = 0;
@@ -139,12 +141,13 @@ module lsh_regs
   localparam int IRQ_ABORT_DONE = 2;
   localparam int IRQ_FATAL = 3;
 
-  typedef enum logic [3:0] {
-    REGION_NONE   = 4'b0000,
-    REGION_CSR    = 4'b0001,
-    REGION_QCFG   = 4'b0010,
-    REGION_QCOUNT = 4'b0100,
-    REGION_QSTALL = 4'b1000
+  typedef enum logic [4:0] {
+    REGION_NONE    = 5'b00000,
+    REGION_CSR     = 5'b00001,
+    REGION_QCFG    = 5'b00010,
+    REGION_QCOUNT  = 5'b00100,
+    REGION_QSTALL  = 5'b01000,
+    REGION_QFPFAIL = 5'b10000
   } region_e;
 
   function automatic logic csr_mapped(input logic [CSR_W-1:0] index);
@@ -158,8 +161,8 @@ module lsh_regs
     endcase
   endfunction
 
-  // Byte bases: CSR 0x000, QCFG 0x100, QCOUNT 0x200, QSTALL 0x400. The table
-  // windows are decoded in lsh_regs_window.
+  // Byte bases: CSR 0x000, QCFG 0x100, QCOUNT 0x200, QSTALL 0x400, QFPFAIL
+  // 0x480. The table windows are decoded in lsh_regs_window.
   function automatic region_e decode_region(input logic [WORD_W-1:0] word);
     region_e region;
     region = REGION_NONE;
@@ -171,70 +174,61 @@ module lsh_regs
       region = REGION_QCOUNT;
     end else if (word[WORD_W-1:5] == 9'h008) begin
       region = REGION_QSTALL;
+    end else if (word[WORD_W-1:5] == 9'h009) begin
+      region = REGION_QFPFAIL;
     end
     return region;
   endfunction
 
   // ===========================================================================
-  // Write channel
+  // AXI4-Lite channels
   // ===========================================================================
 
-  logic                   aw_held_q;
+  logic                   wr_go;
   logic [     WORD_W-1:0] aw_word_q;
-  logic                   w_held_q;
   logic [AXIL_DATA_W-1:0] w_data_q;
   logic [AXIL_STRB_W-1:0] w_strb_q;
-  logic                   b_valid_q;
-  logic [            1:0] b_resp_q;
-  logic                   wr_go;
   logic                   wr_error;
   logic                   wr_commit;
+  logic                   rd_go;
+  logic [     WORD_W-1:0] ar_word_q;
+  logic [AXIL_DATA_W-1:0] rd_data;
+  logic                   rd_error;
+  logic                   axil_fsm_illegal;
 
-  // Gate the readies with the synchronized reset, so that nothing is taken in
-  // reset and the port opens in the first cycle after it.
-  assign s_axil_awready = rst_n && !aw_held_q && !b_valid_q;
-  assign s_axil_wready  = rst_n && !w_held_q && !b_valid_q;
-  assign s_axil_bvalid  = b_valid_q;
-  assign s_axil_bresp   = b_resp_q;
+  lsh_regs_axil u_axil (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .write_go        (wr_go),
+      .write_word      (aw_word_q),
+      .write_data      (w_data_q),
+      .write_strb      (w_strb_q),
+      .write_error     (wr_error),
+      .read_go         (rd_go),
+      .read_word       (ar_word_q),
+      .read_data       (rd_data),
+      .read_error      (rd_error),
+      .axil_fsm_illegal(axil_fsm_illegal)
+  );
 
-  assign wr_go          = aw_held_q && w_held_q && !b_valid_q;
-  assign wr_commit      = wr_go && !wr_error;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_held_q <= 1'b0;
-      w_held_q  <= 1'b0;
-      b_valid_q <= 1'b0;
-      b_resp_q  <= RESP_OKAY;
-    end else begin
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_held_q <= 1'b1;
-      end else if (wr_go) begin
-        aw_held_q <= 1'b0;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_held_q <= 1'b1;
-      end else if (wr_go) begin
-        w_held_q <= 1'b0;
-      end
-      if (wr_go) begin
-        b_valid_q <= 1'b1;
-        b_resp_q  <= wr_error ? RESP_SLVERR : RESP_OKAY;
-      end else if (s_axil_bready) begin
-        b_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) begin
-      aw_word_q <= s_axil_awaddr[AXIL_ADDR_W-1:2];
-    end
-    if (s_axil_wvalid && s_axil_wready) begin
-      w_data_q <= s_axil_wdata;
-      w_strb_q <= s_axil_wstrb;
-    end
-  end
+  assign wr_commit = wr_go && !wr_error;
 
   // ===========================================================================
   // Register state
@@ -256,12 +250,11 @@ module lsh_regs
   logic       [            3:0] ring_size_q;
   logic       [           15:0] ring_cons_q;
   lsh_qcfg_t                    qcfg_q             [NUM_QUEUES];
-  logic                         ar_held_q;
-  logic       [     WORD_W-1:0] ar_word_q;
   logic                         log_pop;
   logic                         window_write_hit;
   logic                         window_write_error;
   logic                         window_read_hit;
+  logic                         window_fsm_illegal;
   logic                         log_head_valid;
   lsh_event_t                   log_head;
   logic       [           15:0] log_err_count;
@@ -331,7 +324,7 @@ module lsh_regs
     wr_error = 1'b0;
     unique case (wr_region)
       REGION_NONE: wr_error = !window_write_hit || window_write_error;
-      REGION_QCOUNT, REGION_QSTALL: wr_error = 1'b1;
+      REGION_QCOUNT, REGION_QSTALL, REGION_QFPFAIL: wr_error = 1'b1;
       REGION_QCFG: begin
         wr_error = (wr_qcfg.cap > SLOT_CNT_W'(QCFG_MAX)) ||
             (wr_qcfg.reservation > SLOT_CNT_W'(QCFG_MAX));
@@ -535,25 +528,69 @@ module lsh_regs
       .read_word            (ar_word_q),
       .read_hit             (window_read_hit),
       .regs_all_tbl_wr_valid(regs_all_tbl_wr_valid),
-      .regs_all_tbl_wr      (regs_all_tbl_wr)
+      .regs_all_tbl_wr      (regs_all_tbl_wr),
+      .window_fsm_illegal   (window_fsm_illegal)
   );
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE = 2'b01,
+    COMMIT_SEND = 2'b10
+  } commit_state_e;
+
+  commit_state_e commit_state_q;
+  logic          commit_illegal;
+  logic          commit_pending_q;
+  logic          commit_send;
+
+  lsh_fsm_check #(
+      .WIDTH($bits(commit_state_e))
+  ) u_commit_check (
+      .state  (commit_state_q),
+      .illegal(commit_illegal)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_state_q <= COMMIT_IDLE;
+    end else begin
+      unique case (commit_state_q)
+        COMMIT_IDLE: if (bank_flip) commit_state_q <= COMMIT_SEND;
+        COMMIT_SEND: if (!bank_flip) commit_state_q <= COMMIT_IDLE;
+        default:     commit_state_q <= bank_flip ? COMMIT_SEND : COMMIT_IDLE;
+      endcase
+    end
+  end
+
+  // Checkpoint of a flip whose pulse to the retry sequencer is due
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending_q <= 1'b0;
+    end else begin
+      commit_pending_q <= bank_flip;
+    end
+  end
+
+  // In an illegal state the checkpoint sends the pulse, so every flip clears
+  // the history cache once.
+  assign commit_send = commit_illegal ? commit_pending_q : (commit_state_q == COMMIT_SEND);
 
   // ===========================================================================
   // Pulses
   // ===========================================================================
 
   logic                  ring_clear_q;
-  logic                  commit_q;
   logic [NUM_QUEUES-1:0] abort_set_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_clear_q <= 1'b0;
-      commit_q     <= 1'b0;
       abort_set_q  <= '0;
     end else begin
       ring_clear_q <= wr_ring_clear;
-      commit_q     <= bank_flip;
       abort_set_q  <= abort_new_bits;
     end
   end
@@ -571,7 +608,7 @@ module lsh_regs
   assign regs_sched_quantum       = quantum_q;
   assign regs_sched_abort_set     = abort_set_q;
   assign regs_retry_watchdog      = watchdog_q;
-  assign regs_retry_commit        = commit_q;
+  assign regs_retry_commit        = commit_send;
   assign regs_intake_ring_base    = {ring_base_q, 5'b0};
   assign regs_intake_ring_size    = ring_size_q;
   assign regs_intake_ring_cons    = ring_cons_q;
@@ -582,8 +619,15 @@ module lsh_regs
   // Event log
   // ===========================================================================
 
-  localparam int NUM_SOURCES = 6 + NUM_ENGINES;
-  localparam int SOURCE_OUTPUT = NUM_SOURCES - 1;
+  localparam int NUM_SOURCES = 8 + NUM_ENGINES;
+  localparam int SOURCE_ENGINE = 6;
+  localparam int SOURCE_OUTPUT = SOURCE_ENGINE + NUM_ENGINES;
+  localparam int SOURCE_FIRST = SOURCE_OUTPUT + 1;
+
+  logic regs_fsm_illegal;
+
+  // The register block holds no job, so its events name slot 0.
+  assign regs_fsm_illegal = axil_fsm_illegal || window_fsm_illegal || commit_illegal;
 
   logic       [NUM_SOURCES-1:0] source_event_valid;
   lsh_event_t                   source_event       [NUM_SOURCES];
@@ -591,29 +635,36 @@ module lsh_regs
   // Sources are listed in unit order, which is the order events of one cycle
   // enter the log. The unit field is set here from the port.
   always_comb begin
-    source_event_valid[0] = intake_regs_event_valid;
-    source_event[0]       = intake_regs_event;
-    source_event[0].unit  = UNIT_INTAKE;
-    source_event_valid[1] = sched_regs_event_valid;
-    source_event[1]       = sched_regs_event;
-    source_event[1].unit  = UNIT_SCHED;
-    source_event_valid[2] = retry_regs_event_valid;
-    source_event[2]       = retry_regs_event;
-    source_event[2].unit  = UNIT_RETRY;
-    source_event_valid[3] = assembler_regs_event_valid;
-    source_event[3]       = assembler_regs_event;
-    source_event[3].unit  = UNIT_ASSEMBLER;
-    source_event_valid[4] = cwbuf_regs_event_valid;
-    source_event[4]       = cwbuf_regs_event;
-    source_event[4].unit  = UNIT_CWBUF;
+    source_event_valid[0] = regs_fsm_illegal;
+    source_event[0].unit  = UNIT_REGS;
+    source_event[0].slot  = '0;
+    source_event[0].code  = EV_FSM_ILLEGAL;
+    source_event_valid[1] = intake_regs_event_valid;
+    source_event[1]       = intake_regs_event;
+    source_event[1].unit  = UNIT_INTAKE;
+    source_event_valid[2] = sched_regs_event_valid;
+    source_event[2]       = sched_regs_event;
+    source_event[2].unit  = UNIT_SCHED;
+    source_event_valid[3] = retry_regs_event_valid;
+    source_event[3]       = retry_regs_event;
+    source_event[3].unit  = UNIT_RETRY;
+    source_event_valid[4] = assembler_regs_event_valid;
+    source_event[4]       = assembler_regs_event;
+    source_event[4].unit  = UNIT_ASSEMBLER;
+    source_event_valid[5] = cwbuf_regs_event_valid;
+    source_event[5]       = cwbuf_regs_event;
+    source_event[5].unit  = UNIT_CWBUF;
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      source_event_valid[5+e] = engine_regs_event_valid[e];
-      source_event[5+e]       = engine_regs_event[e];
-      source_event[5+e].unit  = lsh_unit_e'(4'(UNIT_ENGINE0) + 4'(e));
+      source_event_valid[SOURCE_ENGINE+e] = engine_regs_event_valid[e];
+      source_event[SOURCE_ENGINE+e]       = engine_regs_event[e];
+      source_event[SOURCE_ENGINE+e].unit  = lsh_unit_e'(4'(UNIT_ENGINE0) + 4'(e));
     end
     source_event_valid[SOURCE_OUTPUT] = output_regs_event_valid;
     source_event[SOURCE_OUTPUT]       = output_regs_event;
     source_event[SOURCE_OUTPUT].unit  = UNIT_OUTPUT;
+    source_event_valid[SOURCE_FIRST]  = bf_regs_event_valid;
+    source_event[SOURCE_FIRST]        = bf_regs_event;
+    source_event[SOURCE_FIRST].unit   = UNIT_FIRST;
   end
 
   lsh_regs_errlog #(
@@ -637,6 +688,7 @@ module lsh_regs
 
   logic [31:0] counter_read_data;
   logic [31:0] stall_read_data;
+  logic [31:0] fp_failed_read_data;
 
   lsh_regs_counters u_counters (
       .clk                    (clk),
@@ -646,33 +698,24 @@ module lsh_regs
       .read_queue             (ar_word_q[QUEUE_W+1:2]),
       .read_word              (ar_word_q[1:0]),
       .read_data              (counter_read_data),
-      .stall_read_queue       (ar_word_q[QUEUE_W-1:0]),
-      .stall_read_data        (stall_read_data)
+      .array_read_queue       (ar_word_q[QUEUE_W-1:0]),
+      .stall_read_data        (stall_read_data),
+      .fp_failed_read_data    (fp_failed_read_data)
   );
 
   // ===========================================================================
-  // Read channel
+  // Read decode
   // ===========================================================================
 
-  logic                        r_valid_q;
-  logic      [AXIL_DATA_W-1:0] r_data_q;
-  logic      [            1:0] r_resp_q;
-  logic                        rd_go;
   region_e                     rd_region;
   logic      [      CSR_W-1:0] rd_csr;
-  logic      [AXIL_DATA_W-1:0] rd_data;
   lsh_qcfg_t                   rd_qcfg;
 
-  assign s_axil_arready = rst_n && !ar_held_q && !r_valid_q;
-  assign s_axil_rvalid  = r_valid_q;
-  assign s_axil_rdata   = r_data_q;
-  assign s_axil_rresp   = r_resp_q;
-
-  assign rd_go          = ar_held_q && !r_valid_q;
-  assign rd_region      = decode_region(ar_word_q);
-  assign rd_csr         = ar_word_q[CSR_W-1:0];
-  assign rd_qcfg        = qcfg_q[ar_word_q[QUEUE_W-1:0]];
-  assign log_pop        = rd_go && (rd_region == REGION_CSR) && (rd_csr == CSR_ERRLOG);
+  assign rd_region = decode_region(ar_word_q);
+  assign rd_csr    = ar_word_q[CSR_W-1:0];
+  assign rd_qcfg   = qcfg_q[ar_word_q[QUEUE_W-1:0]];
+  assign rd_error  = (rd_region == REGION_NONE) && !window_read_hit;
+  assign log_pop   = rd_go && (rd_region == REGION_CSR) && (rd_csr == CSR_ERRLOG);
 
   always_comb begin
     rd_data = '0;
@@ -680,13 +723,16 @@ module lsh_regs
       REGION_QCFG:   rd_data = 32'({rd_qcfg.cap, 2'b00, rd_qcfg.reservation, rd_qcfg.weight});
       REGION_QCOUNT: rd_data = counter_read_data;
       REGION_QSTALL: rd_data = stall_read_data;
+      REGION_QFPFAIL: rd_data = fp_failed_read_data;
       REGION_CSR: begin
         unique case (rd_csr)
           CSR_ID:           rd_data = LSH_ID_VALUE;
           CSR_VERSION:      rd_data = VERSION_VALUE;
           CSR_CTRL:         rd_data = 32'(ctrl_enable_q);
           CSR_STATUS: begin
-            rd_data = 32'({sched_regs_slots_used, 5'b0, fatal_q, active_bank_q, disabled_q});
+            rd_data = 32'({
+              sched_regs_slots_used, 4'b0, bf_regs_fp_unusable, fatal_q, active_bank_q, disabled_q
+            });
           end
           CSR_BANK_USE: begin
             rd_data = {10'b0, retry_regs_bank_use[1], 10'b0, retry_regs_bank_use[0]};
@@ -715,35 +761,6 @@ module lsh_regs
       end
       default:       rd_data = '0;
     endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_held_q <= 1'b0;
-      r_valid_q <= 1'b0;
-      r_resp_q  <= RESP_OKAY;
-    end else begin
-      if (s_axil_arvalid && s_axil_arready) begin
-        ar_held_q <= 1'b1;
-      end else if (rd_go) begin
-        ar_held_q <= 1'b0;
-      end
-      if (rd_go) begin
-        r_valid_q <= 1'b1;
-        r_resp_q  <= ((rd_region == REGION_NONE) && !window_read_hit) ? RESP_SLVERR : RESP_OKAY;
-      end else if (s_axil_rready) begin
-        r_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_axil_arvalid && s_axil_arready) begin
-      ar_word_q <= s_axil_araddr[AXIL_ADDR_W-1:2];
-    end
-    if (rd_go) begin
-      r_data_q <= rd_data;
-    end
   end
 
 endmodule

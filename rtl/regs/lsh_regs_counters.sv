@@ -14,8 +14,9 @@ module lsh_regs_counters
     input  logic       [  QUEUE_W-1:0] read_queue,
     input  logic       [          1:0] read_word,
     output logic       [COUNTER_W-1:0] read_data,
-    input  logic       [  QUEUE_W-1:0] stall_read_queue,
-    output logic       [COUNTER_W-1:0] stall_read_data
+    input  logic       [  QUEUE_W-1:0] array_read_queue,
+    output logic       [COUNTER_W-1:0] stall_read_data,
+    output logic       [COUNTER_W-1:0] fp_failed_read_data
 );
 
   // ===========================================================================
@@ -37,6 +38,7 @@ module lsh_regs_counters
   logic [     ITER_W-1:0] count_iters_q1;
   logic [STAGE_CNT_W-1:0] count_retries_q1;
   logic [STAGE_CNT_W-1:0] count_stalls_q1;
+  logic                   count_fp_failed_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,6 +55,7 @@ module lsh_regs_counters
       count_iters_q1 <= output_regs_count.iterations;
       count_retries_q1 <= (output_regs_count.decodes != '0) ? output_regs_count.decodes - 1'b1 : '0;
       count_stalls_q1 <= output_regs_count.stalls;
+      count_fp_failed_q1 <= output_regs_count.fp_failed;
     end
   end
 
@@ -65,18 +68,21 @@ module lsh_regs_counters
   logic [NUM_QUEUES-1:0][COUNTER_W-1:0] iters_q;
   logic [NUM_QUEUES-1:0][COUNTER_W-1:0] retries_q;
   logic [NUM_QUEUES-1:0][COUNTER_W-1:0] stalls_q;
+  logic [NUM_QUEUES-1:0][COUNTER_W-1:0] fp_failed_q;
 
   logic [COUNTER_W-1:0] done_next;
   logic [COUNTER_W-1:0] fail_next;
   logic [COUNTER_W-1:0] iters_next;
   logic [COUNTER_W-1:0] retries_next;
   logic [COUNTER_W-1:0] stalls_next;
+  logic [COUNTER_W-1:0] fp_failed_next;
 
   assign done_next    = done_q[count_queue_q1] + 1'b1;
   assign fail_next    = fail_q[count_queue_q1] + COUNTER_W'(count_failed_q1);
   assign iters_next   = iters_q[count_queue_q1] + COUNTER_W'(count_iters_q1);
   assign retries_next = retries_q[count_queue_q1] + COUNTER_W'(count_retries_q1);
   assign stalls_next  = stalls_q[count_queue_q1] + COUNTER_W'(count_stalls_q1);
+  assign fp_failed_next = fp_failed_q[count_queue_q1] + COUNTER_W'(count_fp_failed_q1);
 
   // ===========================================================================
   // Counters
@@ -94,12 +100,14 @@ module lsh_regs_counters
         iters_q[q]   <= '0;
         retries_q[q] <= '0;
         stalls_q[q]  <= '0;
+        fp_failed_q[q] <= '0;
       end else if (count_load) begin
         done_q[q]    <= done_next;
         fail_q[q]    <= fail_next;
         iters_q[q]   <= iters_next;
         retries_q[q] <= retries_next;
         stalls_q[q]  <= stalls_next;
+        fp_failed_q[q] <= fp_failed_next;
       end
     end
   end
@@ -118,6 +126,7 @@ module lsh_regs_counters
     endcase
   end
 
-  assign stall_read_data = stalls_q[stall_read_queue];
+  assign stall_read_data = stalls_q[array_read_queue];
+  assign fp_failed_read_data = fp_failed_q[array_read_queue];
 
 endmodule

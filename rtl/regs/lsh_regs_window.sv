@@ -21,7 +21,8 @@ module lsh_regs_window
     input  logic        [     WORD_W-1:0] read_word,
     output logic                          read_hit,
     output logic                          regs_all_tbl_wr_valid,
-    output lsh_tbl_wr_t                   regs_all_tbl_wr
+    output lsh_tbl_wr_t                   regs_all_tbl_wr,
+    output logic                          window_fsm_illegal
 );
 
   // ===========================================================================
@@ -33,21 +34,26 @@ module lsh_regs_window
   localparam int PROFILE_MARGIN_LSB = 16;
   localparam int RETRY_LEN_MAX = MAX_STAGES;
   localparam int NORM_MAX = 16;
+  localparam int FP_THETA_MAX = 5;
+  localparam int FP_THETA_FIELDS = 8;
+  localparam int FP_THETA_STRIDE = 4;
+  localparam int FP_PROFILE_MAPPED = 5;
   localparam int TBL_INDEX_W = 10;
 
-  typedef enum logic [7:0] {
-    WINDOW_NONE       = 8'b0000_0000,
-    WINDOW_LLR        = 8'b0000_0001,
-    WINDOW_PROFILE    = 8'b0000_0010,
-    WINDOW_RETRY      = 8'b0000_0100,
-    WINDOW_RETRY_LEN  = 8'b0000_1000,
-    WINDOW_SCHED      = 8'b0001_0000,
-    WINDOW_CODE_PAIR  = 8'b0010_0000,
-    WINDOW_CODE_LAYER = 8'b0100_0000
+  typedef enum logic [8:0] {
+    WINDOW_NONE       = 9'b0_0000_0000,
+    WINDOW_LLR        = 9'b0_0000_0001,
+    WINDOW_PROFILE    = 9'b0_0000_0010,
+    WINDOW_RETRY      = 9'b0_0000_0100,
+    WINDOW_RETRY_LEN  = 9'b0_0000_1000,
+    WINDOW_SCHED      = 9'b0_0001_0000,
+    WINDOW_CODE_PAIR  = 9'b0_0010_0000,
+    WINDOW_CODE_LAYER = 9'b0_0100_0000,
+    WINDOW_FP_PROFILE = 9'b0_1000_0000
   } window_e;
 
-  // Byte bases: LLR 0x1000, PROFILE 0x1400, RETRY 0x1800, RETRY_LEN 0x1900,
-  // SCHED 0x2000, CODE_PAIR 0x4000, CODE_LAYER 0x4800.
+  // Byte bases: LLR 0x1000, PROFILE 0x1400, FP_PROFILE 0x1500, RETRY 0x1800,
+  // RETRY_LEN 0x1900, SCHED 0x2000, CODE_PAIR 0x4000, CODE_LAYER 0x4800.
   function automatic window_e decode_window(input logic [WORD_W-1:0] word);
     window_e window;
     window = WINDOW_NONE;
@@ -55,6 +61,8 @@ module lsh_regs_window
       window = WINDOW_LLR;
     end else if (word[WORD_W-1:5] == 9'h028) begin
       window = WINDOW_PROFILE;
+    end else if ((word[WORD_W-1:6] == 8'h15) && (word[2:0] < 3'(FP_PROFILE_MAPPED))) begin
+      window = WINDOW_FP_PROFILE;
     end else if (word[WORD_W-1:6] == 8'h18) begin
       window = WINDOW_RETRY;
     end else if (word[WORD_W-1:2] == 12'h190) begin
@@ -120,6 +128,24 @@ module lsh_regs_window
           tbl_data = AXIL_DATA_W'(write_data[UNSAT_W-1:0]);
         end
       end
+      WINDOW_FP_PROFILE: begin
+        tbl_id     = TBL_FP_PROFILE;
+        tbl_banked = 1'b1;
+        tbl_index  = TBL_INDEX_W'(write_word[5:0]);
+        if (write_word[2:0] == 3'd0) begin
+          tbl_data[ITER_W-1:0] = write_data[ITER_W-1:0];
+          range_error = (write_data[ITER_W-1:0] == '0) ||
+              (write_data[ITER_W-1:0] > ITER_W'(MAX_ITER));
+        end else begin
+          // Bit 3 of each threshold nibble is dropped
+          for (int k = 0; k < FP_THETA_FIELDS; k++) begin
+            tbl_data[FP_THETA_STRIDE*k+:THETA_W] = write_data[FP_THETA_STRIDE*k+:THETA_W];
+            if (write_data[FP_THETA_STRIDE*k+:THETA_W] > THETA_W'(FP_THETA_MAX)) begin
+              range_error = 1'b1;
+            end
+          end
+        end
+      end
       WINDOW_RETRY: begin
         tbl_id     = TBL_RETRY;
         tbl_banked = 1'b1;
@@ -169,17 +195,44 @@ module lsh_regs_window
   // Table write bus
   // ===========================================================================
 
-  logic        tbl_wr_valid_q;
-  lsh_tbl_wr_t tbl_wr_q;
-  logic        tbl_load;
+  typedef enum logic [1:0] {
+    ACCESS_IDLE = 2'b01,
+    ACCESS_SEND = 2'b10
+  } access_state_e;
+
+  access_state_e              access_state_q;
+  logic                       access_illegal;
+  logic                       send_pending_q;
+  lsh_tbl_wr_t                tbl_wr_q;
+  logic                       tbl_load;
+
+  lsh_fsm_check #(
+      .WIDTH($bits(access_state_e))
+  ) u_access_check (
+      .state  (access_state_q),
+      .illegal(access_illegal)
+  );
 
   assign tbl_load = write_commit && write_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_wr_valid_q <= 1'b0;
+      access_state_q <= ACCESS_IDLE;
     end else begin
-      tbl_wr_valid_q <= tbl_load;
+      unique case (access_state_q)
+        ACCESS_IDLE: if (tbl_load) access_state_q <= ACCESS_SEND;
+        ACCESS_SEND: if (!tbl_load) access_state_q <= ACCESS_IDLE;
+        default:     access_state_q <= tbl_load ? ACCESS_SEND : ACCESS_IDLE;
+      endcase
+    end
+  end
+
+  // Checkpoint of a write due on the bus this cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_pending_q <= 1'b0;
+    end else begin
+      send_pending_q <= tbl_load;
     end
   end
 
@@ -192,7 +245,10 @@ module lsh_regs_window
     end
   end
 
-  assign regs_all_tbl_wr_valid = tbl_wr_valid_q;
+  // In an illegal state the checkpoint sends the write, so a table write is
+  // neither lost nor repeated.
+  assign regs_all_tbl_wr_valid = access_illegal ? send_pending_q : (access_state_q == ACCESS_SEND);
   assign regs_all_tbl_wr = tbl_wr_q;
+  assign window_fsm_illegal = access_illegal;
 
 endmodule
