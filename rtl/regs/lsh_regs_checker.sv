@@ -22,12 +22,14 @@ module lsh_regs_checker
     input logic                          s_axil_rready,
     input logic                          regs_all_tbl_wr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the table and the bank are checked here.
+    // Only the table, the bank and the first-pass profile fields are checked here.
     input lsh_tbl_wr_t                   regs_all_tbl_wr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          regs_all_active_bank,
     input logic                          regs_all_enable,
     input logic                          regs_all_disabled,
+    input logic                          regs_retry_commit,
+    input logic                          regs_fsm_illegal,
     input logic        [ NUM_QUEUES-1:0] regs_sched_abort_set,
     input logic        [ NUM_QUEUES-1:0] regs_sched_queue_enable,
     input logic        [            3:0] irq_status_q,
@@ -139,6 +141,31 @@ module lsh_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) regs_all_tbl_wr_valid && !table_banked(
       regs_all_tbl_wr.table_id
   ) |-> regs_all_disabled);
+
+  // First-pass caps are 1 to 32 and thresholds 0 to 5, with bit 3 of each
+  // threshold nibble dropped.
+  function automatic logic fp_profile_legal(lsh_tbl_wr_t wr);
+    if (wr.index[2:0] == 3'd0) return (wr.data[31:6] == '0) && (wr.data[5:0] != '0) &&
+          (wr.data[5:0] <= 6'(MAX_ITER));
+    if (wr.index[2:0] > 3'd4) return 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      if ((wr.data[4*k+:THETA_W] > 3'd5) || wr.data[4*k+3]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_fp_profile_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_FP_PROFILE) |->
+      fp_profile_legal(regs_all_tbl_wr));
+
+  // Every bank flip sends one commit pulse, in the cycle the new bank shows.
+  a_commit_with_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_retry_commit == (regs_all_active_bank != $past(regs_all_active_bank)));
+
+  a_fsm_recovers :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_fsm_illegal |=> !regs_fsm_illegal);
 
   a_disabled_not_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) regs_all_disabled |-> !$past(
