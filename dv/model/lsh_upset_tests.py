@@ -228,5 +228,49 @@ def main(argv=None):
     return 0
 
 
+# =============================================================================
+# Register block upsets
+# =============================================================================
+
+# idle states of other units, upset beside the register block and changing no job
+REGS_COMPANIONS = ((WRITER, 0), (RECORDS, 0), (ADMIT, 0))
+
+
+def test_regs(test, count=90, queues=tuple(range(8))):
+    """Register block FSMs under traffic, upset by dv/topupset/lsh_topupset_regs.sv.
+
+    Both banks hold the same tables and no two jobs share a history-cache
+    entry, so the COMMITs among the upsets change no job and every record must
+    equal the model's.
+    """
+    queues = list(queues)
+    for target, state in REGS_COMPANIONS:
+        test.upset(target, state)
+    p = test.program
+    test.setup(queues=queues, ring_log2=4)
+    for addr, data in test.tables.banked_writes():
+        p.write(addr, data)
+    top.mixed_jobs(test, count, queues)
+    keys = {(job.desc.cache_index(), job.desc.cache_tag()) for job in test.jobs}
+    if len(keys) != len(test.jobs):
+        raise ValueError("two jobs share a history-cache entry, so a COMMIT could change one")
+    p.add("BP", 1)
+    p.add("NAND", 40, 800)
+    p.add("LIMIT", 12)
+    test.send(test.jobs)
+    for _ in range(count * CYCLES_PER_JOB // DRAIN_INTERVAL):
+        p.add("CYCLES", DRAIN_INTERVAL)
+        p.add("DRAIN")
+    p.add("WAIT_IDLE")
+    p.add("DRAIN")
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    p.read(m.REG_BANK_USE, 0)
+    p.add("HOLD", END_MARK_JOB)
+    test.finish()
+
+
+TESTS["topupset_regs"] = (test_regs, 45)
+
+
 if __name__ == "__main__":
     sys.exit(main())

@@ -36,3 +36,10 @@ topupset_output_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_output_TOP   := tb_lsh_top
 topupset_output_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_output +seed=44 +watchdog=1500000
 topupset_output_DEPS  := $(UPSET_VECTORS)/topupset_output/program.txt
+
+# register block FSMs under traffic, beside idle upsets of three other units
+TESTS += topupset_regs
+topupset_regs_FILES := dv/topupset/tb_lsh_topupset.f
+topupset_regs_TOP   := tb_lsh_top
+topupset_regs_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_regs +seed=45 +watchdog=1500000 +regs_upsets
+topupset_regs_DEPS  := $(UPSET_VECTORS)/topupset_regs/program.txt
