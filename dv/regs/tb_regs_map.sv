@@ -426,7 +426,7 @@ module tb_regs_map;
       end
       stall_seen[q] = u_dut.u_counters.stalls_q[q];
       fp_failed_seen[q] = u_dut.u_counters.fp_failed_q[q];
-      done_seen[q]  = u_dut.u_counters.done_q[q];
+      done_seen[q] = u_dut.u_counters.done_q[q];
     end
   end
 
@@ -877,7 +877,9 @@ module tb_regs_map;
     width  = (fsm == FSM_WRITE) ? 5 : (fsm == FSM_READ) ? 3 : 2;
     waited = 0;
     @(negedge clk);
-    while (fsm_state(fsm) != wanted) begin
+    while (fsm_state(
+        fsm
+    ) != wanted) begin
       @(negedge clk);
       if (++waited > 200) fail($sformatf("fsm %0d never held state %b", fsm, wanted));
     end
@@ -945,12 +947,12 @@ module tb_regs_map;
       sample_point();
       if (s_axil_bvalid) fail("a second write response after an upset");
     end
-    if (b_accepted != b_before + 1) fail($sformatf("%0d write responses for one write",
-                                                   b_accepted - b_before));
+    if (b_accepted != b_before + 1)
+      fail($sformatf("%0d write responses for one write", b_accepted - b_before));
   endtask
 
-  task automatic read_delayed(input logic [15:0] addr, input int r_delay,
-                              output logic [31:0] data, output logic [1:0] resp);
+  task automatic read_delayed(input logic [15:0] addr, input int r_delay, output logic [31:0] data,
+                              output logic [1:0] resp);
     @(negedge clk);
     s_axil_araddr  = addr;
     s_axil_arvalid = 1'b1;
@@ -976,8 +978,8 @@ module tb_regs_map;
 
   // A window write in hand of a write-FSM upset reaches the bus and answers
   // once.
-  task automatic upset_window_write(input logic [4:0] wanted, input int aw_delay,
-                                    input int w_delay, input int b_delay, input logic [31:0] data,
+  task automatic upset_window_write(input logic [4:0] wanted, input int aw_delay, input int w_delay,
+                                    input int b_delay, input logic [31:0] data,
                                     input logic [1:0] expected);
     int          count_before;
     int          tbl_before;
@@ -992,8 +994,8 @@ module tb_regs_map;
       upset(FSM_WRITE, 8'(wanted));
     join
     wait_cycles(2);
-    if (resp !== expected) fail($sformatf("write upset in %b: resp %b, expected %b", wanted, resp,
-                                          expected));
+    if (resp !== expected)
+      fail($sformatf("write upset in %b: resp %b, expected %b", wanted, resp, expected));
     if (tbl_count != tbl_before + ((expected == OKAY) ? 1 : 0)) begin
       fail($sformatf("write upset in %b: %0d table writes", wanted, tbl_count - tbl_before));
     end
@@ -1247,7 +1249,7 @@ module tb_regs_map;
     // per-queue counters
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int w = 0; w < 4; w++) qcount_model[q][w] = 0;
-      qstall_model[q] = 0;
+      qstall_model[q]  = 0;
       qfpfail_model[q] = 0;
     end
     counter_watch = 1'b1;
@@ -1468,8 +1470,9 @@ module tb_regs_map;
         read_delayed(A_ERRLOG, 3, read_data, read_resp);
         upset(FSM_READ, 8'd1 << state);
       join
-      if ((read_data !== errlog_word(UNIT_INTAKE, 7 + state, EV_SENSE_STALE)) ||
-          (read_resp !== OKAY)) begin
+      if ((read_data !== errlog_word(
+              UNIT_INTAKE, 7 + state, EV_SENSE_STALE
+          )) || (read_resp !== OKAY)) begin
         fail($sformatf("ERRLOG read in hand of upset %0d: 0x%08h", state, read_data));
       end
       wait_cycles(3);
@@ -1488,7 +1491,8 @@ module tb_regs_map;
         read_delayed(16'h1518, 2, read_data, read_resp);
         upset(FSM_READ, 8'b100);
       join
-      if ((read_data !== 32'h0) || (read_resp !== SLVERR)) fail("unmapped read in hand of an upset");
+      if ((read_data !== 32'h0) || (read_resp !== SLVERR))
+        fail("unmapped read in hand of an upset");
       upset_logged(count_before);
     end
     $display("read FSM upsets: ok");
@@ -1509,8 +1513,8 @@ module tb_regs_map;
         upset(FSM_ACCESS, 8'd1 << state);
       join
       wait_cycles(2);
-      if (tbl_count != tbl_before + 1) fail($sformatf("%0d table writes in hand of an upset",
-                                                      tbl_count - tbl_before));
+      if (tbl_count != tbl_before + 1)
+        fail($sformatf("%0d table writes in hand of an upset", tbl_count - tbl_before));
       if (tbl_last.data !== 32'd7 + 32'(state)) fail("table write in hand of an upset");
       upset_logged(count_before);
       axil_read(A_ERR_COUNT, read_data, read_resp);
@@ -1522,8 +1526,8 @@ module tb_regs_map;
         upset(FSM_COMMIT, 8'd1 << state);
       join
       wait_cycles(2);
-      if (commit_count != commit_before + 1) fail($sformatf("%0d commit pulses for one commit",
-                                                            commit_count - commit_before));
+      if (commit_count != commit_before + 1)
+        fail($sformatf("%0d commit pulses for one commit", commit_count - commit_before));
       if (regs_all_active_bank !== !bank_before) fail("commit in hand of an upset");
       upset_logged(count_before);
     end

@@ -183,7 +183,7 @@ module lsh_topupset_regs
         tb_lsh_top.s_axil_wvalid <= 1'b0;
       end
     end
-    waited = 0;
+    waited   = 0;
     response = 2'b11;
     forever begin
       @(posedge clk);
@@ -248,7 +248,7 @@ module lsh_topupset_regs
     logic [31:0] value;
     logic [31:0] data;
     logic [1:0] response;
-    fsm = list_fsm[k];
+    fsm   = list_fsm[k];
     state = list_state[k];
 
     // Window writes wait until no job holds the inactive bank, so they land.
@@ -275,32 +275,36 @@ module lsh_topupset_regs
       FSM_WRITE: begin
         value = (k % 2 == 0) ? 32'h9 : 32'h1;
         case (state)
-          1: write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 0, 4, 0,
-                             response);
-          2: write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 4, 0, 0,
-                             response);
-          4: write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 0, 0, 5,
-                             response);
-          default: write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 2, 2,
-                                   0, response);
+          1:
+          write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 0, 4, 0,
+                          response);
+          2:
+          write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 4, 0, 0,
+                          response);
+          4:
+          write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 0, 0, 5,
+                          response);
+          default:
+          write_staggered(list_other[k] ? REG_ID_ADDR : REG_IRQ_ENABLE_ADDR, value, 2, 2, 0,
+                          response);
         endcase
         if (response != (list_other[k] ? RESP_SLVERR : RESP_OKAY))
           fail($sformatf("upset %0d: write answered %0d", k, response));
         if (!list_other[k]) irq_enable_value = value;
       end
       FSM_READ: begin
-        read_delayed(list_other[k] ? REG_IRQ_ENABLE_ADDR : REG_ERRLOG_ADDR,
-                     (state == 0) ? 2 : 0, (state == 2) ? 5 : 0, data, response);
+        read_delayed(list_other[k] ? REG_IRQ_ENABLE_ADDR : REG_ERRLOG_ADDR, (state == 0) ? 2 : 0,
+                     (state == 2) ? 5 : 0, data, response);
         if (response != RESP_OKAY) fail($sformatf("upset %0d: read answered %0d", k, response));
         if (list_other[k] && data != irq_enable_value)
-          fail($sformatf("upset %0d: IRQ_ENABLE read %08h, written %08h", k, data,
-                         irq_enable_value));
+          fail($sformatf("upset %0d: IRQ_ENABLE read %08h, written %08h", k, data, irq_enable_value
+               ));
       end
       FSM_ACCESS: begin
         write_staggered(REG_FP_PROFILE_ADDR + 16'(32 * (k % 8) + 4), 32'h5432_1054, 2 * (1 - state),
                         2 * (1 - state), 0, response);
-        if (response != RESP_OKAY) fail($sformatf("upset %0d: window write answered %0d", k,
-                                                  response));
+        if (response != RESP_OKAY)
+          fail($sformatf("upset %0d: window write answered %0d", k, response));
       end
       default: begin
         write_staggered(REG_COMMIT_ADDR, 32'h1, 2 * (1 - state), 2 * (1 - state), 0, response);
@@ -314,14 +318,19 @@ module lsh_topupset_regs
     if (!deposit_hit) fail($sformatf("upset %0d: FSM %0d never held state %0d", k, fsm, state));
     else upsets_done++;
     if (fsm == FSM_ACCESS && table_writes != tables_before + 1)
-      fail($sformatf("upset %0d: %0d table writes for one window write", k,
-                     table_writes - tables_before));
+      fail($sformatf(
+           "upset %0d: %0d table writes for one window write", k, table_writes - tables_before));
     if (fsm != FSM_ACCESS && table_writes != tables_before)
       fail($sformatf("upset %0d: a table write without a window write", k));
     if (fsm == FSM_COMMIT && (commit_pulses != commits_before + 1 ||
                               regs_all_active_bank == bank_before))
-      fail($sformatf("upset %0d: %0d commit pulses, bank %0d after %0d", k,
-                     commit_pulses - commits_before, regs_all_active_bank, bank_before));
+      fail($sformatf(
+           "upset %0d: %0d commit pulses, bank %0d after %0d",
+           k,
+           commit_pulses - commits_before,
+           regs_all_active_bank,
+           bank_before
+           ));
     if (fsm != FSM_COMMIT && commit_pulses != commits_before)
       fail($sformatf("upset %0d: a commit pulse without a COMMIT", k));
 
@@ -373,8 +382,12 @@ module lsh_topupset_regs
         fail($sformatf("%0d illegal cycles for %0d upsets", illegal_cycles, upsets_done));
       // every counted event was read once or dropped at a full log
       if (errlog_entries_read + events_dropped != int'(u_regs.log_err_count))
-        fail($sformatf("%0d entries read and %0d dropped, ERR_COUNT %0d", errlog_entries_read,
-                       events_dropped, u_regs.log_err_count));
+        fail($sformatf(
+             "%0d entries read and %0d dropped, ERR_COUNT %0d",
+             errlog_entries_read,
+             events_dropped,
+             u_regs.log_err_count
+             ));
     end
   end
 

@@ -185,13 +185,13 @@ module lsh_regs
   // ===========================================================================
 
   logic                   wr_go;
-  logic [     WORD_W-1:0] aw_word_q;
-  logic [AXIL_DATA_W-1:0] w_data_q;
-  logic [AXIL_STRB_W-1:0] w_strb_q;
+  logic [     WORD_W-1:0] wr_word;
+  logic [AXIL_DATA_W-1:0] wr_data;
+  logic [AXIL_STRB_W-1:0] wr_strb;
   logic                   wr_error;
   logic                   wr_commit;
   logic                   rd_go;
-  logic [     WORD_W-1:0] ar_word_q;
+  logic [     WORD_W-1:0] rd_word;
   logic [AXIL_DATA_W-1:0] rd_data;
   logic                   rd_error;
   logic                   axil_fsm_illegal;
@@ -217,12 +217,12 @@ module lsh_regs
       .s_axil_rvalid   (s_axil_rvalid),
       .s_axil_rready   (s_axil_rready),
       .write_go        (wr_go),
-      .write_word      (aw_word_q),
-      .write_data      (w_data_q),
-      .write_strb      (w_strb_q),
+      .write_word      (wr_word),
+      .write_data      (wr_data),
+      .write_strb      (wr_strb),
       .write_error     (wr_error),
       .read_go         (rd_go),
-      .read_word       (ar_word_q),
+      .read_word       (rd_word),
       .read_data       (rd_data),
       .read_error      (rd_error),
       .axil_fsm_illegal(axil_fsm_illegal)
@@ -268,7 +268,6 @@ module lsh_regs
   region_e                      wr_region;
   logic       [      CSR_W-1:0] wr_csr;
   logic       [AXIL_DATA_W-1:0] wr_mask;
-  logic       [AXIL_DATA_W-1:0] wr_data;
   logic                         wr_full_strb;
   logic                         wr_bank_busy;
   logic       [    QUEUE_W-1:0] wr_queue;
@@ -276,17 +275,15 @@ module lsh_regs
   logic       [AXIL_DATA_W-1:0] wr_old;
   lsh_qcfg_t                    wr_qcfg;
 
-
-  assign wr_region = decode_region(aw_word_q);
-  assign wr_csr = aw_word_q[CSR_W-1:0];
-  assign wr_queue = aw_word_q[QUEUE_W-1:0];
-  assign wr_data = w_data_q;
-  assign wr_full_strb = &w_strb_q;
+  assign wr_region = decode_region(wr_word);
+  assign wr_csr = wr_word[CSR_W-1:0];
+  assign wr_queue = wr_word[QUEUE_W-1:0];
+  assign wr_full_strb = &wr_strb;
   assign wr_bank_busy = (retry_regs_bank_use[!active_bank_q] != '0);
 
   always_comb begin
     for (int b = 0; b < AXIL_STRB_W; b++) begin
-      wr_mask[8*b+:8] = {8{w_strb_q[b]}};
+      wr_mask[8*b+:8] = {8{wr_strb[b]}};
     end
   end
 
@@ -360,7 +357,7 @@ module lsh_regs
   assign wr_qcfg_commit = wr_commit && (wr_region == REGION_QCFG);
   assign wr_ring_clear  = wr_csr_commit &&
       ((wr_csr == CSR_RING_BASE_LO) || (wr_csr == CSR_RING_BASE_HI) || (wr_csr == CSR_RING_SIZE));
-  assign bank_flip = wr_csr_commit && (wr_csr == CSR_COMMIT) && w_strb_q[0] && wr_data[0];
+  assign bank_flip = wr_csr_commit && (wr_csr == CSR_COMMIT) && wr_strb[0] && wr_data[0];
 
   logic [NUM_QUEUES-1:0] abort_write_bits;
   logic [NUM_QUEUES-1:0] abort_new_bits;
@@ -516,7 +513,7 @@ module lsh_regs
   lsh_regs_window u_window (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .write_word           (aw_word_q),
+      .write_word           (wr_word),
       .write_data           (wr_data),
       .write_full_strb      (wr_full_strb),
       .write_commit         (wr_commit),
@@ -525,7 +522,7 @@ module lsh_regs
       .disabled             (disabled_q),
       .write_hit            (window_write_hit),
       .write_error          (window_write_error),
-      .read_word            (ar_word_q),
+      .read_word            (rd_word),
       .read_hit             (window_read_hit),
       .regs_all_tbl_wr_valid(regs_all_tbl_wr_valid),
       .regs_all_tbl_wr      (regs_all_tbl_wr),
@@ -695,10 +692,10 @@ module lsh_regs
       .rst_n                  (rst_n),
       .output_regs_count_valid(output_regs_count_valid),
       .output_regs_count      (output_regs_count),
-      .read_queue             (ar_word_q[QUEUE_W+1:2]),
-      .read_word              (ar_word_q[1:0]),
+      .read_queue             (rd_word[QUEUE_W+1:2]),
+      .read_word              (rd_word[1:0]),
       .read_data              (counter_read_data),
-      .array_read_queue       (ar_word_q[QUEUE_W-1:0]),
+      .array_read_queue       (rd_word[QUEUE_W-1:0]),
       .stall_read_data        (stall_read_data),
       .fp_failed_read_data    (fp_failed_read_data)
   );
@@ -707,22 +704,22 @@ module lsh_regs
   // Read decode
   // ===========================================================================
 
-  region_e                     rd_region;
-  logic      [      CSR_W-1:0] rd_csr;
-  lsh_qcfg_t                   rd_qcfg;
+  region_e               rd_region;
+  logic      [CSR_W-1:0] rd_csr;
+  lsh_qcfg_t             rd_qcfg;
 
-  assign rd_region = decode_region(ar_word_q);
-  assign rd_csr    = ar_word_q[CSR_W-1:0];
-  assign rd_qcfg   = qcfg_q[ar_word_q[QUEUE_W-1:0]];
+  assign rd_region = decode_region(rd_word);
+  assign rd_csr    = rd_word[CSR_W-1:0];
+  assign rd_qcfg   = qcfg_q[rd_word[QUEUE_W-1:0]];
   assign rd_error  = (rd_region == REGION_NONE) && !window_read_hit;
   assign log_pop   = rd_go && (rd_region == REGION_CSR) && (rd_csr == CSR_ERRLOG);
 
   always_comb begin
     rd_data = '0;
     unique case (rd_region)
-      REGION_QCFG:   rd_data = 32'({rd_qcfg.cap, 2'b00, rd_qcfg.reservation, rd_qcfg.weight});
-      REGION_QCOUNT: rd_data = counter_read_data;
-      REGION_QSTALL: rd_data = stall_read_data;
+      REGION_QCFG:    rd_data = 32'({rd_qcfg.cap, 2'b00, rd_qcfg.reservation, rd_qcfg.weight});
+      REGION_QCOUNT:  rd_data = counter_read_data;
+      REGION_QSTALL:  rd_data = stall_read_data;
       REGION_QFPFAIL: rd_data = fp_failed_read_data;
       REGION_CSR: begin
         unique case (rd_csr)
@@ -759,7 +756,7 @@ module lsh_regs
           default:          rd_data = '0;
         endcase
       end
-      default:       rd_data = '0;
+      default:        rd_data = '0;
     endcase
   end
 

@@ -145,8 +145,8 @@ module lsh_regs_checker
   // First-pass caps are 1 to 32 and thresholds 0 to 5, with bit 3 of each
   // threshold nibble dropped.
   function automatic logic fp_profile_legal(lsh_tbl_wr_t wr);
-    if (wr.index[2:0] == 3'd0) return (wr.data[31:6] == '0) && (wr.data[5:0] != '0) &&
-          (wr.data[5:0] <= 6'(MAX_ITER));
+    if (wr.index[2:0] == 3'd0)
+      return (wr.data[31:6] == '0) && (wr.data[5:0] != '0) && (wr.data[5:0] <= 6'(MAX_ITER));
     if (wr.index[2:0] > 3'd4) return 1'b0;
     for (int k = 0; k < 8; k++) begin
       if ((wr.data[4*k+:THETA_W] > 3'd5) || wr.data[4*k+3]) return 1'b0;
@@ -157,12 +157,16 @@ module lsh_regs_checker
   a_fp_profile_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_FP_PROFILE) |->
-      fp_profile_legal(regs_all_tbl_wr));
+      fp_profile_legal(
+      regs_all_tbl_wr
+  ));
 
   // Every bank flip sends one commit pulse, in the cycle the new bank shows.
   a_commit_with_flip :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_retry_commit == (regs_all_active_bank != $past(regs_all_active_bank)));
+    regs_retry_commit == (regs_all_active_bank != $past(
+      regs_all_active_bank
+  )));
 
   a_fsm_recovers :
   assert property (@(posedge clk) disable iff (!rst_n) regs_fsm_illegal |=> !regs_fsm_illegal);

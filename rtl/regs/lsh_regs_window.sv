@@ -200,11 +200,11 @@ module lsh_regs_window
     ACCESS_SEND = 2'b10
   } access_state_e;
 
-  access_state_e              access_state_q;
-  logic                       access_illegal;
-  logic                       send_pending_q;
-  lsh_tbl_wr_t                tbl_wr_q;
-  logic                       tbl_load;
+  access_state_e access_state_q;
+  logic          access_illegal;
+  logic          send_pending_q;
+  lsh_tbl_wr_t   tbl_wr_q;
+  logic          tbl_load;
 
   lsh_fsm_check #(
       .WIDTH($bits(access_state_e))
