@@ -129,15 +129,7 @@ module tb_lsh_top;
   // Design and models
   // ===========================================================================
 
-  // The one-engine tests define LSH_TB_ENGINES_BUILT. The plain instance stays
-  // for the synthesized netlist, which has no parameters.
-`ifdef LSH_TB_ENGINES_BUILT
-  lsh_top #(
-      .NUM_ENGINES_BUILT(`LSH_TB_ENGINES_BUILT)
-  ) u_dut (
-`else
   lsh_top u_dut (
-`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awaddr(s_axil_awaddr),
