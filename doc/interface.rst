@@ -944,6 +944,13 @@ Output    staging buffer   the decoded codeword in the    the state is rebuilt f
 Output    record           the record taken from the      held or in flight as its checkpoint shows,
                            retry sequencer or the intake  otherwise a settle wait, then idle
 Output    burst issue      the data write in hand         resumes at its next burst
+Registers write channel    the write whose address or     rebuilt from the held address, data and response
+                           data was taken                 flags; the write runs once with its own response
+Registers read channel     the read whose address was     rebuilt; the read runs once (an ERRLOG read
+                           taken                          removes one entry) with its own data
+Registers table write      the bus write of a window      sent in the illegal cycle from the held load flag
+                           write
+Registers commit           the commit pulse               sent in the illegal cycle from the held flip flag
 First     decode           the job in the decoding bank   the decode pipeline drains and the job goes back
 pass                                                      to the head of its first-pass ready list; the
                                                           job loaded in the other bank stays loaded
@@ -958,9 +965,13 @@ pass
 The slot keeps, apart from its phase, whether the scheduler and engines hold
 its job (from the ready message to the decode result or the drop) and
 whether the output holds it (from a converged result to its verdict). The
-register block has no control FSM. The assembler and the engines report a
-fault on the job in hand with its sense or decode result, and the retry
-sequencer then restarts or re-queues the job as for its own faults.
+assembler and the engines report a fault on the job in hand with its sense
+or decode result, and the retry sequencer then restarts or re-queues the job
+as for its own faults.
+
+The register block holds no job, and its FSM_ILLEGAL names unit 0 and slot
+0. A transfer in hand is completed, not answered SLVERR, because its effect
+may already have taken place and SLVERR means no effect.
 
 A fault of the assembler's packet state is logged with the slot of the last
 packet that started. A fault between packets changes no job. A fault inside a

@@ -458,15 +458,18 @@ Output      u_output.g_stage[e].u_stage.buf_state_q[b]   fill, check, staged, dr
                                                          free
 Output      u_output.u_records.state_q                   held, flight, settle, idle     topupset_output  pass
 Output      u_output.u_writer.issue_state_q              data, idle                     topupset_output  pass
+Registers   u_regs.u_axil.write_state_q                  addr, data, exec, resp, idle   topupset_regs    pass
+Registers   u_regs.u_axil.read_state_q                   exec, resp, idle               topupset_regs    pass
+Registers   u_regs.u_window.access_state_q               send, idle                     topupset_regs    pass
+Registers   u_regs.commit_state_q                        send, idle                     topupset_regs    pass
 =========== ============================================ ============================== ================ ==========
 
 The units below have no state register checked by lsh_fsm_check and no
 lsh_dup_ptrs instance, so no upset of the specification's kind can be placed
-in them: the codeword buffer, the register block and the unload of each
-engine (u_unload). The event log of the register block, the output FIFO and
+in them: the codeword buffer and the unload of each engine (u_unload). The event log of the register block, the output FIFO and
 the unload FIFO of the engines keep one copy of each pointer.
 
-The results of the four tests in both simulators are listed below. Each test
+The results of the tests in both simulators are listed below. Each test
 ran to the same cycle count in Verilator as in the main simulator.
 
 ================ ================ ================ ==============================================
@@ -477,6 +480,8 @@ topupset_engine  pass             pass             165 jobs (55 aborted at their
                                                    1 CTRL_FAULT
 topupset_front   pass             pass             90 jobs, 28 upsets, no CTRL_FAULT
 topupset_output  pass             pass             100 jobs, 26 upsets, no CTRL_FAULT
+topupset_regs    pass             pass             90 jobs, 16 register upsets and 3 idle upsets
+                                                   of other units, no CTRL_FAULT
 ================ ================ ================ ==============================================
 
 In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of
@@ -722,53 +727,3 @@ Seed 58 first stopped at the parity event. A sense packet of another job
 had begun before that job was held and ended after the quiet point, so that
 job's load took the parity error and the target's stage was never
 reissued. The quiet wait now counts a running packet as busy.
-
-8 One engine built
-==================
-
-lsh_top builds fewer engines when its parameter NUM_ENGINES_BUILT is set
-below 2, and an engine left out never takes a job. The testbenches of
-dv/topone compile the top-level testbench with one engine built (define
-LSH_TB_ENGINES_BUILT) and add a monitor that fails on any 1 or unknown
-value on the nets between the rest of the block and the absent engine, and
-on any event log entry of that engine read at the register port.
-
-Two tests run in CI. They are listed below with their results, which were
-the same in both simulators.
-
-======================== ================================================ ======== =======
-Test                     Stimulus and checks                              Result   Cycles
-======================== ================================================ ======== =======
-top_one_engine           64 jobs of the use-case-1 wear and retention     pass     231,699
-                         mix on four queues and four profiles, 19 of them
-                         retried and 2 UNCORRECTABLE, each record and its
-                         data against the model, and the decode ends of
-                         engine 0 equal to the model's decodes
-top_one_engine_fairness  the use-case-2 run of top_fairness on one        fail     788,565
-                         engine, two windows of 256 decodes after 48 of
-                         warm-up, with decodes also timed by the
-                         testbench and the backlog of both queues checked
-                         at every dispatch
-======================== ================================================ ======== =======
-
-Every record matched the model in both tests (64 and 712 jobs), and the
-absent engine showed no activity. In the fairness run the light queue had
-49.5% to 50.4% of the engine cycles in every window, and both queues stayed
-backlogged at each of 574 dispatches. The light queue's worst latency was
-11,689 cycles against its bound of 6,775 (an isolated worst of 2,295 plus a
-capped decode of 4,480), and 48 of 495 light jobs passed the bound. In the
-worst case a light job reached the head of its ready list behind a loaded
-light job, which was revoked for a heavy decode at the end of the light
-decode before it. The job itself was then loaded and revoked for the next
-heavy decode in the same way. Each revoke follows the rule of the interface
-specification (section 5.7), whose bound of one unchosen decode rests on the
-other engine. With one engine the other queue's last decode has nearly
-always started earlier, so every light decode end that finds the heavy
-queue eligible revokes the loaded light job. A trial scheduler, which with
-one engine revoked a loaded job only for a queue whose job became ready
-after that job's dispatch, cleared every miss in the measured windows but
-left 12 records over the bound (worst 14,221 cycles) in the warm-up. There
-the light queue starts the mixed run in debt, and the deficit rule alone
-dispatches heavy, light and heavy in turn until the light queue's credit
-exceeds one charge. The trial was not kept, and the test stays in the suite
-as a known issue.

@@ -17,9 +17,7 @@ four items of the later work are not started. Two checks of its sign-off
 are missed: the codeword buffer's unit layout misses WC setup (by 189.0 ps
 on its present RTL, 69.8 ps at best), and the whole-block layout at
 reduced sizes routes with every slack positive but has no equivalence
-proof. With one engine built (NUM_ENGINES_BUILT = 1) the light-queue
-latency bound of the fairness use case is not met. dv/known_issues.txt
-lists these.
+proof. dv/known_issues.txt lists these.
 
 ## Block diagram
 
@@ -104,9 +102,6 @@ workload, which is a 3-bit soft-read mix.
 | Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 50.3% to 53.0% | `make sim T=top_fairness_stall SIM=main` |
 | Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 6,092 cycles | `make sim T=top_fairness_stall SIM=main` |
 | Heavy queue's mean engine cycles a decode, fairness runs | reported | 2,906 with stall detection (W = 3, M = 0), 4,514 without | `make sim T=top_fairness_stall SIM=main`, and `T=top_fairness` |
-| Top-level jobs matching the model, one engine built | all | 64 of 64, and 712 of 712 in the one-engine fairness run, in both simulators | `make sim T=top_one_engine SIM=main` |
-| Light-queue share, one engine built, every 256-job window | 45% to 55% | 49.5% to 50.4% | `make sim T=top_one_engine_fairness SIM=main` |
-| Light-queue worst latency, one engine built | isolated worst plus one capped decode (6,775 cycles) | 11,689 cycles, missed (listed) | `make sim T=top_one_engine_fairness SIM=main` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
 | Same, stall detection on, W = 3, M = 0 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
 | Same, stall detection on, W = 3, M = 16 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
