@@ -60,6 +60,11 @@ module lsh_retry
     output logic            retry_engine_stop_valid,
     output lsh_jid_t        retry_engine_stop_jid,
 
+    // First-pass engine
+    input  logic            bf_retry_result_valid,
+    output logic            retry_bf_result_ready,
+    input  lsh_dec_result_t bf_retry_result,
+
     // Output
     input  logic                      output_retry_verdict_valid,
     input  lsh_verdict_t              output_retry_verdict,
@@ -171,6 +176,7 @@ module lsh_retry
   // ===========================================================================
 
   logic        [    NUM_SLOTS-1:0]                    start_request;
+  logic        [    NUM_SLOTS-1:0]                    slot_first_pass;
   logic        [    NUM_SLOTS-1:0]                    slot_bank;
   logic        [    NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type;
   logic        [    NUM_SLOTS-1:0][      STAGE_W-1:0] slot_stage;
@@ -201,6 +207,7 @@ module lsh_retry
     for (int s = 0; s < NUM_SLOTS; s++) begin
       start_request[s] = slot_q[s].phase == PH_START && slot_q[s].outstanding == '0
           && !slot_q[s].clear_pending && !slot_q[s].stop_pending && !slot_q[s].lookup_pending;
+      slot_first_pass[s] = slot_q[s].first_pass;
       slot_bank[s] = slot_q[s].bank;
       slot_page_type[s] = slot_q[s].page_type;
       slot_stage[s] = slot_q[s].stage;
@@ -225,6 +232,7 @@ module lsh_retry
       .regs_all_tbl_wr_valid  (regs_all_tbl_wr_valid),
       .regs_all_tbl_wr        (regs_all_tbl_wr),
       .slot_start_request     (start_request),
+      .slot_first_pass        (slot_first_pass),
       .slot_bank              (slot_bank),
       .slot_page_type         (slot_page_type),
       .slot_stage             (slot_stage),
@@ -355,7 +363,7 @@ module lsh_retry
   assign job_raddr = ready_pick_fire ? ready_pick_slot : issue_desc_raddr;
 
   // ===========================================================================
-  // Engine results, one per cycle
+  // Engine results, one per cycle, the first-pass engine last
   // ===========================================================================
 
   logic            result_valid;
@@ -375,10 +383,16 @@ module lsh_retry
         result       = engine_retry_result[e];
       end
     end
+    retry_bf_result_ready = bf_retry_result_valid && !result_valid;
+    if (bf_retry_result_valid && !result_valid) begin
+      result_valid = 1'b1;
+      result       = bf_retry_result;
+    end
   end
 
-  // Converged decode for the verdict
-  assign result_taken_valid = result_valid && result.converged && !result.stalled
+  // Converged min-sum decode for the verdict and the offset direction
+  assign result_taken_valid = result_valid && !slot_q[result.jid.slot].first_pass
+      && result.converged && !result.stalled
       && !result.aborted && !result.fault && !result.parity_error
       && slot_q[result.jid.slot].engine_held && slot_q[result.jid.slot].epoch == result.jid.epoch;
 
@@ -416,6 +430,7 @@ module lsh_retry
       .end_pick_fire          (end_pick_fire),
       .end_pick_slot          (end_pick_slot),
       .end_pick_status        (slot_q[end_pick_slot].end_status),
+      .end_pick_fp_decoded    (slot_q[end_pick_slot].fp_decoded),
       .end_pick_stage         (slot_q[end_pick_slot].last_stage),
       .end_pick_tracked_offset(slot_q[end_pick_slot].tracked_offset),
       .hcache_lookup_valid    (hcache_lookup_valid),
@@ -512,13 +527,14 @@ module lsh_retry
     end else begin
       ready_send_q <= ready_pick_fire;
       if (ready_pick_fire) begin
-        ready_ctx_q.jid.epoch <= slot_q[ready_pick_slot].epoch;
-        ready_ctx_q.jid.slot  <= ready_pick_slot;
-        ready_ctx_q.queue     <= slot_q[ready_pick_slot].job_queue;
-        ready_ctx_q.profile   <= slot_q[ready_pick_slot].profile;
-        ready_ctx_q.page_type <= slot_q[ready_pick_slot].page_type;
-        ready_ctx_q.llr_class <= slot_q[ready_pick_slot].llr_class;
-        ready_ctx_q.bank      <= slot_q[ready_pick_slot].bank;
+        ready_ctx_q.first_pass <= slot_q[ready_pick_slot].first_pass;
+        ready_ctx_q.jid.epoch  <= slot_q[ready_pick_slot].epoch;
+        ready_ctx_q.jid.slot   <= ready_pick_slot;
+        ready_ctx_q.queue      <= slot_q[ready_pick_slot].job_queue;
+        ready_ctx_q.profile    <= slot_q[ready_pick_slot].profile;
+        ready_ctx_q.page_type  <= slot_q[ready_pick_slot].page_type;
+        ready_ctx_q.llr_class  <= slot_q[ready_pick_slot].llr_class;
+        ready_ctx_q.bank       <= slot_q[ready_pick_slot].bank;
       end
     end
   end
@@ -577,6 +593,8 @@ module lsh_retry
         retry_output_end.stage      <= slot_q[end_pick_slot].last_stage;
         retry_output_end.decodes    <= slot_q[end_pick_slot].decodes;
         retry_output_end.stalls     <= slot_q[end_pick_slot].stalls;
+        retry_output_end.fp_ran     <= slot_q[end_pick_slot].fp_ran;
+        retry_output_end.fp_decoded <= slot_q[end_pick_slot].fp_decoded;
       end else if (retry_output_end_ready) begin
         retry_output_end_valid <= 1'b0;
       end

@@ -33,6 +33,7 @@ module lsh_retry_hcache
     input logic                            end_pick_fire,
     input logic        [       SLOT_W-1:0] end_pick_slot,
     input lsh_status_e                     end_pick_status,
+    input logic                            end_pick_fp_decoded,
     input logic        [      STAGE_W-1:0] end_pick_stage,
     input logic        [READ_OFFSET_W-1:0] end_pick_tracked_offset,
 
@@ -151,7 +152,8 @@ module lsh_retry_hcache
   // ===========================================================================
 
   // An update takes the RAM port the cycle after its end pick and never
-  // waits, so the job's slot still holds its key and stage entry.
+  // waits, so the job's slot still holds its key and stage entry. A job
+  // decoded by its first pass leaves the entry as it was.
   logic                              update_valid_q;
   logic                              update_write_q;
   logic          [       SLOT_W-1:0] update_slot_q;
@@ -163,7 +165,7 @@ module lsh_retry_hcache
   logic          [READ_OFFSET_W-1:0] update_new_offset;
   hcache_entry_t                     update_entry;
 
-  assign update_take = end_pick_fire
+  assign update_take = end_pick_fire && !end_pick_fp_decoded
       && (end_pick_status == ST_OK || end_pick_status == ST_UNCORRECTABLE
           || end_pick_status == ST_CRC_MISMATCH);
 

@@ -15,6 +15,7 @@ module lsh_retry_issue
 
     // Stage-start candidates
     input logic [NUM_SLOTS-1:0]                    slot_start_request,
+    input logic [NUM_SLOTS-1:0]                    slot_first_pass,
     input logic [NUM_SLOTS-1:0]                    slot_bank,
     input logic [NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type,
     input logic [NUM_SLOTS-1:0][      STAGE_W-1:0] slot_stage,
@@ -100,6 +101,7 @@ module lsh_retry_issue
   logic        [ISSUE_STATE_W-1:0] issue_state_next;
   logic                            issue_state_illegal;
   logic        [       SLOT_W-1:0] issue_slot_q;
+  logic                            issue_first_pass_q;
   logic        [      EPOCH_W-1:0] issue_epoch_q;
   lsh_rcmd_t                       issue_desc_q;
   logic        [       MASK_W-1:0] issue_unsent_q;
@@ -113,6 +115,7 @@ module lsh_retry_issue
   logic                            command_push;
   logic                            command_ready;
   lsh_stage_t                      stage_entry;
+  logic        [              1:0] stage_strobe_code;
   logic        [     STROBE_W-1:0] stage_last_strobe;
   logic        [       MASK_W-1:0] stage_mask;
 
@@ -137,8 +140,10 @@ module lsh_retry_issue
   assign pick_fire = (issue_state_q == ISSUE_IDLE) && pick_grant_valid && !desc_port_busy;
 
   // Stage entry and reads
+  // Stage F reads the hard level of the job's start stage only.
   assign stage_entry = lsh_stage_t'(table_rdata);
-  assign stage_last_strobe = STROBE_W'({stage_entry.strobe_code, 1'b0});
+  assign stage_strobe_code = issue_first_pass_q ? 2'd0 : stage_entry.strobe_code;
+  assign stage_last_strobe = STROBE_W'({stage_strobe_code, 1'b0});
 
   always_comb begin
     for (int k = 0; k < MASK_W; k++) begin
@@ -186,6 +191,7 @@ module lsh_retry_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_slot_q        <= '0;
+      issue_first_pass_q  <= 1'b0;
       issue_epoch_q       <= '0;
       issue_desc_q        <= '0;
       issue_unsent_q      <= '0;
@@ -195,8 +201,9 @@ module lsh_retry_issue
       issue_step_q        <= '0;
     end else begin
       if (pick_fire) begin
-        issue_slot_q  <= pick_grant_slot;
-        issue_epoch_q <= slot_epoch[pick_grant_slot] + 1'b1;
+        issue_slot_q       <= pick_grant_slot;
+        issue_first_pass_q <= slot_first_pass[pick_grant_slot];
+        issue_epoch_q      <= slot_epoch[pick_grant_slot] + 1'b1;
       end
       if (issue_state_q == ISSUE_TABLE) begin
         issue_desc_q <= desc_rdata;
@@ -241,7 +248,7 @@ module lsh_retry_issue
   assign issue_stage_epoch = issue_epoch_q;
   assign issue_stage_mask = stage_mask;
   assign issue_stage_llr_class = stage_entry.llr_class;
-  assign issue_stage_strobe_code = stage_entry.strobe_code;
+  assign issue_stage_strobe_code = stage_strobe_code;
   assign issue_stage_step = stage_entry.step;
 
   // The expectation leaves one cycle before the first command can.

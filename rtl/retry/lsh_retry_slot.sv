@@ -139,6 +139,21 @@ module lsh_retry_slot
     return next;
   endfunction
 
+  // A failed first pass starts the walk at the start stage, with all its
+  // reads and a new epoch.
+  function automatic slot_state_t walk_after_first_pass(input slot_state_t state);
+    slot_state_t next;
+    next = state;
+    next.first_pass = 1'b0;
+    next.iterations = '0;
+    if (state.stop_pending) begin
+      next = end_job(next, state.stop_status);
+    end else begin
+      next.phase = PH_START;
+    end
+    return next;
+  endfunction
+
   function automatic slot_state_t stop_job(input slot_state_t state, input lsh_status_e status);
     slot_state_t next;
     next = state;
@@ -267,6 +282,9 @@ module lsh_retry_slot
       state.lookup_pending = 1'b1;
       state.lost_armed     = 1'b0;
       state.quarantined    = 1'b0;
+      state.first_pass     = sched_retry_admit.desc.opcode == DESC_OP_FIRST_PASS;
+      state.fp_ran         = 1'b0;
+      state.fp_decoded     = 1'b0;
       state.deadline       = now_q + regs_retry_watchdog;
       if (sched_retry_admit_abort) begin
         state = end_job(state, ST_ABORTED);
@@ -351,6 +369,16 @@ module lsh_retry_slot
           state.parity_seen = 1'b1;
           state.phase       = PH_START;
         end
+      end else if (state.first_pass) begin
+        // A first-pass decode is never counted among the decodes.
+        state.fp_ran = 1'b1;
+        if (result.converged) begin
+          state.iterations  = result.iterations;
+          state.phase       = PH_VERDICT;
+          state.output_held = 1'b1;
+        end else begin
+          state = walk_after_first_pass(state);
+        end
       end else begin
         // A stalled decode has failed, whatever its converged flag says.
         state.decodes    = state.decodes + 1'b1;
@@ -370,11 +398,25 @@ module lsh_retry_slot
     if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_ID
         && output_retry_verdict.jid.epoch == state.epoch && state.phase == PH_VERDICT) begin
       state.output_held = 1'b0;
-      unique case (output_retry_verdict.verdict)
-        VERDICT_OK:  state = end_job(state, ST_OK);
-        VERDICT_DMA: state = end_job(state, ST_DMA_ERROR);
-        default:     state = next_stage(state, ST_CRC_MISMATCH);
-      endcase
+      if (state.first_pass) begin
+        unique case (output_retry_verdict.verdict)
+          VERDICT_OK: begin
+            state.fp_decoded = 1'b1;
+            state = end_job(state, ST_OK);
+          end
+          VERDICT_DMA: begin
+            state.fp_decoded = 1'b1;
+            state = end_job(state, ST_DMA_ERROR);
+          end
+          default: state = walk_after_first_pass(state);
+        endcase
+      end else begin
+        unique case (output_retry_verdict.verdict)
+          VERDICT_OK:  state = end_job(state, ST_OK);
+          VERDICT_DMA: state = end_job(state, ST_DMA_ERROR);
+          default:     state = next_stage(state, ST_CRC_MISMATCH);
+        endcase
+      end
     end
 
     // Stopped entry dropped
