@@ -36,6 +36,10 @@ module lsh_retry_formal
     input logic            [ENGINES-1:0] engine_result_valid_in,
     input lsh_dec_result_t [ENGINES-1:0] engine_result_in,
 
+    // First-pass engine
+    input logic            bf_result_valid_in,
+    input lsh_dec_result_t bf_result_in,
+
     // Output
     input logic                      output_retry_verdict_valid,
     input lsh_verdict_t              output_retry_verdict,
@@ -50,6 +54,11 @@ module lsh_retry_formal
 
   localparam int DECODE_W = STAGE_CNT_W + 1;
   localparam int COUNT_W = STAGE_CNT_W + 2;
+  localparam int FIRST_PASS_LIMIT = 3;
+
+  // result sources, the first-pass engine last
+  localparam int SOURCES = ENGINES + 1;
+  localparam int BF = ENGINES;
 
   // issue states, as coded in lsh_retry_issue
   localparam logic [3:0] ISSUE_IDLE = 4'b0001;
@@ -79,13 +88,24 @@ module lsh_retry_formal
   lsh_dec_result_t                  engine_retry_result      [ENGINES];
   logic                             retry_engine_stop_valid;
   lsh_jid_t                         retry_engine_stop_jid;
+  logic                             retry_bf_result_ready;
+  logic            [   SOURCES-1:0] source_valid;
+  logic            [   SOURCES-1:0] source_ready;
+  lsh_dec_result_t [   SOURCES-1:0] source_result;
   logic                             retry_output_end_valid;
   lsh_job_end_t                     retry_output_end;
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     assign engine_retry_result_valid[e] = engine_result_valid_in[e];
     assign engine_retry_result[e]       = engine_result_in[e];
+    assign source_valid[e]              = engine_result_valid_in[e];
+    assign source_ready[e]              = retry_engine_result_ready[e];
+    assign source_result[e]             = engine_result_in[e];
   end
+
+  assign source_valid[BF]  = bf_result_valid_in;
+  assign source_ready[BF]  = retry_bf_result_ready;
+  assign source_result[BF] = bf_result_in;
 
   lsh_retry #(
       .NUM_ENGINES(ENGINES)
@@ -125,6 +145,9 @@ module lsh_retry_formal
       .engine_retry_result         (engine_retry_result),
       .retry_engine_stop_valid     (retry_engine_stop_valid),
       .retry_engine_stop_jid       (retry_engine_stop_jid),
+      .bf_retry_result_valid       (bf_result_valid_in),
+      .retry_bf_result_ready       (retry_bf_result_ready),
+      .bf_retry_result             (bf_result_in),
       .output_retry_verdict_valid  (output_retry_verdict_valid),
       .output_retry_verdict        (output_retry_verdict),
       .retry_output_end_valid      (retry_output_end_valid),
@@ -150,7 +173,7 @@ module lsh_retry_formal
   localparam int SLOT_BITS = $bits(slot_state_t);
   localparam int PHASE_LSB = phase_lsb();
   localparam int UPSET_WIDTH = 8;
-  localparam int UPSET_LSB[4] = '{524, 391, 258, 125};
+  localparam int UPSET_LSB[4] = '{536, 400, 264, 128};
 
   function automatic int phase_lsb();
     slot_state_t                 probe;
@@ -211,20 +234,21 @@ module lsh_retry_formal
   // result or drop, and with the output, from a converged result to its
   // verdict, with the epoch each was given.
   logic            [NUM_SLOTS-1:0] engine_has_q;
+  logic            [NUM_SLOTS-1:0] first_has_q;
   logic            [NUM_SLOTS-1:0] stop_sent_q;
   logic            [NUM_SLOTS-1:0] output_has_q;
   logic            [  EPOCH_W-1:0] engine_epoch_q      [NUM_SLOTS];
   logic            [  EPOCH_W-1:0] output_epoch_q      [NUM_SLOTS];
-  logic            [  ENGINES-1:0] result_taken;
-  logic            [  ENGINES-1:0] result_decoded;
-  logic            [  ENGINES-1:0] result_waiting_q;
-  lsh_dec_result_t [  ENGINES-1:0] result_waiting_data_q;
+  logic            [  SOURCES-1:0] result_taken;
+  logic            [  SOURCES-1:0] result_decoded;
+  logic            [  SOURCES-1:0] result_waiting_q;
+  lsh_dec_result_t [  SOURCES-1:0] result_waiting_data_q;
 
-  for (genvar e = 0; e < ENGINES; e++) begin : g_result
-    assign result_taken[e] = engine_result_valid_in[e] && retry_engine_result_ready[e];
-    assign result_decoded[e] = engine_result_in[e].converged && !engine_result_in[e].stalled
-        && !engine_result_in[e].aborted && !engine_result_in[e].fault
-        && !engine_result_in[e].parity_error;
+  for (genvar e = 0; e < SOURCES; e++) begin : g_result
+    assign result_taken[e] = source_valid[e] && source_ready[e];
+    assign result_decoded[e] = source_result[e].converged && !source_result[e].stalled
+        && !source_result[e].aborted && !source_result[e].fault
+        && !source_result[e].parity_error;
   end
 
   // an engine holds a result that was not taken
@@ -233,9 +257,9 @@ module lsh_retry_formal
       result_waiting_q      <= '0;
       result_waiting_data_q <= '0;
     end else begin
-      for (int e = 0; e < ENGINES; e++) begin
-        result_waiting_q[e]      <= engine_result_valid_in[e] && !retry_engine_result_ready[e];
-        result_waiting_data_q[e] <= engine_result_in[e];
+      for (int e = 0; e < SOURCES; e++) begin
+        result_waiting_q[e]      <= source_valid[e] && !source_ready[e];
+        result_waiting_data_q[e] <= source_result[e];
       end
     end
   end
@@ -243,6 +267,7 @@ module lsh_retry_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_has_q <= '0;
+      first_has_q  <= '0;
       stop_sent_q  <= '0;
       output_has_q <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -253,6 +278,7 @@ module lsh_retry_formal
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
           engine_has_q[s]   <= 1'b1;
+          first_has_q[s]    <= u_retry.slot_q[s].first_pass;
           stop_sent_q[s]    <= 1'b0;
           engine_epoch_q[s] <= u_retry.slot_q[s].epoch;
         end
@@ -262,12 +288,12 @@ module lsh_retry_formal
         if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_W'(s)) begin
           engine_has_q[s] <= 1'b0;
         end
-        for (int e = 0; e < ENGINES; e++) begin
-          if (result_taken[e] && engine_result_in[e].jid.slot == SLOT_W'(s)) begin
+        for (int e = 0; e < SOURCES; e++) begin
+          if (result_taken[e] && source_result[e].jid.slot == SLOT_W'(s)) begin
             engine_has_q[s] <= 1'b0;
             if (result_decoded[e]) begin
               output_has_q[s]   <= 1'b1;
-              output_epoch_q[s] <= engine_result_in[e].jid.epoch;
+              output_epoch_q[s] <= source_result[e].jid.epoch;
             end
           end
         end
@@ -340,22 +366,28 @@ module lsh_retry_formal
     // An engine returns one result for each job it was given and holds it
     // until it is taken. The scheduler drops only a job it holds after a
     // stop for it. The output gives one verdict for each converged decode.
-    for (int e = 0; e < ENGINES; e++) begin
-      if (engine_result_valid_in[e]) begin
-        assume (engine_has_q[engine_result_in[e].jid.slot]
-                && engine_result_in[e].jid.epoch == engine_epoch_q[engine_result_in[e].jid.slot]);
+    // The first-pass engine decodes only the jobs handed out for a first
+    // pass, and the min-sum engines only the others.
+    for (int e = 0; e < SOURCES; e++) begin
+      if (source_valid[e]) begin
+        assume (engine_has_q[source_result[e].jid.slot]
+                && source_result[e].jid.epoch == engine_epoch_q[source_result[e].jid.slot]);
+        assume (first_has_q[source_result[e].jid.slot] == (e == BF));
       end
       if (result_waiting_q[e]) begin
-        assume (engine_result_valid_in[e] && engine_result_in[e] == result_waiting_data_q[e]);
+        assume (source_valid[e] && source_result[e] == result_waiting_data_q[e]);
       end
-      for (int f = e + 1; f < ENGINES; f++) begin
-        if (engine_result_valid_in[e] && engine_result_valid_in[f]) begin
-          assume (engine_result_in[e].jid.slot != engine_result_in[f].jid.slot);
+      for (int f = e + 1; f < SOURCES; f++) begin
+        if (source_valid[e] && source_valid[f]) begin
+          assume (source_result[e].jid.slot != source_result[f].jid.slot);
         end
       end
-      if (sched_retry_drop_valid && engine_result_valid_in[e]) begin
-        assume (engine_result_in[e].jid.slot != sched_retry_drop_slot);
+      if (sched_retry_drop_valid && source_valid[e]) begin
+        assume (source_result[e].jid.slot != sched_retry_drop_slot);
       end
+    end
+    if (bf_result_valid_in) begin
+      assume (!bf_result_in.stalled);
     end
     if (sched_retry_drop_valid) begin
       assume (engine_has_q[sched_retry_drop_slot] && stop_sent_q[sched_retry_drop_slot]);
@@ -406,27 +438,44 @@ module lsh_retry_formal
     end
   end
 
-  // Hand-outs to the engines and stage starts of the job in each slot
-  logic [COUNT_W-1:0] handout_count_q[NUM_SLOTS];
-  logic [COUNT_W-1:0] start_count_q  [NUM_SLOTS];
+  // Hand-outs and stage starts of the job in each slot, for the walk and
+  // for the first pass
+  logic [COUNT_W-1:0] walk_handout_count_q [NUM_SLOTS];
+  logic [COUNT_W-1:0] walk_start_count_q   [NUM_SLOTS];
+  logic [COUNT_W-1:0] first_handout_count_q[NUM_SLOTS];
+  logic [COUNT_W-1:0] first_start_count_q  [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] first_pass_job_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      first_pass_job_q <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        handout_count_q[s] <= '0;
-        start_count_q[s]   <= '0;
+        walk_handout_count_q[s]  <= '0;
+        walk_start_count_q[s]    <= '0;
+        first_handout_count_q[s] <= '0;
+        first_start_count_q[s]   <= '0;
       end
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
-          handout_count_q[s] <= '0;
-          start_count_q[s]   <= '0;
-        end else begin
+          first_pass_job_q[s]      <= sched_retry_admit.desc.opcode == DESC_OP_FIRST_PASS;
+          walk_handout_count_q[s]  <= '0;
+          walk_start_count_q[s]    <= '0;
+          first_handout_count_q[s] <= '0;
+          first_start_count_q[s]   <= '0;
+        end else if (u_retry.slot_q[s].first_pass) begin
           if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
-            handout_count_q[s] <= handout_count_q[s] + 1'b1;
+            first_handout_count_q[s] <= first_handout_count_q[s] + 1'b1;
           end
           if (u_retry.issue_pick_valid && u_retry.issue_pick_slot == SLOT_W'(s)) begin
-            start_count_q[s] <= start_count_q[s] + 1'b1;
+            first_start_count_q[s] <= first_start_count_q[s] + 1'b1;
+          end
+        end else begin
+          if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
+            walk_handout_count_q[s] <= walk_handout_count_q[s] + 1'b1;
+          end
+          if (u_retry.issue_pick_valid && u_retry.issue_pick_slot == SLOT_W'(s)) begin
+            walk_start_count_q[s] <= walk_start_count_q[s] + 1'b1;
           end
         end
       end
@@ -436,16 +485,28 @@ module lsh_retry_formal
   // Each repeat is paid for by the parity or fault mark it set, and a job
   // that ends early owes one hand-out or stage that was never counted. The
   // recovery phase has set the fault mark before its hand-out comes back.
-  logic [  COUNT_W-1:0] repeat_budget[NUM_SLOTS];
+  // The marks are shared by the first pass and the walk.
+  logic [  COUNT_W-1:0] marks        [NUM_SLOTS];
+  logic [  COUNT_W-1:0] walk_budget  [NUM_SLOTS];
+  logic [  COUNT_W-1:0] first_budget [NUM_SLOTS];
+  logic [  COUNT_W-1:0] handout_count[NUM_SLOTS];
+  logic [  COUNT_W-1:0] start_count  [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] ended_early;
   logic [NUM_SLOTS-1:0] stage_open;
   logic [NUM_SLOTS-1:0] recovering;
+  logic [NUM_SLOTS-1:0] in_first;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      repeat_budget[s] = COUNT_W'(u_retry.slot_q[s].decodes)
-          + COUNT_W'(u_retry.slot_q[s].parity_seen) + COUNT_W'(u_retry.slot_q[s].fault_seen)
-          + COUNT_W'(u_retry.slot_q[s].ended
-                     && DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s]));
+      in_first[s] = u_retry.slot_q[s].first_pass;
+      ended_early[s] = u_retry.slot_q[s].ended
+          && DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s]);
+      marks[s] = COUNT_W'(u_retry.slot_q[s].parity_seen) + COUNT_W'(u_retry.slot_q[s].fault_seen);
+      walk_budget[s] = COUNT_W'(u_retry.slot_q[s].decodes) + marks[s] + COUNT_W'(ended_early[s]);
+      first_budget[s] = COUNT_W'(u_retry.slot_q[s].fp_ran) + marks[s]
+          + COUNT_W'(u_retry.slot_q[s].ended && !u_retry.slot_q[s].fp_ran);
+      handout_count[s] = walk_handout_count_q[s] + first_handout_count_q[s];
+      start_count[s] = walk_start_count_q[s] + first_start_count_q[s];
       recovering[s] = u_retry.slot_q[s].phase == PH_RECOVER;
       stage_open[s] = !u_retry.slot_q[s].ended && !u_retry.slot_q[s].output_held
           && u_retry.slot_q[s].phase != PH_START && u_retry.slot_q[s].phase != PH_VERDICT
@@ -493,19 +554,54 @@ module lsh_retry_formal
         assert (u_retry.slot_q[s].stalls <= u_retry.slot_q[s].decodes);
 
         // at most two repeats on top, one for a parity error and one for a
-        // control or engine fault
+        // control or engine fault, and one counted first-pass decode
         if (owned_q[s]) begin
-          assert (handout_count_q[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2));
-          assert (start_count_q[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2));
+          assert (walk_handout_count_q[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2));
+          assert (walk_start_count_q[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2));
+          assert (first_handout_count_q[s] <= COUNT_W'(FIRST_PASS_LIMIT));
+          assert (first_start_count_q[s] <= COUNT_W'(FIRST_PASS_LIMIT));
+          assert (handout_count[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2)
+                  + COUNT_W'(u_retry.slot_q[s].fp_ran));
+          assert (start_count[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2)
+                  + COUNT_W'(u_retry.slot_q[s].fp_ran));
         end
       end
 
       // ghost state against the slot state, for the induction
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_retry.slot_q[s].owned) begin
-          assert (handout_count_q[s] + COUNT_W'(recovering[s])
-                  <= repeat_budget[s] + COUNT_W'(u_retry.slot_q[s].engine_held));
-          assert (start_count_q[s] <= repeat_budget[s] + COUNT_W'(stage_open[s]));
+          assert (walk_handout_count_q[s] + COUNT_W'(recovering[s] && !in_first[s])
+                  <= walk_budget[s] + COUNT_W'(u_retry.slot_q[s].engine_held && !in_first[s]));
+          assert (walk_start_count_q[s]
+                  <= walk_budget[s] + COUNT_W'(stage_open[s] && !in_first[s]));
+          assert (first_handout_count_q[s] + COUNT_W'(recovering[s] && in_first[s])
+                  <= first_budget[s] + COUNT_W'(u_retry.slot_q[s].engine_held && in_first[s]));
+          assert (first_start_count_q[s]
+                  <= first_budget[s] + COUNT_W'(stage_open[s] && in_first[s]));
+          assert (handout_count[s] + COUNT_W'(recovering[s])
+                  <= walk_budget[s] + COUNT_W'(u_retry.slot_q[s].fp_ran)
+                     + COUNT_W'(u_retry.slot_q[s].engine_held));
+          assert (start_count[s] <= walk_budget[s] + COUNT_W'(u_retry.slot_q[s].fp_ran)
+                  + COUNT_W'(stage_open[s]));
+
+          // first-pass state of the job
+          if (!first_pass_job_q[s]) begin
+            assert (!in_first[s] && !u_retry.slot_q[s].fp_ran && first_handout_count_q[s] == '0
+                    && first_start_count_q[s] == '0);
+          end
+          if (in_first[s]) begin
+            assert (u_retry.slot_q[s].decodes == '0 && walk_handout_count_q[s] == '0
+                    && walk_start_count_q[s] == '0);
+            if (!u_retry.slot_q[s].ended) begin
+              assert (u_retry.slot_q[s].fp_ran == u_retry.slot_q[s].output_held);
+            end
+          end
+          if (u_retry.slot_q[s].engine_held) begin
+            assert (first_has_q[s] == in_first[s]);
+          end
+          if (u_retry.slot_q[s].fp_decoded) begin
+            assert (u_retry.slot_q[s].fp_ran && u_retry.slot_q[s].ended);
+          end
         end
         assert (engine_has_q[s] == u_retry.slot_q[s].engine_held);
         assert (output_has_q[s] == u_retry.slot_q[s].output_held);

@@ -22,6 +22,7 @@ module lsh_retry_hcache
     input logic end_pick_fire,
     input logic [SLOT_W-1:0] end_pick_slot,
     input lsh_status_e end_pick_status,
+    input logic end_pick_fp_decoded,
     input logic [STAGE_W-1:0] end_pick_stage,
     input logic [READ_OFFSET_W-1:0] end_pick_tracked_offset,
     output logic hcache_lookup_valid,

@@ -38,6 +38,19 @@ module lsh_retry_checker
     // The histogram and cycle count are not checked here.
     input lsh_dec_result_t                      result,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                 bf_retry_result_valid,
+    input logic                                 retry_bf_result_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the job identity is checked here.
+    input lsh_dec_result_t                      bf_retry_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                 output_retry_verdict_valid,
+    input lsh_verdict_t                         output_retry_verdict,
+    input logic                                 retry_sched_ready_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the job identity and the first-pass flag are checked here.
+    input lsh_job_ctx_t                         retry_sched_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                 regs_retry_commit,
     input logic                                 hcache_lookup_valid,
     input logic            [        SLOT_W-1:0] hcache_lookup_slot,
@@ -167,7 +180,8 @@ module lsh_retry_checker
   logic end_ok;
   logic end_failed;
 
-  assign end_ok = end_pick_fire && slot_q[end_pick_slot].end_status == ST_OK;
+  assign end_ok = end_pick_fire && slot_q[end_pick_slot].end_status == ST_OK
+      && !slot_q[end_pick_slot].fp_decoded;
   assign end_failed = end_pick_fire && (slot_q[end_pick_slot].end_status == ST_UNCORRECTABLE
       || slot_q[end_pick_slot].end_status == ST_CRC_MISMATCH);
 
@@ -297,6 +311,138 @@ module lsh_retry_checker
   end
 
   // ===========================================================================
+  // First pass
+  // ===========================================================================
+
+  logic [NUM_SLOTS-1:0] first_pass_job_q;
+  logic                 bf_result_here;
+  logic                 engine_result_here;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pass_job_q <= '0;
+    end else if (sched_retry_admit_valid) begin
+      first_pass_job_q[sched_retry_admit.slot] <=
+          sched_retry_admit.desc.opcode == DESC_OP_FIRST_PASS;
+    end
+  end
+
+  assign bf_result_here = bf_retry_result_valid && retry_bf_result_ready
+      && slot_q[bf_retry_result.jid.slot].engine_held
+      && slot_q[bf_retry_result.jid.slot].epoch == bf_retry_result.jid.epoch;
+  assign engine_result_here = result_valid && !(bf_retry_result_valid && retry_bf_result_ready)
+      && slot_q[result.jid.slot].engine_held
+      && slot_q[result.jid.slot].epoch == result.jid.epoch;
+
+  // Each engine kind decodes only its own jobs.
+  a_bf_result_first_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bf_result_here |-> slot_q[bf_retry_result.jid.slot].first_pass);
+
+  a_engine_result_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_result_here |-> !slot_q[result.jid.slot].first_pass);
+
+  a_bf_result_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bf_retry_result_valid && retry_bf_result_ready |-> result == bf_retry_result);
+
+  a_ready_first_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_sched_ready_valid |-> retry_sched_ready.first_pass
+        == slot_q[retry_sched_ready.jid.slot].first_pass);
+
+  a_record_first_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_output_end_valid && retry_output_end.fp_decoded |-> retry_output_end.fp_ran
+        && (retry_output_end.status == ST_OK || retry_output_end.status == ST_DMA_ERROR)
+        && retry_output_end.decodes == '0 && retry_output_end.stalls == '0
+        && retry_output_end.stage == '0);
+
+  a_record_fp_of_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_output_end_valid && !first_pass_job_q[retry_output_end.jid.slot]
+        |-> !retry_output_end.fp_ran && !retry_output_end.fp_decoded);
+
+  // Outcomes of the first pass
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the repeat marks are read.
+  slot_state_t bf_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        fp_end;
+
+  assign bf_slot = slot_q[bf_retry_result.jid.slot];
+  assign fp_end  = end_pick_fire && slot_q[end_pick_slot].fp_decoded;
+
+  c_first_pass_ok :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fp_end && slot_q[end_pick_slot].end_status == ST_OK);
+
+  c_first_pass_dma :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fp_end && slot_q[end_pick_slot].end_status == ST_DMA_ERROR);
+
+  c_first_pass_not_converged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bf_result_here && !bf_retry_result.converged && !bf_retry_result.aborted
+        && !bf_retry_result.fault && !bf_retry_result.parity_error);
+
+  c_first_pass_crc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    output_retry_verdict_valid && output_retry_verdict.verdict == VERDICT_CRC
+        && slot_q[output_retry_verdict.jid.slot].first_pass
+        && slot_q[output_retry_verdict.jid.slot].phase == PH_VERDICT);
+
+  c_first_pass_parity_once :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bf_result_here && bf_retry_result.parity_error && !bf_slot.parity_seen);
+
+  c_first_pass_parity_twice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bf_result_here && bf_retry_result.parity_error && bf_slot.parity_seen);
+
+  c_first_pass_fault_once :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bf_result_here && bf_retry_result.fault && !bf_slot.fault_seen);
+
+  c_first_pass_fault_twice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bf_result_here && bf_retry_result.fault && bf_slot.fault_seen);
+
+  c_first_pass_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) bf_result_here && bf_retry_result.aborted);
+
+  c_first_pass_walk_after :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    end_pick_fire && slot_q[end_pick_slot].fp_ran && !slot_q[end_pick_slot].fp_decoded);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_first_pass
+    c_first_pass_upset :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned && slot_q[s].first_pass && !$onehot(
+        slot_q[s].phase
+    ));
+
+    a_first_pass_of_opcode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !first_pass_job_q[s] && slot_q[s].owned |-> !slot_q[s].first_pass && !slot_q[s].fp_ran);
+
+    a_first_pass_no_decodes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned && slot_q[s].first_pass |-> slot_q[s].decodes == '0);
+
+    // The counted first-pass result leaves the job with the output or walking.
+    a_first_pass_ran_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned && slot_q[s].first_pass && !slot_q[s].ended
+        |-> slot_q[s].fp_ran == slot_q[s].output_held);
+
+    a_fp_decoded_ended :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned && slot_q[s].fp_decoded |-> slot_q[s].fp_ran && slot_q[s].ended);
+  end
+
+  // ===========================================================================
   // Formal proof properties
   // ===========================================================================
 
@@ -364,65 +510,132 @@ module lsh_retry_checker
   // Formal proof properties: repeats after parity errors and faults
   // ===========================================================================
 
+  // Hand-outs and stage starts are counted apart for the walk and the first
+  // pass, and together. The parity and fault marks are shared by the job, so
+  // the first pass can take both repeats.
   localparam int REPEAT_COUNT_W = STAGE_CNT_W + 2;
+  localparam int FIRST_PASS_LIMIT = 3;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_repeat
     logic [   STAGE_CNT_W-1:0] stage_limit;
-    logic [REPEAT_COUNT_W-1:0] handout_count_q;
-    logic [REPEAT_COUNT_W-1:0] start_count_q;
+    logic [REPEAT_COUNT_W-1:0] walk_handout_count_q;
+    logic [REPEAT_COUNT_W-1:0] walk_start_count_q;
+    logic [REPEAT_COUNT_W-1:0] first_handout_count_q;
+    logic [REPEAT_COUNT_W-1:0] first_start_count_q;
+    logic [REPEAT_COUNT_W-1:0] handout_count;
+    logic [REPEAT_COUNT_W-1:0] start_count;
+    logic [REPEAT_COUNT_W-1:0] marks;
     logic [REPEAT_COUNT_W-1:0] repeat_budget;
+    logic [REPEAT_COUNT_W-1:0] walk_budget;
+    logic [REPEAT_COUNT_W-1:0] first_budget;
+    logic                      ended_early;
     logic                      recovering;
     logic                      stage_open;
+    logic                      in_first;
 
     assign stage_limit = (slot_q[s].length == '0) ? STAGE_CNT_W'(1) : slot_q[s].length;
+    assign in_first = slot_q[s].first_pass;
 
     // hand-outs to the engines and stage starts of the job in the slot
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        handout_count_q <= '0;
-        start_count_q   <= '0;
+        walk_handout_count_q  <= '0;
+        walk_start_count_q    <= '0;
+        first_handout_count_q <= '0;
+        first_start_count_q   <= '0;
       end else if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
-        handout_count_q <= '0;
-        start_count_q   <= '0;
+        walk_handout_count_q  <= '0;
+        walk_start_count_q    <= '0;
+        first_handout_count_q <= '0;
+        first_start_count_q   <= '0;
       end else begin
-        if (ready_pick_fire && ready_pick_slot == SLOT_W'(s)) begin
-          handout_count_q <= handout_count_q + 1'b1;
+        if (ready_pick_fire && ready_pick_slot == SLOT_W'(s) && in_first) begin
+          first_handout_count_q <= first_handout_count_q + 1'b1;
         end
-        if (issue_pick_valid && issue_pick_slot == SLOT_W'(s)) begin
-          start_count_q <= start_count_q + 1'b1;
+        if (ready_pick_fire && ready_pick_slot == SLOT_W'(s) && !in_first) begin
+          walk_handout_count_q <= walk_handout_count_q + 1'b1;
+        end
+        if (issue_pick_valid && issue_pick_slot == SLOT_W'(s) && in_first) begin
+          first_start_count_q <= first_start_count_q + 1'b1;
+        end
+        if (issue_pick_valid && issue_pick_slot == SLOT_W'(s) && !in_first) begin
+          walk_start_count_q <= walk_start_count_q + 1'b1;
         end
       end
     end
 
+    assign handout_count = walk_handout_count_q + first_handout_count_q;
+    assign start_count = walk_start_count_q + first_start_count_q;
+
     // Each repeat is paid for by the parity or fault mark it set, and a job
     // that ends early owes one hand-out or stage that was never counted.
-    assign repeat_budget = REPEAT_COUNT_W'(slot_q[s].decodes)
-        + REPEAT_COUNT_W'(slot_q[s].parity_seen) + REPEAT_COUNT_W'(slot_q[s].fault_seen)
-        + REPEAT_COUNT_W'(slot_q[s].ended
-                          && DECODE_COUNT_W'(slot_q[s].decodes) < DECODE_COUNT_W'(stage_limit));
+    assign ended_early = slot_q[s].ended
+        && DECODE_COUNT_W'(slot_q[s].decodes) < DECODE_COUNT_W'(stage_limit);
+    assign marks = REPEAT_COUNT_W'(slot_q[s].parity_seen) + REPEAT_COUNT_W'(slot_q[s].fault_seen);
+    assign repeat_budget = REPEAT_COUNT_W'(slot_q[s].decodes) + REPEAT_COUNT_W'(slot_q[s].fp_ran)
+        + marks + REPEAT_COUNT_W'(ended_early);
+    assign walk_budget = REPEAT_COUNT_W'(slot_q[s].decodes) + marks + REPEAT_COUNT_W'(ended_early);
+    assign first_budget = REPEAT_COUNT_W'(slot_q[s].fp_ran) + marks
+        + REPEAT_COUNT_W'(slot_q[s].ended && !slot_q[s].fp_ran);
     assign recovering = slot_q[s].phase == PH_RECOVER;
     assign stage_open = !slot_q[s].ended && !slot_q[s].output_held
         && slot_q[s].phase != PH_START && slot_q[s].phase != PH_VERDICT
         && slot_q[s].phase != PH_ENDED && slot_q[s].phase != PH_IDLE && !recovering;
 
     // L counted decodes, one repeat after a parity error and one after a
-    // control or engine fault
+    // control or engine fault, and one counted first-pass decode
     a_handouts_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-      live_q[s] |-> handout_count_q <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2));
+      live_q[s] |-> walk_handout_count_q <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2));
 
     a_starts_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-      live_q[s] |-> start_count_q <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2));
+      live_q[s] |-> walk_start_count_q <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2));
+
+    a_first_handouts_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] |-> first_handout_count_q <= REPEAT_COUNT_W'(FIRST_PASS_LIMIT));
+
+    a_first_starts_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] |-> first_start_count_q <= REPEAT_COUNT_W'(FIRST_PASS_LIMIT));
+
+    a_all_handouts_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] |-> handout_count
+        <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2) + REPEAT_COUNT_W'(slot_q[s].fp_ran));
+
+    a_all_starts_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] |-> start_count
+        <= REPEAT_COUNT_W'(stage_limit) + REPEAT_COUNT_W'(2) + REPEAT_COUNT_W'(slot_q[s].fp_ran));
 
     a_handouts_paid :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slot_q[s].owned |-> handout_count_q + REPEAT_COUNT_W'(recovering)
+      slot_q[s].owned |-> handout_count + REPEAT_COUNT_W'(recovering)
         <= repeat_budget + REPEAT_COUNT_W'(slot_q[s].engine_held));
 
     a_starts_paid :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slot_q[s].owned |-> start_count_q <= repeat_budget + REPEAT_COUNT_W'(stage_open));
+      slot_q[s].owned |-> start_count <= repeat_budget + REPEAT_COUNT_W'(stage_open));
+
+    a_walk_handouts_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned |-> walk_handout_count_q + REPEAT_COUNT_W'(recovering && !in_first)
+        <= walk_budget + REPEAT_COUNT_W'(slot_q[s].engine_held && !in_first));
+
+    a_walk_starts_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned |-> walk_start_count_q <= walk_budget + REPEAT_COUNT_W'(stage_open && !in_first));
+
+    a_first_handouts_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned |-> first_handout_count_q + REPEAT_COUNT_W'(recovering && in_first)
+        <= first_budget + REPEAT_COUNT_W'(slot_q[s].engine_held && in_first));
+
+    a_first_starts_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned |-> first_start_count_q <= first_budget + REPEAT_COUNT_W'(stage_open && in_first));
   end
 
 endmodule
