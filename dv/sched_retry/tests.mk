@@ -32,3 +32,9 @@ TESTS += sched_retry_phases
 sched_retry_phases_FILES := dv/sched_retry/sched_retry.f
 sched_retry_phases_TOP   := tb_sched_retry
 sched_retry_phases_ARGS  := +seed=11 +jobs=600 +phases=1
+
+# first pass of opcode-2 jobs: every outcome, repeats, stops, cache and upsets
+TESTS += retry_first_pass
+retry_first_pass_FILES := dv/sched_retry/retry_first_pass.f
+retry_first_pass_TOP   := tb_retry_first_pass
+retry_first_pass_ARGS  := +seed=3 +jobs=400

@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+-f rtl/macros/macros_sim.f
+rtl/sched/lsh_sched_rr.sv
+-f rtl/retry/retry.f
+rtl/retry/lsh_retry_checker.sv
+dv/sched_retry/lsh_retry_bind.sv
+dv/sched_retry/tb_retry_first_pass.sv
