@@ -11,7 +11,7 @@ module tb_retry_first_pass;
   // ===========================================================================
 
   localparam int ENGINES = 2;
-  localparam int MAX_JOBS = 1024;
+  localparam int MAX_JOBS = 4096;
   localparam int MAX_HANDOUTS = 40;
   localparam int NUM_KEYS = 16;
   localparam int MAX_INFLIGHT = 8;
@@ -389,6 +389,7 @@ module tb_retry_first_pass;
         ref_end(tag, ref_stop_status[tag]);
       end
     end else if (outcome == OUT_FAULT) begin
+      if (ref_first[tag]) seen[ref_fault[tag]?SEEN_FAULT_TWICE : SEEN_FAULT_ONCE]++;
       if (ref_fault[tag] || ref_stopped[tag]) begin
         ref_end(tag, ST_CTRL_FAULT);
       end else begin
@@ -397,6 +398,7 @@ module tb_retry_first_pass;
         ref_expect[tag]  = EXP_READY;
       end
     end else if (outcome == OUT_PARITY) begin
+      if (ref_first[tag]) seen[ref_parity[tag]?SEEN_PARITY_TWICE : SEEN_PARITY_ONCE]++;
       if (ref_stopped[tag]) begin
         ref_end(tag, ref_stop_status[tag]);
       end else if (ref_parity[tag]) begin
@@ -408,6 +410,7 @@ module tb_retry_first_pass;
     end else if (ref_first[tag]) begin
       ref_fp_ran[tag] = 1'b1;
       if (outcome == OUT_FAIL || outcome == OUT_UNUSABLE) begin
+        seen[outcome==OUT_FAIL?SEEN_CAP : SEEN_UNUSABLE]++;
         ref_walk(tag);
       end else begin
         ref_pending[tag]       = outcome;
@@ -1142,6 +1145,7 @@ module tb_retry_first_pass;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 300;
+    if (num_jobs > MAX_JOBS) fail($sformatf("at most %0d jobs", MAX_JOBS));
     void'($urandom(seed));
 
     rst_n                   = 1'b0;
@@ -1204,26 +1208,20 @@ module tb_retry_first_pass;
     run_one(tag++, 0, FIRST, '{OUT_OK});
     run_one(tag++, 0, FIRST, '{OUT_DMA});
     run_one(tag++, 0, FIRST, '{OUT_FAIL, OUT_FAIL, OUT_OK});
-    seen[SEEN_CAP]++;
     run_one(tag++, 2, FIRST, '{OUT_UNUSABLE, OUT_CRC});
-    seen[SEEN_UNUSABLE]++;
     run_one(tag++, 4, FIRST, '{OUT_CRC, OUT_OK});
     run_one(tag++, 8, FIRST, '{OUT_CRC, OUT_FAIL, OUT_FAIL, OUT_FAIL, OUT_FAIL});
 
     // parity errors on the first-pass load, once and twice, and once in
     // each part of the job
     run_one(tag++, 0, FIRST, '{OUT_PARITY, OUT_OK});
-    seen[SEEN_PARITY_ONCE]++;
     run_one(tag++, 0, FIRST, '{OUT_PARITY, OUT_PARITY});
-    seen[SEEN_PARITY_TWICE]++;
     run_one(tag++, 4, FIRST, '{OUT_PARITY, OUT_FAIL, OUT_PARITY});
 
     // faults on a first-pass decode, once and twice, and a fault after a
     // parity error, which hands the first pass out a third time
     run_one(tag++, 0, FIRST, '{OUT_FAULT, OUT_OK});
-    seen[SEEN_FAULT_ONCE]++;
     run_one(tag++, 0, FIRST, '{OUT_FAULT, OUT_FAULT});
-    seen[SEEN_FAULT_TWICE]++;
     run_one(tag++, 4, FIRST, '{OUT_FAULT, OUT_FAIL, OUT_FAULT});
     run_one(tag++, 8, FIRST, '{OUT_PARITY, OUT_FAULT, OUT_CRC, OUT_OK});
 
@@ -1381,6 +1379,8 @@ module tb_retry_first_pass;
     $display("jobs %0d, records %0d, cycles %0d, upsets %0d", tag, records_seen, cycle, upsets);
     $display("first pass ok %0d dma %0d cap %0d unusable %0d crc %0d", seen[SEEN_OK],
              seen[SEEN_DMA], seen[SEEN_CAP], seen[SEEN_UNUSABLE], seen[SEEN_CRC]);
+    $display("first pass parity %0d then %0d, fault %0d then %0d", seen[SEEN_PARITY_ONCE],
+             seen[SEEN_PARITY_TWICE], seen[SEEN_FAULT_ONCE], seen[SEEN_FAULT_TWICE]);
     $display("cache hits %0d saturated %0d, three hand-outs %0d, sense errors %0d",
              seen[SEEN_CACHE_HIT], seen[SEEN_SATURATE], seen[SEEN_THREE_HANDOUTS],
              seen[SEEN_SENSE_ERROR]);
