@@ -172,6 +172,24 @@ output hold its job. A slot whose phase is upset while the scheduler or an
 engine holds the job enters the recovery phase, sends a stop on the stop
 pulse and restarts the stage only when the job is given back.
 
+A job of opcode 2 runs stage F before its walk. Stage F takes the start
+stage s0 and tracked offset t of the history-cache lookup, advances the
+epoch and issues the hard read of s0 alone (strobe mask 0b0000001), at
+sat8(o_s0 + t). Its ready message carries first_pass = 1, and its result
+arrives on the first-pass engine's port, which takes a cycle only when no
+min-sum engine offers a result. A converged first pass waits for the
+verdict as a min-sum decode does. A verdict of OK or DMA ends the job with
+fp_decoded set, and such a job leaves its history-cache entry as it was. A
+CRC verdict or a result that did not converge starts the walk at s0 with a
+new epoch and all the reads of s0. The first pass uses the phases of a
+stage and a first_pass flag of the slot, so parity errors, faults, stops
+and phase recovery act on it as on a stage and share the job's parity and
+fault marks with the walk. A fault result sends the ready message again
+with the same epoch, and every start of stage F has a new epoch, so the
+scheduler can tell a re-queue from a new hand-out.
+
+The port table of the retry sequencer is given below.
+
 ============================== ===== ============================== =====================================
 Signal                         Dir   Type                           Meaning
 ============================== ===== ============================== =====================================
@@ -184,6 +202,9 @@ assembler_retry_done           in    lsh_sense_done_t
 engine_retry_result_valid      in    logic [NUM_ENGINES]
 retry_engine_result_ready      out   logic [NUM_ENGINES]
 engine_retry_result            in    lsh_dec_result_t [NUM_ENGINES]
+bf_retry_result_valid          in    logic                          first-pass result
+retry_bf_result_ready          out   logic                          low while an engine result is taken
+bf_retry_result                in    lsh_dec_result_t
 output_retry_verdict_valid     in    logic                          pulse: CRC and write outcome
 output_retry_verdict           in    lsh_verdict_t
 retry_output_end_valid         out   logic                          job end for its record

@@ -292,7 +292,7 @@ No. Property                                         Unit            Size       
 11  an empty queue holds no credit in the next       lsh_sched_wdrr  as above         as above       12 cycles    pass
     cycle, also from a refund that found it empty                                                    from reset
     at its end
-12  a slot is released only while held, once per     lsh_retry       4 slots, two     smtbmc yices   unbounded    pass    53 s
+12  a slot is released only while held, once per     lsh_retry       4 slots, three   smtbmc yices   unbounded    pass    108 s
     job, after its end was taken by the output and                   result ports                    (k = 4)
     its record written, with no read outstanding
 13  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
@@ -304,18 +304,25 @@ No. Property                                         Unit            Size       
     upsets, aborts and watchdog expiry                                                               (k = 4)
 16  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
                                                                                                      (k = 4)
-17  a job is handed to the engines at most L + 2     lsh_retry       as above         as above       unbounded    pass
-    times, across parity errors, engine faults,                                                      (k = 4)
-    aborted decodes, drops, control upsets, aborts
-    and watchdog expiry
-18  a job starts at most L + 2 stages, across the    lsh_retry       as above         as above       unbounded    pass
-    same events                                                                                      (k = 4)
+17  a job is handed to the min-sum engines at most   lsh_retry       as above         as above       unbounded    pass
+    L + 2 times, across parity errors, engine                                                        (k = 4)
+    faults, aborted decodes, drops, control upsets,
+    aborts and watchdog expiry
+18  a job starts at most L + 2 stages of its walk,   lsh_retry       as above         as above       unbounded    pass
+    across the same events                                                                           (k = 4)
 19  a stage starts, and a job is handed out, only    lsh_retry       as above         as above       unbounded    pass
     for a held job that has not ended                                                                (k = 4)
+20  a job is handed to the first-pass engine at      lsh_retry       as above         as above       unbounded    pass
+    most 3 times and starts stage F at most 3                                                        (k = 4)
+    times, across the same events
+21  a job is handed out and starts stages at most    lsh_retry       as above         as above       unbounded    pass
+    L + 2 times in all, plus 1 when its first pass                                                   (k = 4)
+    ran to a counted result
 === ================================================ =============== ================ ============== ============ ======= ========
 
 The time is that of the whole proof file, given on its first row, and was
-measured with two proofs running in parallel on a shared machine. The deficit proof is bounded, because neither k-induction
+measured with two proofs running in parallel on a shared machine, except
+for the retry proof, which ran alone. The deficit proof is bounded, because neither k-induction
 with yices, bitwuzla, boolector, z3 or cvc5 nor abc pdr decided the
 arithmetic invariant in runs of five to ten minutes. The floor and the
 charge properties need the ceiling (property 8) in the induction, to rule
@@ -329,14 +336,20 @@ in five minutes. The same step written in 21-bit arithmetic is decided at
 once, but it needs a range lemma on the deficit that was not proved, so the
 proof stays bounded. Its 12 cycles from reset cover only a few charges and refunds, not the long
 runs in which a deficit reaches its bounds, so the bounds rest on the same
-properties in the scheduler tests. The retry proof models two result ports, so a result held on one
-port while the other is taken is covered. Control upsets of the retry
+properties in the scheduler tests. The retry proof models two min-sum result ports and the first-pass result
+port, so a result held on one port while another is taken is covered. Its
+descriptors carry either opcode, and the first-pass port answers only the
+jobs handed out with first_pass set. Control upsets of the retry
 proof are upsets of a slot phase or of the stage-issue state. The harnesses
 also assert strengthening invariants that tie their ghost state to the slot,
 issue and pointer registers, which the induction needs. Those of the retry
 proof include, for each job, the count of its hand-outs against its counted
 decodes, its parity and fault marks and its engine hold, and the count of
-its stage starts against the same marks and its open stage.
+its stage starts against the same marks and its open stage, for the first
+pass and the walk apart and for the whole job. Because the parity and fault
+marks belong to the job, a parity error and a fault can both fall in the
+first pass, so the first pass can be handed out three times (a parity
+error on its load, then a fault on the repeat).
 
 3.4 Bound on the decodes of a job
 ---------------------------------
