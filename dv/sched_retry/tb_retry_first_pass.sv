@@ -389,7 +389,10 @@ module tb_retry_first_pass;
         ref_end(tag, ref_stop_status[tag]);
       end
     end else if (outcome == OUT_FAULT) begin
-      if (ref_first[tag]) seen[ref_fault[tag]?SEEN_FAULT_TWICE : SEEN_FAULT_ONCE]++;
+      // a result that beat the stop of a recovery counts as it is
+      ref_recover[tag] = 1'b0;
+      if (ref_first[tag] && ref_fault[tag]) seen[SEEN_FAULT_TWICE]++;
+      else if (ref_first[tag]) seen[SEEN_FAULT_ONCE]++;
       if (ref_fault[tag] || ref_stopped[tag]) begin
         ref_end(tag, ST_CTRL_FAULT);
       end else begin
@@ -398,7 +401,9 @@ module tb_retry_first_pass;
         ref_expect[tag]  = EXP_READY;
       end
     end else if (outcome == OUT_PARITY) begin
-      if (ref_first[tag]) seen[ref_parity[tag]?SEEN_PARITY_TWICE : SEEN_PARITY_ONCE]++;
+      ref_recover[tag] = 1'b0;
+      if (ref_first[tag] && ref_parity[tag]) seen[SEEN_PARITY_TWICE]++;
+      else if (ref_first[tag]) seen[SEEN_PARITY_ONCE]++;
       if (ref_stopped[tag]) begin
         ref_end(tag, ref_stop_status[tag]);
       end else if (ref_parity[tag]) begin
@@ -408,7 +413,8 @@ module tb_retry_first_pass;
         ref_expect[tag] = EXP_ISSUE;
       end
     end else if (ref_first[tag]) begin
-      ref_fp_ran[tag] = 1'b1;
+      ref_recover[tag] = 1'b0;
+      ref_fp_ran[tag]  = 1'b1;
       if (outcome == OUT_FAIL || outcome == OUT_UNUSABLE) begin
         seen[outcome==OUT_FAIL?SEEN_CAP : SEEN_UNUSABLE]++;
         ref_walk(tag);
@@ -418,6 +424,7 @@ module tb_retry_first_pass;
         ref_expect[tag]        = EXP_VERDICT;
       end
     end else begin
+      ref_recover[tag] = 1'b0;
       ref_decodes[tag]++;
       ref_last_stage[tag] = ref_stage[tag];
       ref_iters[tag]      = iterations;
@@ -1134,6 +1141,88 @@ module tb_retry_first_pass;
     repeat (5) @(negedge clk);
   endtask
 
+  // ===========================================================================
+  // Upsets under mixed traffic
+  // ===========================================================================
+
+  // With +upsets a slot phase is upset now and then, only where the
+  // reference can tell the job's holder: a sensing stage with its reads
+  // still out, a held decode far from its result, or a verdict far off.
+  localparam int UPSET_GAP = 100;
+  localparam int UPSET_MARGIN = 10;
+
+  int random_upsets;
+  int random_first_upsets[3];
+  int upsets_wanted;
+  bit upsets_on;
+
+  function automatic bit reads_far(input int slot);
+    bit found;
+    found = 1'b0;
+    foreach (packets[i]) begin
+      if (int'(packets[i].jid.slot) == slot && packets[i].jid.epoch == exp_epoch[slot]) begin
+        if (packets[i].due < cycle + UPSET_MARGIN) return 1'b0;
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic bit decode_far(input int tag);
+    for (int u = 0; u <= ENGINES; u++) begin
+      if (decoders[u].busy && decoders[u].tag == tag) begin
+        return !decoders[u].presented && !decoders[u].stopped
+            && decoders[u].due >= cycle + UPSET_MARGIN;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit verdict_far(input int tag);
+    foreach (verdicts[i]) begin
+      if (verdicts[i].tag == tag) return verdicts[i].due >= cycle + UPSET_MARGIN;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && upsets_on && cycle % UPSET_GAP == 0) begin
+      int slot;
+      int tag;
+      logic [lsh_retry_pkg::PHASE_W-1:0] phase;
+      int busy[$];
+      for (int b = 0; b < NUM_SLOTS; b++) if (slot_busy[b]) busy.push_back(b);
+      slot  = busy.size() == 0 ? 0 : busy[$urandom_range(busy.size()-1)];
+      tag   = slot_job[slot];
+      phase = u_retry.slot_q[slot].phase;
+      if (slot_busy[slot] && !ref_stopped[tag] && !ref_recover[tag]) begin
+        if (ref_expect[tag] == EXP_READY && phase == lsh_retry_pkg::PH_SENSE && reads_far(
+                slot
+            )) begin
+          upset_phase(tag);
+          if (ref_first[tag]) random_first_upsets[0]++;
+          ref_upset(tag, 1'b0, 1'b0);
+          random_upsets++;
+        end else if (ref_expect[tag] == EXP_HELD && phase == lsh_retry_pkg::PH_QUEUED && decode_far(
+                tag
+            )) begin
+          upset_phase(tag);
+          if (ref_first[tag]) random_first_upsets[1]++;
+          ref_upset(tag, 1'b1, 1'b0);
+          random_upsets++;
+        end else if (ref_expect[tag] == EXP_VERDICT && phase == lsh_retry_pkg::PH_VERDICT
+                     && verdict_far(
+                tag
+            )) begin
+          upset_phase(tag);
+          if (ref_first[tag]) random_first_upsets[2]++;
+          ref_upset(tag, 1'b0, 1'b1);
+          random_upsets++;
+        end
+      end
+    end
+  end
+
   localparam int FIRST = int'(DESC_OP_FIRST_PASS);
   localparam int WALK = int'(DESC_OP_RECOVER);
 
@@ -1146,6 +1235,10 @@ module tb_retry_first_pass;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 300;
     if (num_jobs > MAX_JOBS) fail($sformatf("at most %0d jobs", MAX_JOBS));
+    if (!$value$plusargs("upsets=%d", upsets_wanted)) upsets_wanted = 0;
+    upsets_on     = 1'b0;
+    random_upsets = 0;
+    for (int k = 0; k < 3; k++) random_first_upsets[k] = 0;
     void'($urandom(seed));
 
     rst_n                   = 1'b0;
@@ -1363,6 +1456,7 @@ module tb_retry_first_pass;
     // Mixed traffic of both opcodes
     // -------------------------------------------------------------------------
 
+    upsets_on = upsets_wanted != 0;
     while (tag < num_jobs) begin
       int opcode;
       while (inflight >= MAX_INFLIGHT) @(posedge clk);
@@ -1375,8 +1469,20 @@ module tb_retry_first_pass;
       repeat (int'($urandom_range(0, 12))) @(posedge clk);
     end
     drain();
+    upsets_on = 1'b0;
+    repeat (64) @(posedge clk);
+    if (fsm_events != upsets) begin
+      fail($sformatf("%0d FSM_ILLEGAL events for %0d upsets", fsm_events, upsets));
+    end
+    if (upsets_wanted != 0 && (random_first_upsets[0] == 0 || random_first_upsets[1] == 0
+        || random_first_upsets[2] == 0)) begin
+      fail("a first-pass phase took no upset under traffic");
+    end
 
-    $display("jobs %0d, records %0d, cycles %0d, upsets %0d", tag, records_seen, cycle, upsets);
+    $display("jobs %0d, records %0d, cycles %0d, upsets %0d (%0d under traffic)", tag,
+             records_seen, cycle, upsets, random_upsets);
+    $display("first-pass upsets under traffic: sensing %0d, decoding %0d, verdict %0d",
+             random_first_upsets[0], random_first_upsets[1], random_first_upsets[2]);
     $display("first pass ok %0d dma %0d cap %0d unusable %0d crc %0d", seen[SEEN_OK],
              seen[SEEN_DMA], seen[SEEN_CAP], seen[SEEN_UNUSABLE], seen[SEEN_CRC]);
     $display("first pass parity %0d then %0d, fault %0d then %0d", seen[SEEN_PARITY_ONCE],

@@ -42,4 +42,4 @@ retry_first_pass_ARGS  := +seed=3 +jobs=400
 TESTS += retry_first_pass_mixed
 retry_first_pass_mixed_FILES := dv/sched_retry/retry_first_pass.f
 retry_first_pass_mixed_TOP   := tb_retry_first_pass
-retry_first_pass_mixed_ARGS  := +seed=8 +jobs=1500
+retry_first_pass_mixed_ARGS  := +seed=8 +jobs=1500 +upsets=1
