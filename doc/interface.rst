@@ -458,8 +458,10 @@ repeat of a decode after an engine fault (section 10) are not counted as
 decodes. Each of them happens at most once for a job, because a second
 parity error or a second fault ends it, so a job of a table of L stages is
 handed to an engine at most L + 2 times, starts at most L + 2 stages and
-uses at most L + 2 capped decodes of engine time. A job of opcode 2 adds at
-most two hand-outs to the first-pass engine and two starts of stage F. The
+uses at most L + 2 capped decodes of engine time. A job of opcode 2 is
+handed to the first-pass engine and starts stage F at most three times (a
+parity error on the first-pass load, then a fault on its repeat), and in all
+at most L + 3 times, because the allowances are those of the job. The
 time a job waits for sense data, a ready list or the output is not bounded
 by the block.
 

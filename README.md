@@ -112,7 +112,7 @@ workload, which is a 3-bit soft-read mix.
 | Line coverage of the shipped RTL | 90% | 98.3% (3,771 of 3,835) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.2% (1,553 of 1,597) | `make coverage` |
 | Test-plan cover points hit | all | 90 of 90, the 9 of stall detection included | `make coverage` |
-| Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds a job's hand-outs and stage starts at L + 2 for a table of L stages | `make formal` |
+| Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived, and three or more on the stall rule | 24 killed, 8 proved equivalent, 2 waived, of 34 rows; the 4 rows on the stall rule: 3 killed, 1 proved | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
