@@ -153,7 +153,7 @@ module tb_intake;
     desc.reserved_hi = '0;
     desc.dest_addr[4:0] = '0;
     unique case (bad_kind)
-      1: desc.opcode = 4'($urandom_range(2, 15));
+      1: desc.opcode = 4'($urandom_range(3, 15));
       2: desc.reserved_lo = 2'($urandom_range(1, 3));
       3: desc.reserved_hi[$urandom_range(0, 15)] = 1'b1;
       4: desc.dest_addr[$urandom_range(0, 4)] = 1'b1;
@@ -190,6 +190,21 @@ module tb_intake;
     s_axis_desc_tvalid = 1'b1;
     wait_desc_ready();
     model_accept(desc, bad_kind);
+    @(negedge clk);
+    s_axis_desc_tvalid = 1'b0;
+    s_axis_desc_tdata  = '0;
+  endtask
+
+  // one descriptor of a given opcode, refused unless the opcode is legal
+  task automatic send_opcode(input int queue, input logic [3:0] opcode);
+    lsh_desc_t desc;
+    desc = random_desc(queue, 0);
+    desc.opcode = opcode;
+    @(negedge clk);
+    s_axis_desc_tdata  = desc;
+    s_axis_desc_tvalid = 1'b1;
+    wait_desc_ready();
+    model_accept(desc, (opcode inside {DESC_OP_RECOVER, DESC_OP_FIRST_PASS}) ? 0 : 1);
     @(negedge clk);
     s_axis_desc_tvalid = 1'b0;
     s_axis_desc_tdata  = '0;
@@ -629,6 +644,25 @@ module tb_intake;
     send_random(100);
     drain();
     $display("reset under traffic: ok");
+
+    // first-pass opcode is taken and delivered as sent, opcode 3 is refused
+    sched_run = 1'b0;
+    wait_cycles(5);
+    begin
+      int rejects_before;
+      int accepted_before;
+      rejects_before  = rejects_seen;
+      accepted_before = accepted;
+      send_opcode(1, DESC_OP_FIRST_PASS);
+      send_opcode(1, 4'h3);
+      send_opcode(2, DESC_OP_FIRST_PASS);
+      send_opcode(1, DESC_OP_RECOVER);
+      wait_cycles(10);
+      if (accepted != accepted_before + 3) fail("first-pass descriptors not admitted");
+      drain();
+      if (rejects_seen != rejects_before + 1) fail("opcode 3 not refused once");
+    end
+    $display("first-pass opcode: ok");
 
     if (model_reject.size() != 0) fail("rejects missing");
     $display("TEST PASSED");

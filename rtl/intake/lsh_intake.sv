@@ -190,7 +190,8 @@ module lsh_intake
   lsh_reject_t               reject_q;
 
   assign desc_in = lsh_desc_t'(s_axis_desc_tdata);
-  assign desc_in_bad = (desc_in.opcode != DESC_OP_RECOVER) || (desc_in.reserved_lo != '0) ||
+  assign desc_in_bad = !(desc_in.opcode inside {DESC_OP_RECOVER, DESC_OP_FIRST_PASS}) ||
+      (desc_in.reserved_lo != '0) ||
       (desc_in.reserved_hi != '0) || (desc_in.dest_addr[DEST_ALIGN_W-1:0] != '0);
 
   // admission checks in order
