@@ -56,10 +56,12 @@ module lsh_dec_ctrl
     input  logic                               llrmap_ctrl_drained_valid,
     input  logic                               llrmap_ctrl_drained_fault,
 
-    output logic                      ctrl_unload_req_valid,
-    input  logic                      unload_ctrl_req_ready,
-    output lsh_dec_unload_req_t       ctrl_unload_req,
-    input  logic                [1:0] unload_ctrl_bank_busy,
+    output logic                             ctrl_unload_req_valid,
+    input  logic                             unload_ctrl_req_ready,
+    output lsh_dec_unload_req_t              ctrl_unload_req,
+    input  logic                [       1:0] unload_ctrl_bank_busy,
+    input  logic                             unload_ctrl_illegal_valid,
+    input  logic                [SLOT_W-1:0] unload_ctrl_illegal_slot,
 
     output logic                ctrl_dp_flush,
     output logic                ctrl_dp_write_enable,
@@ -572,12 +574,13 @@ module lsh_dec_ctrl
   // Fault events
   // ===========================================================================
 
-  localparam int EventSources = 4;
+  localparam int EventSources = 5;
   localparam lsh_event_e EventCode[EventSources] = '{
       EV_FSM_ILLEGAL,
       EV_FSM_ILLEGAL,
       EV_PTR_FATAL,
-      EV_PTR_REPAIRED
+      EV_PTR_REPAIRED,
+      EV_FSM_ILLEGAL
   };
 
   logic [EventSources-1:0] event_raise;
@@ -596,6 +599,8 @@ module lsh_dec_ctrl
     event_raise_slot[2] = active_job_q.ctx.jid.slot;
     event_raise[3]      = dp_ctrl_ptr_repaired;
     event_raise_slot[3] = active_job_q.ctx.jid.slot;
+    event_raise[4]      = unload_ctrl_illegal_valid;
+    event_raise_slot[4] = unload_ctrl_illegal_slot;
     // lowest pending source first
     event_send          = event_pending_q & ~(event_pending_q - 1'b1);
   end

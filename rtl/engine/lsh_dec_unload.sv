@@ -26,13 +26,23 @@ module lsh_dec_unload
     input  logic                        output_engine_unload_ready,
     output logic            [LANES-1:0] engine_output_unload_data,
     output logic                        engine_output_unload_last,
-    output lsh_unload_hdr_t             engine_output_unload_hdr
+    output lsh_unload_hdr_t             engine_output_unload_hdr,
+    output logic                        engine_output_unload_discard,
+
+    output logic              unload_ctrl_illegal_valid,
+    output logic [SLOT_W-1:0] unload_ctrl_illegal_slot
 );
 
   localparam int FifoDepth = 4;
   localparam int FifoPtrW = $clog2(FifoDepth);
   localparam int FifoCountW = $clog2(FifoDepth + 1);
   localparam int ColCountW = $clog2(INFO_COLS + 1);
+
+  typedef enum logic [2:0] {
+    UNLOAD_IDLE  = 3'b001,
+    UNLOAD_READ  = 3'b010,
+    UNLOAD_DRAIN = 3'b100
+  } unload_state_e;
 
   // ===========================================================================
   // Request queue
@@ -86,22 +96,99 @@ module lsh_dec_unload
   end
 
   // ===========================================================================
-  // Column reads
+  // Unload FSM
   // ===========================================================================
 
-  logic [ ColCountW-1:0] issue_col_q;
-  logic [FifoCountW-1:0] fifo_count_q;
-  logic                  r1_valid_q;
-  logic                  r2_valid_q;
-  logic                  r1_last_q;
-  logic                  r2_last_q;
-  logic                  issue;
+  unload_state_e                  state_q;
+  logic                           state_illegal;
+  logic                           state_illegal_q;
+  logic          [ ColCountW-1:0] issue_col_q;
+  logic          [FifoCountW-1:0] fifo_count_q;
+  logic                           r1_valid_q;
+  logic                           r2_valid_q;
+  logic                           r1_last_q;
+  logic                           r2_last_q;
+  logic                           room;
+  logic                           issue;
+  logic                           issue_last;
+  logic                           next_job;
+  logic                           checkpoint_ok;
+  logic                           restart;
 
-  always_comb begin
-    issue = queue_valid_q[0] && (issue_col_q < ColCountW'(INFO_COLS))
-        && ((FifoCountW + 1)'(fifo_count_q) + (FifoCountW + 1)'(r1_valid_q)
-            + (FifoCountW + 1)'(r2_valid_q) < (FifoCountW + 1)'(FifoDepth));
+  lsh_fsm_check #(
+      .WIDTH($bits(unload_state_e))
+  ) u_fsm_check (
+      .state  (state_q),
+      .illegal(state_illegal)
+  );
+
+  assign room = (FifoCountW + 1)'(fifo_count_q) + (FifoCountW + 1)'(r1_valid_q)
+      + (FifoCountW + 1)'(r2_valid_q) < (FifoCountW + 1)'(FifoDepth);
+  assign issue = (state_q == UNLOAD_READ) && room;
+  assign issue_last = issue && (issue_col_q == ColCountW'(INFO_COLS - 1));
+  assign next_job = queue_valid_q[1] || queue_push;
+
+  // The column count and the FIFO occupancy are the checkpoint of the job in
+  // hand. A sound checkpoint lets the unload carry on where it stopped, and
+  // an unsound one restarts it from column 0 after the output is told to drop
+  // what it has staged.
+  assign checkpoint_ok = (issue_col_q <= ColCountW'(INFO_COLS))
+      && ((FifoCountW + 1)'(fifo_count_q) + (FifoCountW + 1)'(r1_valid_q)
+          + (FifoCountW + 1)'(r2_valid_q) <= (FifoCountW + 1)'(FifoDepth));
+  assign restart = state_illegal && queue_valid_q[0] && !queue_pop && !checkpoint_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= UNLOAD_IDLE;
+    end else if (state_illegal) begin
+      if (queue_pop) begin
+        state_q <= next_job ? UNLOAD_READ : UNLOAD_IDLE;
+      end else if (!queue_valid_q[0]) begin
+        state_q <= queue_push ? UNLOAD_READ : UNLOAD_IDLE;
+      end else if (!checkpoint_ok || (issue_col_q < ColCountW'(INFO_COLS))) begin
+        state_q <= UNLOAD_READ;
+      end else begin
+        state_q <= UNLOAD_DRAIN;
+      end
+    end else begin
+      unique case (state_q)
+        UNLOAD_IDLE: begin
+          if (queue_push) begin
+            state_q <= UNLOAD_READ;
+          end
+        end
+        UNLOAD_READ: begin
+          if (issue_last) begin
+            state_q <= UNLOAD_DRAIN;
+          end
+        end
+        UNLOAD_DRAIN: begin
+          if (queue_pop) begin
+            state_q <= next_job ? UNLOAD_READ : UNLOAD_IDLE;
+          end
+        end
+        default: state_q <= UNLOAD_IDLE;
+      endcase
+    end
   end
+
+  // An illegal state held for more than a cycle is reported once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_illegal_q              <= 1'b0;
+      engine_output_unload_discard <= 1'b0;
+    end else begin
+      state_illegal_q              <= state_illegal;
+      engine_output_unload_discard <= restart;
+    end
+  end
+
+  assign unload_ctrl_illegal_valid = state_illegal && !state_illegal_q;
+  assign unload_ctrl_illegal_slot  = queue_valid_q[0] ? queue_q[0].hdr.jid.slot : '0;
+
+  // ===========================================================================
+  // Column reads
+  // ===========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,14 +198,14 @@ module lsh_dec_unload
       r1_last_q   <= 1'b0;
       r2_last_q   <= 1'b0;
     end else begin
-      if (queue_pop) begin
+      if (queue_pop || restart) begin
         issue_col_q <= '0;
       end else if (issue) begin
         issue_col_q <= issue_col_q + ColCountW'(1);
       end
       r1_valid_q <= issue;
-      r1_last_q  <= (issue_col_q == ColCountW'(INFO_COLS - 1));
-      r2_valid_q <= r1_valid_q;
+      r1_last_q  <= issue_last;
+      r2_valid_q <= r1_valid_q && !restart;
       r2_last_q  <= r1_last_q;
     end
   end
@@ -180,6 +267,10 @@ module lsh_dec_unload
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fifo_count_q  <= '0;
+      fifo_rd_ptr_q <= '0;
+      fifo_wr_ptr_q <= '0;
+    end else if (restart) begin
       fifo_count_q  <= '0;
       fifo_rd_ptr_q <= '0;
       fifo_wr_ptr_q <= '0;

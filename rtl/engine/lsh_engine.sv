@@ -43,6 +43,7 @@ module lsh_engine
     output logic            [DATA_W-1:0] engine_output_unload_data,
     output logic                         engine_output_unload_last,
     output lsh_unload_hdr_t              engine_output_unload_hdr,
+    output logic                         engine_output_unload_discard,
 
     output logic       engine_regs_event_valid,
     output lsh_event_t engine_regs_event
@@ -149,6 +150,8 @@ module lsh_engine
   logic                               unload_ctrl_req_ready;
   lsh_dec_unload_req_t                ctrl_unload_req;
   logic                [         1:0] unload_ctrl_bank_busy;
+  logic                               unload_ctrl_illegal_valid;
+  logic                [  SLOT_W-1:0] unload_ctrl_illegal_slot;
   logic                               ctrl_dp_flush;
   logic                               ctrl_dp_write_enable;
   logic                               ctrl_dp_dec_bank;
@@ -216,6 +219,8 @@ module lsh_engine
       .unload_ctrl_req_ready        (unload_ctrl_req_ready),
       .ctrl_unload_req              (ctrl_unload_req),
       .unload_ctrl_bank_busy        (unload_ctrl_bank_busy),
+      .unload_ctrl_illegal_valid    (unload_ctrl_illegal_valid),
+      .unload_ctrl_illegal_slot     (unload_ctrl_illegal_slot),
       .ctrl_dp_flush                (ctrl_dp_flush),
       .ctrl_dp_write_enable         (ctrl_dp_write_enable),
       .ctrl_dp_dec_bank             (ctrl_dp_dec_bank),
@@ -293,22 +298,25 @@ module lsh_engine
   lsh_dec_unload #(
       .LANES(LANES)
   ) u_unload (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .ctrl_unload_req_valid     (ctrl_unload_req_valid),
-      .unload_ctrl_req_ready     (unload_ctrl_req_ready),
-      .ctrl_unload_req           (ctrl_unload_req),
-      .unload_ctrl_bank_busy     (unload_ctrl_bank_busy),
-      .unload_dp_rd_valid        (unload_dp_rd_valid),
-      .unload_dp_rd_bank         (unload_dp_rd_bank),
-      .unload_dp_rd_col          (unload_dp_rd_col),
-      .dp_unload_rd_signs        (dp_unload_rd_signs),
-      .dp_unload_rd_rotation     (dp_unload_rd_rotation),
-      .engine_output_unload_valid(engine_output_unload_valid),
-      .output_engine_unload_ready(output_engine_unload_ready),
-      .engine_output_unload_data (unload_output_data),
-      .engine_output_unload_last (engine_output_unload_last),
-      .engine_output_unload_hdr  (engine_output_unload_hdr)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .ctrl_unload_req_valid       (ctrl_unload_req_valid),
+      .unload_ctrl_req_ready       (unload_ctrl_req_ready),
+      .ctrl_unload_req             (ctrl_unload_req),
+      .unload_ctrl_bank_busy       (unload_ctrl_bank_busy),
+      .unload_dp_rd_valid          (unload_dp_rd_valid),
+      .unload_dp_rd_bank           (unload_dp_rd_bank),
+      .unload_dp_rd_col            (unload_dp_rd_col),
+      .dp_unload_rd_signs          (dp_unload_rd_signs),
+      .dp_unload_rd_rotation       (dp_unload_rd_rotation),
+      .engine_output_unload_valid  (engine_output_unload_valid),
+      .output_engine_unload_ready  (output_engine_unload_ready),
+      .engine_output_unload_data   (unload_output_data),
+      .engine_output_unload_last   (engine_output_unload_last),
+      .engine_output_unload_hdr    (engine_output_unload_hdr),
+      .engine_output_unload_discard(engine_output_unload_discard),
+      .unload_ctrl_illegal_valid   (unload_ctrl_illegal_valid),
+      .unload_ctrl_illegal_slot    (unload_ctrl_illegal_slot)
   );
 
   // Narrow builds fill the upper data bits with zeros
