@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_lsh_output.sv : output unit testbench with engine, DRAM and ring models
+// tb_lsh_output.sv : output unit testbench with source, DRAM and ring models
 // =============================================================================
 
 module tb_lsh_output;
@@ -33,6 +33,13 @@ module tb_lsh_output;
   logic            [  DATA_W-1:0] engine_output_unload_data   [NUM_ENGINES];
   logic                           engine_output_unload_last   [NUM_ENGINES];
   lsh_unload_hdr_t                engine_output_unload_hdr    [NUM_ENGINES];
+  logic                           engine_output_unload_discard[NUM_ENGINES];
+  logic                           bf_output_unload_valid;
+  logic                           output_bf_unload_ready;
+  logic            [  DATA_W-1:0] bf_output_unload_data;
+  logic                           bf_output_unload_last;
+  lsh_unload_hdr_t                bf_output_unload_hdr;
+  logic                           bf_output_unload_discard;
   logic                           output_retry_verdict_valid;
   lsh_verdict_t                   output_retry_verdict;
   logic                           retry_output_end_valid;
@@ -72,50 +79,57 @@ module tb_lsh_output;
   logic                           m_axi_bready;
 
   lsh_output u_dut (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .engine_output_unload_valid (engine_output_unload_valid),
-      .output_engine_unload_ready (output_engine_unload_ready),
-      .engine_output_unload_data  (engine_output_unload_data),
-      .engine_output_unload_last  (engine_output_unload_last),
-      .engine_output_unload_hdr   (engine_output_unload_hdr),
-      .output_retry_verdict_valid (output_retry_verdict_valid),
-      .output_retry_verdict       (output_retry_verdict),
-      .retry_output_end_valid     (retry_output_end_valid),
-      .retry_output_end_ready     (retry_output_end_ready),
-      .retry_output_end           (retry_output_end),
-      .output_retry_end_done_valid(output_retry_end_done_valid),
-      .output_retry_end_done_slot (output_retry_end_done_slot),
-      .intake_output_reject_valid (intake_output_reject_valid),
-      .intake_output_reject_ready (intake_output_reject_ready),
-      .intake_output_reject       (intake_output_reject),
-      .intake_output_ring_addr    (intake_output_ring_addr),
-      .intake_output_ring_phase   (intake_output_ring_phase),
-      .intake_output_ring_space   (intake_output_ring_space),
-      .output_intake_ring_advance (output_intake_ring_advance),
-      .output_regs_busy           (output_regs_busy),
-      .output_regs_count_valid    (output_regs_count_valid),
-      .output_regs_count          (output_regs_count),
-      .output_regs_event_valid    (output_regs_event_valid),
-      .output_regs_event          (output_regs_event),
-      .m_axi_awid                 (m_axi_awid),
-      .m_axi_awaddr               (m_axi_awaddr),
-      .m_axi_awlen                (m_axi_awlen),
-      .m_axi_awsize               (m_axi_awsize),
-      .m_axi_awburst              (m_axi_awburst),
-      .m_axi_awcache              (m_axi_awcache),
-      .m_axi_awprot               (m_axi_awprot),
-      .m_axi_awvalid              (m_axi_awvalid),
-      .m_axi_awready              (m_axi_awready),
-      .m_axi_wdata                (m_axi_wdata),
-      .m_axi_wstrb                (m_axi_wstrb),
-      .m_axi_wlast                (m_axi_wlast),
-      .m_axi_wvalid               (m_axi_wvalid),
-      .m_axi_wready               (m_axi_wready),
-      .m_axi_bid                  (m_axi_bid),
-      .m_axi_bresp                (m_axi_bresp),
-      .m_axi_bvalid               (m_axi_bvalid),
-      .m_axi_bready               (m_axi_bready)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .engine_output_unload_valid  (engine_output_unload_valid),
+      .output_engine_unload_ready  (output_engine_unload_ready),
+      .engine_output_unload_data   (engine_output_unload_data),
+      .engine_output_unload_last   (engine_output_unload_last),
+      .engine_output_unload_hdr    (engine_output_unload_hdr),
+      .engine_output_unload_discard(engine_output_unload_discard),
+      .bf_output_unload_valid      (bf_output_unload_valid),
+      .output_bf_unload_ready      (output_bf_unload_ready),
+      .bf_output_unload_data       (bf_output_unload_data),
+      .bf_output_unload_last       (bf_output_unload_last),
+      .bf_output_unload_hdr        (bf_output_unload_hdr),
+      .bf_output_unload_discard    (bf_output_unload_discard),
+      .output_retry_verdict_valid  (output_retry_verdict_valid),
+      .output_retry_verdict        (output_retry_verdict),
+      .retry_output_end_valid      (retry_output_end_valid),
+      .retry_output_end_ready      (retry_output_end_ready),
+      .retry_output_end            (retry_output_end),
+      .output_retry_end_done_valid (output_retry_end_done_valid),
+      .output_retry_end_done_slot  (output_retry_end_done_slot),
+      .intake_output_reject_valid  (intake_output_reject_valid),
+      .intake_output_reject_ready  (intake_output_reject_ready),
+      .intake_output_reject        (intake_output_reject),
+      .intake_output_ring_addr     (intake_output_ring_addr),
+      .intake_output_ring_phase    (intake_output_ring_phase),
+      .intake_output_ring_space    (intake_output_ring_space),
+      .output_intake_ring_advance  (output_intake_ring_advance),
+      .output_regs_busy            (output_regs_busy),
+      .output_regs_count_valid     (output_regs_count_valid),
+      .output_regs_count           (output_regs_count),
+      .output_regs_event_valid     (output_regs_event_valid),
+      .output_regs_event           (output_regs_event),
+      .m_axi_awid                  (m_axi_awid),
+      .m_axi_awaddr                (m_axi_awaddr),
+      .m_axi_awlen                 (m_axi_awlen),
+      .m_axi_awsize                (m_axi_awsize),
+      .m_axi_awburst               (m_axi_awburst),
+      .m_axi_awcache               (m_axi_awcache),
+      .m_axi_awprot                (m_axi_awprot),
+      .m_axi_awvalid               (m_axi_awvalid),
+      .m_axi_awready               (m_axi_awready),
+      .m_axi_wdata                 (m_axi_wdata),
+      .m_axi_wstrb                 (m_axi_wstrb),
+      .m_axi_wlast                 (m_axi_wlast),
+      .m_axi_wvalid                (m_axi_wvalid),
+      .m_axi_wready                (m_axi_wready),
+      .m_axi_bid                   (m_axi_bid),
+      .m_axi_bresp                 (m_axi_bresp),
+      .m_axi_bvalid                (m_axi_bvalid),
+      .m_axi_bready                (m_axi_bready)
   );
 
   // ===========================================================================
@@ -152,6 +166,8 @@ module tb_lsh_output;
   int reject_pct = 2;
   int end_delay_max = 6;
   int consume_delay_max = 10;
+  int discard_pct = 0;
+  bit source_on[NUM_SOURCES] = '{default: 1'b1};
 
   // ===========================================================================
   // Random streams
@@ -213,6 +229,8 @@ module tb_lsh_output;
   int                          records_checked = 0;
   int                          records_counted = 0;
   int                          records_stalled = 0;
+  int                          records_fp_failed = 0;
+  int                          records_fp_decoded = 0;
   int                          ring_events_expected = 0;
   int                          ring_events = 0;
   int                          dma_events = 0;
@@ -254,8 +272,8 @@ module tb_lsh_output;
     end
     if (waited == STATE_WAIT) fail($sformatf("staging state %b never seen", state));
   endtask
-  int                          unload_stalls = 0;
-  int                          w_beats = 0;
+  int unload_stalls = 0;
+  int w_beats = 0;
 
   function automatic logic [31:0] ref_crc(input logic [7:0] bytes[], input int length);
     logic [31:0] crc;
@@ -325,15 +343,18 @@ module tb_lsh_output;
   function automatic lsh_job_end_t make_end(input end_t item);
     lsh_job_end_t value;
     int           stalls;
-    stalls           = ($urandom % 4 == 0) ? item.job % 17 : $urandom_range(0, item.job % 17);
-    value.jid        = job_jid(item.job);
-    value.tag        = TAG_W'(item.job * 7 + 3);
-    value.queue      = QUEUE_W'(item.job % NUM_QUEUES);
-    value.status     = item.status;
+    stalls = ($urandom % 4 == 0) ? item.job % 17 : $urandom_range(0, item.job % 17);
+    value.jid = job_jid(item.job);
+    value.tag = TAG_W'(item.job * 7 + 3);
+    value.queue = QUEUE_W'(item.job % NUM_QUEUES);
+    value.status = item.status;
     value.iterations = ITER_W'(item.job % 33);
-    value.stage      = STAGE_W'(item.job % 16);
-    value.decodes    = STAGE_CNT_W'(item.job % 17);
-    value.stalls     = STAGE_CNT_W'(stalls);
+    value.stage = STAGE_W'(item.job % 16);
+    value.decodes = STAGE_CNT_W'(item.job % 17);
+    value.stalls = STAGE_CNT_W'(stalls);
+    value.fp_ran = (item.job % 3) != 0;
+    value.fp_decoded = value.fp_ran && (item.job % 2 == 0) &&
+        (item.status inside {ST_OK, ST_DMA_ERROR});
     return value;
   endfunction
 
@@ -349,6 +370,8 @@ module tb_lsh_output;
     rec.record.stage      = value.stage;
     rec.record.decodes    = value.decodes;
     rec.record.stalls     = value.stalls;
+    rec.record.fp_ran     = value.fp_ran;
+    rec.record.fp_decoded = value.fp_decoded;
     return rec;
   endfunction
 
@@ -428,14 +451,41 @@ module tb_lsh_output;
   end
 
   // ===========================================================================
-  // Engine models
+  // Unload source models
   // ===========================================================================
 
-  int engine_job       [NUM_ENGINES];
-  int engine_beat      [NUM_ENGINES];
-  bit engine_active    [NUM_ENGINES];
-  bit engine_fired     [NUM_ENGINES];
-  int engine_next_start[NUM_ENGINES];
+  // Sources 0 and 1 are the min-sum engines and the last the first-pass
+  // engine. Each model drives its own copy of the port, mapped below.
+  logic                         src_valid        [NUM_SOURCES];
+  logic                         src_ready        [NUM_SOURCES];
+  logic            [DATA_W-1:0] src_data         [NUM_SOURCES];
+  logic                         src_last         [NUM_SOURCES];
+  lsh_unload_hdr_t              src_hdr          [NUM_SOURCES];
+  logic                         src_discard      [NUM_SOURCES];
+  int                           engine_job       [NUM_SOURCES];
+  int                           engine_beat      [NUM_SOURCES];
+  bit                           engine_active    [NUM_SOURCES];
+  bit                           engine_fired     [NUM_SOURCES];
+  int                           engine_next_start[NUM_SOURCES];
+  int                           drop_beat        [NUM_SOURCES];
+  int                           source_unloads   [NUM_SOURCES];
+  int                           source_discards  [NUM_SOURCES];
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_port
+    assign engine_output_unload_valid[e]   = src_valid[e];
+    assign engine_output_unload_data[e]    = src_data[e];
+    assign engine_output_unload_last[e]    = src_last[e];
+    assign engine_output_unload_hdr[e]     = src_hdr[e];
+    assign engine_output_unload_discard[e] = src_discard[e];
+    assign src_ready[e]                    = output_engine_unload_ready[e];
+  end
+
+  assign bf_output_unload_valid   = src_valid[SOURCE_FIRST];
+  assign bf_output_unload_data    = src_data[SOURCE_FIRST];
+  assign bf_output_unload_last    = src_last[SOURCE_FIRST];
+  assign bf_output_unload_hdr     = src_hdr[SOURCE_FIRST];
+  assign bf_output_unload_discard = src_discard[SOURCE_FIRST];
+  assign src_ready[SOURCE_FIRST]  = output_bf_unload_ready;
 
   // One shared job counter keeps slot reuse in order: job k + 32 starts only
   // after the record of job k.
@@ -451,24 +501,48 @@ module tb_lsh_output;
     return 1'b1;
   endfunction
 
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+  // Transfers are taken at the rising edge, because a discard changes the
+  // unit's ready in the cycle the model drives it.
+  for (genvar e = 0; e < NUM_SOURCES; e++) begin : g_engine
+    always @(posedge clk) begin
+      engine_fired[e] = rst_n && src_valid[e] && src_ready[e];
+    end
+
     always @(negedge clk) begin
       int k;
       seed_stream(STREAM_ENGINE + e);
       if (flush || !rst_n) begin
-        engine_output_unload_valid[e] = 1'b0;
+        src_valid[e] = 1'b0;
+        src_discard[e] = 1'b0;
         engine_active[e] = 1'b0;
-        engine_fired[e] = 1'b0;
         engine_next_start[e] = cycle;
+        drop_beat[e] = -1;
       end else begin
+        src_discard[e] = 1'b0;
         if (engine_fired[e]) begin
           engine_beat[e]++;
           if (engine_beat[e] == DATA_BEATS) begin
             engine_active[e] = 1'b0;
-            engine_output_unload_valid[e] = 1'b0;
+            src_valid[e] = 1'b0;
+            source_unloads[e]++;
+          end else if (engine_beat[e] == drop_beat[e]) begin
+            // Discard with the next beat withdrawn, or with beat 0 of the
+            // repeat already offered, which the unit must not take yet
+            src_discard[e] = 1'b1;
+            engine_beat[e] = 0;
+            drop_beat[e]   = -1;
+            source_discards[e]++;
+            if ($urandom % 2 == 0) begin
+              src_valid[e] = 1'b0;
+            end else begin
+              k = engine_job[e];
+              src_valid[e] = 1'b1;
+              src_data[e] = job_beat[k][0];
+              src_last[e] = 1'b0;
+            end
           end
         end
-        if (!engine_active[e] && cycle >= engine_next_start[e] && take_job(k)) begin
+        if (!engine_active[e] && source_on[e] && cycle >= engine_next_start[e] && take_job(k)) begin
           make_job(k);
           job_nodata[k] = (($urandom % 100) < nodata_pct);
           job_early_end[k] = !job_nodata[k] && (($urandom % 100) < early_end_pct);
@@ -481,23 +555,26 @@ module tb_lsh_output;
             engine_beat[e] = 0;
             engine_active[e] = 1'b1;
             engine_next_start[e] = cycle + unload_period;
+            drop_beat[e] = -1;
+            if (discard_pct > 0 && ($urandom % 100) < discard_pct) begin
+              drop_beat[e] = $urandom_range(1, DATA_BEATS - 1);
+            end
           end
         end
-        if (engine_active[e]) begin
+        if (engine_active[e] && !src_discard[e]) begin
           // a beat that was offered stays offered until taken
-          if (!engine_output_unload_valid[e] && ($urandom % 100) < unload_gap_pct) begin
-            engine_output_unload_valid[e] = 1'b0;
+          if (!src_valid[e] && ($urandom % 100) < unload_gap_pct) begin
+            src_valid[e] = 1'b0;
           end else begin
             k = engine_job[e];
-            engine_output_unload_valid[e] = 1'b1;
-            engine_output_unload_data[e] = job_beat[k][engine_beat[e]];
-            engine_output_unload_last[e] = (engine_beat[e] == DATA_BEATS - 1);
-            engine_output_unload_hdr[e].jid = job_jid(k);
-            engine_output_unload_hdr[e].dest_addr = job_dest[k];
+            src_valid[e] = 1'b1;
+            src_data[e] = job_beat[k][engine_beat[e]];
+            src_last[e] = (engine_beat[e] == DATA_BEATS - 1);
+            src_hdr[e].jid = job_jid(k);
+            src_hdr[e].dest_addr = job_dest[k];
           end
         end
-        engine_fired[e] = engine_output_unload_valid[e] && output_engine_unload_ready[e];
-        if (engine_output_unload_valid[e] && !output_engine_unload_ready[e]) unload_stalls++;
+        if (src_valid[e] && !src_ready[e] && !src_discard[e]) unload_stalls++;
       end
     end
   end
@@ -583,6 +660,8 @@ module tb_lsh_output;
         fail($sformatf("record %0d is %h, expected %h", records_checked, seen, expected));
       end
       if (expected.stalls != 0) records_stalled++;
+      if (expected.fp_ran && !expected.fp_decoded) records_fp_failed++;
+      if (expected.fp_decoded) records_fp_decoded++;
     end
     records_checked++;
   endtask
@@ -597,7 +676,8 @@ module tb_lsh_output;
             output_regs_count.iterations != rec.record.iterations ||
             output_regs_count.decodes != rec.record.decodes ||
             output_regs_count.stalls != rec.record.stalls ||
-            output_regs_count.failed != (rec.record.status != ST_OK)) begin
+            output_regs_count.failed != (rec.record.status != ST_OK) ||
+            output_regs_count.fp_failed != (rec.record.fp_ran && !rec.record.fp_decoded)) begin
           fail($sformatf("count update %0d does not match its record", records_counted));
         end
         records_counted++;
@@ -736,12 +816,18 @@ module tb_lsh_output;
     w_beats = 0;
   endtask
 
+  // A job ended early can finish its unload after its record
+  function automatic bit sources_active();
+    for (int e = 0; e < NUM_SOURCES; e++) if (engine_active[e]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic run_phase(input string name, input int jobs);
     int start;
     start = cycle;
     jobs_to_start = jobs;
     run_jobs = 1'b1;
-    while (jobs_done < jobs || records_checked < expect_records.size() ||
+    while (jobs_done < jobs || sources_active() || records_checked < expect_records.size() ||
            records_written < expect_records.size() || output_regs_busy ||
            intake_output_reject_valid || end_queue.size() != 0) begin
       @(negedge clk);
@@ -765,6 +851,65 @@ module tb_lsh_output;
              cycle - start);
   endtask
 
+  // Every source must unload, and the split is shown
+  task automatic check_shares(input string name);
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (source_unloads[e] == 0) fail($sformatf("%s: no unload from source %0d", name, e));
+    end
+    $display("%s: %0d, %0d and %0d unloads by source", name, source_unloads[0], source_unloads[1],
+             source_unloads[SOURCE_FIRST]);
+  endtask
+
+  task automatic set_full_rate();
+    unload_gap_pct = 0;
+    unload_period = 0;
+    nodata_pct = 0;
+    early_end_pct = 0;
+    crc_bad_pct = 0;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_delay_max = 4;
+    b_error_pct = 0;
+    record_error_pct = 0;
+    reject_pct = 0;
+    end_delay_max = 0;
+    consume_delay_max = 0;
+  endtask
+
+  task automatic set_random_rate();
+    unload_gap_pct = 10;
+    unload_period = 0;
+    nodata_pct = 10;
+    early_end_pct = 20;
+    crc_bad_pct = 20;
+    aw_ready_pct = 60;
+    w_ready_pct = 70;
+    b_delay_max = 30;
+    b_error_pct = 3;
+    record_error_pct = 5;
+    reject_pct = 3;
+    end_delay_max = 6;
+    consume_delay_max = 40;
+  endtask
+
+  // Jobs of other sources taken while a staged job waits, most seen. Round
+  // robin lets at most one job of each other source go first.
+  int max_passed = 0;
+  int passed[NUM_SOURCES];
+
+  always @(negedge clk) begin
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (!rst_n || !u_dut.stage_output_job_valid[e] || u_dut.output_stage_job_take[e]) begin
+        passed[e] = 0;
+      end else begin
+        for (int o = 0; o < NUM_SOURCES; o++) begin
+          if (o != e && u_dut.output_stage_job_take[o]) passed[e]++;
+        end
+        if (passed[e] > max_passed) max_passed = passed[e];
+      end
+    end
+  end
+
   // Reset lands at a falling edge in mid traffic. Every ready and valid must
   // be low while it is held, and a beat offered in the first cycle after it
   // must be taken.
@@ -776,7 +921,8 @@ module tb_lsh_output;
     run_jobs = 1'b0;
     repeat (3) begin
       @(negedge clk);
-      if (output_engine_unload_ready[0] || output_engine_unload_ready[1] || m_axi_awvalid ||
+      if (output_engine_unload_ready[0] || output_engine_unload_ready[1] ||
+          output_bf_unload_ready || m_axi_awvalid ||
           m_axi_wvalid || m_axi_bready || retry_output_end_ready || intake_output_reject_ready ||
           output_retry_verdict_valid || output_intake_ring_advance || output_regs_busy) begin
         fail("handshake signal high in reset");
@@ -785,7 +931,8 @@ module tb_lsh_output;
     clear_model();
     rst_n = 1'b1;
     @(negedge clk);
-    if (!output_engine_unload_ready[0] || !output_engine_unload_ready[1] || !m_axi_bready) begin
+    if (!output_engine_unload_ready[0] || !output_engine_unload_ready[1] ||
+        !output_bf_unload_ready || !m_axi_bready) begin
       fail("not ready in the first cycle after reset");
     end
   endtask
@@ -796,12 +943,16 @@ module tb_lsh_output;
     // a falling edge at time zero, so the asynchronous reset acts in every simulator
     rst_n = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      engine_output_unload_valid[e] = 1'b0;
-      engine_output_unload_data[e]  = '0;
-      engine_output_unload_last[e]  = 1'b0;
-      engine_output_unload_hdr[e]   = '0;
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      src_valid[e]       = 1'b0;
+      src_data[e]        = '0;
+      src_last[e]        = 1'b0;
+      src_hdr[e]         = '0;
+      src_discard[e]     = 1'b0;
+      source_unloads[e]  = 0;
+      source_discards[e] = 0;
     end
+    source_on[SOURCE_FIRST] = 1'b0;
     retry_output_end_valid = 1'b0;
     retry_output_end = '0;
     intake_output_reject_valid = 1'b0;
@@ -895,7 +1046,7 @@ module tb_lsh_output;
     // Every state of the record, writer and staging FSMs in turn, each upset
     // in the cycle it holds that state.
     clear_model();
-    fsm_events = 0;
+    fsm_events   = 0;
     state_upsets = 0;
     fork
       run_phase("state upsets", 300);
@@ -924,10 +1075,59 @@ module tb_lsh_output;
       end
     join
     if (state_upsets != 11 || fsm_events != state_upsets) begin
-      fail($sformatf("%0d FSM_ILLEGAL events for %0d state upsets of 11", fsm_events,
-                     state_upsets));
+      fail($sformatf("%0d FSM_ILLEGAL events for %0d state upsets of 11", fsm_events, state_upsets
+           ));
     end
 
+    // first-pass source alone, then all three sources at once
+    clear_model();
+    for (int e = 0; e < NUM_SOURCES; e++) source_on[e] = (e == SOURCE_FIRST);
+    run_phase("first pass alone", 150);
+    if (source_unloads[SOURCE_FIRST] == 0) fail("no unload from the first-pass source");
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      source_on[e] = 1'b1;
+      source_unloads[e] = 0;
+    end
+    clear_model();
+    run_phase("three sources", 300);
+    check_shares("three sources");
+
+    // all three at full rate into a slow DRAM, so that staged jobs queue for
+    // the writer and the round robin decides their order
+    clear_model();
+    for (int e = 0; e < NUM_SOURCES; e++) source_unloads[e] = 0;
+    set_full_rate();
+    w_ready_pct = 30;
+    max_passed  = 0;
+    run_phase("three sources into a slow DRAM", 300);
+    check_shares("three sources into a slow DRAM");
+    if (max_passed > NUM_SOURCES - 1) begin
+      fail($sformatf("%0d jobs of other sources went ahead of a staged job", max_passed));
+    end
+    $display("three sources into a slow DRAM: at most %0d jobs went ahead of a staged job",
+             max_passed);
+
+    // a discard in mid unload on every source, each followed by the whole unload
+    set_random_rate();
+    clear_model();
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      source_unloads[e]  = 0;
+      source_discards[e] = 0;
+    end
+    discard_pct = 40;
+    run_phase("discards", 300);
+    discard_pct = 0;
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (source_discards[e] == 0) fail($sformatf("no discard from source %0d", e));
+    end
+    $display("discards: %0d, %0d and %0d by source", source_discards[0], source_discards[1],
+             source_discards[SOURCE_FIRST]);
+
+    if (records_fp_failed == 0 || records_fp_decoded == 0) begin
+      fail("no record with a failed or a decoded first pass was checked");
+    end
+    $display("records with a failed first pass: %0d, decoded: %0d", records_fp_failed,
+             records_fp_decoded);
     if (records_stalled == 0) fail("no record with stalled decodes was checked");
     $display("records with stalled decodes: %0d", records_stalled);
     $display("TEST PASSED");

@@ -17,10 +17,10 @@ module lsh_axi_writer
     output logic                               writer_record_ready,
     input  lsh_out_record_t                    record_writer_record,
     // staging reads
-    output logic                               writer_stage_read_en       [NUM_ENGINES],
+    output logic                               writer_stage_read_en       [NUM_SOURCES],
     output logic            [STAGE_ADDR_W-1:0] writer_stage_read_addr,
-    input  logic            [      DATA_W-1:0] stage_writer_read_data     [NUM_ENGINES],
-    output logic                               writer_stage_release_valid [NUM_ENGINES],
+    input  logic            [      DATA_W-1:0] stage_writer_read_data     [NUM_SOURCES],
+    output logic                               writer_stage_release_valid [NUM_SOURCES],
     output logic            [ STAGE_BUF_W-1:0] writer_stage_release_buffer,
     // outcomes
     output logic                               writer_output_done_valid,
@@ -76,7 +76,7 @@ module lsh_axi_writer
   issue_state_e                       issue_state_q;
   logic                               issue_illegal;
   lsh_jid_t                           job_jid_q;
-  logic           [     ENGINE_W-1:0] job_engine_q;
+  logic           [     SOURCE_W-1:0] job_source_q;
   logic           [  STAGE_BUF_W-1:0] job_buffer_q;
   logic           [       ADDR_W-1:0] job_addr_q;
   logic           [       BEAT_W-1:0] job_remaining_q;
@@ -159,7 +159,7 @@ module lsh_axi_writer
       aw_burst_next.job_last   = burst_job_last;
       aw_burst_next.slot_valid = 1'b1;
       aw_burst_next.jid        = job_jid_q;
-      aw_burst_next.engine     = job_engine_q;
+      aw_burst_next.source     = job_source_q;
       aw_burst_next.buffer     = job_buffer_q;
       aw_burst_next.stage_addr = job_stage_addr_q;
       aw_burst_next.len        = AXI_LEN_W'(burst_beats - 1'b1);
@@ -209,7 +209,7 @@ module lsh_axi_writer
   always_ff @(posedge clk) begin
     if (job_accept) begin
       job_jid_q        <= output_writer_job.jid;
-      job_engine_q     <= output_writer_job.engine;
+      job_source_q     <= output_writer_job.source;
       job_buffer_q     <= output_writer_job.buffer;
       job_addr_q       <= output_writer_job.dest_addr;
       job_stage_addr_q <= (output_writer_job.buffer != '0) ? STAGE_ADDR_W'(DATA_BEATS) : '0;
@@ -285,7 +285,7 @@ module lsh_axi_writer
   logic                               read_valid_s1;
   logic                               read_record_s1;
   logic                               read_last_s1;
-  logic           [     ENGINE_W-1:0] read_engine_s1;
+  logic           [     SOURCE_W-1:0] read_source_s1;
   logic           [ WBUF_COUNT_W-1:0] wbuf_count;
   logic           [       DATA_W-1:0] wbuf_push_data;
   logic           [         DATA_W:0] wbuf_head;
@@ -312,8 +312,8 @@ module lsh_axi_writer
   assign wcmd_pop = read_issue && read_burst_last;
 
   always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      writer_stage_read_en[e] = read_issue && !wcmd_head.record && (wcmd_head.engine == ENGINE_W'(e));
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      writer_stage_read_en[e] = read_issue && !wcmd_head.record && (wcmd_head.source == SOURCE_W'(e));
     end
   end
 
@@ -339,7 +339,7 @@ module lsh_axi_writer
     if (read_issue) begin
       read_record_s1 <= wcmd_head.record;
       read_last_s1   <= read_burst_last;
-      read_engine_s1 <= wcmd_head.engine;
+      read_source_s1 <= wcmd_head.source;
     end
   end
 
@@ -347,13 +347,13 @@ module lsh_axi_writer
   // data is already on its way, and the next fill writes a cycle later still.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < NUM_SOURCES; e++) begin
         writer_stage_release_valid[e] <= 1'b0;
       end
     end else begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < NUM_SOURCES; e++) begin
         writer_stage_release_valid[e] <= wcmd_pop && !wcmd_head.record && wcmd_head.job_last &&
-            (wcmd_head.engine == ENGINE_W'(e));
+            (wcmd_head.source == SOURCE_W'(e));
       end
     end
   end
@@ -364,7 +364,7 @@ module lsh_axi_writer
     end
   end
 
-  assign wbuf_push_data = read_record_s1 ? DATA_W'(record_data_q) : stage_writer_read_data[read_engine_s1];
+  assign wbuf_push_data = read_record_s1 ? DATA_W'(record_data_q) : stage_writer_read_data[read_source_s1];
 
   lsh_output_fifo #(
       .WIDTH  (DATA_W + 1),

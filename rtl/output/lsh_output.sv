@@ -9,11 +9,19 @@ module lsh_output
     input  logic                           clk,
     input  logic                           rst_n,
     // engine unloads
-    input  logic                           engine_output_unload_valid [NUM_ENGINES],
-    output logic                           output_engine_unload_ready [NUM_ENGINES],
-    input  logic            [  DATA_W-1:0] engine_output_unload_data  [NUM_ENGINES],
-    input  logic                           engine_output_unload_last  [NUM_ENGINES],
-    input  lsh_unload_hdr_t                engine_output_unload_hdr   [NUM_ENGINES],
+    input  logic                           engine_output_unload_valid  [NUM_ENGINES],
+    output logic                           output_engine_unload_ready  [NUM_ENGINES],
+    input  logic            [  DATA_W-1:0] engine_output_unload_data   [NUM_ENGINES],
+    input  logic                           engine_output_unload_last   [NUM_ENGINES],
+    input  lsh_unload_hdr_t                engine_output_unload_hdr    [NUM_ENGINES],
+    input  logic                           engine_output_unload_discard[NUM_ENGINES],
+    // first-pass engine unload
+    input  logic                           bf_output_unload_valid,
+    output logic                           output_bf_unload_ready,
+    input  logic            [  DATA_W-1:0] bf_output_unload_data,
+    input  logic                           bf_output_unload_last,
+    input  lsh_unload_hdr_t                bf_output_unload_hdr,
+    input  logic                           bf_output_unload_discard,
     // retry sequencer
     output logic                           output_retry_verdict_valid,
     output lsh_verdict_t                   output_retry_verdict,
@@ -58,47 +66,76 @@ module lsh_output
 );
 
   // ===========================================================================
-  // Staging per engine
+  // Unload sources
   // ===========================================================================
 
-  logic                            stage_output_start_valid    [NUM_ENGINES];
-  logic         [      SLOT_W-1:0] stage_output_start_slot     [NUM_ENGINES];
-  logic                            stage_output_job_valid      [NUM_ENGINES];
-  lsh_out_job_t                    stage_output_job            [NUM_ENGINES];
-  logic                            stage_output_job_crc_ok     [NUM_ENGINES];
-  logic                            output_stage_job_take       [NUM_ENGINES];
-  logic                            writer_stage_read_en        [NUM_ENGINES];
-  logic         [STAGE_ADDR_W-1:0] writer_stage_read_addr;
-  logic         [      DATA_W-1:0] stage_writer_read_data      [NUM_ENGINES];
-  logic                            writer_stage_release_valid  [NUM_ENGINES];
-  logic         [ STAGE_BUF_W-1:0] writer_stage_release_buffer;
-  logic                            stage_output_fsm_illegal    [NUM_ENGINES];
-  logic         [      SLOT_W-1:0] stage_output_fsm_slot       [NUM_ENGINES];
+  logic                         source_output_unload_valid  [NUM_SOURCES];
+  logic                         output_source_unload_ready  [NUM_SOURCES];
+  logic            [DATA_W-1:0] source_output_unload_data   [NUM_SOURCES];
+  logic                         source_output_unload_last   [NUM_SOURCES];
+  lsh_unload_hdr_t              source_output_unload_hdr    [NUM_SOURCES];
+  logic                         source_output_unload_discard[NUM_SOURCES];
 
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_stage
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      source_output_unload_valid[e]   = engine_output_unload_valid[e];
+      source_output_unload_data[e]    = engine_output_unload_data[e];
+      source_output_unload_last[e]    = engine_output_unload_last[e];
+      source_output_unload_hdr[e]     = engine_output_unload_hdr[e];
+      source_output_unload_discard[e] = engine_output_unload_discard[e];
+      output_engine_unload_ready[e]   = output_source_unload_ready[e];
+    end
+    source_output_unload_valid[SOURCE_FIRST]   = bf_output_unload_valid;
+    source_output_unload_data[SOURCE_FIRST]    = bf_output_unload_data;
+    source_output_unload_last[SOURCE_FIRST]    = bf_output_unload_last;
+    source_output_unload_hdr[SOURCE_FIRST]     = bf_output_unload_hdr;
+    source_output_unload_discard[SOURCE_FIRST] = bf_output_unload_discard;
+    output_bf_unload_ready                     = output_source_unload_ready[SOURCE_FIRST];
+  end
+
+  // ===========================================================================
+  // Staging per source
+  // ===========================================================================
+
+  logic                            stage_output_start_valid    [NUM_SOURCES];
+  logic         [      SLOT_W-1:0] stage_output_start_slot     [NUM_SOURCES];
+  logic                            stage_output_job_valid      [NUM_SOURCES];
+  lsh_out_job_t                    stage_output_job            [NUM_SOURCES];
+  logic                            stage_output_job_crc_ok     [NUM_SOURCES];
+  logic                            output_stage_job_take       [NUM_SOURCES];
+  logic                            writer_stage_read_en        [NUM_SOURCES];
+  logic         [STAGE_ADDR_W-1:0] writer_stage_read_addr;
+  logic         [      DATA_W-1:0] stage_writer_read_data      [NUM_SOURCES];
+  logic                            writer_stage_release_valid  [NUM_SOURCES];
+  logic         [ STAGE_BUF_W-1:0] writer_stage_release_buffer;
+  logic                            stage_output_fsm_illegal    [NUM_SOURCES];
+  logic         [      SLOT_W-1:0] stage_output_fsm_slot       [NUM_SOURCES];
+
+  for (genvar e = 0; e < NUM_SOURCES; e++) begin : g_stage
     lsh_output_stage #(
-        .ENGINE(ENGINE_W'(e))
+        .SOURCE(SOURCE_W'(e))
     ) u_stage (
-        .clk                        (clk),
-        .rst_n                      (rst_n),
-        .engine_output_unload_valid (engine_output_unload_valid[e]),
-        .output_engine_unload_ready (output_engine_unload_ready[e]),
-        .engine_output_unload_data  (engine_output_unload_data[e]),
-        .engine_output_unload_last  (engine_output_unload_last[e]),
-        .engine_output_unload_hdr   (engine_output_unload_hdr[e]),
-        .stage_output_start_valid   (stage_output_start_valid[e]),
-        .stage_output_start_slot    (stage_output_start_slot[e]),
-        .stage_output_job_valid     (stage_output_job_valid[e]),
-        .stage_output_job           (stage_output_job[e]),
-        .stage_output_job_crc_ok    (stage_output_job_crc_ok[e]),
-        .output_stage_job_take      (output_stage_job_take[e]),
-        .writer_stage_read_en       (writer_stage_read_en[e]),
-        .writer_stage_read_addr     (writer_stage_read_addr),
-        .stage_writer_read_data     (stage_writer_read_data[e]),
-        .writer_stage_release_valid (writer_stage_release_valid[e]),
-        .writer_stage_release_buffer(writer_stage_release_buffer),
-        .stage_output_fsm_illegal   (stage_output_fsm_illegal[e]),
-        .stage_output_fsm_slot      (stage_output_fsm_slot[e])
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .source_output_unload_valid  (source_output_unload_valid[e]),
+        .output_source_unload_ready  (output_source_unload_ready[e]),
+        .source_output_unload_data   (source_output_unload_data[e]),
+        .source_output_unload_last   (source_output_unload_last[e]),
+        .source_output_unload_hdr    (source_output_unload_hdr[e]),
+        .source_output_unload_discard(source_output_unload_discard[e]),
+        .stage_output_start_valid    (stage_output_start_valid[e]),
+        .stage_output_start_slot     (stage_output_start_slot[e]),
+        .stage_output_job_valid      (stage_output_job_valid[e]),
+        .stage_output_job            (stage_output_job[e]),
+        .stage_output_job_crc_ok     (stage_output_job_crc_ok[e]),
+        .output_stage_job_take       (output_stage_job_take[e]),
+        .writer_stage_read_en        (writer_stage_read_en[e]),
+        .writer_stage_read_addr      (writer_stage_read_addr),
+        .stage_writer_read_data      (stage_writer_read_data[e]),
+        .writer_stage_release_valid  (writer_stage_release_valid[e]),
+        .writer_stage_release_buffer (writer_stage_release_buffer),
+        .stage_output_fsm_illegal    (stage_output_fsm_illegal[e]),
+        .stage_output_fsm_slot       (stage_output_fsm_slot[e])
     );
   end
 
@@ -106,8 +143,9 @@ module lsh_output
   // Job selection
   // ===========================================================================
 
-  logic         [ENGINE_W-1:0] priority_q;
-  logic         [ENGINE_W-1:0] select;
+  logic         [SOURCE_W-1:0] priority_q;
+  logic         [SOURCE_W-1:0] priority_next;
+  logic         [SOURCE_W-1:0] select;
   logic                        select_valid;
   logic                        select_crc_ok;
   lsh_out_job_t                select_job;
@@ -119,12 +157,24 @@ module lsh_output
   lsh_jid_t                    writer_output_done_jid;
   logic                        writer_output_done_error;
 
-  // Engine round robin
+  // Source round robin, searched from the source after the last one taken.
+  // A source that has nothing staged is passed over, so with the first-pass
+  // engine idle the engines alternate exactly as with two sources.
+  function automatic logic [SOURCE_W-1:0] source_after(input logic [SOURCE_W-1:0] source,
+                                                       input logic [SOURCE_W-1:0] step);
+    logic [SOURCE_W:0] sum;
+    sum = (SOURCE_W + 1)'(source) + (SOURCE_W + 1)'(step);
+    if (sum >= (SOURCE_W + 1)'(NUM_SOURCES)) begin
+      sum = sum - (SOURCE_W + 1)'(NUM_SOURCES);
+    end
+    return sum[SOURCE_W-1:0];
+  endfunction
+
   always_comb begin
-    logic [ENGINE_W-1:0] candidate;
+    logic [SOURCE_W-1:0] candidate;
     select = priority_q;
-    for (int i = NUM_ENGINES - 1; i >= 0; i--) begin
-      candidate = priority_q + ENGINE_W'(unsigned'(i));
+    for (int i = NUM_SOURCES - 1; i >= 0; i--) begin
+      candidate = source_after(priority_q, SOURCE_W'(i));
       if (stage_output_job_valid[candidate]) begin
         select = candidate;
       end
@@ -142,16 +192,18 @@ module lsh_output
   assign take_bad = select_valid && !select_crc_ok && !writer_output_done_valid;
 
   always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      output_stage_job_take[e] = (take_good || take_bad) && (select == ENGINE_W'(e));
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      output_stage_job_take[e] = (take_good || take_bad) && (select == SOURCE_W'(e));
     end
   end
+
+  assign priority_next = source_after(select, SOURCE_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       priority_q <= '0;
     end else if (take_good || take_bad) begin
-      priority_q <= select + 1'b1;
+      priority_q <= priority_next;
     end
   end
 
@@ -178,7 +230,8 @@ module lsh_output
   end
 
   // A slot is busy from its first unload beat to its verdict. Its record
-  // waits meanwhile, so no record can overtake a data write of its job.
+  // waits meanwhile, so no record can overtake a data write of its job. A
+  // discard keeps the slot busy, because the source sends the unload again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q <= '0;
@@ -188,7 +241,7 @@ module lsh_output
         logic finish;
         start  = 1'b0;
         finish = output_retry_verdict_valid && (output_retry_verdict.jid.slot == SLOT_W'(s));
-        for (int e = 0; e < NUM_ENGINES; e++) begin
+        for (int e = 0; e < NUM_SOURCES; e++) begin
           start = start || (stage_output_start_valid[e] && (stage_output_start_slot[e] == SLOT_W'(s)));
         end
         if (start) begin
@@ -299,11 +352,11 @@ module lsh_output
   // Events are rare, so each source keeps one pending entry and the lowest
   // pending source is sent first. A second event of a source that is still
   // pending replaces the first.
-  localparam int EVENT_SOURCES = NUM_ENGINES + 4;
-  localparam int EVENT_DMA = NUM_ENGINES;
-  localparam int EVENT_RING = NUM_ENGINES + 1;
-  localparam int EVENT_WRITER = NUM_ENGINES + 2;
-  localparam int EVENT_RECORD = NUM_ENGINES + 3;
+  localparam int EVENT_SOURCES = NUM_SOURCES + 4;
+  localparam int EVENT_DMA = NUM_SOURCES;
+  localparam int EVENT_RING = NUM_SOURCES + 1;
+  localparam int EVENT_WRITER = NUM_SOURCES + 2;
+  localparam int EVENT_RECORD = NUM_SOURCES + 3;
 
   logic       [EVENT_SOURCES-1:0] event_raise;
   lsh_event_t                     event_new       [EVENT_SOURCES];
@@ -312,7 +365,7 @@ module lsh_output
   logic       [EVENT_SOURCES-1:0] event_send;
 
   always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < NUM_SOURCES; e++) begin
       event_raise[e] = stage_output_fsm_illegal[e];
       event_new[e]   = '{unit: UNIT_OUTPUT, slot: stage_output_fsm_slot[e], code: EV_FSM_ILLEGAL};
     end

@@ -8,11 +8,12 @@ module lsh_output_checker
 (
     input logic                            clk,
     input logic                            rst_n,
-    input logic                            engine_output_unload_valid [NUM_ENGINES],
-    input logic                            output_engine_unload_ready [NUM_ENGINES],
-    input logic            [   DATA_W-1:0] engine_output_unload_data  [NUM_ENGINES],
-    input logic                            engine_output_unload_last  [NUM_ENGINES],
-    input lsh_unload_hdr_t                 engine_output_unload_hdr   [NUM_ENGINES],
+    input logic                            source_output_unload_valid  [NUM_SOURCES],
+    input logic                            output_source_unload_ready  [NUM_SOURCES],
+    input logic            [   DATA_W-1:0] source_output_unload_data   [NUM_SOURCES],
+    input logic                            source_output_unload_last   [NUM_SOURCES],
+    input lsh_unload_hdr_t                 source_output_unload_hdr    [NUM_SOURCES],
+    input logic                            source_output_unload_discard[NUM_SOURCES],
     input logic                            output_retry_verdict_valid,
     input lsh_verdict_t                    output_retry_verdict,
     input logic                            retry_output_end_valid,
@@ -35,7 +36,11 @@ module lsh_output_checker
   // Unload stream
   // ===========================================================================
 
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+  // Unloads completed and not yet answered, by slot
+  logic [NUM_SLOTS-1:0] completed_q;
+  logic [NUM_SLOTS-1:0] completed_set;
+
+  for (genvar e = 0; e < NUM_SOURCES; e++) begin : g_source
 
     logic            [BEAT_W-1:0] beat_q;
     logic                         valid;
@@ -43,12 +48,14 @@ module lsh_output_checker
     logic            [DATA_W-1:0] data;
     logic                         last;
     lsh_unload_hdr_t              hdr;
+    logic                         discard;
 
-    assign valid = engine_output_unload_valid[e];
-    assign ready = output_engine_unload_ready[e];
-    assign data  = engine_output_unload_data[e];
-    assign last  = engine_output_unload_last[e];
-    assign hdr   = engine_output_unload_hdr[e];
+    assign valid   = source_output_unload_valid[e];
+    assign ready   = output_source_unload_ready[e];
+    assign data    = source_output_unload_data[e];
+    assign last    = source_output_unload_last[e];
+    assign hdr     = source_output_unload_hdr[e];
+    assign discard = source_output_unload_discard[e];
 
     // The previous cycle is kept by hand, because $stable of a wide signal
     // inside a generate loop misfires in one simulator.
@@ -71,29 +78,69 @@ module lsh_output_checker
       end
     end
 
+    // A discard restarts the count at column 0
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        beat_q <= '0;
+      end else if (discard) begin
         beat_q <= '0;
       end else if (valid && ready) begin
         beat_q <= last ? '0 : beat_q + 1'b1;
       end
     end
 
+    assign completed_set[e] = valid && ready && last;
+
     a_unload_quiet :
     assert property (@(posedge clk) !rst_n |-> !ready);
 
+    // A source may withdraw a waiting beat only with a discard
     a_unload_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        held_q |-> valid && data == data_q && last == last_q && hdr == hdr_q);
+        held_q && !discard |-> valid && data == data_q && last == last_q && hdr == hdr_q);
 
     a_unload_length :
     assert property (@(posedge clk) disable iff (!rst_n)
-        valid |-> last == (beat_q == BEAT_W'(DATA_BEATS - 1)));
+        valid && !discard |-> last == (beat_q == BEAT_W'(DATA_BEATS - 1)));
 
     a_unload_hdr :
     assert property (@(posedge clk) disable iff (!rst_n)
         valid && ready && beat_q == '0 |-> hdr.dest_addr[BEAT_SHIFT-1:0] == '0);
 
+    a_discard_no_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) discard |-> !ready);
+
+    // A completed unload gets its verdict before its job unloads again
+    a_completed_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid && ready && last |-> !completed_q[hdr.jid.slot]);
+
+    c_discard_staged :
+    cover property (@(posedge clk) disable iff (!rst_n) discard && beat_q != '0);
+
+    c_discard_then_complete :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        discard && beat_q != '0 ##[1:$] valid && ready && last);
+
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completed_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic set;
+        set = 1'b0;
+        for (int e = 0; e < NUM_SOURCES; e++) begin
+          set = set || (completed_set[e] && source_output_unload_hdr[e].jid.slot == SLOT_W'(s));
+        end
+        if (set) begin
+          completed_q[s] <= 1'b1;
+        end else if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s)) begin
+          completed_q[s] <= 1'b0;
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -103,6 +150,11 @@ module lsh_output_checker
   a_verdict_for_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
       output_retry_verdict_valid |-> slot_busy_q[output_retry_verdict.jid.slot]);
+
+  // One verdict per completed unload, and none for a discarded one
+  a_verdict_for_completed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_retry_verdict_valid |-> completed_q[output_retry_verdict.jid.slot]);
 
   a_verdict_code :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -127,7 +179,14 @@ module lsh_output_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       record_writer_valid && !record_writer_record.slot_valid |->
           record_writer_record.data.iterations == '0 && record_writer_record.data.stage == '0
-          && record_writer_record.data.decodes == '0 && record_writer_record.data.stalls == '0);
+          && record_writer_record.data.decodes == '0 && record_writer_record.data.stalls == '0
+          && !record_writer_record.data.fp_ran && !record_writer_record.data.fp_decoded);
+
+  // A first-pass decode that succeeded ran before it
+  a_record_fp_decoded_ran :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_writer_valid && record_writer_record.data.fp_decoded |->
+          record_writer_record.data.fp_ran);
 
   a_record_single_source :
   assert property (@(posedge clk) disable iff (!rst_n)

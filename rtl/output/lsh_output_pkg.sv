@@ -7,6 +7,15 @@ package lsh_output_pkg;
   import lsh_pkg::*;
 
   // ===========================================================================
+  // Unload sources
+  // ===========================================================================
+
+  // The min-sum engines come first and the first-pass engine last
+  localparam int NUM_SOURCES = NUM_ENGINES + 1;
+  localparam int SOURCE_W = $clog2(NUM_SOURCES);
+  localparam int SOURCE_FIRST = NUM_ENGINES;
+
+  // ===========================================================================
   // Staging and bursts
   // ===========================================================================
 
@@ -51,7 +60,7 @@ package lsh_output_pkg;
   typedef struct packed {
     lsh_jid_t               jid;
     logic [ADDR_W-1:0]      dest_addr;
-    logic [ENGINE_W-1:0]    engine;
+    logic [SOURCE_W-1:0]    source;
     logic [STAGE_BUF_W-1:0] buffer;
   } lsh_out_job_t;
 
@@ -61,7 +70,7 @@ package lsh_output_pkg;
     logic                    job_last;
     logic                    slot_valid;
     lsh_jid_t                jid;
-    logic [ENGINE_W-1:0]     engine;
+    logic [SOURCE_W-1:0]     source;
     logic [STAGE_BUF_W-1:0]  buffer;
     logic [STAGE_ADDR_W-1:0] stage_addr;
     logic [AXI_LEN_W-1:0]    len;
@@ -94,6 +103,8 @@ package lsh_output_pkg;
     logic [STAGE_W-1:0]     stage;
     logic [STAGE_CNT_W-1:0] decodes;
     logic [STAGE_CNT_W-1:0] stalls;
+    logic                   fp_ran;
+    logic                   fp_decoded;
   } lsh_out_pending_t;
 
 endpackage

@@ -110,6 +110,8 @@ module lsh_output_records
       pending_q.stage      <= retry_output_end.stage;
       pending_q.decodes    <= retry_output_end.decodes;
       pending_q.stalls     <= retry_output_end.stalls;
+      pending_q.fp_ran     <= retry_output_end.fp_ran;
+      pending_q.fp_decoded <= retry_output_end.fp_decoded;
     end else if (take_reject) begin
       pending_q.job_end    <= 1'b0;
       pending_q.slot       <= '0;
@@ -120,6 +122,8 @@ module lsh_output_records
       pending_q.stage      <= '0;
       pending_q.decodes    <= '0;
       pending_q.stalls     <= '0;
+      pending_q.fp_ran     <= 1'b0;
+      pending_q.fp_decoded <= 1'b0;
     end
   end
 
@@ -148,6 +152,8 @@ module lsh_output_records
     record_writer_record.data.stage      = pending_q.stage;
     record_writer_record.data.decodes    = pending_q.decodes;
     record_writer_record.data.stalls     = pending_q.stalls;
+    record_writer_record.data.fp_ran     = pending_q.fp_ran;
+    record_writer_record.data.fp_decoded = pending_q.fp_decoded;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,6 +260,7 @@ module lsh_output_records
       output_regs_count.decodes     <= pending_q.decodes;
       output_regs_count.stalls      <= pending_q.stalls;
       output_regs_count.failed      <= (pending_q.status != ST_OK);
+      output_regs_count.fp_failed   <= pending_q.fp_ran && !pending_q.fp_decoded;
     end
   end
 

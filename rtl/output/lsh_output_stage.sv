@@ -1,21 +1,22 @@
 // =============================================================================
-// lsh_output_stage.sv : unload staging and CRC check of one engine
+// lsh_output_stage.sv : unload staging and CRC check of one source
 // =============================================================================
 
 module lsh_output_stage
   import lsh_pkg::*;
   import lsh_output_pkg::*;
 #(
-    parameter logic [ENGINE_W-1:0] ENGINE = '0
+    parameter logic [SOURCE_W-1:0] SOURCE = '0
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
-    // unload from the engine
-    input  logic                               engine_output_unload_valid,
-    output logic                               output_engine_unload_ready,
-    input  logic            [      DATA_W-1:0] engine_output_unload_data,
-    input  logic                               engine_output_unload_last,
-    input  lsh_unload_hdr_t                    engine_output_unload_hdr,
+    // unload from the source
+    input  logic                               source_output_unload_valid,
+    output logic                               output_source_unload_ready,
+    input  logic            [      DATA_W-1:0] source_output_unload_data,
+    input  logic                               source_output_unload_last,
+    input  lsh_unload_hdr_t                    source_output_unload_hdr,
+    input  logic                               source_output_unload_discard,
     // Job first beat taken
     output logic                               stage_output_start_valid,
     output logic            [      SLOT_W-1:0] stage_output_start_slot,
@@ -59,6 +60,7 @@ module lsh_output_stage
   logic                         accept_last;
   logic                         check_valid;
   logic                         check_match;
+  logic                         discard;
 
   // ===========================================================================
   // Unload handshake
@@ -74,19 +76,26 @@ module lsh_output_stage
     end
   end
 
-  assign output_engine_unload_ready = alive_q &&
+  // No beat is taken in the cycle of a discard
+  assign output_source_unload_ready = alive_q && !source_output_unload_discard &&
       ((buf_state_q[fill_ptr_q] == BUF_FREE) || (buf_state_q[fill_ptr_q] == BUF_FILL));
-  assign accept = engine_output_unload_valid && output_engine_unload_ready;
+  assign accept = source_output_unload_valid && output_source_unload_ready;
   assign accept_first = accept && (beat_q == '0);
-  assign accept_last = accept && engine_output_unload_last;
+  assign accept_last = accept && source_output_unload_last;
 
   assign stage_output_start_valid = accept_first;
-  assign stage_output_start_slot = engine_output_unload_hdr.jid.slot;
+  assign stage_output_start_slot = source_output_unload_hdr.jid.slot;
+
+  // A discard drops the buffer being filled. Buffers already filled belong
+  // to unloads that the source completed and are kept.
+  assign discard = source_output_unload_discard && (beat_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q     <= '0;
       fill_ptr_q <= '0;
+    end else if (discard) begin
+      beat_q <= '0;
     end else if (accept) begin
       beat_q <= accept_last ? '0 : beat_q + 1'b1;
       if (accept_last) begin
@@ -121,7 +130,7 @@ module lsh_output_stage
     if (accept) begin
       write_addr_s1 <= STAGE_ADDR_W'(beat_q) +
           ((fill_ptr_q != '0) ? STAGE_ADDR_W'(DATA_BEATS) : STAGE_ADDR_W'(0));
-      write_data_s1 <= engine_output_unload_data;
+      write_data_s1 <= source_output_unload_data;
     end
   end
 
@@ -172,7 +181,7 @@ module lsh_output_stage
   assign stage_output_job_valid = (buf_state_q[issue_ptr_q] == BUF_STAGED);
   assign stage_output_job.jid = buf_jid_q[issue_ptr_q];
   assign stage_output_job.dest_addr = buf_dest_q[issue_ptr_q];
-  assign stage_output_job.engine = ENGINE;
+  assign stage_output_job.source = SOURCE;
   assign stage_output_job.buffer = issue_ptr_q;
   assign stage_output_job_crc_ok = buf_crc_ok_q[issue_ptr_q];
 
@@ -191,12 +200,14 @@ module lsh_output_stage
     logic check_done;
     logic take;
     logic release_buf;
+    logic fill_drop;
 
     assign fill_start = accept_first && (fill_ptr_q == STAGE_BUF_W'(b));
     assign fill_end = accept_last && (fill_ptr_q == STAGE_BUF_W'(b));
     assign check_done = check_valid && (check_ptr_q == STAGE_BUF_W'(b));
     assign take = output_stage_job_take && (issue_ptr_q == STAGE_BUF_W'(b));
     assign release_buf = writer_stage_release_valid && (writer_stage_release_buffer == STAGE_BUF_W'(b));
+    assign fill_drop = discard && (fill_ptr_q == STAGE_BUF_W'(b));
 
     lsh_fsm_check #(
         .WIDTH($bits(buf_state_e))
@@ -216,7 +227,9 @@ module lsh_output_stage
           end
         end
         BUF_FILL: begin
-          if (fill_end) begin
+          if (fill_drop) begin
+            buf_state_next[b] = BUF_FREE;
+          end else if (fill_end) begin
             buf_state_next[b] = BUF_CHECK;
           end
         end
@@ -251,7 +264,7 @@ module lsh_output_stage
     logic checked_next;
     logic draining_next;
 
-    assign filling_next  = fill_end ? 1'b0 : (fill_start ? 1'b1 : filling_q);
+    assign filling_next  = (fill_end || fill_drop) ? 1'b0 : (fill_start ? 1'b1 : filling_q);
     assign filled_next   = fill_end ? 1'b1 : (take ? 1'b0 : filled_q);
     assign checked_next  = check_done ? 1'b1 : (take ? 1'b0 : checked_q);
     assign draining_next = (take && buf_crc_ok_q[b]) ? 1'b1 : (release_buf ? 1'b0 : draining_q);
@@ -292,8 +305,8 @@ module lsh_output_stage
 
     always_ff @(posedge clk) begin
       if (fill_start) begin
-        buf_jid_q[b]  <= engine_output_unload_hdr.jid;
-        buf_dest_q[b] <= engine_output_unload_hdr.dest_addr;
+        buf_jid_q[b]  <= source_output_unload_hdr.jid;
+        buf_dest_q[b] <= source_output_unload_hdr.dest_addr;
       end
       if (check_done) begin
         buf_crc_ok_q[b] <= check_match;
