@@ -213,6 +213,7 @@ module lsh_top
   logic            [    DATA_W-1:0] engine_output_unload_data    [NUM_ENGINES];
   logic                             engine_output_unload_last    [NUM_ENGINES];
   lsh_unload_hdr_t                  engine_output_unload_hdr     [NUM_ENGINES];
+  logic                             engine_output_unload_discard [NUM_ENGINES];
 
   // ===========================================================================
   // Registers
@@ -515,6 +516,7 @@ module lsh_top
           .engine_output_unload_data    (engine_output_unload_data[engine]),
           .engine_output_unload_last    (engine_output_unload_last[engine]),
           .engine_output_unload_hdr     (engine_output_unload_hdr[engine]),
+          .engine_output_unload_discard (engine_output_unload_discard[engine]),
           .engine_regs_event_valid      (engine_regs_event_valid[engine]),
           .engine_regs_event            (engine_regs_event[engine])
       );
@@ -534,6 +536,7 @@ module lsh_top
       assign engine_output_unload_data[engine]     = '0;
       assign engine_output_unload_last[engine]     = 1'b0;
       assign engine_output_unload_hdr[engine]      = '0;
+      assign engine_output_unload_discard[engine]  = 1'b0;
       assign engine_regs_event_valid[engine]       = 1'b0;
       assign engine_regs_event[engine]             = '0;
     end
@@ -551,6 +554,7 @@ module lsh_top
       .engine_output_unload_data  (engine_output_unload_data),
       .engine_output_unload_last  (engine_output_unload_last),
       .engine_output_unload_hdr   (engine_output_unload_hdr),
+      .engine_output_unload_discard(engine_output_unload_discard),
       .output_retry_verdict_valid (output_retry_verdict_valid),
       .output_retry_verdict       (output_retry_verdict),
       .retry_output_end_valid     (retry_output_end_valid),
