@@ -555,6 +555,15 @@ module lsh_top
       .engine_output_unload_last  (engine_output_unload_last),
       .engine_output_unload_hdr   (engine_output_unload_hdr),
       .engine_output_unload_discard(engine_output_unload_discard),
+      // first-pass unload held idle until its engine is wired
+      .bf_output_unload_valid     (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .output_bf_unload_ready     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .bf_output_unload_data      ('0),
+      .bf_output_unload_last      (1'b0),
+      .bf_output_unload_hdr       ('0),
+      .bf_output_unload_discard   (1'b0),
       .output_retry_verdict_valid (output_retry_verdict_valid),
       .output_retry_verdict       (output_retry_verdict),
       .retry_output_end_valid     (retry_output_end_valid),
