@@ -215,6 +215,22 @@ TESTS = {
 }
 
 
+# engine unload FSM, a target of dv/topupset/lsh_topupset_unload.sv
+UNLOAD = 13
+UNLOAD_STATES = {"idle": 0, "read": 1, "drain": 2}
+
+
+def test_unload(test):
+    """Unload FSMs of both engines, each state twice."""
+    for _ in range(2):
+        for engine in range(top.ENGINES):
+            test.walk(UNLOAD, UNLOAD_STATES, index=engine)
+    test.run_traffic(100, list(range(8)))
+
+
+TESTS["topupset_unload"] = (test_unload, 45)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="write the vectors of one control-upset test")
     parser.add_argument("test", choices=sorted(TESTS))

@@ -36,3 +36,10 @@ topupset_output_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_output_TOP   := tb_lsh_top
 topupset_output_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_output +seed=44 +watchdog=1500000
 topupset_output_DEPS  := $(UPSET_VECTORS)/topupset_output/program.txt
+
+# unload FSMs of both engines, with every data result written once
+TESTS += topupset_unload
+topupset_unload_FILES := dv/topupset/tb_lsh_topupset.f
+topupset_unload_TOP   := tb_lsh_top
+topupset_unload_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_unload +seed=45 +watchdog=1500000 +data_once
+topupset_unload_DEPS  := $(UPSET_VECTORS)/topupset_unload/program.txt
