@@ -11,3 +11,8 @@ TESTS += output_unit
 output_unit_FILES := dv/output/tb_lsh_output.f
 output_unit_TOP   := tb_lsh_output
 output_unit_ARGS  := +seed=1
+
+TESTS += output_unload_restart
+output_unload_restart_FILES := dv/output/tb_lsh_unload_output.f
+output_unload_restart_TOP   := tb_lsh_unload_output
+output_unload_restart_ARGS  := +seed=1
