@@ -286,6 +286,7 @@ module lsh_axi_writer
   logic                               read_record_s1;
   logic                               read_last_s1;
   logic           [     SOURCE_W-1:0] read_source_s1;
+  logic           [       DATA_W-1:0] read_data_s1;
   logic           [ WBUF_COUNT_W-1:0] wbuf_count;
   logic           [       DATA_W-1:0] wbuf_push_data;
   logic           [         DATA_W:0] wbuf_head;
@@ -364,7 +365,17 @@ module lsh_axi_writer
     end
   end
 
-  assign wbuf_push_data = read_record_s1 ? DATA_W'(record_data_q) : stage_writer_read_data[read_source_s1];
+  // Staging read data of the burst's source
+  always_comb begin
+    read_data_s1 = '0;
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (read_source_s1 == SOURCE_W'(e)) begin
+        read_data_s1 = stage_writer_read_data[e];
+      end
+    end
+  end
+
+  assign wbuf_push_data = read_record_s1 ? DATA_W'(record_data_q) : read_data_s1;
 
   lsh_output_fifo #(
       .WIDTH  (DATA_W + 1),

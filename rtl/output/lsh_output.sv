@@ -175,15 +175,26 @@ module lsh_output
     select = priority_q;
     for (int i = NUM_SOURCES - 1; i >= 0; i--) begin
       candidate = source_after(priority_q, SOURCE_W'(i));
-      if (stage_output_job_valid[candidate]) begin
-        select = candidate;
+      for (int e = 0; e < NUM_SOURCES; e++) begin
+        if ((candidate == SOURCE_W'(e)) && stage_output_job_valid[e]) begin
+          select = candidate;
+        end
       end
     end
   end
 
-  assign select_valid = stage_output_job_valid[select];
-  assign select_crc_ok = stage_output_job_crc_ok[select];
-  assign select_job = stage_output_job[select];
+  always_comb begin
+    select_valid  = 1'b0;
+    select_crc_ok = 1'b0;
+    select_job    = '0;
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (select == SOURCE_W'(e)) begin
+        select_valid  = stage_output_job_valid[e];
+        select_crc_ok = stage_output_job_crc_ok[e];
+        select_job    = stage_output_job[e];
+      end
+    end
+  end
 
   // A CRC mismatch needs no write. Its verdict goes out at once unless the
   // writer reports a finished job in the same cycle.
