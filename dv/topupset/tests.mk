@@ -43,3 +43,10 @@ topupset_regs_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_regs_TOP   := tb_lsh_top
 topupset_regs_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_regs +seed=45 +watchdog=1500000 +regs_upsets
 topupset_regs_DEPS  := $(UPSET_VECTORS)/topupset_regs/program.txt
+
+# unload FSMs of both engines, with every data result written once
+TESTS += topupset_unload
+topupset_unload_FILES := dv/topupset/tb_lsh_topupset.f
+topupset_unload_TOP   := tb_lsh_top
+topupset_unload_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_unload +seed=45 +watchdog=1500000 +data_once
+topupset_unload_DEPS  := $(UPSET_VECTORS)/topupset_unload/program.txt

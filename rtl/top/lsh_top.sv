@@ -212,6 +212,7 @@ module lsh_top
   logic            [    DATA_W-1:0] engine_output_unload_data    [NUM_ENGINES];
   logic                             engine_output_unload_last    [NUM_ENGINES];
   lsh_unload_hdr_t                  engine_output_unload_hdr     [NUM_ENGINES];
+  logic                             engine_output_unload_discard [NUM_ENGINES];
 
   // ===========================================================================
   // Registers
@@ -515,6 +516,7 @@ module lsh_top
           .engine_output_unload_data    (engine_output_unload_data[engine]),
           .engine_output_unload_last    (engine_output_unload_last[engine]),
           .engine_output_unload_hdr     (engine_output_unload_hdr[engine]),
+          .engine_output_unload_discard (engine_output_unload_discard[engine]),
           .engine_regs_event_valid      (engine_regs_event_valid[engine]),
           .engine_regs_event            (engine_regs_event[engine])
       );
@@ -533,6 +535,16 @@ module lsh_top
       .engine_output_unload_data  (engine_output_unload_data),
       .engine_output_unload_last  (engine_output_unload_last),
       .engine_output_unload_hdr   (engine_output_unload_hdr),
+      .engine_output_unload_discard(engine_output_unload_discard),
+      // first-pass unload held idle until its engine is wired
+      .bf_output_unload_valid     (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .output_bf_unload_ready     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .bf_output_unload_data      ('0),
+      .bf_output_unload_last      (1'b0),
+      .bf_output_unload_hdr       ('0),
+      .bf_output_unload_discard   (1'b0),
       .output_retry_verdict_valid (output_retry_verdict_valid),
       .output_retry_verdict       (output_retry_verdict),
       .retry_output_end_valid     (retry_output_end_valid),
