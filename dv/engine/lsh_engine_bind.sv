@@ -26,6 +26,7 @@ bind lsh_engine lsh_engine_checker #(
     .engine_output_unload_data    (engine_output_unload_data),
     .engine_output_unload_last    (engine_output_unload_last),
     .engine_output_unload_hdr     (engine_output_unload_hdr),
+    .engine_output_unload_discard (engine_output_unload_discard),
     .engine_regs_event_valid      (engine_regs_event_valid),
     .engine_regs_event            (engine_regs_event),
     .loaded_slot_valid            (u_ctrl.loaded_valid_q),

@@ -440,7 +440,7 @@ module lsh_topupset
   int logged_unit[$];
   int logged_code[$];
 
-  string target_names[13] = '{
+  string target_names[14] = '{
       "none",
       "retry slot phase",
       "retry stage issue",
@@ -453,7 +453,8 @@ module lsh_topupset
       "output records",
       "output writer",
       "intake queue pointers",
-      "engine Q FIFO pointers"
+      "engine Q FIFO pointers",
+      "engine unload"
   };
 
   function automatic string describe(int k);

@@ -37,6 +37,7 @@ module lsh_engine_checker
     input logic            [DATA_W-1:0] engine_output_unload_data,
     input logic                         engine_output_unload_last,
     input lsh_unload_hdr_t              engine_output_unload_hdr,
+    input logic                         engine_output_unload_discard,
 
     input logic       engine_regs_event_valid,
     input lsh_event_t engine_regs_event,
@@ -91,10 +92,11 @@ module lsh_engine_checker
       engine_retry_result
   ));
 
+  // A discard restarts the unload at column 0, so the held beat may change.
   a_unload_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_output_unload_valid && !output_engine_unload_ready
-    |=> engine_output_unload_valid && $stable(
+    engine_output_unload_valid && !output_engine_unload_ready && !engine_output_unload_discard
+    |=> engine_output_unload_discard || engine_output_unload_valid && $stable(
       engine_output_unload_data
   ) && $stable(
       engine_output_unload_last
@@ -197,6 +199,8 @@ module lsh_engine_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unload_beat_q <= 0;
+    end else if (engine_output_unload_discard) begin
+      unload_beat_q <= 0;
     end else if (unload_fire) begin
       unload_beat_q <= engine_output_unload_last ? 0 : unload_beat_q + 1;
     end
@@ -213,7 +217,7 @@ module lsh_engine_checker
   a_unload_hdr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     unload_fire && !engine_output_unload_last
-    |=> !engine_output_unload_valid || $stable(
+    |=> !engine_output_unload_valid || engine_output_unload_discard || $stable(
       engine_output_unload_hdr
   ));
 
