@@ -946,6 +946,10 @@ Output    staging buffer   the decoded codeword in the    the state is rebuilt f
 Output    record           the record taken from the      held or in flight as its checkpoint shows,
                            retry sequencer or the intake  otherwise a settle wait, then idle
 Output    burst issue      the data write in hand         resumes at its next burst
+Engine    unload           the job being unloaded         carries on from its column count when that count
+                                                          and its FIFO are in range, otherwise the output
+                                                          drops what it staged and the unload restarts
+                                                          from column 0, so the data is written once
 Registers write channel    the write whose address or     rebuilt from the held address, data and response
                            data was taken                 flags; the write runs once with its own response
 Registers read channel     the read whose address was     rebuilt; the read runs once (an ERRLOG read

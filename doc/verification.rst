@@ -471,6 +471,7 @@ Output      u_output.g_stage[e].u_stage.buf_state_q[b]   fill, check, staged, dr
                                                          free
 Output      u_output.u_records.state_q                   held, flight, settle, idle     topupset_output  pass
 Output      u_output.u_writer.issue_state_q              data, idle                     topupset_output  pass
+Engine      u_unload.state_q (unload)                    read, drain, idle (twice)      topupset_unload  pass
 Registers   u_regs.u_axil.write_state_q                  addr, data, exec, resp, idle   topupset_regs    pass
 Registers   u_regs.u_axil.read_state_q                   exec, resp, idle               topupset_regs    pass
 Registers   u_regs.u_window.access_state_q               send, idle                     topupset_regs    pass
@@ -479,7 +480,7 @@ Registers   u_regs.commit_state_q                        send, idle             
 
 The units below have no state register checked by lsh_fsm_check and no
 lsh_dup_ptrs instance, so no upset of the specification's kind can be placed
-in them: the codeword buffer and the unload of each engine (u_unload). The event log of the register block, the output FIFO and
+in them: the codeword buffer. The event log of the register block, the output FIFO and
 the unload FIFO of the engines keep one copy of each pointer.
 
 The results of the tests in both simulators are listed below. Each test
@@ -495,6 +496,7 @@ topupset_front   pass             pass             90 jobs, 28 upsets, no CTRL_F
 topupset_output  pass             pass             100 jobs, 26 upsets, no CTRL_FAULT
 topupset_regs    pass             pass             90 jobs, 16 register upsets and 3 idle upsets
                                                    of other units, no CTRL_FAULT
+topupset_unload  pass             pass             100 jobs, 12 upsets, no CTRL_FAULT
 ================ ================ ================ ==============================================
 
 In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of
