@@ -12,7 +12,9 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
+import gen_bf_vectors  # noqa: E402
 import gen_engine_vectors as vectors  # noqa: E402
+import lsh_bf  # noqa: E402
 import gen_stall_vectors  # noqa: E402
 import lsh_code  # noqa: E402
 import lsh_decoder  # noqa: E402
@@ -376,6 +378,179 @@ def test_float_stall_follows_rule():
     assert not base.stalled and not base.converged
     assert result.stalled and result.layers == base.layers[: len(result.layers)]
     assert outcome(6, 1, 100, result.layers) == (STALLED, result.iterations, len(result.layers) - 1)
+
+
+# =============================================================================
+# First-pass engine
+# =============================================================================
+
+
+def reference_bf(checks_of_column, syndrome_of, y, thetas, cap, visible):
+    """Bit-serial decode that keeps every syndrome it has seen.
+
+    checks_of_column[c][lane] lists the (layer, check) pairs of that bit, and
+    syndrome_of(x) computes the syndrome from scratch. A column reads the
+    syndrome as it stood after the column visible steps before it.
+    """
+    num_cols = len(checks_of_column)
+    z = len(checks_of_column[0])
+    x = y.copy()
+    history = [syndrome_of(x)]
+    if not history[0].any():
+        return True, 0, x
+    for step in range(cap * num_cols):
+        iteration, c = divmod(step, num_cols)
+        seen = history[max(0, step - visible + 1)]
+        flips = []
+        for lane in range(z):
+            j = c * z + lane
+            energy = 1 if x[j] == y[j] else -1
+            for layer, check in checks_of_column[c][lane]:
+                energy += 1 if seen[layer, check] == 0 else -1
+            if energy <= -thetas[iteration]:
+                flips.append(j)
+        for j in flips:
+            x[j] ^= 1
+        history.append(syndrome_of(x))
+        if flips and not history[-1].any():
+            return True, iteration + 1, x
+    return False, cap, x
+
+
+def toy_code(rng, rows=4, num_cols=10, z=16):
+    columns = []
+    for c in range(num_cols):
+        weight = 1 if c == num_cols - 1 else int(rng.integers(2, rows))
+        layers = sorted(rng.choice(rows, weight, replace=False))
+        columns.append([(int(l), int(rng.integers(0, z))) for l in layers])
+    return lsh_bf.ColumnView(columns, False)
+
+
+def checks_of(view, z):
+    return [[[(l, (lane - s) % z) for l, s in entries] for lane in range(z)] for entries in view.columns]
+
+
+def dense_syndrome(view, rows, z):
+    matrix = np.zeros((rows * z, len(view.columns) * z), dtype=np.int64)
+    for c, entries in enumerate(view.columns):
+        for l, s in entries:
+            for r in range(z):
+                matrix[l * z + r, c * z + (r + s) % z] = 1
+    return lambda x: ((matrix @ x) & 1).astype(np.uint8).reshape(rows, z)
+
+
+def test_bf_column_view_of_table():
+    code = table()
+    view = lsh_bf.column_view(code)
+    assert not view.unusable
+    base = code.base_matrix()
+    for c, entries in enumerate(view.columns):
+        expected = sorted((l, int(base[l, c])) for l in range(lsh_code.BASE_ROWS) if base[l, c] >= 0)
+        assert sorted(entries) == expected
+        assert len(entries) == (lsh_code.COL_WEIGHT if c < lsh_code.INFO_COLS else len(lsh_code.parity_layers(c)))
+
+
+def test_bf_unusable_tables():
+    code = table()
+    heavy = gen_bf_vectors.weight_five_table(code)
+    repeat = gen_bf_vectors.repeated_column_table(code)
+    assert lsh_bf.column_view(heavy).unusable
+    assert max(len(e) for e in lsh_bf.column_view(repeat).columns) == lsh_code.COL_WEIGHT
+    assert lsh_bf.column_view(repeat).unusable
+    codeword = lsh_code.encode(code, lsh_code.make_info(np.random.default_rng(3)))
+    result = lsh_bf.decode(lsh_bf.column_view(heavy), codeword, lsh_bf.Profile.default())
+    assert not result.converged and result.iterations == 0 and result.unusable
+
+
+def test_bf_profile_words():
+    profile = lsh_bf.Profile(17, [k % 6 for k in range(32)])
+    words = profile.words()
+    assert words[0] == 17 and words[1] == 0x10543210
+    assert lsh_bf.Profile.from_words(words) == profile
+    assert lsh_bf.Profile(0, profile.thetas).engine_cap() == 1
+    assert lsh_bf.Profile(40, profile.thetas).engine_cap() == 32
+
+
+def test_bf_toy_codes_match_reference():
+    rng = np.random.default_rng(11)
+    rows, z = 4, 16
+    differ = converged = 0
+    for case in range(40):
+        view = toy_code(rng, rows=rows, z=z)
+        syndrome_of = dense_syndrome(view, rows, z)
+        # the zero word plus a few errors, as bit flipping does not depend on the codeword
+        y = np.zeros(len(view.columns) * z, dtype=np.uint8)
+        y[rng.choice(y.size, int(rng.integers(1, 5)), replace=False)] = 1
+        thetas = [int(v) for v in rng.integers(0, 3, 32)]
+        profile = lsh_bf.Profile(int(rng.integers(1, 9)), thetas)
+        outcomes = {}
+        for visible in (1, 4):
+            model = lsh_bf.decode(view, y, profile, visible=visible, rows=rows)
+            expected = reference_bf(checks_of(view, z), syndrome_of, y, thetas, profile.cap, visible)
+            assert (model.converged, model.iterations) == expected[:2], (case, visible)
+            assert (model.x == expected[2]).all(), (case, visible)
+            if model.converged:
+                converged += 1
+                assert not syndrome_of(model.x).any()
+            outcomes[visible] = (model.converged, model.iterations, model.x.tobytes())
+        differ += outcomes[1] != outcomes[4]
+    # the visibility changes some outcomes, so a model that ignored it shows
+    assert differ > 0 and converged >= 20
+
+
+def test_bf_code_table_matches_reference():
+    code = table()
+    view = lsh_bf.column_view(code)
+    rng = np.random.default_rng(12)
+    checks = checks_of(view, lsh_code.Z)
+    syndrome_of = lambda x: lsh_code.syndrome_rows(code, x)  # noqa: E731
+    profile = lsh_bf.Profile(3, list(lsh_bf.DEFAULT_THETAS))
+    for errors, visible in ((6, 1), (40, 1), (40, 4)):
+        codeword = lsh_code.encode(code, lsh_code.make_info(rng))
+        y = codeword.copy()
+        y[rng.choice(lsh_code.N_BITS, errors, replace=False)] ^= 1
+        model = lsh_bf.decode(view, y, profile, visible=visible)
+        expected = reference_bf(checks, syndrome_of, y, profile.thetas, profile.cap, visible)
+        assert (model.converged, model.iterations) == expected[:2]
+        assert (model.x == expected[2]).all()
+
+
+def test_bf_converged_words_are_codewords():
+    code = table()
+    view = lsh_bf.column_view(code)
+    rng = np.random.default_rng(13)
+    profile = lsh_bf.Profile.default()
+    converged = 0
+    for ber in (0.0, 0.001, 0.002, 0.003):
+        codeword = lsh_code.encode(code, lsh_code.make_info(rng))
+        bins = gen_bf_vectors.hard_read(codeword, ber, rng)
+        result = lsh_bf.decode(view, bins, profile)
+        if result.converged:
+            converged += 1
+            assert lsh_code.is_codeword(code, result.x)
+        if ber == 0.0:
+            assert result.converged and result.iterations == 0
+    assert converged >= 3
+
+
+def test_bf_bins_read_as_hard_bits():
+    code = table()
+    view = lsh_bf.column_view(code)
+    rng = np.random.default_rng(14)
+    codeword = lsh_code.encode(code, lsh_code.make_info(rng))
+    bins = np.where(codeword == 1, rng.integers(1, 8, codeword.shape), 0)
+    result = lsh_bf.decode(view, bins, lsh_bf.Profile.default())
+    assert result.converged and result.iterations == 0 and (result.x == codeword).all()
+
+
+def test_bf_cap_is_reported_on_failure():
+    code = table()
+    view = lsh_bf.column_view(code)
+    rng = np.random.default_rng(15)
+    codeword = lsh_code.encode(code, lsh_code.make_info(rng))
+    bins = gen_bf_vectors.hard_read(codeword, 0.002, rng)
+    result = lsh_bf.decode(view, bins, lsh_bf.Profile(7, [5] * 32))
+    assert not result.converged and result.iterations == 7 and result.flips == 0
 
 
 # =============================================================================

@@ -1,0 +1,521 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_bf_vectors.py : stimulus and expected results for the first-pass engine
+# =============================================================================
+
+import argparse
+import dataclasses
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import lsh_bf  # noqa: E402
+import lsh_code  # noqa: E402
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+TBL_CODE_PAIR = 0
+TBL_CODE_LAYER = 1
+TBL_FP_PROFILE = 7
+
+UNIT_FIRST = 9
+EV_FP_UNUSABLE = 12
+
+NUM_SLOTS = 32
+NUM_EPOCHS = 8
+NUM_QUEUES = 32
+NUM_PROFILES = lsh_bf.NUM_PROFILES
+Z = lsh_code.Z
+
+DEFAULT_TABLE = os.path.join("dv", "tests", "cases", "code_table.hex")
+
+# =============================================================================
+# Tables and jobs
+# =============================================================================
+
+
+class FpTables:
+    """First-pass profiles of both banks."""
+
+    def __init__(self):
+        self.profiles = [[lsh_bf.Profile.default() for _ in range(NUM_PROFILES)] for _ in range(2)]
+        self.spare_bits = [[0] * NUM_PROFILES for _ in range(2)]
+
+    def writes(self):
+        out = []
+        for bank in range(2):
+            for p in range(NUM_PROFILES):
+                for w, word in enumerate(self.profiles[bank][p].words()):
+                    if w > 0:
+                        word |= self.spare_bits[bank][p]
+                    out.append((TBL_FP_PROFILE, bank, lsh_bf.FP_PROFILE_WORDS * p + w, word))
+        return out
+
+
+def code_writes(code):
+    out = []
+    for n, word in enumerate(code.words()[: lsh_code.MAX_PAIRS]):
+        out.append((TBL_CODE_PAIR, 0, n, word))
+    for l, count in enumerate(code.layer_pairs):
+        out.append((TBL_CODE_LAYER, 0, l, count))
+    return out
+
+
+@dataclasses.dataclass
+class Job:
+    bins: np.ndarray
+    codeword: np.ndarray
+    bank: int = 0
+    profile: int = 0
+    queue: int = 0
+    dest: int = 0
+    name: str = ""
+    parity: list = dataclasses.field(default_factory=list)
+    stop: int = -1
+    result: lsh_bf.BfResult = None
+    slot: int = 0
+    epoch: int = 0
+
+    @property
+    def aborted(self):
+        return self.stop >= 0
+
+    @property
+    def parity_error(self):
+        return bool(self.parity) and not self.aborted
+
+
+class Program:
+    """One program file, written line by line."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.jobs = []
+        self.count = 0
+
+    def comment(self, text):
+        self.lines.append(f"# {text}")
+
+    def write_tables(self, writes):
+        for table_id, bank, index, data in writes:
+            self.lines.append(f"W {table_id} {bank} {index} {data & 0xFFFFFFFF:08x}")
+
+    def enable(self, value, unusable=None):
+        self.lines.append(f"ENABLE {value}")
+        if unusable is not None:
+            self.lines.append(f"UNUSABLE {int(unusable)}")
+
+    def add(self, job, view, tables):
+        job.slot = self.count % NUM_SLOTS
+        job.epoch = (self.count // NUM_SLOTS) % NUM_EPOCHS
+        self.count += 1
+        if not job.dest:
+            job.dest = int(self.rng.integers(0, 1 << 35)) << 5
+        if job.result is None:
+            job.result = lsh_bf.decode(view, job.bins, tables.profiles[job.bank][job.profile])
+        self.jobs.append(job)
+
+        r = job.result
+        self.comment(
+            f"job {len(self.jobs) - 1} {job.name}: converged {int(r.converged)} iterations {r.iterations} "
+            f"stop column {r.stop_column} flips {r.flips} discarded {r.discarded}"
+        )
+        self.lines.append(
+            f"JOB {job.slot} {job.epoch} {job.queue} {job.profile} {job.bank} {job.dest:010x}"
+        )
+        for col in range(lsh_code.BASE_COLS):
+            self.lines.append("ROW " + row_hex(job.bins[col * Z : (col + 1) * Z]))
+        for col in job.parity:
+            self.lines.append(f"PARITY {col}")
+        if job.aborted:
+            self.lines.append(f"STOP {job.stop}")
+            self.lines.append("EXPECT 0 0 0 1 0")
+            return
+        if job.parity_error:
+            self.lines.append("EXPECT 0 0 1 0 0")
+            return
+        self.lines.append(f"EXPECT {int(r.converged)} {r.iterations} 0 0 0")
+        if r.converged:
+            for col in range(lsh_code.INFO_COLS):
+                self.lines.append("DATA " + hex_of_bits(r.x[col * Z : (col + 1) * Z]))
+        if r.unusable:
+            self.lines.append(f"EVENT {UNIT_FIRST} {job.slot} {EV_FP_UNUSABLE}")
+
+    def write(self, out_dir):
+        os.makedirs(out_dir, exist_ok=True)
+        with open(os.path.join(out_dir, "program.txt"), "w") as handle:
+            handle.write("# generated by dv/model/gen_bf_vectors.py, do not edit\n")
+            for line in self.lines + ["END"]:
+                handle.write(line + "\n")
+
+
+def hex_of_bits(bits):
+    return np.packbits(np.asarray(bits, dtype=np.uint8), bitorder="little").tobytes()[::-1].hex()
+
+
+def row_hex(bins_row):
+    bits = ((np.asarray(bins_row)[:, None] >> np.arange(3)[None, :]) & 1).reshape(-1)
+    return hex_of_bits(bits)
+
+
+# =============================================================================
+# Codewords
+# =============================================================================
+
+
+def new_codeword(code, rng):
+    return lsh_code.encode(code, lsh_code.make_info(rng))
+
+
+def hard_read(codeword, ber, rng):
+    return (codeword ^ (rng.random(codeword.shape) < ber)).astype(np.int64)
+
+
+def flip_bits(codeword, positions):
+    bins = codeword.astype(np.int64).copy()
+    bins[list(positions)] ^= 1
+    return bins
+
+
+def random_job(code, view, tables, rng, ber, bank=None, profile=None, name=""):
+    codeword = new_codeword(code, rng)
+    job = Job(hard_read(codeword, ber, rng), codeword, name=name or f"ber {ber:g}")
+    job.bank = int(rng.integers(0, 2)) if bank is None else bank
+    job.profile = int(rng.integers(0, NUM_PROFILES)) if profile is None else profile
+    job.queue = int(rng.integers(0, NUM_QUEUES))
+    job.result = lsh_bf.decode(view, job.bins, tables.profiles[job.bank][job.profile])
+    return job
+
+
+def search_job(code, view, tables, rng, rates, accept, tries=200, **options):
+    for n in range(tries):
+        job = random_job(code, view, tables, rng, rates[n % len(rates)], **options)
+        if accept(job.result):
+            return job
+    raise RuntimeError(f"no codeword met the search condition in {tries} tries")
+
+
+def converges_in(low, high):
+    return lambda r: r.converged and low <= r.iterations <= high
+
+
+def fails(r):
+    return not r.converged
+
+
+def set_all(tables, profile):
+    for bank in range(2):
+        for p in range(NUM_PROFILES):
+            tables.profiles[bank][p] = lsh_bf.Profile(profile.cap, list(profile.thetas))
+
+
+# =============================================================================
+# Unusable tables
+# =============================================================================
+
+
+def insert_circulant(code, layer, col, shift):
+    """The table with one more circulant in the given layer."""
+    pairs = list(code.pairs)
+    counts = list(code.layer_pairs)
+    first = code.first_pair(layer)
+    if col % 2 == 0:
+        pair = (1, col // 2, shift, 0, 0, 0)
+    else:
+        pair = (0, 0, 0, 1, col // 2, shift)
+    pairs.insert(first + counts[layer], pair)
+    counts[layer] += 1
+    return lsh_code.CodeTable(pairs, counts)
+
+
+def weight_five_table(code, col=0):
+    base = code.base_matrix()
+    rows = [l for l in range(lsh_code.BASE_ROWS) if base[l, col] >= 0]
+    layer = next(
+        l
+        for l in range(lsh_code.BASE_ROWS)
+        if l not in rows and code.layer_pairs[l] < lsh_code.MAX_LAYER_PAIRS
+    )
+    return insert_circulant(code, layer, col, 17)
+
+
+def repeated_column_table(code, col=1):
+    base = code.base_matrix()
+    layer = next(
+        l
+        for l in range(lsh_code.BASE_ROWS)
+        if base[l, col] >= 0 and code.layer_pairs[l] < lsh_code.MAX_LAYER_PAIRS
+    )
+    # the column keeps weight 4 elsewhere, so only the repeat makes it unusable
+    table = insert_circulant(code, layer, col, (int(base[layer, col]) + 5) % Z)
+    drop = next(l for l in range(lsh_code.BASE_ROWS) if base[l, col] >= 0 and l != layer)
+    pairs = list(table.pairs)
+    first = table.first_pair(drop)
+    for n in range(first, first + table.layer_pairs[drop]):
+        a_valid, a_col, a_shift, b_valid, b_col, b_shift = pairs[n]
+        if col % 2 == 1 and b_valid and 2 * b_col + 1 == col:
+            pairs[n] = (a_valid, a_col, a_shift, 0, 0, 0)
+        if col % 2 == 0 and a_valid and 2 * a_col == col:
+            pairs[n] = (0, 0, 0, b_valid, b_col, b_shift)
+    return lsh_code.CodeTable(pairs, table.layer_pairs)
+
+
+# =============================================================================
+# Test contents
+# =============================================================================
+
+
+def standard_setup(program, code, tables):
+    program.write_tables(code_writes(code))
+    program.write_tables(tables.writes())
+    program.enable(1, unusable=False)
+
+
+def test_clean(code, view, tables, program, rng):
+    standard_setup(program, code, tables)
+    for n in range(6):
+        codeword = new_codeword(code, rng)
+        bins = codeword.astype(np.int64)
+        if n == 5:
+            # any bin other than 0 reads as a one
+            bins = np.where(codeword == 1, rng.integers(1, 8, codeword.shape), 0)
+        job = Job(bins, codeword, bank=n % 2, profile=n, queue=n, name="clean")
+        program.add(job, view, tables)
+    zeros = np.zeros(lsh_code.N_BITS, dtype=np.uint8)
+    program.add(Job(zeros.astype(np.int64), zeros, name="all zero"), view, tables)
+
+
+def test_one_iter(code, view, tables, program, rng):
+    standard_setup(program, code, tables)
+    codeword = new_codeword(code, rng)
+    program.add(Job(flip_bits(codeword, [5 * Z + 9]), codeword, name="one info error"), view, tables)
+    codeword = new_codeword(code, rng)
+    program.add(Job(flip_bits(codeword, [140 * Z + 200]), codeword, name="one parity error"), view, tables)
+    for n in range(6):
+        program.add(search_job(code, view, tables, rng, [0.0005, 0.001], converges_in(1, 1)), view, tables)
+
+
+def test_several(code, view, tables, program, rng):
+    standard_setup(program, code, tables)
+    codeword = new_codeword(code, rng)
+    program.add(Job(flip_bits(codeword, [147 * Z + 3]), codeword, name="column 147 error"), view, tables)
+    for low, high in ((2, 3), (4, 5), (5, 8), (6, 16)):
+        for _ in range(2):
+            job = search_job(code, view, tables, rng, [0.002, 0.003, 0.004], converges_in(low, high))
+            program.add(job, view, tables)
+
+
+def test_cap(code, view, tables, program, rng):
+    for bank in range(2):
+        for p in range(NUM_PROFILES):
+            tables.profiles[bank][p].cap = 4 + 2 * p
+    standard_setup(program, code, tables)
+    for n in range(6):
+        job = search_job(code, view, tables, rng, [0.006, 0.01], fails, profile=n, name="fails")
+        program.add(job, view, tables)
+    job = search_job(code, view, tables, rng, [0.004], converges_in(2, 40), profile=6)
+    program.add(job, view, tables)
+
+
+def test_thresholds(code, view, tables, program, rng):
+    schedules = [
+        [5, 4, 3, 2, 1, 0] * 5 + [5, 4],
+        [0, 1, 2, 3, 4, 5] * 5 + [0, 1],
+        [2] * 32,
+        [0] * 32,
+        [1] * 32,
+        [4] * 32,
+        [5] * 32,
+        [3, 2, 1, 0] * 8,
+    ]
+    for bank in range(2):
+        for p, thetas in enumerate(schedules):
+            tables.profiles[bank][p] = lsh_bf.Profile(8 + bank * 4, list(thetas))
+    # the spare bit above each field is ignored
+    tables.spare_bits[1][7] = 0x88888888
+    standard_setup(program, code, tables)
+    for bank in range(2):
+        for p in range(NUM_PROFILES):
+            for ber in (0.0008, 0.003):
+                program.add(random_job(code, view, tables, rng, ber, bank=bank, profile=p), view, tables)
+    used = set()
+    for job in program.jobs:
+        profile = tables.profiles[job.bank][job.profile]
+        last = job.result.iterations if job.result.converged else profile.engine_cap()
+        used.update(profile.thetas[:last])
+    if used != set(range(6)):
+        raise RuntimeError(f"threshold values used {sorted(used)}")
+
+
+def test_stop_inflight(code, view, tables, program, rng):
+    standard_setup(program, code, tables)
+    found = 0
+    for n in range(900):
+        job = random_job(code, view, tables, rng, [0.002, 0.003, 0.004][n % 3], name="flips in flight")
+        if job.result.converged and job.result.discarded > 0:
+            program.add(job, view, tables)
+            found += 1
+            if found == 3:
+                break
+    if found < 3:
+        raise RuntimeError(f"only {found} codewords with flips in flight")
+    # a stop on the last columns, so the flips in flight cross into the next iteration
+    for n in range(400):
+        job = random_job(code, view, tables, rng, [0.001, 0.002][n % 2], name="stop at the wrap")
+        r = job.result
+        if r.converged and r.stop_column >= lsh_code.BASE_COLS - 3 and r.iterations < 16:
+            program.add(job, view, tables)
+            return
+    raise RuntimeError("no stop in the last three columns")
+
+
+def test_caps(code, view, tables, program, rng):
+    late = [5] * 30 + [1, 0]
+    for bank in range(2):
+        tables.profiles[bank][0] = lsh_bf.Profile(1, list(lsh_bf.DEFAULT_THETAS))
+        tables.profiles[bank][1] = lsh_bf.Profile(32, list(lsh_bf.DEFAULT_THETAS))
+        tables.profiles[bank][2] = lsh_bf.Profile(32, list(late))
+        # outside 1 to 32 the engine runs 1 and 32
+        tables.profiles[bank][3] = lsh_bf.Profile(0, list(lsh_bf.DEFAULT_THETAS))
+        tables.profiles[bank][4] = lsh_bf.Profile(63, list(late))
+    standard_setup(program, code, tables)
+    for bank in range(2):
+        program.add(search_job(code, view, tables, rng, [0.0005], converges_in(1, 1), bank=bank, profile=0), view, tables)
+        program.add(search_job(code, view, tables, rng, [0.004], fails, bank=bank, profile=0), view, tables)
+        program.add(search_job(code, view, tables, rng, [0.008], fails, bank=bank, profile=1), view, tables)
+        program.add(search_job(code, view, tables, rng, [0.0008], converges_in(31, 32), bank=bank, profile=2), view, tables)
+        program.add(search_job(code, view, tables, rng, [0.004], fails, bank=bank, profile=3), view, tables)
+        program.add(search_job(code, view, tables, rng, [0.0008], converges_in(31, 32), bank=bank, profile=4), view, tables)
+
+
+def test_unusable(code, view, tables, program, rng):
+    heavy = weight_five_table(code)
+    repeat = repeated_column_table(code)
+    assert lsh_bf.column_view(heavy).unusable and lsh_bf.column_view(repeat).unusable
+
+    program.comment("a column of weight five")
+    program.write_tables(code_writes(heavy))
+    program.write_tables(tables.writes())
+    program.enable(1, unusable=True)
+    for n in range(2):
+        job = random_job(code, lsh_bf.column_view(heavy), tables, rng, 0.001)
+        program.add(job, lsh_bf.column_view(heavy), tables)
+
+    program.comment("an enable without a code-table write keeps the flag")
+    program.enable(0)
+    program.enable(1, unusable=True)
+    program.add(random_job(code, lsh_bf.column_view(heavy), tables, rng, 0.0), lsh_bf.column_view(heavy), tables)
+
+    program.comment("a column twice in one layer")
+    program.enable(0)
+    program.write_tables(code_writes(repeat))
+    program.enable(1, unusable=True)
+    program.add(random_job(code, lsh_bf.column_view(repeat), tables, rng, 0.001), lsh_bf.column_view(repeat), tables)
+
+    program.comment("the good table clears the flag")
+    program.enable(0)
+    program.write_tables(code_writes(code))
+    program.enable(1, unusable=False)
+    for ber in (0.0, 0.001, 0.002):
+        program.add(random_job(code, view, tables, rng, ber), view, tables)
+    program.enable(0)
+    program.enable(1, unusable=False)
+    program.add(random_job(code, view, tables, rng, 0.001), view, tables)
+
+
+def test_back_to_back(code, view, tables, program, rng):
+    for bank in range(2):
+        for p in range(NUM_PROFILES):
+            tables.profiles[bank][p].cap = int(rng.integers(3, 13))
+    standard_setup(program, code, tables)
+    rates = [0.0, 0.0005, 0.001, 0.002, 0.003, 0.004, 0.008]
+    for n in range(40):
+        program.add(random_job(code, view, tables, rng, rates[n % len(rates)]), view, tables)
+    outcomes = {(j.result.converged, j.result.iterations == 0) for j in program.jobs}
+    if len(outcomes) < 3:
+        raise RuntimeError("back-to-back jobs lack clean, decoded or failed codewords")
+
+
+def test_abort(code, view, tables, program, rng):
+    long_fail = lsh_bf.Profile(32, [5] * 32)
+    set_all(tables, long_fail)
+    tables.profiles[0][1] = lsh_bf.Profile.default()
+    standard_setup(program, code, tables)
+
+    # Decodes of profile 0 never flip a bit and run the full 32 iterations
+    # (about 4,900 cycles), so a stop lands where its delay aims with buffer
+    # latencies up to about 8 cycles a row. A job stopped while loaded or
+    # loading reports before the long decode ahead of it.
+    program.comment("a long decode, the next job held loaded and stopped there")
+    program.add(random_job(code, view, tables, rng, 0.002, bank=0, profile=0, name="long"), view, tables)
+    job = random_job(code, view, tables, rng, 0.002, bank=0, profile=0, name="stopped loaded")
+    job.stop = 1500
+    program.add(job, view, tables)
+
+    program.comment("stopped while loading")
+    job = random_job(code, view, tables, rng, 0.002, bank=0, profile=0, name="stopped loading")
+    job.stop = 20
+    program.add(job, view, tables)
+
+    program.comment("stopped while decoding, and the job loaded behind it stopped in its own decode")
+    program.add(random_job(code, view, tables, rng, 0.002, bank=0, profile=1, name="after"), view, tables)
+    job = random_job(code, view, tables, rng, 0.002, bank=0, profile=0, name="stopped decoding")
+    job.stop = 2500
+    program.add(job, view, tables)
+    job = random_job(code, view, tables, rng, 0.002, bank=0, profile=0, name="stopped decoding next")
+    job.stop = 3000
+    program.add(job, view, tables)
+    program.add(random_job(code, view, tables, rng, 0.001, bank=0, profile=1, name="after"), view, tables)
+
+
+def test_parity(code, view, tables, program, rng):
+    standard_setup(program, code, tables)
+    for columns in ([0], [147], [70], [3, 90], [131]):
+        job = random_job(code, view, tables, rng, 0.001, name="parity")
+        job.parity = columns
+        program.add(job, view, tables)
+        program.add(random_job(code, view, tables, rng, 0.001, name="after parity"), view, tables)
+
+
+TESTS = {
+    "bf_clean": (test_clean, 201),
+    "bf_one_iter": (test_one_iter, 202),
+    "bf_several": (test_several, 203),
+    "bf_cap": (test_cap, 204),
+    "bf_thresholds": (test_thresholds, 205),
+    "bf_stop_inflight": (test_stop_inflight, 206),
+    "bf_caps": (test_caps, 207),
+    "bf_unusable": (test_unusable, 208),
+    "bf_back_to_back": (test_back_to_back, 209),
+    "bf_abort": (test_abort, 210),
+    "bf_parity": (test_parity, 211),
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="write first-pass engine test vectors")
+    parser.add_argument("--test", required=True, choices=sorted(TESTS))
+    parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--table", default=DEFAULT_TABLE, help="code table hex file")
+    args = parser.parse_args(argv)
+
+    build, seed = TESTS[args.test]
+    code = lsh_code.load(args.table)
+    view = lsh_bf.column_view(code)
+    rng = np.random.default_rng(seed)
+    program = Program(rng)
+    program.comment(f"{args.test}, seed {seed}")
+    build(code, view, FpTables(), program, rng)
+    program.write(args.out)
+    print(f"{args.test}: {len(program.jobs)} jobs written to {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
