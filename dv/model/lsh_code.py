@@ -289,6 +289,38 @@ def construct(seed=DEFAULT_SEED, stress=False):
     return CodeTable(pairs, layer_pairs)
 
 
+def add_circulant(table, col, rng, avoid=()):
+    """The table with one more circulant in column col, free of 4-cycles.
+
+    The new pair goes at the end of a layer that does not hold the column
+    yet and has room for it.
+    """
+    base = table.base_matrix()
+    rows_of = [{l: int(base[l, c]) for l in range(BASE_ROWS) if base[l, c] >= 0} for c in range(BASE_COLS)]
+    layers = [
+        l
+        for l in range(BASE_ROWS)
+        if l not in rows_of[col] and l not in avoid and table.layer_pairs[l] < MAX_LAYER_PAIRS
+    ]
+    for layer in rng.permutation(layers):
+        layer = int(layer)
+        for _ in range(200):
+            shift = int(rng.integers(0, Z))
+            trial = dict(rows_of[col])
+            trial[layer] = shift
+            if not any(has_four_cycle(trial, rows_of[c]) for c in range(BASE_COLS) if c != col):
+                pairs = list(table.pairs)
+                counts = list(table.layer_pairs)
+                if col % 2 == 0:
+                    pair = (1, col // 2, shift, 0, 0, 0)
+                else:
+                    pair = (0, 0, 0, 1, col // 2, shift)
+                pairs.insert(table.first_pair(layer) + counts[layer], pair)
+                counts[layer] += 1
+                return CodeTable(pairs, counts)
+    raise RuntimeError(f"no 4-cycle-free circulant for column {col}")
+
+
 # =============================================================================
 # Checks
 # =============================================================================

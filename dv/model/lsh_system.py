@@ -7,6 +7,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+import lsh_bf
 import lsh_code
 import lsh_decoder
 
@@ -78,16 +79,22 @@ REG_ERR_COUNT = 0x064
 REG_QCFG = 0x100
 REG_QCOUNT = 0x200
 REG_QSTALL = 0x400
+REG_QFPFAIL = 0x480
 WIN_LLR = 0x1000
 WIN_PROFILE = 0x1400
 WIN_RETRY = 0x1800
 WIN_RETRY_LEN = 0x1900
 WIN_SCHED = 0x2000
+WIN_FP_PROFILE = 0x1500
 WIN_CODE_PAIR = 0x4000
 WIN_CODE_LAYER = 0x4800
 
 ID_VALUE = 0x4C534831
-VERSION_VALUE = 0x00010100
+VERSION_VALUE = 0x00010200
+STATUS_FP_UNUSABLE = 0x8
+OP_RECOVER = 1
+OP_FIRST_PASS = 2
+FP_EITHER = 2
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
@@ -101,11 +108,13 @@ EV_DMA_ERROR = 8
 EV_WATCHDOG = 9
 EV_READ_LOST = 10
 EV_RING_WRITE_ERR = 11
+EV_FP_UNUSABLE = 12
 UNIT_INTAKE = 1
 UNIT_RETRY = 3
 UNIT_ASSEMBLER = 4
 UNIT_CWBUF = 5
 UNIT_OUTPUT = 8
+UNIT_FIRST = 9
 
 
 def sat8(value):
@@ -185,12 +194,18 @@ def profile_word(profile):
     return profile.cap | (profile.window << 8) | (profile.margin << 16)
 
 
+def default_fp_profiles():
+    caps = [16, 12, 20, 8, 14, 18, 10, 16]
+    return [lsh_bf.Profile.default(cap) for cap in caps]
+
+
 @dataclass
 class Tables:
     code: lsh_code.CodeTable
     llr: list
     profiles: list
     retry: list
+    fp_profiles: list = None
 
     def copy(self):
         return Tables(
@@ -201,7 +216,19 @@ class Tables:
                 for p in self.profiles
             ],
             [list(r) for r in self.retry],
+            None if self.fp_profiles is None else [lsh_bf.Profile(p.cap, list(p.thetas)) for p in self.fp_profiles],
         )
+
+    def column_view(self):
+        return lsh_bf.column_view(self.code)
+
+    def fp_writes(self):
+        """FP_PROFILE window writes, words 0 to 4 of each profile."""
+        writes = []
+        for p, profile in enumerate(self.fp_profiles):
+            for w, word in enumerate(profile.words()):
+                writes.append((WIN_FP_PROFILE + 32 * p + 4 * w, word))
+        return writes
 
     def llr_table(self, ptype, llr_class):
         return self.llr[4 * ptype + llr_class]
@@ -306,7 +333,7 @@ class Descriptor:
         return value
 
     def legal(self):
-        return self.opcode == 1 and self.reserved_lo == 0 and self.reserved_hi == 0 and self.dest % 32 == 0
+        return self.opcode in (OP_RECOVER, OP_FIRST_PASS) and self.reserved_lo == 0 and self.reserved_hi == 0 and self.dest % 32 == 0
 
     def address_key(self):
         return (self.channel, self.die, self.block, self.page, self.cw, self.ptype)
@@ -343,6 +370,9 @@ class Job:
     stage: int = 0
     decodes: int = 0
     stalls: int = 0
+    fp_ran: bool = False
+    fp_decoded: bool = False
+    fp_result: lsh_bf.BfResult = None
     data: np.ndarray = None
     reads: list = field(default_factory=list)
     runs: list = field(default_factory=list)
@@ -504,6 +534,39 @@ def tracked_update(tracked, stage, histogram):
 DecodeEnd = namedtuple("DecodeEnd", "converged stalled deferred found iterations layers")
 
 
+def first_pass_read(job, tables, cache):
+    """Start stage, tracked offset and stage F read offset of a job."""
+    stages = tables.retry[job.desc.ptype]
+    hit = cache.lookup(job.desc)
+    start, tracked = (min(hit[0], len(stages) - 1), hit[1]) if hit else (0, 0)
+    return start, tracked, sat8(stages[start].offset + tracked)
+
+
+def first_pass(job, tables, offset):
+    """Stage F of an opcode-2 job. Returns True when it ends the job."""
+    job.reads.append((0, 0, offset))
+    if job.malformed is not None and job.malformed[0] == 0:
+        job.status = SENSE_ERROR
+        return True
+    bins = stage_bins(job, 0, [offset])
+    result = lsh_bf.decode(tables.column_view(), bins, tables.fp_profiles[job.desc.profile])
+    job.fp_ran = True
+    job.fp_result = result
+    if not result.converged:
+        return False
+    info = result.x[: lsh_code.K_BITS]
+    if not lsh_code.is_codeword(tables.code, result.x):
+        raise AssertionError("first pass reports convergence on a non-codeword")
+    if not lsh_code.crc_ok(info):
+        return False
+    # the history cache is left as it was
+    job.fp_decoded = True
+    job.data = info.copy()
+    job.iters = result.iterations
+    job.status = DMA_ERROR if job.dma_error else OK
+    return True
+
+
 def run_job(job, tables, cache):
     """Walk the retry table of one admitted job and fill its expectation."""
     desc = job.desc
@@ -519,9 +582,19 @@ def run_job(job, tables, cache):
     job.stage = 0
     job.data = None
     job.results = []
+    job.fp_ran = job.fp_decoded = False
+    job.fp_result = None
 
-    for run in range(len(stages)):
-        index = (start + run) % len(stages)
+    # stage F takes read run 0 and the walk follows from run 1
+    first = 0
+    if desc.opcode == OP_FIRST_PASS:
+        if first_pass(job, tables, sat8(stages[start].offset + tracked)):
+            return job
+        first = 1
+
+    for step in range(len(stages)):
+        run = first + step
+        index = (start + step) % len(stages)
         stage = stages[index]
         offsets = stage.strobe_offsets(tracked)
         for strobe, offset in enumerate(offsets):
@@ -547,7 +620,7 @@ def run_job(job, tables, cache):
                 result.layers_run,
             )
         )
-        last = run == len(stages) - 1
+        last = step == len(stages) - 1
         if result.converged:
             info = result.hard[: lsh_code.K_BITS]
             if not lsh_code.is_codeword(tables.code, result.hard):
@@ -578,6 +651,9 @@ def end_waiting(job, tables, cache, status):
     hit = cache.lookup(desc)
     start, tracked = (min(hit[0], len(stages) - 1), hit[1]) if hit else (0, 0)
     job.reads = [(0, strobe, offset) for strobe, offset in enumerate(stages[start].strobe_offsets(tracked))]
+    if job.desc.opcode == OP_FIRST_PASS:
+        job.reads = [(0, 0, sat8(stages[start].offset + tracked))]
+    job.fp_ran = job.fp_decoded = False
     job.status = status
     job.iters = job.stage = job.decodes = job.stalls = 0
     return job
@@ -629,6 +705,33 @@ def parity_on_first_load(job, tables, cache, errors):
     return job
 
 
+def parity_on_stage_f(job, tables, cache, errors):
+    """An opcode-2 job whose stage F load fails its parity check once or twice.
+
+    The first error reissues the one read of stage F with a new epoch. The
+    second ends the job with BUF_PARITY before any decode is counted.
+    """
+    assert job.desc.opcode == OP_FIRST_PASS
+    if errors == 2:
+        # the job never decodes, so its walk must leave the cache alone
+        trial = HistoryCache()
+        trial.entries = dict(cache.entries)
+        cache = trial
+    run_job(job, tables, cache)
+    stage_f = job.reads[0]
+    later = [(run + 1, strobe, offset) for run, strobe, offset in job.reads]
+    job.reads = [stage_f] + later
+    if errors == 2:
+        job.status = BUF_PARITY
+        job.iters = job.stage = job.decodes = job.stalls = 0
+        job.fp_ran = job.fp_decoded = False
+        job.data = None
+        job.runs = []
+        job.results = []
+        job.reads = job.reads[:2]
+    return job
+
+
 def reject(job, status):
     job.status = status
     job.iters = job.stage = job.decodes = job.stalls = 0
@@ -652,6 +755,16 @@ def queue_counters(jobs):
         iters += job.iters
         retries += max(0, job.decodes - 1)
         counters[job.desc.queue] = (done, fail, iters, retries)
+    return counters
+
+
+def queue_fp_failed(jobs):
+    """QFPFAIL of every queue that has a counted record."""
+    counters = {}
+    for job in jobs:
+        if job.status is None or job.optional:
+            continue
+        counters[job.desc.queue] = counters.get(job.desc.queue, 0) + int(job.fp_ran and not job.fp_decoded)
     return counters
 
 
@@ -772,8 +885,14 @@ def write_vectors(out_dir, jobs, program, note=""):
             counts[key] = counts.get(key, 0) + 1
         handle.write(" ".join(f"{k}={v}" for k, v in sorted(counts.items())) + "\n")
         for n, job in enumerate(jobs):
+            first_pass = ""
+            if job.desc.opcode == OP_FIRST_PASS:
+                r = job.fp_result
+                first_pass = f" first pass ran {int(job.fp_ran)} decoded {int(job.fp_decoded)}"
+                if r is not None:
+                    first_pass += f" converged {int(r.converged)} iterations {r.iterations}"
             handle.write(
                 f"job {n} q{job.desc.queue} p{job.desc.profile} t{job.desc.ptype} {job.setting} "
                 f"{STATUS_NAMES.get(job.status, 'none')} iters {job.iters} stage {job.stage} "
-                f"decodes {job.decodes} stalls {job.stalls} runs {job.runs}\n"
+                f"decodes {job.decodes} stalls {job.stalls} runs {job.runs}{first_pass}\n"
             )

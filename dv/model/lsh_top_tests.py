@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import lsh_bf  # noqa: E402
 import lsh_code  # noqa: E402
 import lsh_decoder  # noqa: E402
 import lsh_system as m  # noqa: E402
@@ -73,6 +74,7 @@ class TopTest:
         self.note = ""
         self.logged = 0
         self.stall_queues = ()
+        self.first_pass = False
 
     # -------------------------------------------------------------------------
     # jobs
@@ -151,6 +153,9 @@ class TopTest:
             p.write(addr, data)
         for addr, data in self.tables.banked_writes():
             p.write(addr, data)
+        if self.first_pass:
+            for addr, data in self.tables.fp_writes():
+                p.write(addr, data)
         p.write(m.REG_COMMIT, 1)
         p.read(m.REG_STATUS, 0x2, 0x2)
         for q in queues:
@@ -174,6 +179,8 @@ class TopTest:
         first = self.jobs.index(jobs[0])
         for offset, job in enumerate(jobs):
             assert self.jobs[first + offset] is job
+            if job.desc.opcode == m.OP_FIRST_PASS:
+                self.program.add("FP", first + offset, *fp_bits(job))
         self.program.add("D", first, len(jobs))
 
     def finish(self, counters=True, irq=True):
@@ -190,6 +197,10 @@ class TopTest:
             stalls = m.queue_stalls(self.jobs)
             for q in self.stall_queues:
                 p.read(m.REG_QSTALL + 4 * q, stalls.get(q, 0))
+            if self.first_pass:
+                failed = m.queue_fp_failed(self.jobs)
+                for q in range(m.NUM_QUEUES):
+                    p.read(m.REG_QFPFAIL + 4 * q, failed.get(q, 0))
         if irq:
             p.read(m.REG_IRQ_STATUS, 1, 1)
             p.add("IRQ", 1)
@@ -214,6 +225,13 @@ class TopTest:
 
     def write(self, out_dir):
         m.write_vectors(out_dir, self.jobs, self.program, self.note)
+
+
+def fp_bits(job):
+    """Expected fp_ran and fp_decoded of a record, 2 where either may show."""
+    if job.status is None or job.optional or job.may_stop:
+        return m.FP_EITHER, m.FP_EITHER
+    return int(job.fp_ran), int(job.fp_decoded)
 
 
 # =============================================================================
@@ -439,7 +457,7 @@ def test_intake_errors(test):
     test.setup(queues=[0, 5], qcfg={5: (1, 0, 0)})
     bad = [
         dict(opcode=0),
-        dict(opcode=2),
+        dict(opcode=4),
         dict(reserved_lo=1),
         dict(reserved_hi=0x100),
         dict(dest_offset=16),
@@ -1401,6 +1419,470 @@ def find_stall_cases(first_seed, count):
     return found
 
 
+# =============================================================================
+# First pass
+# =============================================================================
+
+
+def fp_setup(test, queues, **options):
+    test.first_pass = True
+    if test.tables.fp_profiles is None:
+        test.tables.fp_profiles = m.default_fp_profiles()
+    test.setup(queues=queues, **options)
+
+
+def fp_kind(job):
+    """Outcome of an opcode-2 job, as the tests sort them."""
+    r = job.fp_result
+    if job.fp_decoded:
+        return "fp_ok"
+    if r is not None and r.converged:
+        return "fp_miscorrected"
+    if job.status == m.OK:
+        return "walk_ok"
+    return "every_stage_failed"
+
+
+def fp_note(jobs):
+    kinds = {}
+    for job in jobs:
+        if job.desc.opcode == m.OP_FIRST_PASS and job.status is not None and job.fp_ran:
+            kinds[fp_kind(job)] = kinds.get(fp_kind(job), 0) + 1
+    return "first pass " + " ".join(f"{k}={v}" for k, v in sorted(kinds.items()))
+
+
+def require_fp_kinds(jobs, kinds):
+    seen = {fp_kind(j) for j in jobs if j.desc.opcode == m.OP_FIRST_PASS and j.fp_ran}
+    missing = set(kinds) - seen
+    if missing:
+        raise RuntimeError(f"no first-pass job of kind {sorted(missing)}")
+
+
+def solve_gf2(matrix, target):
+    """One solution x of matrix . x = target over GF(2), or None."""
+    a = np.concatenate([matrix, target[:, None]], axis=1).astype(np.uint8) & 1
+    rows, cols = matrix.shape
+    pivots = []
+    r = 0
+    for c in range(cols):
+        if r == rows:
+            break
+        hit = np.nonzero(a[r:, c])[0]
+        if hit.size == 0:
+            continue
+        k = r + int(hit[0])
+        a[[r, k]] = a[[k, r]]
+        for o in np.nonzero(a[:, c])[0]:
+            if o != r:
+                a[o] ^= a[r]
+        pivots.append(c)
+        r += 1
+    if a[r:, cols].any():
+        return None
+    x = np.zeros(cols, dtype=np.uint8)
+    for i, c in enumerate(pivots):
+        x[c] = a[i, cols]
+    return x
+
+
+def info_of_payload(payload):
+    block = bytes(payload) + lsh_code.crc32c(bytes(payload)).to_bytes(4, "little")
+    return lsh_code.bytes_to_bits(block)
+
+
+def miscorrected_codeword(test, free=240):
+    """Data c and a codeword c' = c ^ d whose CRC-32C fails, with c zero on d.
+
+    d is the codeword of one payload bit, so c' differs from c in that bit
+    and the parity bits it reaches. c is solved over GF(2) from free payload
+    bits to be zero wherever d is one, so a cell between two read offsets
+    reads as c' at the higher one and as c at the lower one.
+    """
+    code = test.tables.code
+    payload_bytes = lsh_code.DATA_BYTES + lsh_code.META_BYTES
+    k = int(test.rng.integers(0, 8 * payload_bytes))
+    unit = np.zeros(lsh_code.K_BITS, dtype=np.uint8)
+    unit[k] = 1
+    support = np.nonzero(lsh_code.encode(code, unit))[0]
+
+    payload = test.rng.integers(0, 256, payload_bytes, dtype=np.uint8)
+    payload[k // 8] &= np.uint8(0xFF ^ (1 << (k % 8)))
+    base = lsh_code.encode(code, info_of_payload(payload.tobytes()))
+    # free bits whose checks fall on the lanes of the support's parity bits
+    lanes = {int(j) % lsh_code.Z for j in support if j >= lsh_code.K_BITS}
+    base_matrix = code.base_matrix()
+    candidates = set()
+    for col in range(8 * payload_bytes // lsh_code.Z):
+        for layer in np.nonzero(base_matrix[:, col] >= 0)[0]:
+            for lane in lanes:
+                bit = col * lsh_code.Z + (lane + int(base_matrix[layer, col])) % lsh_code.Z
+                if bit != k:
+                    candidates.add(bit)
+    choices = [int(b) for b in test.rng.permutation(sorted(candidates))[:free]]
+    columns = []
+    for b in choices:
+        trial = payload.copy()
+        trial[b // 8] ^= np.uint8(1 << (b % 8))
+        columns.append(lsh_code.encode(code, info_of_payload(trial.tobytes()))[support] ^ base[support])
+    x = solve_gf2(np.array(columns, dtype=np.uint8).T, base[support])
+    if x is None:
+        raise RuntimeError("no payload makes the codeword zero on the miscorrection support")
+    for b, bit in zip(choices, x):
+        if bit:
+            payload[b // 8] ^= np.uint8(1 << (b % 8))
+    info = info_of_payload(payload.tobytes())
+    word = lsh_code.encode(code, info)
+    assert not word[support].any()
+    return info, word, support
+
+
+def miscorrection_job(test, queue, profile):
+    """A job whose stage F read decodes to another codeword.
+
+    Page type 2 reads its first stage at offset 0 and its second at -6. The
+    cells of d sit at -3, so the read at 0 returns c' and the read at -6
+    returns c. The first pass converges to c' and fails its CRC-32C, the
+    min-sum decode of stage 0 does the same, and stage 1 recovers c.
+    """
+    info, word, support = miscorrected_codeword(test)
+    job = test.new_job(queue, profile, 2, None, opcode=m.OP_FIRST_PASS)
+    job.info = info
+    job.volts = FRESH.sample(test.rng, word)
+    job.volts[support] = -3
+    job.setting = "miscorrected"
+    test.run(job)
+    r = job.fp_result
+    assert r is not None and r.converged and not job.fp_decoded, status_text(job)
+    assert job.status == m.OK and job.stage == 1, status_text(job)
+    return job
+
+
+def fp_mixed_jobs(test, count, queues, share=0.6):
+    """Use-case-1 jobs, opcode 2 at the given share and opcode 1 otherwise."""
+    weights = np.array([w for _, _, w in MIX], dtype=float)
+    weights /= weights.sum()
+    jobs = []
+    for n in range(count):
+        setting, ptype, _ = MIX[int(test.rng.choice(len(MIX), p=weights))]
+        profile = int(test.rng.integers(0, 8))
+        queue = int(test.rng.choice(queues))
+        opcode = m.OP_FIRST_PASS if test.rng.random() < share else m.OP_RECOVER
+        jobs.append(test.run(test.new_job(queue, profile, ptype, setting, opcode=opcode)))
+    return jobs
+
+
+def test_fp_wear(test, count=120):
+    """First-pass jobs over the wear sets of use case 1, with opcode-1 jobs."""
+    queues = list(range(8))
+    fp_setup(test, queues, ring_log2=4)
+    jobs = fp_mixed_jobs(test, count, queues)
+    jobs.append(miscorrection_job(test, 3, 5))
+    jobs += fp_mixed_jobs(test, count // 6, queues, share=1.0)
+    require_fp_kinds(jobs, ["fp_ok", "walk_ok", "fp_miscorrected", "every_stage_failed"])
+    test.program.add("BP", 1)
+    test.program.add("NAND", 40, 1500)
+    test.program.add("LIMIT", m.QUEUE_DEPTH)
+    test.send(test.jobs)
+    test.finish()
+    test.note = fp_note(test.jobs)
+
+
+def commit_tables(test):
+    """Every banked table written to the inactive bank and committed."""
+    p = test.program
+    for addr, data in test.tables.banked_writes():
+        p.write(addr, data)
+    for addr, data in test.tables.fp_writes():
+        p.write(addr, data)
+    p.write(m.REG_COMMIT, 1)
+    # a commit clears the history cache
+    test.cache.clear()
+
+
+def test_fp_events(test):
+    """Abort, watchdog, a sense error and buffer parity errors in stage F."""
+    p = test.program
+    # Profile 7 runs 32 first-pass iterations without a flip (about 4,900
+    # cycles), so a stop 2,500 cycles after admission lands in its decode for
+    # any read latency up to the default 400 cycles.
+    test.tables.fp_profiles = m.default_fp_profiles()
+    test.tables.fp_profiles[7] = lsh_bf.Profile(32, [5] * 32)
+    fp_setup(test, [0, 1, 12])
+    first_pass = dict(opcode=m.OP_FIRST_PASS)
+
+    p.comment("abort while the stage F read is out, then its late packet")
+    held = test.new_job(12, 0, 1, FRESH, **first_pass)
+    m.end_waiting(held, test.tables, test.cache, m.ABORTED)
+    n = test.jobs.index(held)
+    p.add("HOLD", n)
+    test.send([held])
+    p.add("WAIT_READS", n, 1)
+    p.write(m.REG_QUEUE_ABORT, 1 << 12)
+    p.add("WAIT_IDLE")
+    p.add("RELEASE", n)
+    p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 12:08x}", f"{1 << 12:08x}", 2000)
+    p.write(m.REG_ABORT_DONE, 1 << 12)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    test.drain_log([(m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
+
+    p.comment("watchdog expiry while the stage F read is out")
+    p.write(m.REG_WATCHDOG, 20000)
+    timed = test.new_job(1, 0, 0, FRESH, **first_pass)
+    m.end_waiting(timed, test.tables, test.cache, m.TIMEOUT)
+    n = test.jobs.index(timed)
+    p.add("HOLD", n)
+    test.send([timed])
+    p.add("WAIT_IDLE")
+    p.add("RELEASE", n)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    p.write(m.REG_WATCHDOG, 0)
+    test.drain_log([(m.EV_WATCHDOG, m.UNIT_RETRY), (m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
+
+    p.comment("watchdog expiry in the first-pass decode")
+    p.write(m.REG_WATCHDOG, 2500)
+    decoding = test.new_job(1, 7, 0, DEAD, **first_pass)
+    m.end_waiting(decoding, test.tables, test.cache, m.TIMEOUT)
+    test.send([decoding])
+    p.add("WAIT_IDLE")
+    p.write(m.REG_WATCHDOG, 0)
+    test.drain_log([(m.EV_WATCHDOG, m.UNIT_RETRY)])
+
+    p.comment("abort of the queue in the first-pass decode")
+    aborted = test.new_job(12, 7, 0, DEAD, **first_pass)
+    m.end_waiting(aborted, test.tables, test.cache, m.ABORTED)
+    n = test.jobs.index(aborted)
+    test.send([aborted])
+    p.add("WAIT_READS", n, 1)
+    p.add("CYCLES", 2500)
+    p.write(m.REG_QUEUE_ABORT, 1 << 12)
+    p.add("WAIT_IDLE")
+    p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 12:08x}", f"{1 << 12:08x}", 2000)
+    p.write(m.REG_ABORT_DONE, 1 << 12)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    test.drain_log([])
+
+    p.comment("a malformed stage F packet")
+    short = test.run(test.new_job(0, 0, 1, FRESH, malformed=(0, 0, 100), **first_pass))
+    assert short.status == m.SENSE_ERROR and not short.fp_ran, status_text(short)
+    test.send([short])
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_SENSE_MALFORMED, m.UNIT_ASSEMBLER)])
+
+    # With every other job idle, the first buffer read after the release is
+    # the first-pass load of row 0, because a stage's first packet is written
+    # without a merge read.
+    p.comment("one parity error on the stage F load: the read is reissued")
+    once = test.new_job(0, 0, 0, FRESH, **first_pass)
+    m.parity_on_stage_f(once, test.tables, test.cache, 1)
+    assert once.status == m.OK and once.fp_decoded, status_text(once)
+    n = test.jobs.index(once)
+    p.add("HOLD", n)
+    test.send([once])
+    p.add("WAIT_READS", n, 1)
+    p.add("PARITY_RELEASE", n)
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)])
+
+    p.comment("one parity error, then a first pass that fails and a walk")
+    walked = test.new_job(1, 0, 1, WORN_RETAINED, **first_pass)
+    m.parity_on_stage_f(walked, test.tables, test.cache, 1)
+    assert walked.fp_ran and not walked.fp_decoded and walked.decodes >= 1, status_text(walked)
+    n = test.jobs.index(walked)
+    p.add("HOLD", n)
+    test.send([walked])
+    p.add("WAIT_READS", n, 1)
+    p.add("PARITY_RELEASE", n)
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)])
+
+    p.comment("a second parity error on the reissued read ends the job")
+    twice = test.new_job(0, 0, 0, FRESH, **first_pass)
+    m.parity_on_stage_f(twice, test.tables, test.cache, 2)
+    n = test.jobs.index(twice)
+    p.add("HOLD", n)
+    test.send([twice])
+    p.add("WAIT_READS", n, 1)
+    p.add("PARITY_RELEASE", n)
+    p.add("HOLD", n)
+    p.add("WAIT_READS", n, 2)
+    p.add("PARITY_RELEASE", n)
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)] * 2)
+
+    p.comment("the block still works")
+    after = []
+    for k in range(8):
+        setting = [FRESH, WORN][k % 2]
+        after.append(test.run(test.new_job(k % 2, k % 7, k % 3, setting, opcode=1 + k % 2)))
+    test.send(after)
+    test.finish()
+    test.note = fp_note(test.jobs)
+
+
+def fp_profile_set(rng):
+    """Another first-pass profile set, with short caps and random thresholds."""
+    profiles = []
+    for p in range(8):
+        cap = [1, 2, 3, 4, 6, 8, 12, 32][p]
+        profiles.append(lsh_bf.Profile(cap, [int(v) for v in rng.integers(0, 6, 32)]))
+    return profiles
+
+
+def test_fp_tables(test):
+    """First-pass profiles rewritten and committed under traffic, and enables."""
+    p = test.program
+    queues = [0, 1, 2, 3]
+    fp_setup(test, queues)
+    fp_jobs = dict(opcode=m.OP_FIRST_PASS)
+
+    p.comment("out-of-range profile words are refused")
+    p.write(m.WIN_FP_PROFILE, 0, m.RESP_SLVERR)
+    p.write(m.WIN_FP_PROFILE + 32 * 3, 33, m.RESP_SLVERR)
+    p.write(m.WIN_FP_PROFILE + 32 * 5 + 4, 0x00000006, m.RESP_SLVERR)
+    p.write(m.WIN_FP_PROFILE + 32 * 6 + 16, 0x70000000, m.RESP_SLVERR)
+
+    p.comment("traffic on the first profile set")
+    first = []
+    for n in range(12):
+        setting = [FRESH, WORN, RETAINED][n % 3]
+        first.append(test.run(test.new_job(n % 4, n % 8, n % 3, setting, **fp_jobs)))
+    test.send(first)
+
+    p.comment("two jobs hold their bank across a commit of new profiles")
+    held = [test.new_job(n, 2 + n, 0, FRESH, **fp_jobs) for n in range(2)]
+    old_tables = test.tables.copy()
+    for job in held:
+        m.run_job(job, old_tables, test.cache)
+        p.add("HOLD", test.jobs.index(job))
+    test.send(held)
+    for job in held:
+        p.add("WAIT_READS", test.jobs.index(job), 1)
+    test.tables.fp_profiles = fp_profile_set(test.rng)
+    commit_tables(test)
+    # the held jobs keep the old bank, so the window refuses writes
+    p.write(m.WIN_FP_PROFILE, 16, m.RESP_SLVERR)
+    second = []
+    for n in range(16):
+        setting = [FRESH, WORN][n % 2]
+        second.append(test.run(test.new_job(n % 4, n % 8, n % 3, setting, **fp_jobs)))
+    second += [test.run(test.new_job(n % 4, n % 8, n % 3, WORN)) for n in range(4)]
+    test.send(second)
+    for job in held:
+        p.add("RELEASE", test.jobs.index(job))
+    p.add("WAIT_IDLE")
+
+    p.comment("disabled and enabled with no code-table write")
+    p.write(m.REG_CTRL, 0)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00000001", 2000)
+    p.write(m.REG_CTRL, 1)
+    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    again = [test.run(test.new_job(n % 4, n % 8, 0, FRESH, **fp_jobs)) for n in range(6)]
+    test.send(again)
+    p.add("WAIT_IDLE")
+
+    p.comment("disabled, the code table written again, enabled")
+    p.write(m.REG_CTRL, 0)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00000001", 2000)
+    for addr, data in test.tables.code_writes():
+        p.write(addr, data)
+    p.write(m.REG_CTRL, 1)
+    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    last = []
+    for n in range(8):
+        setting = [FRESH, WORN][n % 2]
+        last.append(test.run(test.new_job(n % 4, n % 8, n % 3, setting, **fp_jobs)))
+    last += [test.run(test.new_job(n % 4, n % 8, 1, WORN)) for n in range(2)]
+    test.send(last)
+    test.finish()
+    test.note = f"before the commit {fp_note(first + held)}; after it {fp_note(second + again + last)}"
+
+
+def weight_five_code(rng):
+    code = lsh_code.load(CODE_TABLE)
+    for col in rng.permutation(lsh_code.INFO_COLS):
+        try:
+            return lsh_code.add_circulant(code, int(col), rng), int(col)
+        except RuntimeError:
+            continue
+    raise RuntimeError("no column takes a fifth circulant")
+
+
+def test_fp_weight5(test):
+    """A code table with a column of weight five, opcode 1 and then opcode 2."""
+    p = test.program
+    heavy, col = weight_five_code(test.rng)
+    assert lsh_bf.column_view(heavy).unusable
+    test.tables.code = heavy
+    queues = [0, 1, 2]
+    fp_setup(test, queues)
+    p.read(m.REG_STATUS, m.STATUS_FP_UNUSABLE, m.STATUS_FP_UNUSABLE)
+
+    p.comment("opcode 1 only: min-sum decodes of the changed code, no event")
+    ones = []
+    for n in range(12):
+        setting = [FRESH, WORN, WORN_RETAINED][n % 3]
+        ones.append(test.run(test.new_job(n % 3, n % 8, n % 3, setting)))
+    test.send(ones)
+    p.add("WAIT_IDLE")
+    p.read(m.REG_ERR_COUNT, 0)
+    test.drain_log([])
+
+    p.comment("opcode 2: each first pass fails at once and the walk recovers")
+    twos = []
+    for n in range(8):
+        setting = [FRESH, WORN][n % 2]
+        twos.append(test.run(test.new_job(n % 3, n % 8, n % 3, setting, opcode=m.OP_FIRST_PASS)))
+    for job in twos:
+        assert job.fp_ran and not job.fp_decoded and job.fp_result.unusable, status_text(job)
+    test.send(twos)
+    p.add("WAIT_IDLE")
+    p.read(m.REG_ERR_COUNT, len(twos))
+    test.drain_log([(m.EV_FP_UNUSABLE, m.UNIT_FIRST)] * len(twos))
+
+    p.comment("the good table, walked at the next enable, clears the flag")
+    p.write(m.REG_CTRL, 0)
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00000001", 2000)
+    test.tables.code = lsh_code.load(CODE_TABLE)
+    for addr, data in test.tables.code_writes():
+        p.write(addr, data)
+    p.write(m.REG_CTRL, 1)
+    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    good = [test.run(test.new_job(n % 3, n % 8, 0, FRESH, opcode=m.OP_FIRST_PASS)) for n in range(4)]
+    test.send(good)
+    test.finish()
+    test.note = f"column {col} has weight five; {fp_note(twos + good)}"
+
+
+def test_fp_counters(test):
+    """QFPFAIL against the records, with rejected opcode-2 descriptors."""
+    p = test.program
+    queues = [0, 1, 2, 9, 31]
+    fp_setup(test, queues, ring_log2=5)
+    fp = m.OP_FIRST_PASS
+    settings = [FRESH, WORN, RETAINED, WORN_RETAINED, DEAD]
+    jobs = []
+    for n in range(30):
+        setting = settings[n % len(settings)]
+        jobs.append(test.run(test.new_job(queues[n % len(queues)], n % 8, n % 3, setting, opcode=fp)))
+    jobs.append(miscorrection_job(test, 9, 1))
+    jobs += [test.run(test.new_job(queues[n], n % 8, 2, WORN)) for n in range(5)]
+    require_fp_kinds(jobs, ["fp_ok", "walk_ok", "fp_miscorrected", "every_stage_failed"])
+    test.send(jobs)
+    p.add("WAIT_IDLE")
+
+    p.comment("opcode-2 descriptors that end without a first pass")
+    rejected = [
+        test.reject(test.new_job(0, 0, 0, None, opcode=fp, reserved_lo=1), m.BAD_DESCRIPTOR),
+        test.reject(test.new_job(5, 0, 0, None, opcode=fp), m.QUEUE_DISABLED),
+        test.reject(test.new_job(1, 0, 0, None, opcode=fp, dest_offset=16), m.BAD_DESCRIPTOR),
+    ]
+    test.send(rejected)
+    p.add("WAIT_IDLE")
+    test.finish()
+    failed = m.queue_fp_failed(test.jobs)
+    test.note = f"{fp_note(test.jobs)}; QFPFAIL {sorted(failed.items())}"
+
+
 TESTS = {
     "top_smoke": (test_smoke, 11),
     "top_e2e_wear": (test_e2e_wear, 12),
@@ -1437,6 +1919,12 @@ TESTS = {
     "top_e2e_long_2": (lambda t: test_e2e_wear(t, 700), 25),
     "top_e2e_long_3": (lambda t: test_e2e_wear(t, 700), 26),
     "top_e2e_stall_long": (lambda t: test_stall_wear(t, 700), 49),
+    "top_fp_wear": (test_fp_wear, 61),
+    "top_fp_events": (test_fp_events, 62),
+    "top_fp_tables": (test_fp_tables, 63),
+    "top_fp_weight5": (test_fp_weight5, 64),
+    "top_fp_counters": (test_fp_counters, 65),
+    "top_fp_long": (lambda t: test_fp_wear(t, 600), 66),
 }
 
 

@@ -38,6 +38,9 @@ package lsh_tb_pkg;
   localparam int COPY_NEXT_STAGE = 3;
   localparam int COPY_RELEASE = 4;
 
+  // a first-pass record bit that may read either way
+  localparam int FP_EITHER = 2;
+
   // ===========================================================================
   // Vectors
   // ===========================================================================
@@ -49,6 +52,8 @@ package lsh_tb_pkg;
   int job_stage[MAX_JOBS];
   int job_decodes[MAX_JOBS];
   int job_stalls[MAX_JOBS];
+  int job_fp_ran[MAX_JOBS];
+  int job_fp_decoded[MAX_JOBS];
   int job_codeword[MAX_JOBS];
   int job_flags[MAX_JOBS];
   int job_reads[MAX_JOBS];
@@ -200,6 +205,8 @@ package lsh_tb_pkg;
         for (int s = 0; s < MAX_READS; s++) read_offset[j][r][s] = NO_OFFSET;
       end
       job_hold[j] = 1'b0;
+      job_fp_ran[j] = 0;
+      job_fp_decoded[j] = 0;
       job_sent[j] = 1'b0;
       job_void[j] = 1'b0;
       void_reads[j] = 0;

@@ -23,6 +23,8 @@ module lsh_top_inject
 
   // An engine request after the request marks the next load. The parity word
   // of the first row it reads is flipped at the falling edge before the read.
+  // Request 3 flips the first row read by any lane, for a program that has
+  // held every other reader off the buffer.
   bit load_seen;
 
   always @(negedge clk) begin
@@ -33,7 +35,7 @@ module lsh_top_inject
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     for (genvar row = 0; row < PARITY_ROWS; row++) begin : g_row
       always @(negedge clk) begin
-        if (inject_request == 1 && load_seen &&
+        if ((inject_request == 1 && load_seen || inject_request == 3) &&
             u_cwbuf.g_bank[bank].u_parity_ram.g_tiles.g_row[row].g_col[0].g_macro.u_macro.ce_in &&
             !u_cwbuf.g_bank[bank].u_parity_ram.g_tiles.g_row[row].g_col[0].g_macro.u_macro.we_in) begin
           u_cwbuf.g_bank[bank].u_parity_ram.g_tiles.g_row[row].g_col[0].g_macro.u_macro.mem_q[

@@ -605,7 +605,7 @@ module tb_lsh_top;
           record[48:44],
           record[53:49]
       );
-    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:54] != 0)
+    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:56] != 0)
       fail($sformatf("record with reserved bits set: %h", record));
     if (record[53:49] > record[48:44])
       fail($sformatf("record with %0d stalls in %0d decodes: %h", record[53:49], record[48:44], record));
@@ -619,6 +619,16 @@ module tb_lsh_top;
     end
     job_seen[job] = 1'b1;
     if (job_void[job]) fail($sformatf("record for job %0d, which must get none", job));
+    if ((job_fp_ran[job] != FP_EITHER && int'(record[54]) != job_fp_ran[job]) ||
+        (job_fp_decoded[job] != FP_EITHER && int'(record[55]) != job_fp_decoded[job]))
+      fail($sformatf(
+           "job %0d record fp_ran %0d fp_decoded %0d, model %0d %0d",
+           job,
+           record[54],
+           record[55],
+           job_fp_ran[job],
+           job_fp_decoded[job]
+           ));
     queue_outstanding[desc_queue_of(job)]--;
     completions++;
     if (!job_flags[job][FLAG_OPTIONAL]) required_seen++;
@@ -1134,6 +1144,18 @@ module tb_lsh_top;
           if (!inject_present) $fatal(1, "PARITY needs the inject module in the file list");
           inject_request = 1;
           while (inject_request != 0) @(posedge clk);
+        end
+        "PARITY_RELEASE": begin
+          count = $sscanf(line, "PARITY_RELEASE %d", a);
+          if (!inject_present) $fatal(1, "PARITY_RELEASE needs the inject module in the file list");
+          inject_request = 3;
+          job_hold[a] = 1'b0;
+          while (inject_request != 0) @(posedge clk);
+        end
+        "FP": begin
+          count = $sscanf(line, "FP %d %d %d", a, b, c);
+          job_fp_ran[a] = b;
+          job_fp_decoded[a] = c;
         end
         "PTR_FATAL": begin
           count = $sscanf(line, "PTR_FATAL %d", a);

@@ -4,7 +4,7 @@
 
 TOP_VECTORS := $(BUILD)/vectors/top
 TOP_MODEL   := dv/model/lsh_top_tests.py dv/model/lsh_system.py dv/model/lsh_code.py \
-               dv/model/lsh_decoder.py dv/tests/cases/code_table.hex \
+               dv/model/lsh_decoder.py dv/model/lsh_bf.py dv/tests/cases/code_table.hex \
                dv/tests/cases/stall_codewords.txt
 
 $(TOP_VECTORS)/%/program.txt: $(TOP_MODEL)
@@ -190,6 +190,13 @@ top_e2e_stall_long_FILES := dv/top/tb_lsh_top.f
 top_e2e_stall_long_TOP   := tb_lsh_top
 top_e2e_stall_long_ARGS  := +vectors=$(TOP_VECTORS)/top_e2e_stall_long +seed=16 +watchdog=20000000
 top_e2e_stall_long_DEPS  := $(TOP_VECTORS)/top_e2e_stall_long/program.txt
+
+# use case 1 with first-pass jobs
+TESTS += top_fp_long
+top_fp_long_FILES := dv/top/tb_lsh_top.f
+top_fp_long_TOP   := tb_lsh_top
+top_fp_long_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_long +seed=17 +watchdog=20000000
+top_fp_long_DEPS  := $(TOP_VECTORS)/top_fp_long/program.txt
 endif
 
 # =============================================================================
@@ -258,3 +265,42 @@ top_stall_counters_FILES := dv/top/tb_lsh_top_inject.f
 top_stall_counters_TOP   := tb_lsh_top
 top_stall_counters_ARGS  := +vectors=$(TOP_VECTORS)/top_stall_counters +seed=48
 top_stall_counters_DEPS  := $(TOP_VECTORS)/top_stall_counters/program.txt
+
+# =============================================================================
+# First pass
+# =============================================================================
+
+# first-pass jobs over the wear sets of use case 1, with opcode-1 jobs
+TESTS += top_fp_wear
+top_fp_wear_FILES := dv/top/tb_lsh_top.f
+top_fp_wear_TOP   := tb_lsh_top
+top_fp_wear_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_wear +seed=61
+top_fp_wear_DEPS  := $(TOP_VECTORS)/top_fp_wear/program.txt
+
+# abort, watchdog, sense error and buffer parity in stage F
+TESTS += top_fp_events
+top_fp_events_FILES := dv/top/tb_lsh_top_inject.f
+top_fp_events_TOP   := tb_lsh_top
+top_fp_events_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_events +seed=62
+top_fp_events_DEPS  := $(TOP_VECTORS)/top_fp_events/program.txt
+
+# profiles committed under traffic, enables with and without a code write
+TESTS += top_fp_tables
+top_fp_tables_FILES := dv/top/tb_lsh_top.f
+top_fp_tables_TOP   := tb_lsh_top
+top_fp_tables_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_tables +seed=63
+top_fp_tables_DEPS  := $(TOP_VECTORS)/top_fp_tables/program.txt
+
+# a code table with a column of weight five
+TESTS += top_fp_weight5
+top_fp_weight5_FILES := dv/top/tb_lsh_top.f
+top_fp_weight5_TOP   := tb_lsh_top
+top_fp_weight5_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_weight5 +seed=64
+top_fp_weight5_DEPS  := $(TOP_VECTORS)/top_fp_weight5/program.txt
+
+# QFPFAIL against the records
+TESTS += top_fp_counters
+top_fp_counters_FILES := dv/top/tb_lsh_top.f
+top_fp_counters_TOP   := tb_lsh_top
+top_fp_counters_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_counters +seed=65
+top_fp_counters_DEPS  := $(TOP_VECTORS)/top_fp_counters/program.txt
