@@ -106,7 +106,6 @@ module tb_lsh_bf;
     int                profile;
     int                bank;
     logic [ADDR_W-1:0] dest;
-    int                parity_column;
     int                stop_delay;
     int                converged;
     int                iterations;
@@ -124,6 +123,7 @@ module tb_lsh_bf;
   cmd_t                     commands[$];
   job_t                     jobs[$];
   logic [  RowHexW-1:0]     row_mem[$];
+  bit                       row_parity[$];
   logic [   DATA_W-1:0]     data_mem[$];
   int                       data_first[$];
   event_t                   events_expected[$];
@@ -203,7 +203,7 @@ module tb_lsh_bf;
       end else if (word == "JOB") begin
         fields = $sscanf(line, "JOB %d %d %d %d %d %h", a, b, c, d, e, hex);
         job = '{slot: a, epoch: b, queue: c, profile: d, bank: e, dest: hex[ADDR_W-1:0],
-                parity_column: -1, stop_delay: -1, converged: 0, iterations: 0,
+                stop_delay: -1, converged: 0, iterations: 0,
                 parity_error: 0, aborted: 0, fault: 0};
         jobs.push_back(job);
         data_first.push_back(data_mem.size());
@@ -213,9 +213,14 @@ module tb_lsh_bf;
       end else if (word == "ROW") begin
         fields = $sscanf(line, "ROW %h", row);
         row_mem.push_back(row);
+        row_parity.push_back(1'b0);
       end else if (word == "PARITY") begin
         fields = $sscanf(line, "PARITY %d", a);
-        jobs[jobs.size()-1].parity_column = a;
+        if (a < 0 || a >= BASE_COLS) begin
+          $display("TEST FAILED");
+          $fatal(1, "parity row %0d out of range", a);
+        end
+        row_parity[(jobs.size()-1)*BASE_COLS+a] = 1'b1;
       end else if (word == "STOP") begin
         fields = $sscanf(line, "STOP %d", a);
         jobs[jobs.size()-1].stop_delay = a;
@@ -417,7 +422,7 @@ module tb_lsh_bf;
         j = read_job.pop_front();
         cwbuf_bf_rsp_valid <= 1'b1;
         cwbuf_bf_rsp.data <= row_mem[j*BASE_COLS+read_row[0]];
-        cwbuf_bf_rsp.parity_error <= (read_row[0] == jobs[j].parity_column);
+        cwbuf_bf_rsp.parity_error <= row_parity[j*BASE_COLS+read_row[0]];
         void'(read_row.pop_front());
         void'(read_due.pop_front());
       end
