@@ -19,34 +19,34 @@ module tb_lsh_bf;
 
   always #5 clk = !clk;
 
-  logic                        regs_all_tbl_wr_valid;
-  lsh_tbl_wr_t                 regs_all_tbl_wr;
-  logic                        regs_all_enable;
-  logic                        bf_regs_fp_unusable;
-  logic                        sched_bf_dispatch_valid;
-  logic                        bf_sched_dispatch_ready;
-  lsh_job_ctx_t                sched_bf_dispatch;
-  logic                        bf_sched_start_valid;
-  logic                        bf_sched_end_valid;
+  logic                          regs_all_tbl_wr_valid;
+  lsh_tbl_wr_t                   regs_all_tbl_wr;
+  logic                          regs_all_enable;
+  logic                          bf_regs_fp_unusable;
+  logic                          sched_bf_dispatch_valid;
+  logic                          bf_sched_dispatch_ready;
+  lsh_job_ctx_t                  sched_bf_dispatch;
+  logic                          bf_sched_start_valid;
+  logic                          bf_sched_end_valid;
   logic            [CYCLE_W-1:0] bf_sched_end_cycles;
-  logic                        retry_engine_stop_valid;
-  lsh_jid_t                    retry_engine_stop_jid;
-  logic                        bf_cwbuf_req_valid;
-  logic                        cwbuf_bf_req_ready;
-  lsh_buf_req_t                bf_cwbuf_req;
-  logic                        cwbuf_bf_rsp_valid;
-  lsh_buf_rsp_t                cwbuf_bf_rsp;
-  logic                        bf_retry_result_valid;
-  logic                        retry_bf_result_ready;
-  lsh_dec_result_t             bf_retry_result;
-  logic                        bf_output_unload_valid;
-  logic                        output_bf_unload_ready;
+  logic                          retry_engine_stop_valid;
+  lsh_jid_t                      retry_engine_stop_jid;
+  logic                          bf_cwbuf_req_valid;
+  logic                          cwbuf_bf_req_ready;
+  lsh_buf_req_t                  bf_cwbuf_req;
+  logic                          cwbuf_bf_rsp_valid;
+  lsh_buf_rsp_t                  cwbuf_bf_rsp;
+  logic                          bf_retry_result_valid;
+  logic                          retry_bf_result_ready;
+  lsh_dec_result_t               bf_retry_result;
+  logic                          bf_output_unload_valid;
+  logic                          output_bf_unload_ready;
   logic            [ DATA_W-1:0] bf_output_unload_data;
-  logic                        bf_output_unload_last;
-  lsh_unload_hdr_t             bf_output_unload_hdr;
-  logic                        bf_output_unload_discard;
-  logic                        bf_regs_event_valid;
-  lsh_event_t                  bf_regs_event;
+  logic                          bf_output_unload_last;
+  lsh_unload_hdr_t               bf_output_unload_hdr;
+  logic                          bf_output_unload_discard;
+  logic                          bf_regs_event_valid;
+  lsh_event_t                    bf_regs_event;
 
   lsh_bf u_dut (
       .clk                     (clk),
@@ -120,25 +120,25 @@ module tb_lsh_bf;
     int code;
   } event_t;
 
-  cmd_t                     commands[$];
-  job_t                     jobs[$];
-  logic [  RowHexW-1:0]     row_mem[$];
-  bit                       row_parity[$];
-  logic [   DATA_W-1:0]     data_mem[$];
-  int                       data_first[$];
-  event_t                   events_expected[$];
-  int                       cap_table[2][NUM_PROFILES];
+  cmd_t                      commands         [$];
+  job_t                      jobs             [$];
+  logic        [RowHexW-1:0] row_mem          [$];
+  bit                        row_parity       [$];
+  logic        [ DATA_W-1:0] data_mem         [$];
+  int                        data_first       [$];
+  event_t                    events_expected  [$];
+  int                        cap_table        [2] [NUM_PROFILES];
 
-  string                    vector_dir;
-  int unsigned              seed;
-  int                       gap_max;
-  int                       rsp_latency_max;
-  int                       req_ready_pct;
-  int                       result_ready_pct;
-  int                       unload_ready_pct;
-  string                    upset_target;
-  int                       errors = 0;
-  longint                   cycle = 0;
+  string                     vector_dir;
+  int unsigned               seed;
+  int                        gap_max;
+  int                        rsp_latency_max;
+  int                        req_ready_pct;
+  int                        result_ready_pct;
+  int                        unload_ready_pct;
+  string                     upset_target;
+  int                        errors = 0;
+  longint                    cycle = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -176,7 +176,9 @@ module tb_lsh_bf;
     for (int t = 0; t < 2; t++) begin
       for (int p = 0; p < NUM_PROFILES; p++) cap_table[t][p] = 1;
     end
-    while (!$feof(handle)) begin
+    while (!$feof(
+        handle
+    )) begin
       line = "";
       void'($fgets(line, handle));
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
@@ -202,12 +204,23 @@ module tb_lsh_bf;
         commands.push_back(cmd);
       end else if (word == "JOB") begin
         fields = $sscanf(line, "JOB %d %d %d %d %d %h", a, b, c, d, e, hex);
-        job = '{slot: a, epoch: b, queue: c, profile: d, bank: e, dest: hex[ADDR_W-1:0],
-                stop_delay: -1, converged: 0, iterations: 0,
-                parity_error: 0, aborted: 0, fault: 0};
+        job = '{
+            slot: a,
+            epoch: b,
+            queue: c,
+            profile: d,
+            bank: e,
+            dest: hex[ADDR_W-1:0],
+            stop_delay: -1,
+            converged: 0,
+            iterations: 0,
+            parity_error: 0,
+            aborted: 0,
+            fault: 0
+        };
         jobs.push_back(job);
         data_first.push_back(data_mem.size());
-        cmd.kind = CMD_JOB;
+        cmd.kind  = CMD_JOB;
         cmd.value = jobs.size() - 1;
         commands.push_back(cmd);
       end else if (word == "ROW") begin
@@ -262,14 +275,14 @@ module tb_lsh_bf;
   int     ends_seen = 0;
   int     starts_seen = 0;
   int     decode_ends = 0;
-  int     slot_job[NUM_SLOTS];
-  int     bank_job[2];
+  int     slot_job           [NUM_SLOTS];
+  int     bank_job           [        2];
   int     tail_bank = 0;
-  int     beats_seen[$];
-  int     unloads_done[$];
-  int     result_fault[$];
-  int     result_converged[$];
-  int     result_cycles[$];
+  int     beats_seen         [        $];
+  int     unloads_done       [        $];
+  int     result_fault       [        $];
+  int     result_converged   [        $];
+  int     result_cycles      [        $];
   int     discards = 0;
   int     unload_job = -1;
   int     illegal_events = 0;
@@ -296,8 +309,8 @@ module tb_lsh_bf;
   // Program driver
   // ===========================================================================
 
-  longint stop_cycle[$];
-  lsh_jid_t stop_jid[$];
+  longint   stop_cycle[$];
+  lsh_jid_t stop_jid  [$];
 
   task automatic wait_engine_empty();
     while (results_seen < dispatched || ends_seen < dispatched) @(negedge clk);
@@ -338,22 +351,22 @@ module tb_lsh_bf;
         end
         CMD_UNUSABLE: begin
           if (bf_regs_fp_unusable !== commands[n].value[0]) begin
-            fail($sformatf("FP_UNUSABLE is %0b, expected %0d", bf_regs_fp_unusable,
-                           commands[n].value));
+            fail($sformatf(
+                 "FP_UNUSABLE is %0b, expected %0d", bf_regs_fp_unusable, commands[n].value));
           end
         end
         CMD_JOB: begin
           j = commands[n].value;
           repeat ($urandom_range(0, gap_max)) @(negedge clk);
-          sched_bf_dispatch_valid          = 1'b1;
-          sched_bf_dispatch                = '0;
-          sched_bf_dispatch.first_pass     = 1'b1;
-          sched_bf_dispatch.jid.slot       = SLOT_W'(jobs[j].slot);
-          sched_bf_dispatch.jid.epoch      = EPOCH_W'(jobs[j].epoch);
-          sched_bf_dispatch.queue          = QUEUE_W'(jobs[j].queue);
-          sched_bf_dispatch.profile        = PROFILE_W'(jobs[j].profile);
-          sched_bf_dispatch.bank           = jobs[j].bank[0];
-          sched_bf_dispatch.dest_addr      = jobs[j].dest;
+          sched_bf_dispatch_valid      = 1'b1;
+          sched_bf_dispatch            = '0;
+          sched_bf_dispatch.first_pass = 1'b1;
+          sched_bf_dispatch.jid.slot   = SLOT_W'(jobs[j].slot);
+          sched_bf_dispatch.jid.epoch  = EPOCH_W'(jobs[j].epoch);
+          sched_bf_dispatch.queue      = QUEUE_W'(jobs[j].queue);
+          sched_bf_dispatch.profile    = PROFILE_W'(jobs[j].profile);
+          sched_bf_dispatch.bank       = jobs[j].bank[0];
+          sched_bf_dispatch.dest_addr  = jobs[j].dest;
           while (!bf_sched_dispatch_ready) @(negedge clk);
           slot_job[jobs[j].slot] = j;
           bank_job[tail_bank] = j;
@@ -394,9 +407,9 @@ module tb_lsh_bf;
   // Codeword buffer lane
   // ===========================================================================
 
-  int     read_job[$];
-  int     read_row[$];
-  longint read_due[$];
+  int     read_job     [$];
+  int     read_row     [$];
+  longint read_due     [$];
   longint last_due = 0;
 
   always @(posedge clk) begin
@@ -462,10 +475,18 @@ module tb_lsh_bf;
                   && int'(bf_retry_result.iterations) != jobs[j].iterations)) begin
             fail($sformatf(
                  "job %0d: result c%0b i%0d p%0b a%0b f%0b, expected c%0d i%0d p%0d a%0d f%0d",
-                 j, bf_retry_result.converged, bf_retry_result.iterations,
-                 bf_retry_result.parity_error, bf_retry_result.aborted, bf_retry_result.fault,
-                 jobs[j].converged, jobs[j].iterations, jobs[j].parity_error, jobs[j].aborted,
-                 jobs[j].fault));
+                 j,
+                 bf_retry_result.converged,
+                 bf_retry_result.iterations,
+                 bf_retry_result.parity_error,
+                 bf_retry_result.aborted,
+                 bf_retry_result.fault,
+                 jobs[j].converged,
+                 jobs[j].iterations,
+                 jobs[j].parity_error,
+                 jobs[j].aborted,
+                 jobs[j].fault
+                 ));
           end
           if (bf_retry_result.stalled || bf_retry_result.unsat != '0
               || bf_retry_result.histogram != '0) begin
@@ -497,8 +518,9 @@ module tb_lsh_bf;
           charge = int'(fp_capped_decode(ITER_W'(job_cap(j))));
           result_cycles[j] = int'(bf_sched_end_cycles);
           if (int'(bf_sched_end_cycles) > charge) begin
-            fail($sformatf("job %0d: %0d engine cycles over the charge of %0d", j,
-                           bf_sched_end_cycles, charge));
+            fail($sformatf(
+                 "job %0d: %0d engine cycles over the charge of %0d", j, bf_sched_end_cycles, charge
+                 ));
           end
           if (bf_sched_end_cycles != '0) begin
             decode_ends++;
@@ -517,7 +539,9 @@ module tb_lsh_bf;
   function automatic int job_of_jid(lsh_jid_t jid);
     for (int j = 0; j < dispatched; j++) begin
       if (lsh_jid_t'({EPOCH_W'(jobs[j].epoch), SLOT_W'(jobs[j].slot)}) == jid
-          && unloads_done[j] == 0 && job_expects_data(j)) begin
+          && unloads_done[j] == 0 && job_expects_data(
+              j
+          )) begin
         return j;
       end
     end
@@ -543,8 +567,8 @@ module tb_lsh_bf;
           unload_job = j;
           beat = beats_seen[j];
           if (bf_output_unload_hdr.dest_addr !== jobs[j].dest) begin
-            fail($sformatf("job %0d: unload header address %0h", j,
-                           bf_output_unload_hdr.dest_addr));
+            fail($sformatf("job %0d: unload header address %0h", j, bf_output_unload_hdr.dest_addr
+                 ));
           end
           if (bf_output_unload_data !== data_mem[data_first[j]+beat]) begin
             fail($sformatf("job %0d: unload beat %0d differs", j, beat));
@@ -576,18 +600,29 @@ module tb_lsh_bf;
           fail("FSM_ILLEGAL event with no upset");
         end else if (bf_regs_event.unit != UNIT_FIRST
             || int'(bf_regs_event.slot) != upset_slot) begin
-          fail($sformatf("FSM_ILLEGAL event of unit %0d slot %0d, expected unit 9 slot %0d",
-                         bf_regs_event.unit, bf_regs_event.slot, upset_slot));
+          fail($sformatf(
+               "FSM_ILLEGAL event of unit %0d slot %0d, expected unit 9 slot %0d",
+               bf_regs_event.unit,
+               bf_regs_event.slot,
+               upset_slot
+               ));
         end
       end else if (events_expected.size() == 0) begin
-        fail($sformatf("unexpected event code %0d slot %0d", bf_regs_event.code,
-                       bf_regs_event.slot));
+        fail($sformatf("unexpected event code %0d slot %0d", bf_regs_event.code, bf_regs_event.slot
+             ));
       end else begin
         ev = events_expected.pop_front();
         if (int'(bf_regs_event.unit) != ev.unit || int'(bf_regs_event.slot) != ev.slot
             || int'(bf_regs_event.code) != ev.code) begin
-          fail($sformatf("event %0d/%0d/%0d, expected %0d/%0d/%0d", bf_regs_event.unit,
-                         bf_regs_event.slot, bf_regs_event.code, ev.unit, ev.slot, ev.code));
+          fail($sformatf(
+               "event %0d/%0d/%0d, expected %0d/%0d/%0d",
+               bf_regs_event.unit,
+               bf_regs_event.slot,
+               bf_regs_event.code,
+               ev.unit,
+               ev.slot,
+               ev.code
+               ));
         end
       end
     end
@@ -632,19 +667,19 @@ module tb_lsh_bf;
     if (rst_n && !upset_done && dispatched >= 3) begin
       if (upset_target == "decode" && u_dut.u_decode.state_q[lsh_bf_pkg::DEC_ITERATE]
           && u_dut.u_decode.iteration_q >= 1) begin
-        upset_job  = bank_job[u_dut.u_decode.bank_q];
+        upset_job = bank_job[u_dut.u_decode.bank_q];
         upset_slot = jobs[upset_job].slot;
         u_dut.u_decode.state_q = u_dut.u_decode.state_q | (1 << lsh_bf_pkg::DEC_GAP);
         upset_done = 1'b1;
       end else if (upset_target == "load" && u_dut.u_load.state_q[lsh_bf_pkg::LOAD_ISSUE]
           && u_dut.u_load.issue_row_q > 40) begin
-        upset_job  = bank_job[u_dut.u_load.bank_q];
+        upset_job = bank_job[u_dut.u_load.bank_q];
         upset_slot = jobs[upset_job].slot;
         u_dut.u_load.state_q = u_dut.u_load.state_q | (1 << lsh_bf_pkg::LOAD_WAIT);
         upset_done = 1'b1;
       end else if (upset_target == "unload" && u_dut.u_unload.state_q[lsh_bf_pkg::UNLOAD_READ]
           && u_dut.u_unload.read_column_q > 20) begin
-        upset_job  = bank_job[u_dut.u_unload.bank_q];
+        upset_job = bank_job[u_dut.u_unload.bank_q];
         upset_slot = jobs[upset_job].slot;
         u_dut.u_unload.state_q = u_dut.u_unload.state_q | (1 << lsh_bf_pkg::UNLOAD_FLUSH);
         upset_done = 1'b1;
@@ -674,10 +709,10 @@ module tb_lsh_bf;
 
   task automatic final_checks();
     int expected_events;
-    if (results_seen != dispatched) fail($sformatf("%0d results for %0d jobs", results_seen,
-                                                   dispatched));
-    if (ends_seen != dispatched) fail($sformatf("%0d end pulses for %0d jobs", ends_seen,
-                                                dispatched));
+    if (results_seen != dispatched)
+      fail($sformatf("%0d results for %0d jobs", results_seen, dispatched));
+    if (ends_seen != dispatched)
+      fail($sformatf("%0d end pulses for %0d jobs", ends_seen, dispatched));
     for (int j = 0; j < dispatched; j++) begin
       if (job_expects_data(j) && unloads_done[j] != 1) begin
         fail($sformatf("job %0d: %0d unload beats", j, beats_seen[j]));

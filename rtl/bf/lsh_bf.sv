@@ -36,12 +36,12 @@ module lsh_bf
     input  logic            retry_bf_result_ready,
     output lsh_dec_result_t bf_retry_result,
 
-    output logic                        bf_output_unload_valid,
-    input  logic                        output_bf_unload_ready,
+    output logic                         bf_output_unload_valid,
+    input  logic                         output_bf_unload_ready,
     output logic            [DATA_W-1:0] bf_output_unload_data,
-    output logic                        bf_output_unload_last,
-    output lsh_unload_hdr_t             bf_output_unload_hdr,
-    output logic                        bf_output_unload_discard,
+    output logic                         bf_output_unload_last,
+    output lsh_unload_hdr_t              bf_output_unload_hdr,
+    output logic                         bf_output_unload_discard,
 
     output logic       bf_regs_event_valid,
     output lsh_event_t bf_regs_event
@@ -53,17 +53,17 @@ module lsh_bf
   // Tables
   // ===========================================================================
 
-  logic                          walk_ready;
+  logic                            walk_ready;
   // The walk start and the issue tag are read by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          walk_start;
+  logic                            walk_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          walk_illegal;
-  logic            [COL_W-1:0] decode_walk_column;
-  lsh_bf_view_t                  walk_decode_view;
-  logic                          profile_bank;
+  logic                            walk_illegal;
+  logic            [    COL_W-1:0] decode_walk_column;
+  lsh_bf_view_t                    walk_decode_view;
+  logic                            profile_bank;
   logic            [PROFILE_W-1:0] profile_index;
-  lsh_bf_profile_t               profile_entry;
+  lsh_bf_profile_t                 profile_entry;
 
   lsh_bf_walk u_walk (
       .clk                  (clk),
@@ -94,8 +94,8 @@ module lsh_bf
 
   // Jobs take the banks in turn, so the tail bank is the free one whenever a
   // bank is free, and results leave from the head bank in dispatch order.
-  lsh_job_ctx_t                   ctx_q          [NUM_BANKS];
-  lsh_bf_result_t                 result_q       [NUM_BANKS];
+  lsh_job_ctx_t                   ctx_q            [NUM_BANKS];
+  lsh_bf_result_t                 result_q         [NUM_BANKS];
   logic           [NUM_BANKS-1:0] busy_q;
   logic           [NUM_BANKS-1:0] load_pending_q;
   logic           [NUM_BANKS-1:0] loaded_q;
@@ -119,20 +119,20 @@ module lsh_bf
   // Load
   // ===========================================================================
 
-  logic              load_idle;
-  logic              load_active;
-  logic              load_bank;
-  logic              load_done_valid;
-  logic              load_done_parity;
-  logic              load_done_aborted;
-  logic              load_illegal;
-  logic              load_start;
-  logic              load_pick;
-  logic              load_bank_wr_valid;
+  logic             load_idle;
+  logic             load_active;
+  logic             load_bank;
+  logic             load_done_valid;
+  logic             load_done_parity;
+  logic             load_done_aborted;
+  logic             load_illegal;
+  logic             load_start;
+  logic             load_pick;
+  logic             load_bank_wr_valid;
   logic [COL_W-1:0] load_bank_wr_column;
   logic [    Z-1:0] load_bank_wr_data;
 
-  assign load_pick = load_pending_q[head_q] ? head_q : !head_q;
+  assign load_pick  = load_pending_q[head_q] ? head_q : !head_q;
   assign load_start = load_idle && load_pending_q[load_pick] && !stop_hit[load_pick];
 
   lsh_bf_load u_load (
@@ -163,28 +163,28 @@ module lsh_bf
   // Decode
   // ===========================================================================
 
-  logic                      decode_idle;
-  logic                      decode_active;
-  logic                      decode_bank;
-  logic                      decode_done_valid;
-  lsh_bf_outcome_t           decode_outcome;
-  logic                      decode_illegal;
+  logic                        decode_idle;
+  logic                        decode_active;
+  logic                        decode_bank;
+  logic                        decode_done_valid;
+  lsh_bf_outcome_t             decode_outcome;
+  logic                        decode_illegal;
   /* verilator lint_off UNUSEDSIGNAL */
-  lsh_bf_tag_t               decode_issue;
+  lsh_bf_tag_t                 decode_issue;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      decode_start;
-  logic                      decode_pick;
-  logic                      decode_bank_rd_valid;
+  logic                        decode_start;
+  logic                        decode_pick;
+  logic                        decode_bank_rd_valid;
   logic            [COL_W-1:0] decode_bank_rd_column;
   logic            [    Z-1:0] bank_decode_x;
   logic            [    Z-1:0] bank_decode_y;
-  logic                      decode_bank_wr_valid;
+  logic                        decode_bank_wr_valid;
   logic            [COL_W-1:0] decode_bank_wr_column;
   logic            [    Z-1:0] decode_bank_wr_data;
 
-  assign decode_pick = loaded_q[head_q] ? head_q : !head_q;
-  assign decode_start = decode_idle && loaded_q[decode_pick] && !stop_hit[decode_pick];
-  assign profile_bank = ctx_q[decode_pick].bank;
+  assign decode_pick   = loaded_q[head_q] ? head_q : !head_q;
+  assign decode_start  = decode_idle && loaded_q[decode_pick] && !stop_hit[decode_pick];
+  assign profile_bank  = ctx_q[decode_pick].bank;
   assign profile_index = ctx_q[decode_pick].profile;
 
   lsh_bf_decode u_decode (
@@ -216,17 +216,17 @@ module lsh_bf
   // Unload
   // ===========================================================================
 
-  logic              unload_idle;
-  logic              unload_active;
-  logic              unload_bank;
-  logic              unload_done_valid;
-  logic              unload_illegal;
-  logic              unload_start;
-  logic              unload_pick;
-  lsh_unload_hdr_t   unload_hdr;
-  logic              unload_bank_rd_valid;
-  logic [COL_W-1:0] unload_bank_rd_column;
-  logic [    Z-1:0] bank_unload_x;
+  logic                        unload_idle;
+  logic                        unload_active;
+  logic                        unload_bank;
+  logic                        unload_done_valid;
+  logic                        unload_illegal;
+  logic                        unload_start;
+  logic                        unload_pick;
+  lsh_unload_hdr_t             unload_hdr;
+  logic                        unload_bank_rd_valid;
+  logic            [COL_W-1:0] unload_bank_rd_column;
+  logic            [    Z-1:0] bank_unload_x;
 
   assign unload_pick = unload_pending_q[head_q] ? head_q : !head_q;
   assign unload_start = unload_idle && unload_pending_q[unload_pick];

@@ -46,13 +46,13 @@ module lsh_bf_banks
     logic [    Z-1:0] x_wdata;
 
     assign decode_here = (decode_bank_bank == 1'(b));
-    assign load_here   = (load_bank_wr_bank == 1'(b));
+    assign load_here = (load_bank_wr_bank == 1'(b));
     assign unload_here = (unload_bank_bank == 1'(b));
 
-    assign x_ren   = (decode_bank_rd_valid && decode_here) || (unload_bank_rd_valid && unload_here);
+    assign x_ren = (decode_bank_rd_valid && decode_here) || (unload_bank_rd_valid && unload_here);
     assign x_raddr = (decode_bank_rd_valid && decode_here) ? decode_bank_rd_column
         : unload_bank_rd_column;
-    assign x_wen   = (load_bank_wr_valid && load_here) || (decode_bank_wr_valid && decode_here);
+    assign x_wen = (load_bank_wr_valid && load_here) || (decode_bank_wr_valid && decode_here);
     assign x_waddr = (load_bank_wr_valid && load_here) ? load_bank_wr_column
         : decode_bank_wr_column;
     assign x_wdata = (load_bank_wr_valid && load_here) ? load_bank_wr_data : decode_bank_wr_data;

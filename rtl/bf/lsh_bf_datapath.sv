@@ -9,9 +9,9 @@ module lsh_bf_datapath
     input logic clk,
     input logic rst_n,
 
-    input logic                  decode_dp_clear,
-    input lsh_bf_tag_t           decode_dp_tag,
-    input logic    [THETA_W-1:0] decode_dp_theta,
+    input logic                      decode_dp_clear,
+    input lsh_bf_tag_t               decode_dp_tag,
+    input logic        [THETA_W-1:0] decode_dp_theta,
 
     input lsh_bf_view_t         walk_dp_view,
     input logic         [Z-1:0] bank_dp_x,
@@ -31,18 +31,18 @@ module lsh_bf_datapath
   // read in stage 1 and written at the end of stage 4, so the column four
   // slots later is the first that sees the flips.
 
-  logic        [              Z-1:0] syndrome_q  [BASE_ROWS];
-  lsh_bf_tag_t                       tag1_q;
-  logic        [        THETA_W-1:0] theta1_q;
-  logic        [       WEIGHT_W-1:0] weight1;
-  logic        [   FLIP_LIMIT_W-1:0] limit1;
+  logic         [           Z-1:0] syndrome_q[    BASE_ROWS];
+  lsh_bf_tag_t                     tag1_q;
+  logic         [     THETA_W-1:0] theta1_q;
+  logic         [    WEIGHT_W-1:0] weight1;
+  logic         [FLIP_LIMIT_W-1:0] limit1;
 
-  lsh_bf_tag_t                       tag2_q;
-  lsh_bf_view_t                      view2_q;
-  logic        [   FLIP_LIMIT_W-1:0] limit2_q;
-  logic        [              Z-1:0] row2_q      [FP_COL_WEIGHT];
-  logic        [              Z-1:0] x2_q;
-  logic        [              Z-1:0] y2_q;
+  lsh_bf_tag_t                     tag2_q;
+  lsh_bf_view_t                    view2_q;
+  logic         [FLIP_LIMIT_W-1:0] limit2_q;
+  logic         [           Z-1:0] row2_q    [FP_COL_WEIGHT];
+  logic         [           Z-1:0] x2_q;
+  logic         [           Z-1:0] y2_q;
 
   always_ff @(posedge clk) begin
     theta1_q <= decode_dp_theta;
@@ -72,13 +72,13 @@ module lsh_bf_datapath
   // Stage 2: rotation into the column frame
   // ===========================================================================
 
-  lsh_bf_tag_t                       tag3_q;
-  lsh_bf_view_t                      view3_q;
-  logic        [   FLIP_LIMIT_W-1:0] limit3_q;
-  logic        [              Z-1:0] rotated2    [FP_COL_WEIGHT];
-  logic        [              Z-1:0] rotated3_q  [FP_COL_WEIGHT];
-  logic        [              Z-1:0] x3_q;
-  logic        [              Z-1:0] y3_q;
+  lsh_bf_tag_t                     tag3_q;
+  lsh_bf_view_t                    view3_q;
+  logic         [FLIP_LIMIT_W-1:0] limit3_q;
+  logic         [           Z-1:0] rotated2  [FP_COL_WEIGHT];
+  logic         [           Z-1:0] rotated3_q[FP_COL_WEIGHT];
+  logic         [           Z-1:0] x3_q;
+  logic         [           Z-1:0] y3_q;
 
   for (genvar k = 0; k < FP_COL_WEIGHT; k++) begin : g_to_column
     lsh_bf_rotate #(
@@ -102,12 +102,12 @@ module lsh_bf_datapath
   // Stage 3: energy and flip
   // ===========================================================================
 
-  lsh_bf_tag_t                       tag4_q;
-  lsh_bf_view_t                      view4_q;
-  logic        [   UNSAT_TERM_W-1:0] unsat3      [Z];
-  logic        [              Z-1:0] flip3;
-  logic        [              Z-1:0] flip4_q;
-  logic        [              Z-1:0] x4_q;
+  lsh_bf_tag_t                     tag4_q;
+  lsh_bf_view_t                    view4_q;
+  logic         [UNSAT_TERM_W-1:0] unsat3  [Z];
+  logic         [           Z-1:0] flip3;
+  logic         [           Z-1:0] flip4_q;
+  logic         [           Z-1:0] x4_q;
 
   always_comb begin
     for (int z = 0; z < Z; z++) begin
@@ -130,9 +130,9 @@ module lsh_bf_datapath
   // Stage 4: rotation back and syndrome update
   // ===========================================================================
 
-  lsh_bf_tag_t                       tag5_q;
-  logic        [              Z-1:0] back4       [FP_COL_WEIGHT];
-  logic        [              Z-1:0] x5_q;
+  lsh_bf_tag_t         tag5_q;
+  logic        [Z-1:0] back4  [FP_COL_WEIGHT];
+  logic        [Z-1:0] x5_q;
 
   for (genvar k = 0; k < FP_COL_WEIGHT; k++) begin : g_to_check
     lsh_bf_rotate #(
@@ -173,10 +173,10 @@ module lsh_bf_datapath
   // Stages 5 and 6: zero detect
   // ===========================================================================
 
-  lsh_bf_tag_t                       tag6_q;
-  logic        [ BASE_ROWS*Z-1:0]    syndrome_flat;
-  logic        [ ZERO_CHUNKS-1:0]    chunk_any_q;
-  logic        [              Z-1:0] x6_q;
+  lsh_bf_tag_t                   tag6_q;
+  logic        [BASE_ROWS*Z-1:0] syndrome_flat;
+  logic        [ZERO_CHUNKS-1:0] chunk_any_q;
+  logic        [          Z-1:0] x6_q;
 
   for (genvar l = 0; l < BASE_ROWS; l++) begin : g_flat
     assign syndrome_flat[l*Z+:Z] = syndrome_q[l];
@@ -211,9 +211,9 @@ module lsh_bf_datapath
     end
   end
 
-  assign dp_decode_tag  = tag6_q;
+  assign dp_decode_tag = tag6_q;
   assign dp_decode_zero = (chunk_any_q == '0);
-  assign dp_decode_x    = x6_q;
+  assign dp_decode_x = x6_q;
   assign dp_decode_busy = tag1_q.valid || tag2_q.valid || tag3_q.valid || tag4_q.valid
       || tag5_q.valid || tag6_q.valid;
 

@@ -9,28 +9,28 @@ module lsh_bf_decode
     input logic clk,
     input logic rst_n,
 
-    input  logic                              ctrl_decode_start,
-    input  logic                              ctrl_decode_bank,
-    input  lsh_bf_profile_t                   ctrl_decode_profile,
-    input  logic                              ctrl_decode_abort,
-    output logic                              decode_ctrl_idle,
-    output logic                              decode_ctrl_active,
-    output logic                              decode_ctrl_bank,
-    output logic                              decode_ctrl_done_valid,
-    output lsh_bf_outcome_t                   decode_ctrl_outcome,
-    output logic                              decode_ctrl_illegal,
-    output lsh_bf_tag_t                       decode_ctrl_issue,
+    input  logic            ctrl_decode_start,
+    input  logic            ctrl_decode_bank,
+    input  lsh_bf_profile_t ctrl_decode_profile,
+    input  logic            ctrl_decode_abort,
+    output logic            decode_ctrl_idle,
+    output logic            decode_ctrl_active,
+    output logic            decode_ctrl_bank,
+    output logic            decode_ctrl_done_valid,
+    output lsh_bf_outcome_t decode_ctrl_outcome,
+    output logic            decode_ctrl_illegal,
+    output lsh_bf_tag_t     decode_ctrl_issue,
 
-    output logic            [    COL_W-1:0] decode_walk_column,
-    input  lsh_bf_view_t                      walk_decode_view,
+    output logic         [COL_W-1:0] decode_walk_column,
+    input  lsh_bf_view_t             walk_decode_view,
 
-    output logic                              decode_bank_rd_valid,
-    output logic            [    COL_W-1:0] decode_bank_rd_column,
-    input  logic            [        Z-1:0] bank_decode_x,
-    input  logic            [        Z-1:0] bank_decode_y,
-    output logic                              decode_bank_wr_valid,
-    output logic            [    COL_W-1:0] decode_bank_wr_column,
-    output logic            [        Z-1:0] decode_bank_wr_data
+    output logic             decode_bank_rd_valid,
+    output logic [COL_W-1:0] decode_bank_rd_column,
+    input  logic [    Z-1:0] bank_decode_x,
+    input  logic [    Z-1:0] bank_decode_y,
+    output logic             decode_bank_wr_valid,
+    output logic [COL_W-1:0] decode_bank_wr_column,
+    output logic [    Z-1:0] decode_bank_wr_data
 );
 
   // ===========================================================================
@@ -139,7 +139,7 @@ module lsh_bf_decode
     state_d = state_q;
     if (illegal) begin
       state_d = '0;
-      state_d[active_q ? DEC_DRAIN : DEC_IDLE] = 1'b1;
+      state_d[active_q?DEC_DRAIN : DEC_IDLE] = 1'b1;
     end else if (start) begin
       state_d = '0;
       state_d[DEC_SYNDROME] = 1'b1;

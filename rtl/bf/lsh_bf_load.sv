@@ -82,7 +82,7 @@ module lsh_bf_load
     state_d = state_q;
     if (illegal) begin
       state_d = '0;
-      state_d[active_q ? LOAD_DRAIN : LOAD_IDLE] = 1'b1;
+      state_d[active_q?LOAD_DRAIN : LOAD_IDLE] = 1'b1;
     end else if (start) begin
       state_d = '0;
       state_d[LOAD_ISSUE] = 1'b1;
@@ -97,7 +97,7 @@ module lsh_bf_load
       state_d[LOAD_IDLE] = 1'b1;
     end else if (state_q[LOAD_DRAIN] && drained) begin
       state_d = '0;
-      state_d[(abort_q || ctrl_load_abort) ? LOAD_IDLE : LOAD_ISSUE] = 1'b1;
+      state_d[(abort_q||ctrl_load_abort)?LOAD_IDLE : LOAD_ISSUE] = 1'b1;
     end
   end
 

@@ -11,20 +11,20 @@ module lsh_bf_profile
     input logic        regs_all_tbl_wr_valid,
     input lsh_tbl_wr_t regs_all_tbl_wr,
 
-    input  logic                    ctrl_profile_bank,
-    input  logic [   PROFILE_W-1:0] ctrl_profile_index,
-    output lsh_bf_profile_t         profile_ctrl_entry
+    input  logic                            ctrl_profile_bank,
+    input  logic            [PROFILE_W-1:0] ctrl_profile_index,
+    output lsh_bf_profile_t                 profile_ctrl_entry
 );
 
   localparam int NUM_BANKS = 2;
   localparam int WORD_W = $clog2(FP_PROFILE_WORDS);
   localparam int THETA_WORDS = MAX_ITER / THETA_FIELDS;
 
-  logic                   write_profile;
-  logic [    PROFILE_W-1:0] write_index;
-  logic [       WORD_W-1:0] write_word;
-  logic [CAP_FIELD_W-1:0] cap_q  [NUM_BANKS][NUM_PROFILES];
-  lsh_bf_theta_t          theta_q[NUM_BANKS][NUM_PROFILES];
+  logic                            write_profile;
+  logic          [  PROFILE_W-1:0] write_index;
+  logic          [     WORD_W-1:0] write_word;
+  logic          [CAP_FIELD_W-1:0] cap_q         [NUM_BANKS][NUM_PROFILES];
+  lsh_bf_theta_t                   theta_q       [NUM_BANKS][NUM_PROFILES];
 
   assign write_profile = regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_FP_PROFILE);
   assign write_word = regs_all_tbl_wr.index[WORD_W-1:0];

@@ -22,12 +22,12 @@ module lsh_bf_unload
     output logic [COL_W-1:0] unload_bank_rd_column,
     input  logic [    Z-1:0] bank_unload_x,
 
-    output logic                        bf_output_unload_valid,
-    input  logic                        output_bf_unload_ready,
+    output logic                         bf_output_unload_valid,
+    input  logic                         output_bf_unload_ready,
     output logic            [DATA_W-1:0] bf_output_unload_data,
-    output logic                        bf_output_unload_last,
-    output lsh_unload_hdr_t             bf_output_unload_hdr,
-    output logic                        bf_output_unload_discard
+    output logic                         bf_output_unload_last,
+    output lsh_unload_hdr_t              bf_output_unload_hdr,
+    output logic                         bf_output_unload_discard
 );
 
   localparam int FifoDepth = 2;
@@ -50,8 +50,8 @@ module lsh_bf_unload
   logic            [   FifoCountW-1:0] count_q;
   logic            [     FifoPtrW-1:0] head_q;
   logic            [     FifoPtrW-1:0] tail_q;
-  logic            [          Z-1:0] fifo_data_q  [FifoDepth];
-  logic                                fifo_last_q  [FifoDepth];
+  logic            [            Z-1:0] fifo_data_q      [FifoDepth];
+  logic                                fifo_last_q      [FifoDepth];
   logic                                start;
   logic                                pop;
   logic                                read;
@@ -80,7 +80,7 @@ module lsh_bf_unload
     state_d = state_q;
     if (illegal) begin
       state_d = '0;
-      state_d[active_q ? UNLOAD_READ : UNLOAD_IDLE] = 1'b1;
+      state_d[active_q?UNLOAD_READ : UNLOAD_IDLE] = 1'b1;
     end else if (start) begin
       state_d = '0;
       state_d[UNLOAD_READ] = 1'b1;
@@ -169,9 +169,9 @@ module lsh_bf_unload
   end
 
   assign bf_output_unload_valid = (count_q != '0);
-  assign bf_output_unload_data  = fifo_data_q[head_q];
-  assign bf_output_unload_last  = fifo_last_q[head_q];
-  assign bf_output_unload_hdr   = hdr_q;
+  assign bf_output_unload_data = fifo_data_q[head_q];
+  assign bf_output_unload_last = fifo_last_q[head_q];
+  assign bf_output_unload_hdr = hdr_q;
 
   assign unload_ctrl_idle = state_q[UNLOAD_IDLE] && !illegal && !unload_ctrl_done_valid;
   assign unload_ctrl_active = active_q;

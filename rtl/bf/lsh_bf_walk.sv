@@ -29,12 +29,12 @@ module lsh_bf_walk
   // Code table copy
   // ===========================================================================
 
-  logic                                       write_pair;
-  logic                                       write_layer;
-  logic           [ LAYER_PAIR_W-1:0]         layer_pairs_q [BASE_ROWS];
-  logic                                       pair_ren;
-  logic           [       PAIR_W-1:0]         pair_raddr;
-  lsh_code_pair_t                             pair_rdata;
+  logic                              write_pair;
+  logic                              write_layer;
+  logic           [LAYER_PAIR_W-1:0] layer_pairs_q[BASE_ROWS];
+  logic                              pair_ren;
+  logic           [      PAIR_W-1:0] pair_raddr;
+  lsh_code_pair_t                    pair_rdata;
 
   assign write_pair = regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_CODE_PAIR)
       && (int'(regs_all_tbl_wr.index) < MAX_PAIRS);
@@ -102,16 +102,16 @@ module lsh_bf_walk
   // Walk state
   // ===========================================================================
 
-  logic [      LAYER_W-1:0] layer_q;
-  logic [ LAYER_PAIR_W-1:0] remaining_q;
-  logic [       PAIR_W-1:0] pair_q;
-  logic                     read_valid_q;
-  logic [      LAYER_W-1:0] read_layer_q;
-  logic                     bad_q;
-  logic                     pairs_left;
-  logic                     last_layer;
-  logic                     processing;
-  logic                     clear;
+  logic [     LAYER_W-1:0] layer_q;
+  logic [LAYER_PAIR_W-1:0] remaining_q;
+  logic [      PAIR_W-1:0] pair_q;
+  logic                    read_valid_q;
+  logic [     LAYER_W-1:0] read_layer_q;
+  logic                    bad_q;
+  logic                    pairs_left;
+  logic                    last_layer;
+  logic                    processing;
+  logic                    clear;
 
   assign pairs_left = (remaining_q != '0) && (int'(pair_q) < MAX_PAIRS);
   assign last_layer = (layer_q == LAYER_W'(BASE_ROWS - 1)) || (int'(pair_q) >= MAX_PAIRS);
@@ -125,7 +125,7 @@ module lsh_bf_walk
     state_d = state_q;
     if (illegal) begin
       state_d = '0;
-      state_d[active_q ? WALK_CLEAR : WALK_IDLE] = 1'b1;
+      state_d[active_q?WALK_CLEAR : WALK_IDLE] = 1'b1;
     end else if (walk_start) begin
       state_d = '0;
       state_d[WALK_CLEAR] = 1'b1;
@@ -182,24 +182,24 @@ module lsh_bf_walk
   // Column view
   // ===========================================================================
 
-  logic                                    circ_valid  [FP_COL_WEIGHT][BASE_COLS];
-  logic                  [    LAYER_W-1:0] circ_layer  [FP_COL_WEIGHT][BASE_COLS];
-  logic                  [    SHIFT_W-1:0] circ_shift  [FP_COL_WEIGHT][BASE_COLS];
-  logic                  [  BASE_COLS-1:0] column_bad;
-  logic                                    range_bad;
+  logic                 circ_valid [FP_COL_WEIGHT][BASE_COLS];
+  logic [  LAYER_W-1:0] circ_layer [FP_COL_WEIGHT][BASE_COLS];
+  logic [  SHIFT_W-1:0] circ_shift [FP_COL_WEIGHT][BASE_COLS];
+  logic [BASE_COLS-1:0] column_bad;
+  logic                 range_bad;
 
   // Set-A columns are even and set-B columns odd, so the two circulants of a
   // pair never land in one column.
   for (genvar c = 0; c < BASE_COLS; c++) begin : g_column
 
-    logic                  hit;
-    logic [   SHIFT_W-1:0] shift;
-    logic                  same_layer;
-    logic                  room;
-    logic [  WEIGHT_W-1:0] count_q;
-    logic                  valid_q [FP_COL_WEIGHT];
-    logic [   LAYER_W-1:0] entry_layer_q [FP_COL_WEIGHT];
-    logic [   SHIFT_W-1:0] entry_shift_q [FP_COL_WEIGHT];
+    logic                hit;
+    logic [ SHIFT_W-1:0] shift;
+    logic                same_layer;
+    logic                room;
+    logic [WEIGHT_W-1:0] count_q;
+    logic                valid_q      [FP_COL_WEIGHT];
+    logic [ LAYER_W-1:0] entry_layer_q[FP_COL_WEIGHT];
+    logic [ SHIFT_W-1:0] entry_shift_q[FP_COL_WEIGHT];
 
     if ((c % 2) == 0) begin : g_set_a
       assign hit   = processing && pair_rdata.a_valid && (int'(pair_rdata.a_col) == c / 2);
@@ -267,12 +267,18 @@ module lsh_bf_walk
     end
   end
 
-  // view read, one cycle after the column
+  // View read, one cycle after the column. A column past the code reads an
+  // empty view, so the mux has no undefined inputs.
   always_ff @(posedge clk) begin
     for (int k = 0; k < FP_COL_WEIGHT; k++) begin
-      walk_decode_view[k].valid <= circ_valid[k][decode_walk_column];
-      walk_decode_view[k].layer <= circ_layer[k][decode_walk_column];
-      walk_decode_view[k].shift <= circ_shift[k][decode_walk_column];
+      walk_decode_view[k] <= '0;
+      for (int c = 0; c < BASE_COLS; c++) begin
+        if (decode_walk_column == COL_W'(c)) begin
+          walk_decode_view[k].valid <= circ_valid[k][c];
+          walk_decode_view[k].layer <= circ_layer[k][c];
+          walk_decode_view[k].shift <= circ_shift[k][c];
+        end
+      end
     end
   end
 
