@@ -691,9 +691,6 @@ module tb_lsh_bf;
       u_dut.u_walk.state_q = u_dut.u_walk.state_q | (1 << lsh_bf_pkg::WALK_FINISH);
       upset_done = 1'b1;
     end
-    if (upset_done && upset_job >= 0 && upset_target != "walk") begin
-      // reported once, at the deposit
-    end
   end
 
   // ===========================================================================
@@ -746,6 +743,46 @@ module tb_lsh_bf;
     end
   endtask
 
+  // Decodes that reach their cap run whole iterations, so the difference of
+  // their engine cycles over the difference of their caps is the length of
+  // one iteration.
+  task automatic check_capped_slope();
+    int first = -1;
+    int slope;
+    int pairs = 0;
+    for (int j = 0; j < dispatched; j++) begin
+      if (jobs[j].converged || jobs[j].aborted || jobs[j].parity_error || result_fault[j]
+          || result_cycles[j] == 0 || jobs[j].iterations != job_cap(
+              j
+          )) begin
+        continue;
+      end
+      if (first < 0) begin
+        first = j;
+      end else if (jobs[j].iterations != jobs[first].iterations) begin
+        slope = (result_cycles[j] - result_cycles[first]) / (jobs[j].iterations
+            - jobs[first].iterations);
+        pairs++;
+        if (slope != BASE_COLS || (result_cycles[j] - result_cycles[first]) % (jobs[j].iterations
+            - jobs[first].iterations) != 0) begin
+          fail($sformatf("jobs %0d and %0d: %0d engine cycles per iteration", first, j, slope));
+        end
+      end else if (result_cycles[j] != result_cycles[first]) begin
+        fail($sformatf(
+             "jobs %0d and %0d: same cap, %0d and %0d engine cycles",
+             first,
+             j,
+             result_cycles[first],
+             result_cycles[j]
+             ));
+      end
+    end
+    if (pairs > 0) begin
+      $display("cycles per iteration from the end cycles of capped decodes: %0d over %0d pairs",
+               slope, pairs);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -792,6 +829,7 @@ module tb_lsh_bf;
         fail("an iteration did not take 148 cycles");
       end
     end
+    check_capped_slope();
     for (int j = 0; j < dispatched; j++) begin
       if (result_cycles[j] != 0) begin
         $display("job %0d: %0d engine cycles, %0d iterations, charge %0d", j, result_cycles[j],

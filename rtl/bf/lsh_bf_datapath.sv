@@ -55,7 +55,7 @@ module lsh_bf_datapath
     for (int k = 0; k < FP_COL_WEIGHT; k++) begin
       weight1 = weight1 + WEIGHT_W'(walk_dp_view[k].valid);
     end
-    limit1 = FLIP_LIMIT_W'((int'(weight1) + int'(theta1_q) + 2) / 2);
+    limit1 = (FLIP_LIMIT_W'(weight1) + FLIP_LIMIT_W'(theta1_q) + FLIP_LIMIT_W'(2)) >> 1;
   end
 
   always_ff @(posedge clk) begin
@@ -102,12 +102,13 @@ module lsh_bf_datapath
   // Stage 3: energy and flip
   // ===========================================================================
 
-  lsh_bf_tag_t                     tag4_q;
-  lsh_bf_view_t                    view4_q;
-  logic         [UNSAT_TERM_W-1:0] unsat3  [Z];
-  logic         [           Z-1:0] flip3;
-  logic         [           Z-1:0] flip4_q;
-  logic         [           Z-1:0] x4_q;
+  lsh_bf_tag_t                      tag4_q;
+  lsh_bf_view_t                     view4_q;
+  logic         [FP_COL_WEIGHT-1:0] row_hit4_q[BASE_ROWS];
+  logic         [ UNSAT_TERM_W-1:0] unsat3    [        Z];
+  logic         [            Z-1:0] flip3;
+  logic         [            Z-1:0] flip4_q;
+  logic         [            Z-1:0] x4_q;
 
   always_comb begin
     for (int z = 0; z < Z; z++) begin
@@ -122,6 +123,13 @@ module lsh_bf_datapath
 
   always_ff @(posedge clk) begin
     view4_q <= view3_q;
+    // The row each circulant updates is decoded a stage early, off the
+    // rotation path of stage 4.
+    for (int l = 0; l < BASE_ROWS; l++) begin
+      for (int k = 0; k < FP_COL_WEIGHT; k++) begin
+        row_hit4_q[l][k] <= view3_q[k].valid && (int'(view3_q[k].layer) == l);
+      end
+    end
     flip4_q <= flip3;
     x4_q    <= x3_q ^ (tag3_q.syndrome ? '0 : flip3);
   end
@@ -150,7 +158,7 @@ module lsh_bf_datapath
     always_comb begin
       update = '0;
       for (int k = 0; k < FP_COL_WEIGHT; k++) begin
-        if (view4_q[k].valid && (int'(view4_q[k].layer) == l)) begin
+        if (row_hit4_q[l][k]) begin
           update = update ^ back4[k];
         end
       end
