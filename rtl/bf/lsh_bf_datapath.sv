@@ -30,6 +30,13 @@ module lsh_bf_datapath
   // Stage n is the cycle after the column issue plus n - 1. The syndrome is
   // read in stage 1 and written at the end of stage 4, so the column four
   // slots later is the first that sees the flips.
+  localparam int UpdateDepth = 4;
+
+  if (UpdateDepth != FP_VISIBLE) begin : g_depth_check
+    $error(
+        "lsh_bf_datapath: update loop of %0d stages, FP_VISIBLE is %0d", UpdateDepth, FP_VISIBLE
+    );
+  end
 
   logic         [           Z-1:0] syndrome_q[    BASE_ROWS];
   lsh_bf_tag_t                     tag1_q;
@@ -91,63 +98,85 @@ module lsh_bf_datapath
   end
 
   always_ff @(posedge clk) begin
-    view3_q    <= view2_q;
-    limit3_q   <= limit2_q;
-    x3_q       <= x2_q;
-    y3_q       <= y2_q;
-    rotated3_q <= rotated2;
+    view3_q  <= view2_q;
+    limit3_q <= limit2_q;
+    x3_q     <= x2_q;
+    y3_q     <= y2_q;
+    for (int k = 0; k < FP_COL_WEIGHT; k++) begin
+      rotated3_q[k] <= view2_q[k].valid ? rotated2[k] : '0;
+    end
   end
 
   // ===========================================================================
-  // Stage 3: energy and flip
+  // Stage 3: energy, flip and first half of the rotation back
   // ===========================================================================
 
-  lsh_bf_tag_t                      tag4_q;
-  lsh_bf_view_t                     view4_q;
-  logic         [FP_COL_WEIGHT-1:0] row_hit4_q[BASE_ROWS];
-  logic         [ UNSAT_TERM_W-1:0] unsat3    [        Z];
-  logic         [            Z-1:0] flip3;
-  logic         [            Z-1:0] flip4_q;
-  logic         [            Z-1:0] x4_q;
+  localparam int LowLevels = 3;
+
+  lsh_bf_tag_t                         tag4_q;
+  logic        [    FP_COL_WEIGHT-1:0] row_hit4_q   [    BASE_ROWS];
+  logic        [SHIFT_W-LowLevels-1:0] shift_high4_q[FP_COL_WEIGHT];
+  logic        [     UNSAT_TERM_W-1:0] unsat3       [            Z];
+  logic        [                Z-1:0] flip3;
+  logic        [                Z-1:0] half3        [FP_COL_WEIGHT];
+  logic        [                Z-1:0] half4_q      [FP_COL_WEIGHT];
+  logic        [                Z-1:0] x4_q;
 
   always_comb begin
     for (int z = 0; z < Z; z++) begin
       unsat3[z] = UNSAT_TERM_W'(x3_q[z] ^ y3_q[z]);
       for (int k = 0; k < FP_COL_WEIGHT; k++) begin
-        unsat3[z] = unsat3[z] + UNSAT_TERM_W'(view3_q[k].valid && rotated3_q[k][z]);
+        unsat3[z] = unsat3[z] + UNSAT_TERM_W'(rotated3_q[k][z]);
       end
       // The syndrome pass adds the hard decisions themselves.
       flip3[z] = tag3_q.syndrome ? y3_q[z] : (FLIP_LIMIT_W'(unsat3[z]) >= limit3_q);
     end
   end
 
+  // The rotation back is split over stages 3 and 4, three levels and five,
+  // and the row each circulant updates is decoded in stage 3, to keep
+  // stage 4 short.
+  for (genvar k = 0; k < FP_COL_WEIGHT; k++) begin : g_to_check_low
+    lsh_bf_rotate #(
+        .UP         (1'b0),
+        .FIRST_LEVEL(0),
+        .LEVELS     (LowLevels)
+    ) u_rotate (
+        .data_in (flip3),
+        .shift   (view3_q[k].shift[LowLevels-1:0]),
+        .data_out(half3[k])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    view4_q <= view3_q;
-    // The row each circulant updates is decoded a stage early, off the
-    // rotation path of stage 4.
     for (int l = 0; l < BASE_ROWS; l++) begin
       for (int k = 0; k < FP_COL_WEIGHT; k++) begin
         row_hit4_q[l][k] <= view3_q[k].valid && (int'(view3_q[k].layer) == l);
       end
     end
-    flip4_q <= flip3;
+    for (int k = 0; k < FP_COL_WEIGHT; k++) begin
+      shift_high4_q[k] <= view3_q[k].shift[SHIFT_W-1:LowLevels];
+    end
+    half4_q <= half3;
     x4_q    <= x3_q ^ (tag3_q.syndrome ? '0 : flip3);
   end
 
   // ===========================================================================
-  // Stage 4: rotation back and syndrome update
+  // Stage 4: rest of the rotation back and syndrome update
   // ===========================================================================
 
   lsh_bf_tag_t         tag5_q;
   logic        [Z-1:0] back4  [FP_COL_WEIGHT];
   logic        [Z-1:0] x5_q;
 
-  for (genvar k = 0; k < FP_COL_WEIGHT; k++) begin : g_to_check
+  for (genvar k = 0; k < FP_COL_WEIGHT; k++) begin : g_to_check_high
     lsh_bf_rotate #(
-        .UP(1'b0)
+        .UP         (1'b0),
+        .FIRST_LEVEL(LowLevels),
+        .LEVELS     (SHIFT_W - LowLevels)
     ) u_rotate (
-        .data_in (flip4_q),
-        .shift   (view4_q[k].shift),
+        .data_in (half4_q[k]),
+        .shift   (shift_high4_q[k]),
         .data_out(back4[k])
     );
   end

@@ -186,7 +186,6 @@ module lsh_bf_walk
   logic [  LAYER_W-1:0] circ_layer [FP_COL_WEIGHT][BASE_COLS];
   logic [  SHIFT_W-1:0] circ_shift [FP_COL_WEIGHT][BASE_COLS];
   logic [BASE_COLS-1:0] column_bad;
-  logic                 range_bad;
 
   // Set-A columns are even and set-B columns odd, so the two circulants of a
   // pair never land in one column.
@@ -253,16 +252,13 @@ module lsh_bf_walk
 
   end
 
-  // A column index past the code is never placed in the view.
-  assign range_bad = processing && ((pair_rdata.a_valid && (int'(pair_rdata.a_col) >= SET_COLS))
-      || (pair_rdata.b_valid && (int'(pair_rdata.b_col) >= SET_COLS)));
-
+  // A column index past the code matches no column and is left out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_q <= 1'b0;
     end else if (clear) begin
       bad_q <= 1'b0;
-    end else if ((column_bad != '0) || range_bad) begin
+    end else if (column_bad != '0) begin
       bad_q <= 1'b1;
     end
   end
