@@ -64,6 +64,7 @@ module lsh_bf
   logic                            profile_bank;
   logic            [PROFILE_W-1:0] profile_index;
   lsh_bf_profile_t                 profile_entry;
+  lsh_bf_profile_t                 profile_entry_q;
 
   lsh_bf_walk u_walk (
       .clk                  (clk),
@@ -187,12 +188,17 @@ module lsh_bf
   assign profile_bank  = ctx_q[decode_pick].bank;
   assign profile_index = ctx_q[decode_pick].profile;
 
+  // The decode takes its profile a cycle after its start, from this register.
+  always_ff @(posedge clk) begin
+    profile_entry_q <= profile_entry;
+  end
+
   lsh_bf_decode u_decode (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .ctrl_decode_start     (decode_start),
       .ctrl_decode_bank      (decode_pick),
-      .ctrl_decode_profile   (profile_entry),
+      .ctrl_decode_profile   (profile_entry_q),
       .ctrl_decode_abort     (decode_active && stop_hit[decode_bank]),
       .decode_ctrl_idle      (decode_idle),
       .decode_ctrl_active    (decode_active),

@@ -111,7 +111,7 @@ module lsh_bf_datapath
   // Stage 3: energy, flip and first half of the rotation back
   // ===========================================================================
 
-  localparam int LowLevels = 3;
+  localparam int LowLevels = SHIFT_W / 2;
 
   lsh_bf_tag_t                         tag4_q;
   logic        [    FP_COL_WEIGHT-1:0] row_hit4_q   [    BASE_ROWS];
@@ -133,7 +133,7 @@ module lsh_bf_datapath
     end
   end
 
-  // The rotation back is split over stages 3 and 4, three levels and five,
+  // The rotation back is split over stages 3 and 4, four levels each,
   // and the row each circulant updates is decoded in stage 3, to keep
   // stage 4 short.
   for (genvar k = 0; k < FP_COL_WEIGHT; k++) begin : g_to_check_low

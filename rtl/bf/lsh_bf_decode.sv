@@ -57,6 +57,7 @@ module lsh_bf_decode
   logic          [    ITER_W-1:0] iterations_q;
   logic          [    ITER_W-1:0] start_cap;
   logic                           start;
+  logic                           start_q;
   logic                           last_column;
   logic                           stop_issue;
 
@@ -170,6 +171,7 @@ module lsh_bf_decode
       state_q           <= '0;
       state_q[DEC_IDLE] <= 1'b1;
       active_q          <= 1'b0;
+      start_q           <= 1'b0;
       bank_q            <= 1'b0;
       cap_q             <= ITER_W'(1);
       column_q          <= '0;
@@ -184,11 +186,14 @@ module lsh_bf_decode
     end else begin
       state_q <= state_d;
 
-      // job in hand
+      // job in hand, with its profile a cycle after the start
+      start_q <= start;
+      if (start_q) begin
+        cap_q <= start_cap;
+      end
       if (start) begin
         active_q <= 1'b1;
         bank_q   <= ctrl_decode_bank;
-        cap_q    <= start_cap;
       end else if (illegal && !active_q) begin
         active_q <= 1'b0;
       end else if (state_q[DEC_DONE] && !illegal) begin
@@ -247,7 +252,7 @@ module lsh_bf_decode
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (start_q) begin
       theta_q <= ctrl_decode_profile.theta;
     end
   end
