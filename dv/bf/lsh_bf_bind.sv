@@ -36,6 +36,7 @@ bind lsh_bf lsh_bf_checker u_lsh_bf_checker (
     .decode_stopped          (u_decode.stopped_q),
     .write_tag               (u_decode.u_datapath.tag6_q),
     .flip_any                (u_decode.u_datapath.half4_q[0] != '0),
+    .x_write                 (decode_bank_wr_valid),
     .load_active             (load_active),
     .load_illegal            (load_illegal),
     .unload_active           (unload_active),

@@ -49,6 +49,7 @@ module lsh_bf_checker
     input logic                         decode_stopped,
     input lsh_bf_tag_t                  write_tag,
     input logic                         flip_any,
+    input logic                         x_write,
     input logic                         load_active,
     input logic                         load_illegal,
     input logic                         unload_active,
@@ -195,6 +196,11 @@ module lsh_bf_checker
   ) == COL_W'(BASE_COLS - 1) ? '0 : $past(
       decode_issue.column
   ) + 1'b1)));
+
+  // The columns after the stop column never write x, whatever the unload can
+  // show of them.
+  a_no_write_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_stopped |-> !x_write);
 
   // Flips of the slot in the x write stage, two stages after the flips are
   // made
