@@ -194,8 +194,6 @@ module lsh_bf_decode
       if (start) begin
         active_q <= 1'b1;
         bank_q   <= ctrl_decode_bank;
-      end else if (illegal && !active_q) begin
-        active_q <= 1'b0;
       end else if (state_q[DEC_DONE] && !illegal) begin
         active_q <= 1'b0;
       end
