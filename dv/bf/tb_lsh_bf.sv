@@ -312,8 +312,20 @@ module tb_lsh_bf;
   longint   stop_cycle[$];
   lsh_jid_t stop_jid  [$];
 
+  function automatic bit unloads_pending();
+    for (int j = 0; j < dispatched; j++) begin
+      if (j < results_seen && result_converged[j] && !(upset_target == "decode" && j == upset_job)
+          && unloads_done[j] == 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A converged result leaves before its unload, so the engine is empty only
+  // once every such unload has ended as well.
   task automatic wait_engine_empty();
-    while (results_seen < dispatched || ends_seen < dispatched) @(negedge clk);
+    while (results_seen < dispatched || ends_seen < dispatched || unloads_pending()) @(negedge clk);
   endtask
 
   // Inputs change at falling edges, so that the engine never samples them

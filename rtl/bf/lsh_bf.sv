@@ -101,6 +101,8 @@ module lsh_bf
   logic           [NUM_BANKS-1:0] load_pending_q;
   logic           [NUM_BANKS-1:0] loaded_q;
   logic           [NUM_BANKS-1:0] unload_pending_q;
+  logic           [NUM_BANKS-1:0] unloading_q;
+  logic           [NUM_BANKS-1:0] reported_q;
   logic           [NUM_BANKS-1:0] result_valid_q;
   logic                           head_q;
   logic                           tail_q;
@@ -113,7 +115,8 @@ module lsh_bf
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stop
     assign stop_hit[b] = retry_engine_stop_valid && busy_q[b] && !result_valid_q[b]
-        && !unload_pending_q[b] && (ctx_q[b].jid == retry_engine_stop_jid);
+        && !unload_pending_q[b] && !unloading_q[b] && !reported_q[b]
+        && (ctx_q[b].jid == retry_engine_stop_jid);
   end
 
   // ===========================================================================
@@ -234,7 +237,8 @@ module lsh_bf
   logic            [COL_W-1:0] unload_bank_rd_column;
   logic            [    Z-1:0] bank_unload_x;
 
-  assign unload_pick = unload_pending_q[head_q] ? head_q : !head_q;
+  // With both banks busy the tail bank holds the older job.
+  assign unload_pick = unload_pending_q[tail_q] ? tail_q : !tail_q;
   assign unload_start = unload_idle && unload_pending_q[unload_pick];
   assign unload_hdr.jid = ctx_q[unload_pick].jid;
   assign unload_hdr.dest_addr = ctx_q[unload_pick].dest_addr;
@@ -297,6 +301,8 @@ module lsh_bf
       load_pending_q   <= '0;
       loaded_q         <= '0;
       unload_pending_q <= '0;
+      unloading_q      <= '0;
+      reported_q       <= '0;
       result_valid_q   <= '0;
       head_q           <= 1'b0;
       tail_q           <= 1'b0;
@@ -333,25 +339,37 @@ module lsh_bf
       if (decode_start) begin
         loaded_q[decode_pick] <= 1'b0;
       end
+      // The result of a converged decode goes out before its unload, as an
+      // engine's does, so the output's verdict never reaches the retry
+      // sequencer ahead of it. The bank stays busy until both are done.
       if (decode_done_valid) begin
+        result_valid_q[decode_bank] <= 1'b1;
         if (decode_outcome.converged) begin
           unload_pending_q[decode_bank] <= 1'b1;
-        end else begin
-          result_valid_q[decode_bank] <= 1'b1;
         end
       end
 
       if (unload_start) begin
         unload_pending_q[unload_pick] <= 1'b0;
+        unloading_q[unload_pick]      <= 1'b1;
       end
       if (unload_done_valid) begin
-        result_valid_q[unload_bank] <= 1'b1;
+        unloading_q[unload_bank] <= 1'b0;
+        if (reported_q[unload_bank]) begin
+          reported_q[unload_bank] <= 1'b0;
+          busy_q[unload_bank]     <= 1'b0;
+        end
       end
 
       if (result_fire) begin
         head_q                 <= !head_q;
-        busy_q[head_q]         <= 1'b0;
         result_valid_q[head_q] <= 1'b0;
+        if ((unload_pending_q[head_q] || unloading_q[head_q])
+            && !(unload_done_valid && unload_bank == head_q)) begin
+          reported_q[head_q] <= 1'b1;
+        end else begin
+          busy_q[head_q] <= 1'b0;
+        end
       end
     end
   end
