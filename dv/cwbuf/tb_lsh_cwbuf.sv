@@ -6,7 +6,8 @@ module tb_lsh_cwbuf;
   import lsh_pkg::*;
 
   localparam int ENGINES = 2;
-  localparam int PORTS = ENGINES + 1;
+  localparam int PORTS = ENGINES + 2;
+  localparam int FIRST_PORT = ENGINES + 1;
   localparam int RANDOM_CYCLES = 20000;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int STREAM_SLACK = 16;
@@ -47,12 +48,24 @@ module tb_lsh_cwbuf;
   localparam int FAULT_WAIT = 1 + ENGINE_RSP_MAX + EVENT_WAIT;
   localparam int FAULT_SETTLE = 4;
 
+  // First-pass lane tests, chosen by +first=N. Mode 0 leaves the lane idle
+  // and runs the sequence of the release before it unchanged.
+  localparam int FIRST_NONE = 0;
+  localparam int FIRST_ALONE = 1;
+  localparam int FIRST_STARVED = 2;
+  localparam int FIRST_PARITY = 3;
+  localparam int FIRST_PERCENT = 70;
+  localparam int FIRST_LOAD_SLOT = 6;
+  localparam int FIRST_RSP_TIMEOUT = 4000;
+  localparam int FIRST_FAULTS = 96;
+
   typedef enum int {
     PHASE_FILL,
     PHASE_RANDOM,
     PHASE_DRAIN,
     PHASE_STREAM,
     PHASE_FAULT,
+    PHASE_FIRST_ALONE,
     PHASE_DONE
   } phase_e;
 
@@ -78,6 +91,11 @@ module tb_lsh_cwbuf;
   lsh_buf_req_t engine_cwbuf_req          [ENGINES];
   logic         cwbuf_engine_rsp_valid    [ENGINES];
   lsh_buf_rsp_t cwbuf_engine_rsp          [ENGINES];
+  logic         bf_cwbuf_req_valid;
+  logic         cwbuf_bf_req_ready;
+  lsh_buf_req_t bf_cwbuf_req;
+  logic         cwbuf_bf_rsp_valid;
+  lsh_buf_rsp_t cwbuf_bf_rsp;
   logic         cwbuf_regs_event_valid;
   lsh_event_t   cwbuf_regs_event;
 
@@ -99,6 +117,11 @@ module tb_lsh_cwbuf;
       .engine_cwbuf_req         (engine_cwbuf_req),
       .cwbuf_engine_rsp_valid   (cwbuf_engine_rsp_valid),
       .cwbuf_engine_rsp         (cwbuf_engine_rsp),
+      .bf_cwbuf_req_valid       (bf_cwbuf_req_valid),
+      .cwbuf_bf_req_ready       (cwbuf_bf_req_ready),
+      .bf_cwbuf_req             (bf_cwbuf_req),
+      .cwbuf_bf_rsp_valid       (cwbuf_bf_rsp_valid),
+      .cwbuf_bf_rsp             (cwbuf_bf_rsp),
       .cwbuf_regs_event_valid   (cwbuf_regs_event_valid),
       .cwbuf_regs_event         (cwbuf_regs_event)
   );
@@ -150,6 +173,19 @@ module tb_lsh_cwbuf;
   int                             engine_wait         [  ENGINES];
   int                             engine_wait_longest;
   int                             engine_waits_held;
+  int                             first_mode;
+  int                             first_row;
+  int                             first_start;
+  int                             first_done;
+  int                             first_accepts;
+  int                             first_responses;
+  int                             first_wait_cycles;
+  int                             first_wait_longest;
+  int                             first_wait;
+  int                             first_parity_errors;
+  int                             first_stream_waits;
+  int                             fault_index;
+  int                             fault_step;
 
   // Read lane as the buffer saw it in the last WRITE_LAG cycles, newest
   // first. A write may only take a row that was ready WRITE_LAG cycles
@@ -226,8 +262,12 @@ module tb_lsh_cwbuf;
     if (port == 0 && latency != RSP_LATENCY) begin
       fail($sformatf("assembler read returned after %0d cycles", latency));
     end
-    if (port != 0 && (latency < ENGINE_RSP_MIN || latency > ENGINE_RSP_MAX)) begin
+    if (port != 0 && port != FIRST_PORT
+        && (latency < ENGINE_RSP_MIN || latency > ENGINE_RSP_MAX)) begin
       fail($sformatf("engine %0d read returned after %0d cycles", port - 1, latency));
+    end
+    if (port == FIRST_PORT && (latency < RSP_LATENCY || latency > FIRST_RSP_TIMEOUT)) begin
+      fail($sformatf("first-pass read returned after %0d cycles", latency));
     end
     if (rsp.parity_error !== parity) begin
       fail($sformatf("port %0d parity flag %b, expected %b", port, rsp.parity_error, parity));
@@ -236,9 +276,15 @@ module tb_lsh_cwbuf;
       fail($sformatf("port %0d returned wrong row data", port));
     end
     responses++;
+    if (port == FIRST_PORT) begin
+      first_responses++;
+    end
     if (parity) begin
       parity_errors++;
       error_slot_seen[read.slot] = 1'b1;
+      if (port == FIRST_PORT) begin
+        first_parity_errors++;
+      end
     end
   endtask
 
@@ -247,11 +293,15 @@ module tb_lsh_cwbuf;
     if (expect_reads[0].size() > 0 && cycle - int'(expect_reads[0][0].cycle) > RSP_LATENCY) begin
       fail("assembler read not answered in time");
     end
-    for (int port = 1; port < PORTS; port++) begin
+    for (int port = 1; port <= ENGINES; port++) begin
       if (expect_reads[port].size() > 0
           && cycle - int'(expect_reads[port][0].cycle) > ENGINE_RSP_MAX) begin
         fail($sformatf("engine %0d read not answered in time", port - 1));
       end
+    end
+    if (expect_reads[FIRST_PORT].size() > 0
+        && cycle - int'(expect_reads[FIRST_PORT][0].cycle) > FIRST_RSP_TIMEOUT) begin
+      fail("first-pass read not answered in time");
     end
   endtask
 
@@ -287,6 +337,10 @@ module tb_lsh_cwbuf;
           expect_read(engine + 1, engine_cwbuf_req[engine]);
         end
       end
+      if (bf_cwbuf_req_valid && cwbuf_bf_req_ready) begin
+        expect_read(FIRST_PORT, bf_cwbuf_req);
+        first_accepts++;
+      end
       if (assembler_cwbuf_wr_valid) begin
         write_queue.push_back('{cycle: cycle, slot: assembler_cwbuf_wr.slot,
                               row: assembler_cwbuf_wr.row, poison: assembler_cwbuf_wr_poison,
@@ -312,6 +366,9 @@ module tb_lsh_cwbuf;
         if (cwbuf_engine_rsp_valid[engine]) begin
           check_response(engine + 1, cwbuf_engine_rsp[engine]);
         end
+      end
+      if (cwbuf_bf_rsp_valid) begin
+        check_response(FIRST_PORT, cwbuf_bf_rsp);
       end
       if (cwbuf_regs_event_valid) begin
         parity_events++;
@@ -342,6 +399,21 @@ module tb_lsh_cwbuf;
         end
       end
 
+      // First-pass waits at the bank arbitration, which only the lane's
+      // internal grant shows
+      if (u_dut.port_valid_s0[FIRST_PORT] && !u_dut.port_grant_s0[FIRST_PORT]) begin
+        first_wait_cycles++;
+        if (phase == PHASE_STREAM) begin
+          first_stream_waits++;
+        end
+        first_wait++;
+        if (first_wait > first_wait_longest) begin
+          first_wait_longest = first_wait;
+        end
+      end else begin
+        first_wait = 0;
+      end
+
       // Read lane history
       for (int age = WRITE_LAG - 1; age > 0; age--) begin
         lane_ready[age] = lane_ready[age-1];
@@ -361,8 +433,13 @@ module tb_lsh_cwbuf;
         PHASE_FILL: begin
           drive_fill();
           if (fill_written == NUM_SLOTS * BASE_COLS) begin
-            phase <= PHASE_RANDOM;
+            phase <= (first_mode == FIRST_ALONE) ? PHASE_FIRST_ALONE
+                     : (first_mode == FIRST_PARITY) ? PHASE_FAULT : PHASE_RANDOM;
             phase_cycle = 0;
+            fault_index = 0;
+            fault_step  = 0;
+            first_row   = 0;
+            first_start = cycle;
           end
         end
 
@@ -377,7 +454,7 @@ module tb_lsh_cwbuf;
 
         PHASE_DRAIN: begin
           drain_lanes();
-          if (phase_cycle > 8 && !assembler_cwbuf_req_valid
+          if (phase_cycle > 8 && !assembler_cwbuf_req_valid && !bf_cwbuf_req_valid
               && !engine_cwbuf_req_valid[0] && !engine_cwbuf_req_valid[1]) begin
             phase <= PHASE_STREAM;
             phase_cycle = -1;
@@ -388,6 +465,8 @@ module tb_lsh_cwbuf;
               stream_engine_row[engine]  = 0;
               stream_engine_done[engine] = 0;
             end
+            first_row  = 0;
+            first_done = 0;
             drive_stream();
           end
         end
@@ -397,8 +476,22 @@ module tb_lsh_cwbuf;
         end
 
         PHASE_FAULT: begin
+          if (first_mode == FIRST_PARITY) begin
+            assembler_cwbuf_req_valid <= 1'b0;
+            assembler_cwbuf_wr_valid  <= 1'b0;
+          end
           if (fault_index > 0 || fault_step > 0 || phase_cycle > ENGINE_RSP_MAX) begin
             drive_faults();
+          end
+        end
+
+        PHASE_FIRST_ALONE: begin
+          assembler_cwbuf_req_valid <= 1'b0;
+          assembler_cwbuf_wr_valid  <= 1'b0;
+          drive_first_load(FIRST_LOAD_SLOT);
+          if (first_row == BASE_COLS && first_responses == BASE_COLS) begin
+            first_done = cycle;
+            phase <= PHASE_DONE;
           end
         end
 
@@ -414,6 +507,7 @@ module tb_lsh_cwbuf;
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_cwbuf_req_valid[engine] <= 1'b0;
     end
+    bf_cwbuf_req_valid <= 1'b0;
   endtask
 
   // Requests still waiting are held until they are taken
@@ -426,6 +520,22 @@ module tb_lsh_cwbuf;
       if (cwbuf_engine_req_ready[engine]) begin
         engine_cwbuf_req_valid[engine] <= 1'b0;
       end
+    end
+    if (cwbuf_bf_req_ready) begin
+      bf_cwbuf_req_valid <= 1'b0;
+    end
+  endtask
+
+  // One row a cycle of a slot on the first-pass lane, each held until taken
+  task automatic drive_first_load(input int slot);
+    if (bf_cwbuf_req_valid && cwbuf_bf_req_ready) begin
+      first_row++;
+    end
+    if (first_row < BASE_COLS) begin
+      bf_cwbuf_req_valid <= 1'b1;
+      bf_cwbuf_req <= '{slot: SLOT_W'(slot), row: ROW_W'(first_row), write: 1'b0, data: '0};
+    end else begin
+      bf_cwbuf_req_valid <= 1'b0;
     end
   endtask
 
@@ -472,6 +582,10 @@ module tb_lsh_cwbuf;
         engine_cwbuf_req[engine]       <= random_read();
       end
     end
+    if (first_mode == FIRST_STARVED && (!bf_cwbuf_req_valid || cwbuf_bf_req_ready)) begin
+      bf_cwbuf_req_valid <= ($urandom_range(99) < FIRST_PERCENT);
+      bf_cwbuf_req       <= random_read();
+    end
 
     write = 1'b0;
     if (lane_ready[WRITE_LAG-1]) begin
@@ -512,6 +626,13 @@ module tb_lsh_cwbuf;
       assembler_cwbuf_wr_valid <= 1'b0;
     end
 
+    if (first_mode == FIRST_STARVED) begin
+      drive_first_load(FIRST_LOAD_SLOT);
+      if (first_done == 0 && first_row == BASE_COLS && expect_reads[FIRST_PORT].size() == 0) begin
+        first_done = cycle;
+      end
+    end
+
     done_count = 0;
     for (int engine = 0; engine < ENGINES; engine++) begin
       if (engine_cwbuf_req_valid[engine] && cwbuf_engine_req_ready[engine]) begin
@@ -534,8 +655,9 @@ module tb_lsh_cwbuf;
       end
     end
 
-    if (done_count == ENGINES && phase_cycle > BASE_COLS + WRITE_LAG) begin
-      phase <= PHASE_FAULT;
+    if (done_count == ENGINES && phase_cycle > BASE_COLS + WRITE_LAG
+        && (first_mode != FIRST_STARVED || first_done != 0)) begin
+      phase <= (first_mode == FIRST_STARVED) ? PHASE_DONE : PHASE_FAULT;
       phase_cycle = 0;
       fault_index = 0;
       fault_step  = 0;
@@ -595,9 +717,10 @@ module tb_lsh_cwbuf;
 
   // Every data bit and every parity bit of a row is inverted in turn, each
   // in a random slot and row, and the engine read of that row must flag it
-  // with one error and one event. The bit is then repaired.
-  int fault_index;
-  int fault_step;
+  // with one error and one event. The bit is then repaired. The first-pass
+  // parity test reads FIRST_FAULTS rows with a random bit inverted through
+  // its own lane instead.
+  int fault_choice;
   int fault_slot;
   int fault_row;
   int fault_errors;
@@ -607,10 +730,19 @@ module tb_lsh_cwbuf;
 
   task automatic drive_faults();
     bit parity;
+    bit first_lane;
     int bit_index;
-    parity = (fault_index >= SENSE_ROW_W);
-    bit_index = parity ? fault_index - SENSE_ROW_W : fault_index;
+    first_lane = (first_mode == FIRST_PARITY);
+    if (first_lane && fault_step == 0) begin
+      fault_choice = $urandom_range(SENSE_ROW_W + PARITY_BITS - 1);
+    end
+    parity = first_lane ? (fault_choice >= SENSE_ROW_W) : (fault_index >= SENSE_ROW_W);
+    bit_index = first_lane ? (parity ? fault_choice - SENSE_ROW_W : fault_choice)
+                : (parity ? fault_index - SENSE_ROW_W : fault_index);
     engine_cwbuf_req_valid[0] <= 1'b0;
+    bf_cwbuf_req_valid <= 1'b0;
+    assembler_cwbuf_req_valid <= 1'b0;
+    assembler_cwbuf_wr_valid <= 1'b0;
     if (fault_step == 0) begin
       if (write_queue.size() != 0) begin
         fail("fault deposit with writes in flight");
@@ -626,15 +758,25 @@ module tb_lsh_cwbuf;
       fault_settle  = 0;
       flip_bit(fault_slot, fault_row, bit_index, parity);
       model_poison[fault_slot][fault_row] = 1'b1;
-      engine_cwbuf_req_valid[0] <= 1'b1;
-      engine_cwbuf_req[0] <= '{
-          slot: SLOT_W'(fault_slot),
-          row: ROW_W'(fault_row),
-          write: 1'b0,
-          data: '0
-      };
+      if (first_lane) begin
+        bf_cwbuf_req_valid <= 1'b1;
+        bf_cwbuf_req <= '{
+            slot: SLOT_W'(fault_slot),
+            row: ROW_W'(fault_row),
+            write: 1'b0,
+            data: '0
+        };
+      end else begin
+        engine_cwbuf_req_valid[0] <= 1'b1;
+        engine_cwbuf_req[0] <= '{
+            slot: SLOT_W'(fault_slot),
+            row: ROW_W'(fault_row),
+            write: 1'b0,
+            data: '0
+        };
+      end
     end
-    if (fault_step == 1 && !cwbuf_engine_req_ready[0]) begin
+    if (fault_step == 1 && !(first_lane ? cwbuf_bf_req_ready : cwbuf_engine_req_ready[0])) begin
       fail("fault read not taken");
     end
     if (!fault_flagged && parity_errors == fault_errors + 1 && parity_events == fault_events + 1)
@@ -658,7 +800,7 @@ module tb_lsh_cwbuf;
       faults_seen++;
       fault_index++;
       fault_step = 0;
-      if (fault_index == SENSE_ROW_W + PARITY_BITS) begin
+      if (fault_index == (first_lane ? FIRST_FAULTS : SENSE_ROW_W + PARITY_BITS)) begin
         phase <= PHASE_DONE;
       end
     end else if (!fault_flagged && fault_step == FAULT_WAIT) begin
@@ -681,6 +823,49 @@ module tb_lsh_cwbuf;
   endtask
 
   // ===========================================================================
+  // First-pass lane results
+  // ===========================================================================
+
+  task automatic check_first();
+    case (first_mode)
+      FIRST_ALONE: begin
+        if (first_wait_cycles != 0) begin
+          fail($sformatf("first-pass lane waited %0d cycles on idle banks", first_wait_cycles));
+        end
+        if (first_done - first_start > BASE_COLS + RSP_LATENCY + 2) begin
+          fail($sformatf("first-pass load alone took %0d cycles", first_done - first_start));
+        end
+        $display("first-pass load alone: %0d rows in %0d cycles", first_responses,
+                 first_done - first_start);
+      end
+      FIRST_STARVED: begin
+        if (first_done == 0) begin
+          fail("first-pass load beside the engines never completed");
+        end
+        if (first_stream_waits == 0) begin
+          fail("first-pass load never waited beside the engine loads and the merge stream");
+        end
+        $display("first-pass reads %0d, waits %0d cycles, longest %0d cycles", first_responses,
+                 first_wait_cycles, first_wait_longest);
+        $display("first-pass load beside the stream: %0d cycles, %0d of them waiting",
+                 first_done - stream_start, first_stream_waits);
+      end
+      FIRST_PARITY: begin
+        if (faults_seen != FIRST_FAULTS || first_parity_errors != FIRST_FAULTS) begin
+          fail($sformatf(
+               "%0d faults read, %0d flagged on the first-pass lane",
+               faults_seen,
+               first_parity_errors
+               ));
+        end
+        $display("first-pass single-bit faults flagged: %0d, events %0d", first_parity_errors,
+                 parity_events);
+      end
+      default: fail($sformatf("unknown first-pass mode %0d", first_mode));
+    endcase
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -688,6 +873,19 @@ module tb_lsh_cwbuf;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    if (!$value$plusargs("first=%d", first_mode)) begin
+      first_mode = FIRST_NONE;
+    end
+    first_row = 0;
+    first_start = 0;
+    first_done = 0;
+    first_accepts = 0;
+    first_responses = 0;
+    first_wait_cycles = 0;
+    first_wait_longest = 0;
+    first_wait = 0;
+    first_parity_errors = 0;
+    first_stream_waits = 0;
     void'($urandom(seed));
     phase = PHASE_FILL;
     cycle = 0;
@@ -721,6 +919,7 @@ module tb_lsh_cwbuf;
     for (int engine = 0; engine < ENGINES; engine++) begin
       engine_cwbuf_req[engine] = '0;
     end
+    bf_cwbuf_req = '0;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -733,6 +932,14 @@ module tb_lsh_cwbuf;
         fail($sformatf("port %0d has %0d reads unanswered", port, expect_reads[port].size()));
       end
     end
+    if (first_accepts != first_responses) begin
+      fail($sformatf(
+           "first-pass lane took %0d reads and gave %0d responses", first_accepts, first_responses
+           ));
+    end
+    if (first_mode != FIRST_NONE) begin
+      check_first();
+    end
     if (stream_read_stalls != 0) begin
       fail($sformatf("merge stream stalled %0d cycles", stream_read_stalls));
     end
@@ -742,19 +949,24 @@ module tb_lsh_cwbuf;
              "engine %0d load took %0d cycles", engine, stream_engine_done[engine] - stream_start));
       end
     end
-    if (parity_errors == 0 || parity_events == 0 || parity_events > parity_errors) begin
+    if (first_mode != FIRST_ALONE
+        && (parity_errors == 0 || parity_events == 0 || parity_events > parity_errors)) begin
       fail($sformatf("%0d parity errors gave %0d events", parity_errors, parity_events));
     end
-    if (engine_waits_held == 0) begin
+    if ((first_mode == FIRST_NONE || first_mode == FIRST_STARVED) && engine_waits_held == 0) begin
       fail("no engine read waited long enough to hold its bank");
     end
-    $display("responses %0d, parity errors %0d, events %0d, engine loads %0d and %0d cycles",
-             responses, parity_errors, parity_events, stream_engine_done[0] - stream_start,
-             stream_engine_done[1] - stream_start);
-    $display("engine reads past the hold %0d, longest wait %0d cycles (bound %0d)",
-             engine_waits_held, engine_wait_longest, ENGINE_WAIT_BOUND);
-    $display("single-bit faults flagged: %0d data bits, %0d parity bits", SENSE_ROW_W,
-             faults_seen - SENSE_ROW_W);
+    if (first_mode == FIRST_NONE || first_mode == FIRST_STARVED) begin
+      $display("responses %0d, parity errors %0d, events %0d, engine loads %0d and %0d cycles",
+               responses, parity_errors, parity_events, stream_engine_done[0] - stream_start,
+               stream_engine_done[1] - stream_start);
+      $display("engine reads past the hold %0d, longest wait %0d cycles (bound %0d)",
+               engine_waits_held, engine_wait_longest, ENGINE_WAIT_BOUND);
+    end
+    if (first_mode == FIRST_NONE) begin
+      $display("single-bit faults flagged: %0d data bits, %0d parity bits", SENSE_ROW_W,
+               faults_seen - SENSE_ROW_W);
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -36,6 +36,13 @@ module lsh_cwbuf
     output logic         cwbuf_engine_rsp_valid[NUM_ENGINES],
     output lsh_buf_rsp_t cwbuf_engine_rsp      [NUM_ENGINES],
 
+    // The first-pass lane is idle until the block drives it.
+    input  logic         bf_cwbuf_req_valid = 1'b0,
+    output logic         cwbuf_bf_req_ready,
+    input  lsh_buf_req_t bf_cwbuf_req = '0,
+    output logic         cwbuf_bf_rsp_valid,
+    output lsh_buf_rsp_t cwbuf_bf_rsp,
+
     output logic       cwbuf_regs_event_valid,
     output lsh_event_t cwbuf_regs_event
 );
@@ -52,9 +59,10 @@ module lsh_cwbuf
   localparam int PARITY_W = 32;
   localparam int PARITY_SPAN = SENSE_ROW_W / PARITY_W;
 
-  // Port 0 is the assembler read lane and port 1 + e is engine e.
-  localparam int NUM_PORTS = NUM_ENGINES + 1;
-  localparam int PORT_W = $clog2(NUM_PORTS);
+  // Port 0 is the assembler read lane, port 1 + e is engine e and the last
+  // port is the first-pass lane.
+  localparam int NUM_PORTS = NUM_ENGINES + 2;
+  localparam int FIRST_PORT = NUM_ENGINES + 1;
   localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
 
   typedef logic [BANK_W-1:0] bank_t;
@@ -78,84 +86,6 @@ module lsh_cwbuf
   endfunction
 
   // ===========================================================================
-  // Engine request queues
-  // ===========================================================================
-
-  // Each engine lane takes its reads into a queue of two entries, so its
-  // ready comes from the queue's own flops and never from the assembler's
-  // requests of the same cycle. The head entry goes into the bank arbitration.
-  // While the queue is empty, an engine read goes straight into the
-  // arbitration and is queued only when it loses its bank. It then returns in
-  // three cycles as on the assembler lane, and a codeword load takes no longer
-  // than with a plain handshake, because the scheduler's dispatch order
-  // depends on the load time.
-  localparam int ENGINE_QUEUE_DEPTH = 2;
-
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [ROW_W-1:0]  row;
-  } queue_entry_t;
-
-  queue_entry_t                          queue_entry_q[NUM_ENGINES] [ENGINE_QUEUE_DEPTH];
-  logic         [ENGINE_QUEUE_DEPTH-1:0] queue_valid_q[NUM_ENGINES];
-  logic                                  queue_write_q[NUM_ENGINES];
-  logic                                  queue_read_q [NUM_ENGINES];
-  logic                                  queue_head_s0[NUM_ENGINES];
-  logic                                  queue_push_s0[NUM_ENGINES];
-  logic                                  queue_pop_s0 [NUM_ENGINES];
-  logic                                  port_grant_s0[  NUM_PORTS];
-
-  always_comb begin
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      cwbuf_engine_req_ready[engine] = !queue_valid_q[engine][queue_write_q[engine]];
-      queue_head_s0[engine] = queue_valid_q[engine][queue_read_q[engine]];
-    end
-  end
-
-  // Queue moves
-  always_comb begin
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      queue_pop_s0[engine]  = queue_head_s0[engine] && port_grant_s0[engine+1];
-      queue_push_s0[engine] = engine_cwbuf_req_valid[engine] && cwbuf_engine_req_ready[engine]
-                              && (queue_head_s0[engine] || !port_grant_s0[engine+1]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        queue_valid_q[engine] <= '0;
-        queue_write_q[engine] <= 1'b0;
-        queue_read_q[engine]  <= 1'b0;
-      end
-    end else begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (queue_push_s0[engine]) begin
-          queue_valid_q[engine][queue_write_q[engine]] <= 1'b1;
-          queue_write_q[engine] <= !queue_write_q[engine];
-        end
-        if (queue_pop_s0[engine]) begin
-          queue_valid_q[engine][queue_read_q[engine]] <= 1'b0;
-          queue_read_q[engine] <= !queue_read_q[engine];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      for (int entry = 0; entry < ENGINE_QUEUE_DEPTH; entry++) begin
-        if (queue_push_s0[engine] && (queue_write_q[engine] == 1'(entry))) begin
-          queue_entry_q[engine][entry] <= '{
-              slot: engine_cwbuf_req[engine].slot,
-              row: engine_cwbuf_req[engine].row
-          };
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
   // Request lanes
   // ===========================================================================
 
@@ -163,22 +93,45 @@ module lsh_cwbuf
   logic  [SLOT_W-1:0] port_slot_s0 [NUM_PORTS];
   logic  [ ROW_W-1:0] port_row_s0  [NUM_PORTS];
   bank_t              port_bank_s0 [NUM_PORTS];
+  logic               port_grant_s0[NUM_PORTS];
+
+  assign port_valid_s0[0] = assembler_cwbuf_req_valid;
+  assign port_slot_s0[0]  = assembler_cwbuf_req.slot;
+  assign port_row_s0[0]   = assembler_cwbuf_req.row;
+
+  // Each engine lane takes its reads into a queue of two entries. A read that
+  // finds the queue empty and its bank free is granted at once and returns
+  // in three cycles as on the assembler lane, so a codeword load takes no
+  // longer than with a plain handshake. The scheduler's dispatch order
+  // depends on that load time.
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_lane
+    lsh_cwbuf_lane u_lane (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .client_lane_req_valid(engine_cwbuf_req_valid[engine]),
+        .lane_client_req_ready(cwbuf_engine_req_ready[engine]),
+        .client_lane_req      (engine_cwbuf_req[engine]),
+        .lane_arbiter_valid_s0(port_valid_s0[engine+1]),
+        .lane_arbiter_slot_s0 (port_slot_s0[engine+1]),
+        .lane_arbiter_row_s0  (port_row_s0[engine+1]),
+        .arbiter_lane_grant_s0(port_grant_s0[engine+1])
+    );
+  end
+
+  // First-pass lane, with the same queue and the lowest bank priority
+  lsh_cwbuf_lane u_first_lane (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .client_lane_req_valid(bf_cwbuf_req_valid),
+      .lane_client_req_ready(cwbuf_bf_req_ready),
+      .client_lane_req      (bf_cwbuf_req),
+      .lane_arbiter_valid_s0(port_valid_s0[FIRST_PORT]),
+      .lane_arbiter_slot_s0 (port_slot_s0[FIRST_PORT]),
+      .lane_arbiter_row_s0  (port_row_s0[FIRST_PORT]),
+      .arbiter_lane_grant_s0(port_grant_s0[FIRST_PORT])
+  );
 
   always_comb begin
-    port_valid_s0[0] = assembler_cwbuf_req_valid;
-    port_slot_s0[0]  = assembler_cwbuf_req.slot;
-    port_row_s0[0]   = assembler_cwbuf_req.row;
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (queue_head_s0[engine]) begin
-        port_valid_s0[engine+1] = 1'b1;
-        port_slot_s0[engine+1]  = queue_entry_q[engine][queue_read_q[engine]].slot;
-        port_row_s0[engine+1]   = queue_entry_q[engine][queue_read_q[engine]].row;
-      end else begin
-        port_valid_s0[engine+1] = engine_cwbuf_req_valid[engine];
-        port_slot_s0[engine+1]  = engine_cwbuf_req[engine].slot;
-        port_row_s0[engine+1]   = engine_cwbuf_req[engine].row;
-      end
-    end
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_bank_s0[port] = port_row_s0[port][BANK_W-1:0];
     end
@@ -189,48 +142,44 @@ module lsh_cwbuf
   assign write_bank_s0 = assembler_cwbuf_wr.row[BANK_W-1:0];
 
   // ===========================================================================
-  // Engine wait tracking
+  // Engine bank holds
   // ===========================================================================
 
-  // An engine request that has waited ENGINE_HOLD_CYCLES cycles at the head
-  // of its queue holds its bank against new assembler rows, because short
-  // packets can otherwise keep a bank busy on both assembler lanes. Only flops
-  // feed the hold, to keep the engine request out of the assembler's ready
-  // path.
+  // Short packets can keep a bank busy on both assembler lanes, so an engine
+  // read that has waited ENGINE_HOLD_CYCLES cycles at the head of its lane
+  // holds its bank against new assembler rows. The first-pass lane never
+  // holds a bank.
   localparam int ENGINE_HOLD_CYCLES = 8;
-  localparam int WAIT_COUNT_W = $clog2(ENGINE_HOLD_CYCLES + 1);
 
-  typedef logic [WAIT_COUNT_W-1:0] wait_count_t;
+  logic                  engine_hold_active_s0[NUM_ENGINES];
+  bank_t                 engine_hold_bank_s0  [NUM_ENGINES];
+  logic                  engine_hold_illegal  [NUM_ENGINES];
+  logic  [   SLOT_W-1:0] engine_hold_slot     [NUM_ENGINES];
+  logic  [NUM_BANKS-1:0] bank_hold_s0;
 
-  wait_count_t                 engine_wait_count_q[NUM_ENGINES];
-  bank_t                       engine_wait_bank_q [NUM_ENGINES];
-  logic        [NUM_BANKS-1:0] bank_hold_s0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        engine_wait_count_q[engine] <= '0;
-        engine_wait_bank_q[engine]  <= '0;
-      end
-    end else begin
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (port_valid_s0[engine+1] && !port_grant_s0[engine+1]) begin
-          if (engine_wait_count_q[engine] != wait_count_t'(ENGINE_HOLD_CYCLES)) begin
-            engine_wait_count_q[engine] <= engine_wait_count_q[engine] + 1'b1;
-          end
-          engine_wait_bank_q[engine] <= port_bank_s0[engine+1];
-        end else begin
-          engine_wait_count_q[engine] <= '0;
-        end
-      end
-    end
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_hold
+    lsh_cwbuf_hold #(
+        .NUM_BANKS  (NUM_BANKS),
+        .HOLD_CYCLES(ENGINE_HOLD_CYCLES)
+    ) u_hold (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .lane_hold_valid_s0    (port_valid_s0[engine+1]),
+        .lane_hold_wait_s0     (port_valid_s0[engine+1] && !port_grant_s0[engine+1]),
+        .lane_hold_bank_s0     (port_bank_s0[engine+1]),
+        .lane_hold_slot_s0     (port_slot_s0[engine+1]),
+        .hold_arbiter_active_s0(engine_hold_active_s0[engine]),
+        .hold_arbiter_bank_s0  (engine_hold_bank_s0[engine]),
+        .hold_event_illegal    (engine_hold_illegal[engine]),
+        .hold_event_slot       (engine_hold_slot[engine])
+    );
   end
 
   always_comb begin
     bank_hold_s0 = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (engine_wait_count_q[engine] == wait_count_t'(ENGINE_HOLD_CYCLES)) begin
-        bank_hold_s0[engine_wait_bank_q[engine]] = 1'b1;
+      if (engine_hold_active_s0[engine]) begin
+        bank_hold_s0[engine_hold_bank_s0[engine]] = 1'b1;
       end
     end
   end
@@ -285,6 +234,10 @@ module lsh_cwbuf
         end
       end
     end
+
+    // The first-pass lane takes only a bank that no other lane asked for
+    port_grant_s0[FIRST_PORT] = port_valid_s0[FIRST_PORT]
+                                && !bank_taken_s0[port_bank_s0[FIRST_PORT]];
   end
 
   // The engine that lost to another engine goes first next time.
@@ -461,13 +414,23 @@ module lsh_cwbuf
   // Parity check and responses
   // ===========================================================================
 
+  // Each bank checks its own read, and only the error bit goes through the
+  // port multiplexer. The row-parity tree then starts at the bank output and
+  // not behind the 768-bit multiplexer and its fan-out to every port.
+  logic bank_parity_error_s2[NUM_BANKS];
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_parity_error_s2[bank] = |(row_parity(bank_rdata_s2[bank]) ^ bank_rparity_s2[bank]);
+    end
+  end
+
   lsh_buf_rsp_t port_rsp_s2[NUM_PORTS];
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_rsp_s2[port].data = bank_rdata_s2[port_bank_s2[port]];
-      port_rsp_s2[port].parity_error =
-          |(row_parity(bank_rdata_s2[port_bank_s2[port]]) ^ bank_rparity_s2[port_bank_s2[port]]);
+      port_rsp_s2[port].parity_error = bank_parity_error_s2[port_bank_s2[port]];
     end
   end
 
@@ -506,47 +469,73 @@ module lsh_cwbuf
     end
   end
 
+  assign cwbuf_bf_rsp_valid = port_rsp_valid_s3[FIRST_PORT];
+  assign cwbuf_bf_rsp       = port_rsp_s3[FIRST_PORT];
+
   // ===========================================================================
-  // Parity events
+  // Events
   // ===========================================================================
 
-  // Errors of several ports in one cycle wait here and leave one per cycle,
-  // lowest port first. A second error of a port that is still waiting is
+  // Events of several sources in one cycle wait here and leave one per
+  // cycle, faults of the engine hold FSMs first and then parity errors,
+  // lowest port first. A second event of a source that is still waiting is
   // merged into the first.
-  logic              event_pending_q  [NUM_PORTS];
-  logic [SLOT_W-1:0] event_slot_q     [NUM_PORTS];
-  logic              event_pick_valid;
-  logic [PORT_W-1:0] event_pick_port;
-  logic [SLOT_W-1:0] event_pick_slot;
+  localparam int NUM_EVENT_SOURCES = NUM_ENGINES + NUM_PORTS;
+  localparam int EVENT_SOURCE_W = $clog2(NUM_EVENT_SOURCES);
+
+  logic                            event_raise_s0    [NUM_EVENT_SOURCES];
+  logic       [        SLOT_W-1:0] event_raise_slot  [NUM_EVENT_SOURCES];
+  lsh_event_e                      event_raise_code  [NUM_EVENT_SOURCES];
+  logic                            event_pending_q   [NUM_EVENT_SOURCES];
+  logic       [        SLOT_W-1:0] event_slot_q      [NUM_EVENT_SOURCES];
+  logic                            event_pick_valid;
+  logic       [EVENT_SOURCE_W-1:0] event_pick_source;
+  logic       [        SLOT_W-1:0] event_pick_slot;
+  lsh_event_e                      event_pick_code;
 
   always_comb begin
-    event_pick_valid = 1'b0;
-    event_pick_port  = '0;
-    event_pick_slot  = '0;
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (event_pending_q[port]) begin
-        event_pick_valid = 1'b1;
-        event_pick_port  = PORT_W'(port);
-        event_pick_slot  = event_slot_q[port];
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      event_raise_s0[engine]   = engine_hold_illegal[engine];
+      event_raise_slot[engine] = engine_hold_slot[engine];
+      event_raise_code[engine] = EV_FSM_ILLEGAL;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      event_raise_s0[NUM_ENGINES+port] = port_rsp_valid_s3[port] && port_rsp_s3[port].parity_error;
+      event_raise_slot[NUM_ENGINES+port] = port_slot_s3[port];
+      event_raise_code[NUM_ENGINES+port] = EV_BUF_PARITY;
+    end
+  end
+
+  always_comb begin
+    event_pick_valid  = 1'b0;
+    event_pick_source = '0;
+    event_pick_slot   = '0;
+    event_pick_code   = EV_NONE;
+    for (int source = NUM_EVENT_SOURCES - 1; source >= 0; source--) begin
+      if (event_pending_q[source]) begin
+        event_pick_valid  = 1'b1;
+        event_pick_source = EVENT_SOURCE_W'(source);
+        event_pick_slot   = event_slot_q[source];
+        event_pick_code   = event_raise_code[source];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        event_pending_q[port] <= 1'b0;
-        event_slot_q[port]    <= '0;
+      for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
+        event_pending_q[source] <= 1'b0;
+        event_slot_q[source]    <= '0;
       end
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (port_rsp_valid_s3[port] && port_rsp_s3[port].parity_error) begin
-          event_pending_q[port] <= 1'b1;
-          if (!event_pending_q[port] || (event_pick_port == PORT_W'(port))) begin
-            event_slot_q[port] <= port_slot_s3[port];
+      for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
+        if (event_raise_s0[source]) begin
+          event_pending_q[source] <= 1'b1;
+          if (!event_pending_q[source] || (event_pick_source == EVENT_SOURCE_W'(source))) begin
+            event_slot_q[source] <= event_raise_slot[source];
           end
-        end else if (event_pick_valid && (event_pick_port == PORT_W'(port))) begin
-          event_pending_q[port] <= 1'b0;
+        end else if (event_pick_valid && (event_pick_source == EVENT_SOURCE_W'(source))) begin
+          event_pending_q[source] <= 1'b0;
         end
       end
     end
@@ -559,7 +548,7 @@ module lsh_cwbuf
     end else begin
       cwbuf_regs_event_valid <= event_pick_valid;
       if (event_pick_valid) begin
-        cwbuf_regs_event <= '{unit: UNIT_CWBUF, slot: event_pick_slot, code: EV_BUF_PARITY};
+        cwbuf_regs_event <= '{unit: UNIT_CWBUF, slot: event_pick_slot, code: event_pick_code};
       end
     end
   end
