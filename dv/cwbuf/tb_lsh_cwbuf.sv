@@ -59,6 +59,13 @@ module tb_lsh_cwbuf;
   localparam int FIRST_RSP_TIMEOUT = 4000;
   localparam int FIRST_FAULTS = 96;
 
+  // Hold FSM upsets in the random phase, chosen by +upset=1. Each engine
+  // lane's FSM is upset in each of its states in turn, UPSET_GAP cycles
+  // apart, and must log one FSM_ILLEGAL event within UPSET_EVENT_WAIT cycles.
+  localparam int HOLD_STATES = 3;
+  localparam int UPSET_GAP = 200;
+  localparam int UPSET_EVENT_WAIT = 4;
+
   typedef enum int {
     PHASE_FILL,
     PHASE_RANDOM,
@@ -146,9 +153,9 @@ module tb_lsh_cwbuf;
     logic [SENSE_ROW_W-1:0] data;
   } write_t;
 
-  logic         [SENSE_ROW_W-1:0] model_data          [NUM_SLOTS] [BASE_COLS];
-  bit                             model_poison        [NUM_SLOTS] [BASE_COLS];
-  read_t                          expect_reads        [    PORTS] [        $];
+  logic         [SENSE_ROW_W-1:0] model_data          [NUM_SLOTS] [  BASE_COLS];
+  bit                             model_poison        [NUM_SLOTS] [  BASE_COLS];
+  read_t                          expect_reads        [    PORTS] [          $];
   write_t                         write_queue         [        $];
   bit                             error_slot_seen     [NUM_SLOTS];
   bit                             engine_ready_last   [  ENGINES];
@@ -186,6 +193,15 @@ module tb_lsh_cwbuf;
   int                             first_stream_waits;
   int                             fault_index;
   int                             fault_step;
+  int                             upset_mode;
+  bit                             upset_pending;
+  int                             upset_engine;
+  int                             upset_state;
+  int                             upset_slot;
+  int                             upset_cycle;
+  int                             upsets_done;
+  int                             upset_hits          [  ENGINES] [HOLD_STATES];
+  int                             lane_last_slot      [  ENGINES];
 
   // Read lane as the buffer saw it in the last WRITE_LAG cycles, newest
   // first. A write may only take a row that was ready WRITE_LAG cycles
@@ -370,7 +386,9 @@ module tb_lsh_cwbuf;
       if (cwbuf_bf_rsp_valid) begin
         check_response(FIRST_PORT, cwbuf_bf_rsp);
       end
-      if (cwbuf_regs_event_valid) begin
+      if (cwbuf_regs_event_valid && cwbuf_regs_event.code == EV_FSM_ILLEGAL) begin
+        check_upset_event();
+      end else if (cwbuf_regs_event_valid) begin
         parity_events++;
         if (cwbuf_regs_event.code != EV_BUF_PARITY || cwbuf_regs_event.unit != UNIT_CWBUF) begin
           fail("event with the wrong unit or code");
@@ -380,6 +398,17 @@ module tb_lsh_cwbuf;
         end
       end
       check_outstanding();
+      if (upset_pending && cycle - upset_cycle > UPSET_EVENT_WAIT) begin
+        fail($sformatf(
+             "engine %0d hold FSM upset in state %0d logged no event", upset_engine, upset_state));
+      end
+
+      // Slot on each engine lane's arbitration port, which a hold FSM fault names
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (u_dut.port_valid_s0[engine+1]) begin
+          lane_last_slot[engine] = int'(u_dut.port_slot_s0[engine+1]);
+        end
+      end
 
       // Engine waits, bounded by the bank hold
       for (int engine = 0; engine < ENGINES; engine++) begin
@@ -823,6 +852,55 @@ module tb_lsh_cwbuf;
   endtask
 
   // ===========================================================================
+  // Hold FSM upsets
+  // ===========================================================================
+
+  // An upset waits for its lane's FSM to hold the named state and writes,
+  // at a falling edge, that state with the next higher bit also set, or all
+  // zeros for the idle state. Every read stays checked against the model and
+  // its latency bound, so a lost or late read fails the run.
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_upset
+    always @(negedge clk) begin
+      logic [HOLD_STATES-1:0] wanted;
+      logic [HOLD_STATES-1:0] value;
+      int state;
+      state  = (upsets_done / ENGINES) % HOLD_STATES;
+      wanted = HOLD_STATES'(1) << state;
+      if (rst_n && upset_mode != 0 && phase == PHASE_RANDOM && !upset_pending
+          && upsets_done % ENGINES == engine && phase_cycle > UPSET_GAP * (upsets_done + 1)
+          && HOLD_STATES'(u_dut.g_engine_hold[engine].u_hold.state_q) == wanted) begin
+        value = (state == 0) ? '0 : (wanted | {wanted[HOLD_STATES-2:0], wanted[HOLD_STATES-1]});
+        for (int b = 0; b < HOLD_STATES; b++) begin
+          u_dut.g_engine_hold[engine].u_hold.state_q[b] = value[b];
+        end
+        upset_pending = 1'b1;
+        upset_engine  = engine;
+        upset_state   = state;
+        upset_slot    = lane_last_slot[engine];
+        upset_cycle   = cycle;
+      end
+    end
+  end
+
+  task automatic check_upset_event();
+    if (!upset_pending) begin
+      fail($sformatf("FSM_ILLEGAL event for slot %0d with no upset", cwbuf_regs_event.slot));
+    end
+    if (cwbuf_regs_event.unit != UNIT_CWBUF || int'(cwbuf_regs_event.slot) != upset_slot) begin
+      fail($sformatf(
+           "hold FSM upset of engine %0d named unit %0d slot %0d, expected slot %0d",
+           upset_engine,
+           cwbuf_regs_event.unit,
+           cwbuf_regs_event.slot,
+           upset_slot
+           ));
+    end
+    upset_hits[upset_engine][upset_state]++;
+    upsets_done++;
+    upset_pending = 1'b0;
+  endtask
+
+  // ===========================================================================
   // First-pass lane results
   // ===========================================================================
 
@@ -886,6 +964,17 @@ module tb_lsh_cwbuf;
     first_wait = 0;
     first_parity_errors = 0;
     first_stream_waits = 0;
+    if (!$value$plusargs("upset=%d", upset_mode)) begin
+      upset_mode = 0;
+    end
+    upset_pending = 1'b0;
+    upsets_done   = 0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      lane_last_slot[engine] = 0;
+      for (int state = 0; state < HOLD_STATES; state++) begin
+        upset_hits[engine][state] = 0;
+      end
+    end
     void'($urandom(seed));
     phase = PHASE_FILL;
     cycle = 0;
@@ -966,6 +1055,17 @@ module tb_lsh_cwbuf;
     if (first_mode == FIRST_NONE) begin
       $display("single-bit faults flagged: %0d data bits, %0d parity bits", SENSE_ROW_W,
                faults_seen - SENSE_ROW_W);
+    end
+    if (upset_mode != 0) begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        for (int state = 0; state < HOLD_STATES; state++) begin
+          if (upset_hits[engine][state] == 0) begin
+            fail($sformatf("engine %0d hold FSM never upset in state %0d", engine, state));
+          end
+        end
+        $display("engine %0d hold FSM upsets: %0d idle, %0d wait, %0d active", engine,
+                 upset_hits[engine][0], upset_hits[engine][1], upset_hits[engine][2]);
+      end
     end
     $display("TEST PASSED");
     $finish;

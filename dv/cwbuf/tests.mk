@@ -28,3 +28,9 @@ TESTS += cwbuf_first_parity
 cwbuf_first_parity_FILES := dv/cwbuf/tb_lsh_cwbuf.f
 cwbuf_first_parity_TOP   := tb_lsh_cwbuf
 cwbuf_first_parity_ARGS  := +seed=5 +first=3
+
+# hold FSM of each engine lane upset in every state under random traffic
+TESTS += cwbuf_hold_upset
+cwbuf_hold_upset_FILES := dv/cwbuf/tb_lsh_cwbuf.f
+cwbuf_hold_upset_TOP   := tb_lsh_cwbuf
+cwbuf_hold_upset_ARGS  := +seed=6 +upset=1

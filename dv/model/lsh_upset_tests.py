@@ -228,5 +228,24 @@ def main(argv=None):
     return 0
 
 
+# Hold FSM of each engine lane of the codeword buffer, a target of
+# dv/topupset/lsh_topupset_cwbuf.sv. Sense packets of full length never keep
+# an engine read waiting long enough for its hold, so the traffic does not
+# reach the active state, which the buffer's unit test upsets instead.
+CWBUF_HOLD = 20
+CWBUF_HOLD_STATES = {"idle": 0, "wait": 1}
+
+
+def test_cwbuf(test):
+    """Hold FSM of both engine lanes of the codeword buffer, three times each."""
+    for _ in range(3):
+        for engine in range(top.ENGINES):
+            test.walk(CWBUF_HOLD, CWBUF_HOLD_STATES, index=engine)
+    test.run_traffic(100, list(range(8)))
+
+
+TESTS["topupset_cwbuf"] = (test_cwbuf, 45)
+
+
 if __name__ == "__main__":
     sys.exit(main())

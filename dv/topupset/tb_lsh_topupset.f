@@ -28,5 +28,6 @@ dv/top/lsh_nand_bfm.sv
 dv/top/lsh_dram_bfm.sv
 dv/topupset/lsh_topupset.sv
 dv/topupset/lsh_topupset_bind.sv
+dv/topupset/lsh_topupset_cwbuf.sv
 -f dv/coverage/top_cover.f
 dv/top/tb_lsh_top.sv

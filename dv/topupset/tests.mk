@@ -36,3 +36,10 @@ topupset_output_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_output_TOP   := tb_lsh_top
 topupset_output_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_output +seed=44 +watchdog=1500000
 topupset_output_DEPS  := $(UPSET_VECTORS)/topupset_output/program.txt
+
+# hold FSM of each engine lane of the codeword buffer
+TESTS += topupset_cwbuf
+topupset_cwbuf_FILES := dv/topupset/tb_lsh_topupset.f
+topupset_cwbuf_TOP   := tb_lsh_top
+topupset_cwbuf_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_cwbuf +seed=45 +watchdog=1500000
+topupset_cwbuf_DEPS  := $(UPSET_VECTORS)/topupset_cwbuf/program.txt
