@@ -208,17 +208,35 @@ arbitration and is queued only when it loses its bank. An engine read
 accepted in cycle t therefore returns in cycle t + 3 when its bank is free
 and in cycle t + 28 at the latest. A response in cycle r carries the row as
 written by every write accepted up to cycle r - 3. In each bank the write
-lane wins, then the assembler read, then the engine reads in turn. The
+lane wins, then the assembler read, then the engine reads in turn, and the
+first-pass lane comes last. The
 slot, row and write data of every lane are registered before the bank
 addresses and the write parity are formed, so no input reaches a flop
 through an adder or the row-parity tree. A row whose merge read failed its parity check is
 written back poisoned, so the engine load reports the error.
 
+The first-pass engine reads through a third lane (bf_cwbuf_req_valid and
+the signals beside it) with the same queue of two entries and the same
+response timing as an engine lane. The lane is granted a bank only when no
+other lane asks for that bank in the cycle, and it never sets a hold, so
+the assembler and the engines see the buffer exactly as they would with
+the lane idle. A merge stream uses two bank accesses a column and two
+engine loads use the other two, so a first-pass load during both can wait
+until they end, and its response latency has no bound. Its parity errors
+are reported in its responses and logged BUF_PARITY as for an engine read.
+Until the block drives the lane, its inputs default to idle.
+
 Short packets can keep one bank busy on both assembler lanes in every cycle,
 so an engine read that has waited 8 cycles at the head of its lane holds
 its bank, and
 cwbuf_assembler_req_ready is then low for every row of that bank until the
-engine is granted. The assembler lets a plain write (the first packet of a
+engine is granted. Each engine lane keeps this in a one-hot FSM (idle, wait
+and active, in lsh_cwbuf_hold) checked by lsh_fsm_check, with the wait count
+beside it. The reads themselves stay in the lane's queue, so an illegal state
+loses none. It logs FSM_ILLEGAL with the slot of the lane's last read, and
+the FSM restarts in the active state when a read is waiting and in the idle
+state otherwise, so the fault never lengthens an engine read's wait past
+the bound below. The assembler lets a plain write (the first packet of a
 stage) leave its issue stage only with ready for its row as well, so every
 write follows a ready row by exactly 3 cycles and the bank is clear of the
 assembler 3 cycles after the hold starts. An engine read is therefore granted
@@ -242,7 +260,10 @@ stored as 768 data bits in an array of 256 x 256 macros, 5 deep and 3 wide,
 and 32 parity bits in an array of 256 x 32 macros, 5 deep, with the same
 address. Data bit i is covered by parity bit i mod 32, so each parity bit
 covers 24 bits and adjacent bits fall in different groups. A poisoned row is
-written with parity bit 0 inverted. Every read checks all 32 bits.
+written with parity bit 0 inverted. Every read checks all 32 bits. The check
+is made on each bank's read ahead of the multiplexer that routes the row to
+its port, so only the error bit passes through that multiplexer and the
+row-parity tree starts at the bank output.
 
 ============================== ===== =========================== =====================================
 Signal                         Dir   Type                        Meaning
@@ -260,6 +281,11 @@ cwbuf_engine_req_ready         out   logic [NUM_ENGINES]         low only while 
 engine_cwbuf_req               in    lsh_buf_req_t [NUM_ENGINES]
 cwbuf_engine_rsp_valid         out   logic [NUM_ENGINES]
 cwbuf_engine_rsp               out   lsh_buf_rsp_t [NUM_ENGINES]
+bf_cwbuf_req_valid             in    logic                       first-pass read of one row, default 0
+cwbuf_bf_req_ready             out   logic                       low only while the lane's queue is full
+bf_cwbuf_req                   in    lsh_buf_req_t               write is 0 on this lane
+cwbuf_bf_rsp_valid             out   logic                       row data in request order
+cwbuf_bf_rsp                   out   lsh_buf_rsp_t
 ============================== ===== =========================== =====================================
 
 3.6 Engine

@@ -67,7 +67,7 @@ module lsh_cwbuf_hold
       unique case (state_q)
         HOLD_IDLE: begin
           if (lane_hold_wait_s0) begin
-            state_next = (HOLD_CYCLES == 1) ? HOLD_ACTIVE : HOLD_WAIT;
+            state_next = HOLD_WAIT;
             count_next = count_t'(1);
           end
         end
