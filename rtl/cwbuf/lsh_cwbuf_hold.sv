@@ -109,8 +109,10 @@ module lsh_cwbuf_hold
   end
 
   // Only flops feed the hold, to keep the engine request out of the
-  // assembler's ready path.
-  assign hold_arbiter_active_s0 = (state_q == HOLD_ACTIVE);
+  // assembler's ready path. An illegal state also holds the last waiting
+  // bank for its one cycle. Otherwise an assembler read let in then would
+  // add a write behind the hold and could push a held read past its bound.
+  assign hold_arbiter_active_s0 = (state_q == HOLD_ACTIVE) || state_illegal;
   assign hold_arbiter_bank_s0 = bank_q;
 
   // The fault names the slot of the lane's last read, which is the read in
