@@ -233,10 +233,11 @@ cwbuf_assembler_req_ready is then low for every row of that bank until the
 engine is granted. Each engine lane keeps this in a one-hot FSM (idle, wait
 and active, in lsh_cwbuf_hold) checked by lsh_fsm_check, with the wait count
 beside it. The reads themselves stay in the lane's queue, so an illegal state
-loses none. It logs FSM_ILLEGAL with the slot of the lane's last read, and
-the FSM restarts in the active state when a read is waiting and in the idle
-state otherwise, so the fault never lengthens an engine read's wait past
-the bound below. The assembler lets a plain write (the first packet of a
+loses none. It logs FSM_ILLEGAL with the slot of the lane's last read. The
+bank last waited for stays held in the cycle of the fault, and the FSM
+restarts in the active state when a read is waiting and in the idle state
+otherwise, so the fault never lengthens an engine read's wait past the
+bound below. The assembler lets a plain write (the first packet of a
 stage) leave its issue stage only with ready for its row as well, so every
 write follows a ready row by exactly 3 cycles and the bank is clear of the
 assembler 3 cycles after the hold starts. An engine read is therefore granted
