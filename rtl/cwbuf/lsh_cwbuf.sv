@@ -321,12 +321,23 @@ module lsh_cwbuf
     source_row_s1[WRITE_SOURCE]  <= assembler_cwbuf_wr.row;
   end
 
-  bank_addr_t bank_addr_s1[NUM_BANKS];
+  // The source select is decoded against each source, because its code has
+  // more values than there are sources.
+  bank_addr_t              bank_addr_s1[NUM_BANKS];
+  logic       [SLOT_W-1:0] bank_slot_s1[NUM_BANKS];
+  logic       [ ROW_W-1:0] bank_row_s1 [NUM_BANKS];
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_addr_s1[bank] =
-          bank_address(source_slot_s1[bank_source_s1[bank]], source_row_s1[bank_source_s1[bank]]);
+      bank_slot_s1[bank] = '0;
+      bank_row_s1[bank]  = '0;
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        if (bank_source_s1[bank] == source_t'(source)) begin
+          bank_slot_s1[bank] = source_slot_s1[source];
+          bank_row_s1[bank]  = source_row_s1[source];
+        end
+      end
+      bank_addr_s1[bank] = bank_address(bank_slot_s1[bank], bank_row_s1[bank]);
     end
   end
 
