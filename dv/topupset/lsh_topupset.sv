@@ -440,7 +440,7 @@ module lsh_topupset
   int logged_unit[$];
   int logged_code[$];
 
-  string target_names[14] = '{
+  string target_names[21] = '{
       "none",
       "retry slot phase",
       "retry stage issue",
@@ -454,7 +454,14 @@ module lsh_topupset
       "output writer",
       "intake queue pointers",
       "engine Q FIFO pointers",
-      "engine unload"
+      "engine unload",
+      "",
+      "",
+      "",
+      "",
+      "",
+      "",
+      "codeword buffer hold"
   };
 
   function automatic string describe(int k);

@@ -30,5 +30,6 @@ dv/topupset/lsh_topupset.sv
 dv/topupset/lsh_topupset_bind.sv
 dv/topupset/lsh_topupset_regs.sv
 dv/topupset/lsh_topupset_unload.sv
+dv/topupset/lsh_topupset_cwbuf.sv
 -f dv/coverage/top_cover.f
 dv/top/tb_lsh_top.sv

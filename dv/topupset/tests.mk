@@ -50,3 +50,10 @@ topupset_unload_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_unload_TOP   := tb_lsh_top
 topupset_unload_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_unload +seed=45 +watchdog=1500000 +data_once
 topupset_unload_DEPS  := $(UPSET_VECTORS)/topupset_unload/program.txt
+
+# hold FSM of each engine lane of the codeword buffer
+TESTS += topupset_cwbuf
+topupset_cwbuf_FILES := dv/topupset/tb_lsh_topupset.f
+topupset_cwbuf_TOP   := tb_lsh_top
+topupset_cwbuf_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_cwbuf +seed=45 +watchdog=1500000
+topupset_cwbuf_DEPS  := $(UPSET_VECTORS)/topupset_cwbuf/program.txt
