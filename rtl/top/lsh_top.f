@@ -7,4 +7,5 @@
 -f rtl/cwbuf/cwbuf.f
 -f rtl/engine/engine.f
 -f rtl/output/output.f
+-f rtl/bf/bf.f
 rtl/top/lsh_top.sv

@@ -206,6 +206,31 @@ module lsh_top
   logic                             cwbuf_engine_rsp_valid       [NUM_ENGINES];
   lsh_buf_rsp_t                     cwbuf_engine_rsp             [NUM_ENGINES];
 
+  // First-pass engine
+  logic                             sched_bf_dispatch_valid;
+  logic                             bf_sched_dispatch_ready;
+  lsh_job_ctx_t                     sched_bf_dispatch;
+  logic                             bf_sched_start_valid;
+  logic                             bf_sched_end_valid;
+  logic            [   CYCLE_W-1:0] bf_sched_end_cycles;
+  logic                             bf_cwbuf_req_valid;
+  logic                             cwbuf_bf_req_ready;
+  lsh_buf_req_t                     bf_cwbuf_req;
+  logic                             cwbuf_bf_rsp_valid;
+  lsh_buf_rsp_t                     cwbuf_bf_rsp;
+  logic                             bf_retry_result_valid;
+  logic                             retry_bf_result_ready;
+  lsh_dec_result_t                  bf_retry_result;
+  logic                             bf_output_unload_valid;
+  logic                             output_bf_unload_ready;
+  logic            [    DATA_W-1:0] bf_output_unload_data;
+  logic                             bf_output_unload_last;
+  lsh_unload_hdr_t                  bf_output_unload_hdr;
+  logic                             bf_output_unload_discard;
+  logic                             bf_regs_fp_unusable;
+  logic                             bf_regs_event_valid;
+  lsh_event_t                       bf_regs_event;
+
   // Engine unload
   logic                             engine_output_unload_valid   [NUM_ENGINES];
   logic                             output_engine_unload_ready   [NUM_ENGINES];
@@ -279,6 +304,9 @@ module lsh_top
       .engine_regs_event         (engine_regs_event),
       .output_regs_event_valid   (output_regs_event_valid),
       .output_regs_event         (output_regs_event),
+      .bf_regs_fp_unusable       (bf_regs_fp_unusable),
+      .bf_regs_event_valid       (bf_regs_event_valid),
+      .bf_regs_event             (bf_regs_event),
       .irq                       (irq)
   );
 
@@ -368,7 +396,13 @@ module lsh_top
       .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
       .engine_sched_start_valid     (engine_sched_start_valid),
       .engine_sched_end_valid       (engine_sched_end_valid),
-      .engine_sched_end_cycles      (engine_sched_end_cycles)
+      .engine_sched_end_cycles      (engine_sched_end_cycles),
+      .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
+      .bf_sched_dispatch_ready      (bf_sched_dispatch_ready),
+      .sched_bf_dispatch            (sched_bf_dispatch),
+      .bf_sched_start_valid         (bf_sched_start_valid),
+      .bf_sched_end_valid           (bf_sched_end_valid),
+      .bf_sched_end_cycles          (bf_sched_end_cycles)
   );
 
   // ===========================================================================
@@ -419,7 +453,10 @@ module lsh_top
       .retry_output_end_ready      (retry_output_end_ready),
       .retry_output_end            (retry_output_end),
       .output_retry_end_done_valid (output_retry_end_done_valid),
-      .output_retry_end_done_slot  (output_retry_end_done_slot)
+      .output_retry_end_done_slot  (output_retry_end_done_slot),
+      .bf_retry_result_valid       (bf_retry_result_valid),
+      .retry_bf_result_ready       (retry_bf_result_ready),
+      .bf_retry_result             (bf_retry_result)
   );
 
   // ===========================================================================
@@ -472,6 +509,11 @@ module lsh_top
       .engine_cwbuf_req         (engine_cwbuf_req),
       .cwbuf_engine_rsp_valid   (cwbuf_engine_rsp_valid),
       .cwbuf_engine_rsp         (cwbuf_engine_rsp),
+      .bf_cwbuf_req_valid       (bf_cwbuf_req_valid),
+      .cwbuf_bf_req_ready       (cwbuf_bf_req_ready),
+      .bf_cwbuf_req             (bf_cwbuf_req),
+      .cwbuf_bf_rsp_valid       (cwbuf_bf_rsp_valid),
+      .cwbuf_bf_rsp             (cwbuf_bf_rsp),
       .cwbuf_regs_event_valid   (cwbuf_regs_event_valid),
       .cwbuf_regs_event         (cwbuf_regs_event)
   );
@@ -522,6 +564,43 @@ module lsh_top
   end
 
   // ===========================================================================
+  // First-pass engine
+  // ===========================================================================
+
+  lsh_bf u_bf (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .regs_all_tbl_wr_valid   (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr         (regs_all_tbl_wr),
+      .regs_all_enable         (regs_all_enable),
+      .bf_regs_fp_unusable     (bf_regs_fp_unusable),
+      .sched_bf_dispatch_valid (sched_bf_dispatch_valid),
+      .bf_sched_dispatch_ready (bf_sched_dispatch_ready),
+      .sched_bf_dispatch       (sched_bf_dispatch),
+      .bf_sched_start_valid    (bf_sched_start_valid),
+      .bf_sched_end_valid      (bf_sched_end_valid),
+      .bf_sched_end_cycles     (bf_sched_end_cycles),
+      .retry_engine_stop_valid (retry_engine_stop_valid),
+      .retry_engine_stop_jid   (retry_engine_stop_jid),
+      .bf_cwbuf_req_valid      (bf_cwbuf_req_valid),
+      .cwbuf_bf_req_ready      (cwbuf_bf_req_ready),
+      .bf_cwbuf_req            (bf_cwbuf_req),
+      .cwbuf_bf_rsp_valid      (cwbuf_bf_rsp_valid),
+      .cwbuf_bf_rsp            (cwbuf_bf_rsp),
+      .bf_retry_result_valid   (bf_retry_result_valid),
+      .retry_bf_result_ready   (retry_bf_result_ready),
+      .bf_retry_result         (bf_retry_result),
+      .bf_output_unload_valid  (bf_output_unload_valid),
+      .output_bf_unload_ready  (output_bf_unload_ready),
+      .bf_output_unload_data   (bf_output_unload_data),
+      .bf_output_unload_last   (bf_output_unload_last),
+      .bf_output_unload_hdr    (bf_output_unload_hdr),
+      .bf_output_unload_discard(bf_output_unload_discard),
+      .bf_regs_event_valid     (bf_regs_event_valid),
+      .bf_regs_event           (bf_regs_event)
+  );
+
+  // ===========================================================================
   // Output
   // ===========================================================================
 
@@ -533,6 +612,12 @@ module lsh_top
       .engine_output_unload_data  (engine_output_unload_data),
       .engine_output_unload_last  (engine_output_unload_last),
       .engine_output_unload_hdr   (engine_output_unload_hdr),
+      .bf_output_unload_valid     (bf_output_unload_valid),
+      .output_bf_unload_ready     (output_bf_unload_ready),
+      .bf_output_unload_data      (bf_output_unload_data),
+      .bf_output_unload_last      (bf_output_unload_last),
+      .bf_output_unload_hdr       (bf_output_unload_hdr),
+      .bf_output_unload_discard   (bf_output_unload_discard),
       .output_retry_verdict_valid (output_retry_verdict_valid),
       .output_retry_verdict       (output_retry_verdict),
       .retry_output_end_valid     (retry_output_end_valid),
