@@ -24,7 +24,7 @@ module lsh_sched_wdrr_formal
     input logic         [  NUM_QUEUES-1:0] queue_backlog,
     input logic         [  NUM_QUEUES-1:0] queue_listed,
     input logic                            pick_enable,
-    input logic         [ENGINE_IDX_W-1:0] pick_engine,
+    input logic         [     ENGINES-1:0] engine_free,
     input logic                            force_valid,
     input logic         [     QUEUE_W-1:0] force_queue,
     input lsh_job_ctx_t                    fetch_ctx,
@@ -51,6 +51,8 @@ module lsh_sched_wdrr_formal
   logic                              grant_valid;
   logic           [     QUEUE_W-1:0] grant_queue;
   logic           [  NUM_QUEUES-1:0] eligible;
+  logic           [  NUM_QUEUES-1:0] refunded_eligible;
+  logic           [ENGINE_IDX_W-1:0] pick_engine;
   logic                              fetch_valid_q;
   logic           [ENGINE_IDX_W-1:0] fetch_engine_q;
   logic           [     QUEUE_W-1:0] fetch_queue_q;
@@ -88,12 +90,14 @@ module lsh_sched_wdrr_formal
       .queue_backlog           (queue_backlog),
       .queue_listed            (queue_listed),
       .pick_enable             (pick_enable),
+      .engine_free             (engine_free),
       .pick_engine             (pick_engine),
       .force_valid             (force_valid),
       .force_queue             (force_queue),
       .grant_valid             (grant_valid),
       .grant_queue             (grant_queue),
       .eligible                (eligible),
+      .refunded_eligible       (refunded_eligible),
       .fetch_valid             (fetch_valid_q),
       .fetch_engine            (fetch_engine_q),
       .fetch_ctx               (fetch_ctx),
@@ -154,7 +158,6 @@ module lsh_sched_wdrr_formal
       assume (rst_n);
     end
     assume ((queue_backlog & ~queue_listed) == '0);
-    assume (int'(pick_engine) < ENGINES);
     if (fetch_valid_q) begin
       assume (fetch_ctx.queue == fetch_queue_q);
     end

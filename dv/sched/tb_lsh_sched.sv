@@ -31,9 +31,12 @@ module tb_lsh_sched;
   localparam real FAIR_TOLERANCE = 0.10;
   localparam int S1_SLACK = 64;
 
+  localparam int IDLE_WAIT_LIMIT = 40;
+
   localparam int MODE_S1 = 0;
   localparam int MODE_FAIR = 1;
   localparam int MODE_RACE = 2;
+  localparam int MODE_IDLE = 3;
 
   // ===========================================================================
   // Clock, reset and failure
@@ -216,6 +219,7 @@ module tb_lsh_sched;
   int slot_tag      [ NUM_SLOTS];
   bit slot_live     [ NUM_SLOTS];
   int intake_fifo   [NUM_QUEUES] [$];
+  int queue_waiting [NUM_QUEUES];
   int admitted;
   int completed;
   int revokes;
@@ -337,6 +341,7 @@ module tb_lsh_sched;
           retry_sched_ready.page_type <= PTYPE_W'(tag % 4);
           retry_sched_ready.dest_addr <= ADDR_W'(tag);
           job_ready_at[tag] = cycle + 1;
+          queue_waiting[job_queue[tag]]++;
           ready_list.delete(k);
           ready_due.delete(k);
           break;
@@ -369,6 +374,7 @@ module tb_lsh_sched;
         tag = slot_tag[sched_retry_drop_slot];
         if (!job_stopped[tag]) fail($sformatf("drop of job %0d that was not stopped", tag));
         drops++;
+        queue_waiting[job_queue[tag]]--;
         job_complete(tag);
       end
     end
@@ -379,6 +385,21 @@ module tb_lsh_sched;
   // ===========================================================================
 
   logic engine_start_wins[ENGINES];
+  bit   engine_decoding  [ENGINES];
+  int   engine_queue     [ENGINES];
+  int   idle_wait_worst;
+  int   idle_wait_engine;
+
+  // The dispatch rule as the specification gives it
+  function automatic bit bank_open(input int engine, input int queue);
+    for (int other = 0; other < ENGINES; other++) begin
+      if (other != engine && engine_decoding[other] && engine_queue[other] == queue
+          && engine_decoding[engine] && engine_queue[engine] != queue) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     bit loaded_valid;
@@ -392,6 +413,29 @@ module tb_lsh_sched;
     bit start_now;
 
     assign engine_sched_dispatch_ready[e] = rst_n && !loaded_valid && e < engines_used;
+
+    // Idle bank with a ready job that may enter it
+    int idle_wait;
+
+    always @(posedge clk) begin
+      bit open_waiting;
+      engine_decoding[e] = active_valid;
+      engine_queue[e]    = job_queue[active_tag];
+      open_waiting       = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_waiting[q] > 0 && bank_open(e, q)) open_waiting = 1'b1;
+      end
+      if (rst_n && engine_sched_dispatch_ready[e] && !sched_engine_dispatch_valid[e]
+          && open_waiting) begin
+        idle_wait++;
+      end else begin
+        idle_wait = 0;
+      end
+      if (idle_wait > idle_wait_worst) begin
+        idle_wait_worst  = idle_wait;
+        idle_wait_engine = e;
+      end
+    end
 
     always_comb begin
       start_now = rst_n && !active_valid && loaded_valid && !loaded_report
@@ -428,6 +472,7 @@ module tb_lsh_sched;
         if (revoke_hit) begin
           revoke_hits++;
           job_revoked[loaded_tag]++;
+          queue_waiting[job_queue[loaded_tag]]++;
           loaded_valid <= 1'b0;
         end
 
@@ -487,6 +532,7 @@ module tb_lsh_sched;
             fail($sformatf("dispatch context of job %0d", tag));
           end
           if (job_done[tag] != 0) fail($sformatf("dispatch of finished job %0d", tag));
+          queue_waiting[job_queue[tag]]--;
           loaded_valid    <= 1'b1;
           loaded_report   <= 1'b0;
           loaded_tag      <= tag;
@@ -602,11 +648,15 @@ module tb_lsh_sched;
     revokes     = 0;
     revoke_hits = 0;
     drops       = 0;
+    idle_wait_worst  = 0;
+    idle_wait_engine = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) queue_waiting[q] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 600;
     if (!$value$plusargs("engines=%d", engines_used)) engines_used = ENGINES;
     if (!$value$plusargs("mode=%s", mode_name)) mode_name = "race";
-    mode = mode_name == "s1" ? MODE_S1 : mode_name == "fair" ? MODE_FAIR : MODE_RACE;
+    mode = mode_name == "s1" ? MODE_S1 : mode_name == "fair" ? MODE_FAIR :
+        mode_name == "idle" ? MODE_IDLE : MODE_RACE;
     void'($urandom(seed));
 
     rst_n                   = 1'b0;
@@ -624,6 +674,7 @@ module tb_lsh_sched;
     end
     regs_sched_qcfg[1].reservation = SLOT_CNT_W'(8);
     if (mode == MODE_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(2 * engines_used);
+    if (mode == MODE_IDLE) regs_sched_qcfg[1].weight = 8'd4;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_live[s] = 1'b0;
       slot_tag[s]  = 0;
@@ -633,6 +684,8 @@ module tb_lsh_sched;
     for (int tag = 0; tag < num_jobs; tag++) begin
       if (mode == MODE_RACE) begin
         job_queue[tag] = int'($urandom_range(0, 3));
+      end else if (mode == MODE_IDLE) begin
+        job_queue[tag] = int'($urandom_range(0, 2));
       end else if (mode == MODE_S1) begin
         job_queue[tag] = (tag % 10 == 5) ? 1 : 0;
       end else begin
@@ -689,6 +742,9 @@ module tb_lsh_sched;
     $display("stimulus digest: retry %08x, engine 0 %08x, engine 1 %08x",
              stimulus_digest[STREAM_RETRY], stimulus_digest[STREAM_ENGINE],
              stimulus_digest[STREAM_ENGINE+1]);
+    $display("idle bank: worst wait %0d cycles on engine %0d with a ready job open to it",
+             idle_wait_worst, idle_wait_engine);
+    if (idle_wait_worst > IDLE_WAIT_LIMIT) fail("idle bank left empty while a job it may take waits");
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();
     if (mode == MODE_RACE && (revoke_hits == 0 || revokes == revoke_hits)) begin

@@ -21,3 +21,9 @@ TESTS += sched_revoke_race
 sched_revoke_race_FILES := dv/sched/sched.f
 sched_revoke_race_TOP   := tb_lsh_sched
 sched_revoke_race_ARGS  := +mode=race +engines=2 +jobs=800 +seed=4
+
+# an idle bank is filled while an eligible queue is barred from it
+TESTS += sched_idle_bank
+sched_idle_bank_FILES := dv/sched/sched.f
+sched_idle_bank_TOP   := tb_lsh_sched
+sched_idle_bank_ARGS  := +mode=idle +engines=2 +jobs=900 +seed=5

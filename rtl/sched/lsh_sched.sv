@@ -541,6 +541,7 @@ module lsh_sched
   logic                            force_valid;
   logic         [     QUEUE_W-1:0] force_queue;
   logic         [  NUM_QUEUES-1:0] queue_eligible;
+  logic         [  NUM_QUEUES-1:0] queue_refunded_eligible;
   logic                            revoke_hit_valid     [NUM_ENGINES];
   logic                            engine_active_valid  [NUM_ENGINES];
   logic         [     QUEUE_W-1:0] engine_active_queue  [NUM_ENGINES];
@@ -571,14 +572,10 @@ module lsh_sched
 
   // Free engines
   always_comb begin
-    engine_pick = '0;
-    for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
       engine_free[e] = engine_sched_dispatch_ready[e] && !dispatch_valid_q[e]
           && !handshake_recent_q[e]
           && !(fetch_valid_q && fetch_engine_q == ENGINE_IDX_W'(e));
-      if (engine_free[e]) begin
-        engine_pick = ENGINE_IDX_W'(e);
-      end
     end
   end
 
@@ -599,12 +596,14 @@ module lsh_sched
       .queue_backlog           (dispatch_request),
       .queue_listed            (list_valid_q),
       .pick_enable             (pick_enable),
+      .engine_free             (engine_free),
       .pick_engine             (engine_pick),
       .force_valid             (force_valid),
       .force_queue             (force_queue),
       .grant_valid             (dispatch_grant_valid),
       .grant_queue             (dispatch_grant_queue),
       .eligible                (queue_eligible),
+      .refunded_eligible       (queue_refunded_eligible),
       .fetch_valid             (fetch_valid_q),
       .fetch_engine            (fetch_engine_q),
       .fetch_ctx               (ctx_rdata),
@@ -627,6 +626,7 @@ module lsh_sched
       .clk                          (clk),
       .rst_n                        (rst_n),
       .eligible                     (queue_eligible),
+      .refunded_eligible            (queue_refunded_eligible),
       .active_valid                 (engine_active_valid),
       .active_queue                 (engine_active_queue),
       .loaded_valid                 (engine_loaded_valid),

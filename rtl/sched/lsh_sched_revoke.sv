@@ -16,6 +16,7 @@ module lsh_sched_revoke
 
     // Queue and engine state from the arbiter
     input logic [NUM_QUEUES-1:0] eligible,
+    input logic [NUM_QUEUES-1:0] refunded_eligible,
     input logic                  active_valid [NUM_ENGINES],
     input logic [   QUEUE_W-1:0] active_queue [NUM_ENGINES],
     input logic                  loaded_valid [NUM_ENGINES],
@@ -120,7 +121,7 @@ module lsh_sched_revoke
     // waited behind another queue would otherwise wait twice, and a queue
     // that holds an engine gains no latency from a second one.
     assign back_to_back = active_queue[e] == loaded_queue[e];
-    assign candidate = eligible & started_before_q[loaded_queue[e]] & ~held_elsewhere;
+    assign candidate = refunded_eligible & started_before_q[loaded_queue[e]] & ~held_elsewhere;
 
     always_comb begin
       target = '0;

@@ -32,12 +32,14 @@ module lsh_sched_wdrr
 
     // Pick, narrowed to one queue after a revoke
     input  logic                    pick_enable,
-    input  logic [ENGINE_IDX_W-1:0] pick_engine,
+    input  logic [ NUM_ENGINES-1:0] engine_free,
+    output logic [ENGINE_IDX_W-1:0] pick_engine,
     input  logic                    force_valid,
     input  logic [     QUEUE_W-1:0] force_queue,
     output logic                    grant_valid,
     output logic [     QUEUE_W-1:0] grant_queue,
     output logic [  NUM_QUEUES-1:0] eligible,
+    output logic [  NUM_QUEUES-1:0] refunded_eligible,
 
     // Charge and refund
     input logic                            fetch_valid,
@@ -289,6 +291,72 @@ module lsh_sched_wdrr
   end
 
   // ===========================================================================
+  // Idle banks open to each queue
+  // ===========================================================================
+
+  logic [ NUM_QUEUES-1:0] decoding_any;
+  logic [ NUM_QUEUES-1:0] bank_open      [NUM_ENGINES];
+  logic [ NUM_QUEUES-1:0] placeable;
+  logic [NUM_ENGINES-1:0] engine_fits;
+  logic                   engine_any;
+  logic [ NUM_QUEUES-1:0] topup_counted;
+
+  always_comb begin
+    decoding_any = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (active_valid_q[e]) begin
+        decoding_any[active_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // A queue that is decoding on one engine is not loaded behind another
+  // queue's decode on the other. Its own engine frees a bank sooner than a
+  // capped decode can end, and a job bound behind that decode would wait
+  // the whole of it.
+  always_comb begin
+    placeable = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        bank_open[e][q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q) || !decoding_any[q];
+      end
+      engine_fits[e] = engine_free[e] && ((eligible & bank_open[e]) != '0);
+      if (engine_free[e]) begin
+        placeable = placeable | bank_open[e];
+      end
+    end
+  end
+
+  assign engine_any = |engine_free;
+
+  // The pick goes to the lowest free engine that an eligible queue may
+  // enter, otherwise to the lowest free engine.
+  always_comb begin
+    pick_engine = '0;
+    for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
+      if (engine_free[e]) begin
+        pick_engine = ENGINE_IDX_W'(e);
+      end
+    end
+    for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
+      if (engine_fits[e]) begin
+        pick_engine = ENGINE_IDX_W'(e);
+      end
+    end
+  end
+
+  // An eligible queue barred from every idle bank does not hold back the
+  // top-up of the queues that may enter one, so that bank is not left empty
+  // while they wait. With no idle bank, or none open to a backlogged queue,
+  // every eligible queue counts.
+  always_comb begin
+    topup_counted = '1;
+    if (engine_any && (queue_backlog & placeable) != '0) begin
+      topup_counted = placeable;
+    end
+  end
+
+  // ===========================================================================
   // Deficits
   // ===========================================================================
 
@@ -338,8 +406,10 @@ module lsh_sched_wdrr
     end
   end
 
-  // Top-up when none may go
-  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending) && !(|refund_waiting);
+  // Top-up when none may go. A queue barred from the idle bank may be
+  // eligible with a refund landing, and its top-up then waits for it too.
+  assign replenish = (|queue_backlog) && !(|(eligible & topup_counted)) && !(|charge_pending)
+      && !(|(refund_pending & queue_backlog));
 
   // Empty queues, kept for the refunds that land one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
@@ -350,22 +420,39 @@ module lsh_sched_wdrr
     end
   end
 
-  logic signed [DEFICIT_W-1:0] deficit_next[NUM_QUEUES];
-  logic signed [DEFICIT_W-1:0] topped_up   [NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] deficit_refunded[NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] deficit_next    [NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] topped_up       [NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] deficit_max;
 
   assign deficit_max = $signed(DEFICIT_W'(charge_max_q));
 
+  // Deficits with the refunds in the register stage
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      deficit_next[q] = deficit_q[q];
-      if (charge_valid_q && charge_queue_q == QUEUE_W'(q)) begin
-        deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
-      end
+      deficit_refunded[q] = deficit_q[q];
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (refund_valid_q[e] && refund_queue_q[e] == QUEUE_W'(q)) begin
-          deficit_next[q] = deficit_next[q] + DEFICIT_W'(refund_q[e]);
+          deficit_refunded[q] = deficit_refunded[q] + DEFICIT_W'(refund_q[e]);
         end
+      end
+    end
+  end
+
+  // The revoke check decides a cycle ahead of the end, so it counts a refund
+  // that lands in that cycle.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      refunded_eligible[q] = queue_backlog[q] && !deficit_refunded[q][DEFICIT_W-1]
+          && !charge_pending[q];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      deficit_next[q] = deficit_refunded[q];
+      if (charge_valid_q && charge_queue_q == QUEUE_W'(q)) begin
+        deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
       end
 
       // A top-up never lifts a deficit past one capped decode, but a refund
@@ -405,34 +492,12 @@ module lsh_sched_wdrr
   // Pick among eligible queues
   // ===========================================================================
 
-  logic [NUM_QUEUES-1:0] decoding_any;
-  logic [NUM_QUEUES-1:0] pick_allowed;
   logic [NUM_QUEUES-1:0] pick_request;
   logic                  pick_hold;
   logic                  rr_grant_valid;
 
   always_comb begin
-    decoding_any = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (active_valid_q[e]) begin
-        decoding_any[active_queue_q[e]] = 1'b1;
-      end
-    end
-  end
-
-  // A queue that is decoding on one engine is not loaded behind another
-  // queue's decode on the other. Its own engine frees a bank sooner than a
-  // capped decode can end, and a job bound behind that decode would wait
-  // the whole of it.
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      pick_allowed[q] = !active_valid_q[pick_engine] || active_queue_q[pick_engine] == QUEUE_W'(q)
-          || !decoding_any[q];
-    end
-  end
-
-  always_comb begin
-    pick_request = eligible & pick_allowed;
+    pick_request = eligible & bank_open[pick_engine];
     if (force_valid && eligible[force_queue]) begin
       pick_request = '0;
       pick_request[force_queue] = 1'b1;

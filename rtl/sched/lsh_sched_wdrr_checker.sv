@@ -35,7 +35,9 @@ module lsh_sched_wdrr_checker
     input logic        [  NUM_QUEUES-1:0] queue_listed,
     input logic        [  NUM_QUEUES-1:0] charge_pending,
     input logic                           replenish,
-    input logic                           grant_valid
+    input logic                           grant_valid,
+    input logic        [ NUM_ENGINES-1:0] engine_free,
+    input logic                           pick_enable
 );
 
   localparam longint CappedDecodeMax = longint'(MAX_ITER) * ITER_CYCLES + FILL_CYCLES;
@@ -53,6 +55,58 @@ module lsh_sched_wdrr_checker
     a_deficit_ceiling :
     assert property (@(posedge clk) disable iff (!rst_n)
       longint'(deficit_q[q]) <= (2 * NUM_ENGINES + 1) * CappedDecodeMax);
+  end
+
+  // ===========================================================================
+  // Idle banks
+  // ===========================================================================
+
+  // A free bank is filled within IdleBankBound pick cycles once a backlogged
+  // queue may enter it. Top-up cycles and cycles that a drop or a revoke
+  // answer takes from the pick do not count.
+  localparam int IdleBankBound = 8;
+  localparam int WAIT_W = 8;
+
+  logic [NUM_QUEUES-1:0] decoding_anywhere;
+
+  always_comb begin
+    decoding_anywhere = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (active_valid_q[e]) begin
+        decoding_anywhere[active_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_idle_bank
+    logic [NUM_QUEUES-1:0] open_queues;
+    logic                  starved;
+    logic [    WAIT_W-1:0] wait_q;
+
+    always_comb begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        open_queues[q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
+            || !decoding_anywhere[q];
+      end
+    end
+
+    assign starved = engine_free[e] && (queue_backlog & open_queues) != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= '0;
+      end else if (!starved) begin
+        wait_q <= '0;
+      end else if (pick_enable && !replenish && wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    a_idle_bank_filled :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(wait_q) <= IdleBankBound);
+
+    c_idle_bank_topup :
+    cover property (@(posedge clk) disable iff (!rst_n) starved && replenish);
   end
 
   // ===========================================================================
