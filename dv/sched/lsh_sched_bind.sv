@@ -9,3 +9,8 @@ bind lsh_sched_wdrr lsh_sched_wdrr_checker #(
     .FILL_CYCLES(FILL_CYCLES),
     .DEFICIT_W  (DEFICIT_W)
 ) u_lsh_sched_wdrr_checker (.*);
+bind lsh_sched_fp lsh_sched_fp_checker u_lsh_sched_fp_checker (.*);
+bind lsh_sched_fp_wdrr lsh_sched_fp_wdrr_checker #(
+    .DEFICIT_W(DEFICIT_W),
+    .HELD_MAX (HELD_MAX)
+) u_lsh_sched_fp_wdrr_checker (.*);

@@ -33,10 +33,21 @@ module tb_lsh_sched;
 
   localparam int IDLE_WAIT_LIMIT = 40;
 
+  // first-pass engine model
+  localparam int FP_LOAD_CYCLES = 150;
+  localparam int FP_CAPPED_CAP = 32;
+  localparam int FP_WINDOW = 128;
+  localparam int FP_SLACK = 64;
+
   localparam int MODE_S1 = 0;
   localparam int MODE_FAIR = 1;
   localparam int MODE_RACE = 2;
   localparam int MODE_IDLE = 3;
+  localparam int MODE_FP_ORDER = 4;
+  localparam int MODE_FP_FAIR = 5;
+  localparam int MODE_FP_ABORT = 6;
+  localparam int MODE_FP_MIX = 7;
+  localparam int MODE_FP_S1 = 8;
 
   // ===========================================================================
   // Clock, reset and failure
@@ -147,6 +158,12 @@ module tb_lsh_sched;
   logic                          engine_sched_start_valid     [   ENGINES];
   logic                          engine_sched_end_valid       [   ENGINES];
   logic         [   CYCLE_W-1:0] engine_sched_end_cycles      [   ENGINES];
+  logic                          sched_bf_dispatch_valid;
+  logic                          bf_sched_dispatch_ready;
+  lsh_job_ctx_t                  sched_bf_dispatch;
+  logic                          bf_sched_start_valid;
+  logic                          bf_sched_end_valid;
+  logic         [   CYCLE_W-1:0] bf_sched_end_cycles;
 
   lsh_sched #(
       .NUM_ENGINES(ENGINES),
@@ -194,7 +211,13 @@ module tb_lsh_sched;
       .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
       .engine_sched_start_valid     (engine_sched_start_valid),
       .engine_sched_end_valid       (engine_sched_end_valid),
-      .engine_sched_end_cycles      (engine_sched_end_cycles)
+      .engine_sched_end_cycles      (engine_sched_end_cycles),
+      .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
+      .bf_sched_dispatch_ready      (bf_sched_dispatch_ready),
+      .sched_bf_dispatch            (sched_bf_dispatch),
+      .bf_sched_start_valid         (bf_sched_start_valid),
+      .bf_sched_end_valid           (bf_sched_end_valid),
+      .bf_sched_end_cycles          (bf_sched_end_cycles)
   );
 
   // ===========================================================================
@@ -220,6 +243,19 @@ module tb_lsh_sched;
   bit slot_live     [ NUM_SLOTS];
   int intake_fifo   [NUM_QUEUES] [$];
   int queue_waiting [NUM_QUEUES];
+  int job_profile   [  MAX_JOBS];
+  bit job_fp        [  MAX_JOBS];
+  bit job_next_fp   [  MAX_JOBS];
+  bit job_fp_fault  [  MAX_JOBS];
+  bit job_fp_passes [  MAX_JOBS];
+  int job_fp_cycles [  MAX_JOBS];
+  int job_fp_runs   [  MAX_JOBS];
+  int job_fp_ends   [  MAX_JOBS];
+  int job_fp_ready  [  MAX_JOBS];
+  int job_fp_done   [  MAX_JOBS];
+  bit job_fp_sent   [  MAX_JOBS];
+  bit job_abort_adm [  MAX_JOBS];
+  bit fp_mode;
   int admitted;
   int completed;
   int revokes;
@@ -235,11 +271,55 @@ module tb_lsh_sched;
     lsh_desc_t desc;
     desc           = '0;
     desc.queue     = QUEUE_W'(job_queue[tag]);
-    desc.profile   = PROFILE_W'(job_queue[tag] == 0 ? 0 : 1);
+    desc.profile   = PROFILE_W'(job_profile[tag]);
     desc.page_type = PTYPE_W'(tag % 4);
     desc.dest_addr = ADDR_W'(tag);
     desc.tag       = TAG_W'(tag);
     return desc;
+  endfunction
+
+
+  // ===========================================================================
+  // First-pass jobs
+  // ===========================================================================
+
+  // Caps 0 and 40 are out of range and run as 1 and 32.
+  function automatic int fp_profile_cap(input int profile);
+    int caps[NUM_PROFILES] = '{32, 8, 4, 1, 16, 2, 0, 40};
+    return caps[profile];
+  endfunction
+
+  function automatic int fp_cap_run(input int cap);
+    return cap == 0 ? 1 : cap > 32 ? 32 : cap;
+  endfunction
+
+  bit fp_abort_sent;
+  bit [NUM_QUEUES-1:0] fp_abort_listed;
+
+  // The capped queue 0 of the fairness and latency modes always fails its
+  // first pass, the light queue 1 converges in one or two iterations.
+  function automatic void fp_job(input int tag);
+    int cap;
+    int iterations;
+    if (mode == MODE_FP_FAIR || mode == MODE_FP_S1) begin
+      job_fp[tag]      = 1'b1;
+      job_profile[tag] = job_queue[tag] == 0 ? 0 : 1;
+      if (job_queue[tag] == 0) begin
+        job_fp_passes[tag] = 1'b0;
+        job_fp_cycles[tag] = fp_decode_cycles(fp_cap_run(fp_profile_cap(0)));
+      end else begin
+        job_fp_passes[tag] = 1'b1;
+        job_fp_cycles[tag] = fp_decode_cycles(int'($urandom_range(1, 2)));
+      end
+      return;
+    end
+    job_fp[tag]        = mode == MODE_FP_MIX ? $urandom_range(0, 2) != 0 : 1'b1;
+    job_profile[tag]   = int'($urandom_range(0, NUM_PROFILES - 1));
+    cap                = fp_cap_run(fp_profile_cap(job_profile[tag]));
+    iterations         = int'($urandom_range(0, cap));
+    job_fp_passes[tag] = $urandom_range(0, 1) == 1;
+    job_fp_cycles[tag] = fp_decode_cycles(job_fp_passes[tag] ? iterations : cap);
+    job_fp_fault[tag]  = job_fp[tag] && $urandom_range(0, 9) == 0;
   endfunction
 
   // ===========================================================================
@@ -282,8 +362,17 @@ module tb_lsh_sched;
   // Retry model: ready after admission, release after the job ends
   // ===========================================================================
 
+  localparam int FP_RESULT_CONVERGED = 0;
+  localparam int FP_RESULT_FAILED = 1;
+  localparam int FP_RESULT_FAULT = 2;
+  localparam int FP_RESULT_ABORTED = 3;
+
   int ready_list  [$];
   int ready_due   [$];
+  int fp_result_tag [$];
+  int fp_result_kind[$];
+  bit stop_queued [MAX_JOBS];
+  int fp_drops;
   int release_list[$];
   int release_due [$];
   int stop_request[$];
@@ -318,12 +407,57 @@ module tb_lsh_sched;
         slot_tag[sched_retry_admit.slot]  = tag;
         job_slot[tag]                     = int'(sched_retry_admit.slot);
         admitted++;
-        ready_list.push_back(tag);
+        if (sched_retry_admit_abort) begin
+          job_abort_adm[tag] = 1'b1;
+          job_stopped[tag]   = 1'b1;
+          job_complete(tag);
+        end else begin
+          ready_list.push_back(tag);
         // S1 holds the heavy job back so that the idle bank is often free
         if (mode == MODE_S1 && job_queue[tag] == 0) begin
           ready_due.push_back(cycle + draw(STREAM_RETRY, 300, 600));
         end else begin
           ready_due.push_back(cycle + draw(STREAM_RETRY, 4, 24));
+        end
+        end
+      end
+
+      // first-pass results: a fault comes back at the head, a failed first
+      // pass goes on to a min-sum decode
+      while (fp_result_tag.size() != 0) begin
+        int tag;
+        int kind;
+        tag  = fp_result_tag.pop_front();
+        kind = fp_result_kind.pop_front();
+        if (kind == FP_RESULT_FAULT) begin
+          job_next_fp[tag] = 1'b1;
+          ready_list.push_front(tag);
+          ready_due.push_front(cycle + 3);
+        end else if (kind == FP_RESULT_FAILED) begin
+          job_next_fp[tag] = 1'b0;
+          ready_list.push_back(tag);
+          ready_due.push_back(cycle + 6);
+        end else begin
+          if (kind == FP_RESULT_CONVERGED) job_fp_done[tag] = 1;
+          job_complete(tag);
+        end
+      end
+
+      // stops aimed at first-pass jobs on their lists
+      if (mode == MODE_FP_ABORT && retry_sched_ready_valid && retry_sched_ready.first_pass
+          && draw(STREAM_RETRY, 0, 7) == 0) begin
+        stop_request.push_back(slot_tag[retry_sched_ready.jid.slot]);
+      end
+
+      // a queue under abort has its jobs stopped
+      if (fp_mode) begin
+        for (int tag = 0; tag < num_jobs; tag++) begin
+          if (sched_retry_abort[job_queue[tag]] && slot_live[job_slot[tag]]
+              && slot_tag[job_slot[tag]] == tag && job_done[tag] == 0 && !job_stopped[tag]
+              && !stop_queued[tag]) begin
+            stop_queued[tag] = 1'b1;
+            stop_request.push_back(tag);
+          end
         end
       end
 
@@ -337,11 +471,16 @@ module tb_lsh_sched;
           retry_sched_ready.jid.epoch <= EPOCH_W'(tag);
           retry_sched_ready.jid.slot  <= SLOT_W'(job_slot[tag]);
           retry_sched_ready.queue     <= QUEUE_W'(job_queue[tag]);
-          retry_sched_ready.profile   <= PROFILE_W'(job_queue[tag] == 0 ? 0 : 1);
+          retry_sched_ready.profile   <= PROFILE_W'(job_profile[tag]);
+          retry_sched_ready.first_pass <= job_next_fp[tag];
           retry_sched_ready.page_type <= PTYPE_W'(tag % 4);
           retry_sched_ready.dest_addr <= ADDR_W'(tag);
-          job_ready_at[tag] = cycle + 1;
-          queue_waiting[job_queue[tag]]++;
+          if (job_next_fp[tag]) begin
+            job_fp_ready[tag] = cycle + 1;
+          end else begin
+            job_ready_at[tag] = cycle + 1;
+            queue_waiting[job_queue[tag]]++;
+          end
           ready_list.delete(k);
           ready_due.delete(k);
           break;
@@ -366,6 +505,15 @@ module tb_lsh_sched;
           job_stopped[tag] = 1'b1;
           retry_sched_stop_valid <= 1'b1;
           retry_sched_stop_slot  <= SLOT_W'(job_slot[tag]);
+          // a job between its result and its next ready message ends here
+          for (int k = 0; k < ready_list.size(); k++) begin
+            if (ready_list[k] == tag) begin
+              ready_list.delete(k);
+              ready_due.delete(k);
+              job_complete(tag);
+              break;
+            end
+          end
         end
       end
 
@@ -374,7 +522,11 @@ module tb_lsh_sched;
         tag = slot_tag[sched_retry_drop_slot];
         if (!job_stopped[tag]) fail($sformatf("drop of job %0d that was not stopped", tag));
         drops++;
-        queue_waiting[job_queue[tag]]--;
+        if (job_next_fp[tag]) begin
+          fp_drops++;
+        end else begin
+          queue_waiting[job_queue[tag]]--;
+        end
         job_complete(tag);
       end
     end
@@ -385,6 +537,16 @@ module tb_lsh_sched;
   // ===========================================================================
 
   logic engine_start_wins[ENGINES];
+
+  // The mix mode opens the engines' ready in the same cycles, so that the
+  // first-pass and min-sum dispatches meet.
+  localparam int MIX_PERIOD = 16;
+  logic mix_window;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mix_window <= 1'b0;
+    else mix_window <= cycle % MIX_PERIOD == MIX_PERIOD - 1;
+  end
   bit   engine_decoding  [ENGINES];
   int   engine_queue     [ENGINES];
   int   idle_wait_worst;
@@ -412,7 +574,8 @@ module tb_lsh_sched;
     int active_end_at;
     bit start_now;
 
-    assign engine_sched_dispatch_ready[e] = rst_n && !loaded_valid && e < engines_used;
+    assign engine_sched_dispatch_ready[e] = rst_n && !loaded_valid && e < engines_used
+        && (mode != MODE_FP_MIX || mix_window);
 
     // Idle bank with a ready job that may enter it
     int idle_wait;
@@ -549,6 +712,310 @@ module tb_lsh_sched;
     end
   end
 
+
+  // ===========================================================================
+  // First-pass engine model with two banks
+  // ===========================================================================
+
+  // A bank takes a job, loads it and holds it until its decode. One decode
+  // runs at a time, the older loaded job first, and a job leaves at the end
+  // of its decode or when a stop drops it before its decode.
+  int fp_bank_tag     [2];
+  bit fp_bank_valid   [2];
+  int fp_bank_ready_at[2];
+  int fp_bank_order   [2];
+  int fp_active_bank;
+  int fp_active_start;
+  int fp_active_end_at;
+  int fp_order_next;
+  int fp_end_tag;
+  int fp_decodes;
+  int fp_cycles_by_queue[NUM_QUEUES];
+  int fp_end_queue [$];
+  int fp_end_cycles[$];
+  bit fp_end_backlogged[$];
+  int fp_side_by_side;
+
+
+  function automatic int fp_charge(input int cap);
+    int iterations;
+    iterations = cap == 0 ? 1 : cap > 32 ? 32 : cap;
+    return 148 * (iterations + 1) + 16;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_bank_valid[0]     = 1'b0;
+      fp_bank_valid[1]     = 1'b0;
+      fp_active_bank       = -1;
+      fp_order_next        = 0;
+      fp_end_tag           <= -1;
+      bf_sched_dispatch_ready <= 1'b0;
+      bf_sched_start_valid <= 1'b0;
+      bf_sched_end_valid   <= 1'b0;
+      bf_sched_end_cycles  <= '0;
+    end else begin
+      bit ended;
+      int bank;
+      ended = 1'b0;
+      bf_sched_start_valid <= 1'b0;
+      bf_sched_end_valid   <= 1'b0;
+      bf_sched_end_cycles  <= '0;
+
+      // stop: a loaded job leaves at once, a decode ends two cycles later
+      if (retry_sched_stop_valid) begin
+        for (int b = 0; b < 2; b++) begin
+          if (fp_bank_valid[b] && job_slot[fp_bank_tag[b]] == int'(retry_sched_stop_slot)) begin
+            if (b == fp_active_bank) begin
+              if (fp_active_end_at > cycle + 2) fp_active_end_at = cycle + 2;
+            end else if (!ended) begin
+              ended = 1'b1;
+              fp_bank_valid[b]    = 1'b0;
+              fp_end_tag          <= fp_bank_tag[b];
+              bf_sched_end_valid  <= 1'b1;
+              bf_sched_end_cycles <= '0;
+              fp_result_tag.push_back(fp_bank_tag[b]);
+              fp_result_kind.push_back(FP_RESULT_ABORTED);
+            end
+          end
+        end
+      end
+
+      // decode end
+      if (!ended && fp_active_bank >= 0 && cycle >= fp_active_end_at) begin
+        int tag;
+        int used;
+        tag  = fp_bank_tag[fp_active_bank];
+        used = cycle - fp_active_start;
+        ended = 1'b1;
+        fp_bank_valid[fp_active_bank] = 1'b0;
+        fp_active_bank = -1;
+        fp_end_tag     <= tag;
+        bf_sched_end_valid  <= 1'b1;
+        bf_sched_end_cycles <= CYCLE_W'(used);
+        fp_decodes++;
+        fp_cycles_by_queue[job_queue[tag]] += used;
+        fp_end_queue.push_back(job_queue[tag]);
+        fp_end_cycles.push_back(used);
+        fp_end_backlogged.push_back(intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0);
+        job_fp_ends[tag] = cycle;
+        fp_result_tag.push_back(tag);
+        if (job_stopped[tag]) begin
+          fp_result_kind.push_back(FP_RESULT_ABORTED);
+        end else if (job_fp_fault[tag]) begin
+          job_fp_fault[tag] = 1'b0;
+          fp_result_kind.push_back(FP_RESULT_FAULT);
+        end else begin
+          job_fp_runs[tag]++;
+          fp_result_kind.push_back(job_fp_passes[tag] ? FP_RESULT_CONVERGED : FP_RESULT_FAILED);
+        end
+      end
+
+      // decode start, the older loaded job first
+      if (fp_active_bank < 0) begin
+        bank = -1;
+        for (int b = 0; b < 2; b++) begin
+          if (fp_bank_valid[b] && cycle >= fp_bank_ready_at[b]
+              && (bank < 0 || fp_bank_order[b] < fp_bank_order[bank])) begin
+            bank = b;
+          end
+        end
+        if (bank >= 0) begin
+          int tag;
+          tag = fp_bank_tag[bank];
+          fp_active_bank   = bank;
+          fp_active_start  = cycle;
+          fp_active_end_at = cycle + (job_fp_fault[tag] ? job_fp_cycles[tag] / 2 + 1 :
+              job_fp_cycles[tag]);
+          bf_sched_start_valid <= 1'b1;
+        end
+      end
+
+      // dispatch into a free bank
+      if (sched_bf_dispatch_valid && bf_sched_dispatch_ready) begin
+        int tag;
+        tag = slot_tag[sched_bf_dispatch.jid.slot];
+        if (!slot_live[sched_bf_dispatch.jid.slot]) fail("first-pass dispatch of a free slot");
+        if (!sched_bf_dispatch.first_pass || int'(sched_bf_dispatch.queue) != job_queue[tag]
+            || int'(sched_bf_dispatch.dest_addr) != tag) begin
+          fail($sformatf("first-pass dispatch context of job %0d", tag));
+        end
+        if (job_done[tag] != 0) fail($sformatf("first-pass dispatch of finished job %0d", tag));
+        bank = fp_bank_valid[0] ? 1 : 0;
+        fp_bank_valid[bank]    = 1'b1;
+        fp_bank_tag[bank]      = tag;
+        fp_bank_ready_at[bank] = cycle + FP_LOAD_CYCLES;
+        fp_bank_order[bank]    = fp_order_next++;
+        job_fp_sent[tag]       = 1'b1;
+        for (int e = 0; e < ENGINES; e++) begin
+          if (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) fp_side_by_side++;
+        end
+      end
+      bf_sched_dispatch_ready <= (!fp_bank_valid[0] || !fp_bank_valid[1])
+          && (mode != MODE_FP_MIX || cycle % MIX_PERIOD == MIX_PERIOD - 1);
+    end
+  end
+
+  // ===========================================================================
+  // First-pass dispatch model from the deficit rules
+  // ===========================================================================
+
+  // The model takes the charge with the dispatch, the refund one cycle after
+  // the end, and holds the pick and the top-up while a refund lands on a
+  // backlogged queue in debt. Its deficits are compared with the arbiter's in
+  // every cycle and its picks with every dispatch.
+  bit     model_on;
+  int     model_list     [NUM_QUEUES] [$];
+  longint model_deficit  [NUM_QUEUES];
+  bit     model_empty    [NUM_QUEUES];
+  int     model_last;
+  int     model_pick     [3];
+  int     model_pick_tag [3];
+  int     model_charge   [  MAX_JOBS];
+  bit     model_refund_valid;
+  int     model_refund_queue;
+  int     model_refund;
+  bit     model_handshake_q;
+  int     model_fp_cap   [NUM_PROFILES];
+  int     model_picks;
+  int     model_topups;
+  int     model_heads;
+  int     model_dispatch_tag;
+  bit     model_dispatch_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || !model_on) begin
+      model_last         = NUM_QUEUES - 1;
+      model_pick         = '{-1, -1, -1};
+      model_refund_valid = 1'b0;
+      model_handshake_q  = 1'b0;
+      model_dispatch_seen = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        model_list[q].delete();
+        model_deficit[q] = 0;
+        model_empty[q]   = 1'b1;
+      end
+    end else begin
+      bit     backlog     [NUM_QUEUES];
+      bit     pending     [NUM_QUEUES];
+      bit     eligible    [NUM_QUEUES];
+      bit     landing     [NUM_QUEUES];
+      bit     any_backlog;
+      bit     any_eligible;
+      bit     any_pending;
+      bit     any_waiting;
+      bit     free_bank;
+      bit     replenish;
+      int     picked;
+      longint charge_max;
+      longint credit;
+      longint next;
+
+      // the arbiter's deficits match the model's
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (longint'($signed(u_sched.u_fp.u_wdrr.deficit_q[q])) != model_deficit[q]) begin
+          fail($sformatf("first-pass deficit of queue %0d is %0d, model %0d", q,
+                         $signed(u_sched.u_fp.u_wdrr.deficit_q[q]), model_deficit[q]));
+        end
+      end
+
+      // each new dispatch is the pick of two cycles before
+      if (sched_bf_dispatch_valid && !model_dispatch_seen) begin
+        int tag;
+        tag = slot_tag[sched_bf_dispatch.jid.slot];
+        if (model_pick[1] < 0 || model_pick_tag[1] != tag) begin
+          fail($sformatf("first-pass dispatch of job %0d, model picked %0d two cycles before",
+                         tag, model_pick[1] < 0 ? -1 : model_pick_tag[1]));
+        end
+      end else if (model_pick[1] >= 0) begin
+        fail($sformatf("model picked job %0d with no dispatch", model_pick_tag[1]));
+      end
+      model_dispatch_seen = sched_bf_dispatch_valid && !bf_sched_dispatch_ready;
+
+      // settings
+      charge_max = 0;
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        if (fp_charge(model_fp_cap[p]) > charge_max) charge_max = fp_charge(model_fp_cap[p]);
+      end
+
+      any_backlog  = 1'b0;
+      any_eligible = 1'b0;
+      any_pending  = 1'b0;
+      any_waiting  = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        backlog[q]  = model_list[q].size() != 0;
+        pending[q]  = model_pick[0] == q || model_pick[1] == q;
+        eligible[q] = backlog[q] && model_deficit[q] >= 0 && !pending[q];
+        landing[q]  = model_refund_valid && model_refund_queue == q;
+        any_backlog  |= backlog[q];
+        any_eligible |= eligible[q];
+        any_pending  |= pending[q];
+        if (landing[q] && backlog[q] && model_deficit[q] < 0 && !pending[q]) any_waiting = 1'b1;
+      end
+      replenish = any_backlog && !any_eligible && !any_pending && !any_waiting;
+      if (replenish) model_topups++;
+
+      // pick after the last queue granted
+      free_bank = bf_sched_dispatch_ready && !sched_bf_dispatch_valid && !model_handshake_q
+          && model_pick[0] < 0;
+      picked = -1;
+      if (free_bank && !any_waiting && any_eligible) begin
+        for (int k = 1; k <= NUM_QUEUES; k++) begin
+          int q;
+          q = (model_last + k) % NUM_QUEUES;
+          if (eligible[q] && picked < 0) picked = q;
+        end
+      end
+
+      // deficits of the next cycle
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        next = model_deficit[q];
+        if (landing[q]) next += model_refund;
+        if (model_pick[1] == q) next -= model_charge[model_pick_tag[1]];
+        credit = longint'(regs_sched_qcfg[q].weight) * longint'(regs_sched_quantum);
+        if (replenish && backlog[q]) begin
+          if (next + credit <= charge_max) next = next + credit;
+          else if (next < charge_max) next = charge_max;
+        end
+        if (((!backlog[q] && !pending[q]) || (landing[q] && model_empty[q])) && next > 0) next = 0;
+        model_deficit[q] = next;
+        model_empty[q]   = !backlog[q] && !pending[q];
+      end
+
+      // refund of this cycle's end lands in the next
+      model_refund_valid = bf_sched_end_valid;
+      if (bf_sched_end_valid) begin
+        model_refund_queue = job_queue[fp_end_tag];
+        model_refund = model_charge[fp_end_tag] > int'(bf_sched_end_cycles) ?
+            model_charge[fp_end_tag] - int'(bf_sched_end_cycles) : 0;
+      end
+
+      // lists: the pick leaves, a ready message joins
+      model_pick[1] = model_pick[0];
+      model_pick_tag[1] = model_pick_tag[0];
+      model_pick[0] = picked;
+      if (picked >= 0) begin
+        int tag;
+        tag = model_list[picked].pop_front();
+        model_pick_tag[0] = tag;
+        model_charge[tag] = fp_charge(model_fp_cap[job_profile[tag]]);
+        model_last = picked;
+        model_picks++;
+      end
+      if (retry_sched_ready_valid && retry_sched_ready.first_pass) begin
+        int tag;
+        tag = slot_tag[retry_sched_ready.jid.slot];
+        if (job_fp_sent[tag]) begin
+          model_list[job_queue[tag]].push_front(tag);
+          model_heads++;
+        end else begin
+          model_list[job_queue[tag]].push_back(tag);
+        end
+      end
+      model_handshake_q = sched_bf_dispatch_valid && bf_sched_dispatch_ready;
+    end
+  end
+
   // ===========================================================================
   // Light-job latency against the spec bound
   // ===========================================================================
@@ -621,6 +1088,70 @@ module tb_lsh_sched;
     end
   endtask
 
+
+  // ===========================================================================
+  // First-pass shares and light latency
+  // ===========================================================================
+
+  task automatic check_fp_fair();
+    real worst_share;
+    int  windows;
+    int  light_worst;
+    int  light_jobs;
+    int  bound;
+    worst_share = 0.5;
+    windows     = 0;
+    for (int first = 0; first + FP_WINDOW <= fp_end_queue.size(); first++) begin
+      longint cycles_by_queue[2];
+      real share;
+      bit backlogged;
+      backlogged         = 1'b1;
+      cycles_by_queue[0] = 0;
+      cycles_by_queue[1] = 0;
+      for (int k = first; k < first + FP_WINDOW; k++) begin
+        backlogged = backlogged && fp_end_backlogged[k];
+        cycles_by_queue[fp_end_queue[k]] += longint'(fp_end_cycles[k]);
+      end
+      if (!backlogged) continue;
+      windows++;
+      share = real'(cycles_by_queue[0]) / real'(cycles_by_queue[0] + cycles_by_queue[1]);
+      if ((share - 0.5) * (share - 0.5) > (worst_share - 0.5) * (worst_share - 0.5)) begin
+        worst_share = share;
+      end
+    end
+
+    $display("fp fair: %0d windows of %0d, worst capped share %0.3f", windows, FP_WINDOW,
+             worst_share);
+    if (windows == 0) fail("no first-pass window with both queues backlogged");
+    if (worst_share > 0.5 * (1.0 + FAIR_TOLERANCE) || worst_share < 0.5 * (1.0 - FAIR_TOLERANCE)) begin
+      fail("first-pass cycles outside the weight share");
+    end
+  endtask
+
+  // A light job from its ready message to the end of its own decode
+  task automatic check_fp_latency();
+    int light_worst;
+    int light_jobs;
+    int bound;
+    light_worst = 0;
+    light_jobs  = 0;
+    bound       = 0;
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      int wait_cycles;
+      if (job_queue[tag] != 1 || !job_fp[tag]) continue;
+      wait_cycles = job_fp_ends[tag] - job_fp_ready[tag];
+      light_jobs++;
+      if (wait_cycles - job_fp_cycles[tag] > light_worst) begin
+        light_worst = wait_cycles - job_fp_cycles[tag];
+      end
+    end
+    bound = 2 * fp_charge(FP_CAPPED_CAP) + FP_LOAD_CYCLES + FP_SLACK;
+    $display("fp latency: %0d light jobs, worst wait beside their own decode %0d, bound %0d",
+             light_jobs, light_worst, bound);
+    if (light_jobs == 0) fail("no light first-pass job");
+    if (light_worst > bound) fail("light first-pass job waited behind more than two capped decodes");
+  endtask
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -636,6 +1167,23 @@ module tb_lsh_sched;
     regs_all_tbl_wr_valid <= 1'b0;
   endtask
 
+  task automatic fp_cap_write(input int profile, input int cap);
+    @(posedge clk);
+    regs_all_tbl_wr_valid    <= 1'b1;
+    regs_all_tbl_wr.table_id <= TBL_FP_PROFILE;
+    regs_all_tbl_wr.bank     <= 1'b0;
+    regs_all_tbl_wr.index    <= 10'(profile * FP_PROFILE_WORDS);
+    regs_all_tbl_wr.data     <= 32'(cap);
+    model_fp_cap[profile]    = cap;
+    @(posedge clk);
+    regs_all_tbl_wr_valid <= 1'b0;
+  endtask
+
+  // first-pass decode of a given number of iterations
+  function automatic int fp_decode_cycles(input int iterations);
+    return 148 * (iterations + 1) + 16;
+  endfunction
+
   int light_next;
   int light_tags [$];
 
@@ -649,6 +1197,13 @@ module tb_lsh_sched;
     revoke_hits = 0;
     drops       = 0;
     idle_wait_worst  = 0;
+    fp_drops         = 0;
+    fp_decodes       = 0;
+    fp_side_by_side  = 0;
+    model_picks      = 0;
+    model_topups     = 0;
+    model_heads      = 0;
+    for (int p = 0; p < NUM_PROFILES; p++) model_fp_cap[p] = 32;
     idle_wait_engine = 0;
     for (int q = 0; q < NUM_QUEUES; q++) queue_waiting[q] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -656,7 +1211,11 @@ module tb_lsh_sched;
     if (!$value$plusargs("engines=%d", engines_used)) engines_used = ENGINES;
     if (!$value$plusargs("mode=%s", mode_name)) mode_name = "race";
     mode = mode_name == "s1" ? MODE_S1 : mode_name == "fair" ? MODE_FAIR :
-        mode_name == "idle" ? MODE_IDLE : MODE_RACE;
+        mode_name == "idle" ? MODE_IDLE : mode_name == "fp_order" ? MODE_FP_ORDER :
+        mode_name == "fp_fair" ? MODE_FP_FAIR : mode_name == "fp_abort" ? MODE_FP_ABORT :
+        mode_name == "fp_mix" ? MODE_FP_MIX : mode_name == "fp_s1" ? MODE_FP_S1 : MODE_RACE;
+    fp_mode  = mode >= MODE_FP_ORDER;
+    model_on = 1'b0;
     void'($urandom(seed));
 
     rst_n                   = 1'b0;
@@ -674,7 +1233,13 @@ module tb_lsh_sched;
     end
     regs_sched_qcfg[1].reservation = SLOT_CNT_W'(8);
     if (mode == MODE_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(2 * engines_used);
+    if (mode == MODE_FP_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(4);
     if (mode == MODE_IDLE) regs_sched_qcfg[1].weight = 8'd4;
+    if (mode == MODE_FP_ORDER) begin
+      regs_sched_qcfg[1].weight = 8'd2;
+      regs_sched_qcfg[2].weight = 8'd3;
+      regs_sched_quantum        = 16'd512;
+    end
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_live[s] = 1'b0;
       slot_tag[s]  = 0;
@@ -682,24 +1247,38 @@ module tb_lsh_sched;
 
     // jobs: queue 0 runs to the cap, the others converge within three iterations
     for (int tag = 0; tag < num_jobs; tag++) begin
-      if (mode == MODE_RACE) begin
+      if (mode == MODE_RACE || mode == MODE_FP_ABORT || mode == MODE_FP_MIX) begin
         job_queue[tag] = int'($urandom_range(0, 3));
+      end else if (mode == MODE_FP_ORDER) begin
+        job_queue[tag] = int'($urandom_range(0, 2));
       end else if (mode == MODE_IDLE) begin
         job_queue[tag] = int'($urandom_range(0, 2));
-      end else if (mode == MODE_S1) begin
+      end else if (mode == MODE_S1 || mode == MODE_FP_S1) begin
         job_queue[tag] = (tag % 10 == 5) ? 1 : 0;
       end else begin
         job_queue[tag] = tag % 2;
       end
       job_cycles[tag] = job_queue[tag] == 0 ? HEAVY_CYCLES :
           int'($urandom_range(1, LIGHT_CAP)) * ITER_MODEL + FILL_MODEL;
+      job_profile[tag]   = job_queue[tag] == 0 ? 0 : 1;
+      job_fp[tag]        = 1'b0;
+      job_fp_fault[tag]  = 1'b0;
+      job_fp_passes[tag] = 1'b0;
+      job_fp_cycles[tag] = 0;
+      job_fp_runs[tag]   = 0;
+      job_fp_done[tag]   = 0;
+      job_fp_sent[tag]   = 1'b0;
+      job_abort_adm[tag] = 1'b0;
+      stop_queued[tag]   = 1'b0;
+      if (fp_mode) fp_job(tag);
+      job_next_fp[tag]   = job_fp[tag];
       job_decodes[tag] = 0;
       job_done[tag] = 0;
       job_revoked[tag] = 0;
       job_stopped[tag] = 1'b0;
       job_start_at[tag] = 0;
       job_ready_at[tag] = 0;
-      if (mode == MODE_S1 && job_queue[tag] == 1) begin
+      if ((mode == MODE_S1 || mode == MODE_FP_S1) && job_queue[tag] == 1) begin
         light_tags.push_back(tag);
       end else begin
         intake_fifo[job_queue[tag]].push_back(tag);
@@ -710,6 +1289,11 @@ module tb_lsh_sched;
     rst_n = 1'b1;
     table_write(0, HEAVY_CAP);
     table_write(4, LIGHT_CAP);
+    if (fp_mode) begin
+      for (int p = 2; p < NUM_PROFILES; p++) table_write(4 * p, LIGHT_CAP);
+      for (int p = 0; p < NUM_PROFILES; p++) fp_cap_write(p, fp_profile_cap(p));
+      model_on = mode != MODE_FP_ABORT;
+    end
     @(posedge clk);
     regs_all_enable         <= 1'b1;
     regs_sched_queue_enable <= '1;
@@ -718,7 +1302,14 @@ module tb_lsh_sched;
     light_next = 0;
     while (completed < num_jobs) begin
       @(posedge clk);
-      if (mode == MODE_S1 && light_next < light_tags.size()
+      regs_sched_abort_set <= '0;
+      if (mode == MODE_FP_ABORT && !fp_abort_sent && completed >= num_jobs / 3
+          && u_sched.fp_listed[2]) begin
+        fp_abort_sent = 1'b1;
+        fp_abort_listed = u_sched.fp_listed;
+        regs_sched_abort_set <= NUM_QUEUES'(1) << 2;
+      end
+      if ((mode == MODE_S1 || mode == MODE_FP_S1) && light_next < light_tags.size()
           && (light_next == 0 || job_done[light_tags[light_next-1]] != 0)
           && intake_fifo[1].size() == 0 && $urandom_range(
               99
@@ -732,8 +1323,11 @@ module tb_lsh_sched;
     // every job decoded once unless its stop removed it
     for (int tag = 0; tag < num_jobs; tag++) begin
       if (job_done[tag] != 1) fail($sformatf("job %0d completed %0d times", tag, job_done[tag]));
-      if (!job_stopped[tag] && job_decodes[tag] != 1) begin
+      if (!job_stopped[tag] && job_decodes[tag] != (job_fp_done[tag] ? 0 : 1)) begin
         fail($sformatf("job %0d decoded %0d times", tag, job_decodes[tag]));
+      end
+      if (!job_stopped[tag] && job_fp[tag] && job_fp_runs[tag] != 1) begin
+        fail($sformatf("job %0d ran %0d counted first passes", tag, job_fp_runs[tag]));
       end
     end
     if (sched_regs_slots_used != '0) fail("slots still in use");
@@ -745,6 +1339,25 @@ module tb_lsh_sched;
     $display("idle bank: worst wait %0d cycles on engine %0d with a ready job open to it",
              idle_wait_worst, idle_wait_engine);
     if (idle_wait_worst > IDLE_WAIT_LIMIT) fail("idle bank left empty while a job it may take waits");
+    if (fp_mode) begin
+      $display("fp: %0d decodes, %0d drops, %0d model picks, %0d top-ups, %0d head re-queues",
+               fp_decodes, fp_drops, model_picks, model_topups, model_heads);
+      $display("fp: %0d first-pass dispatches in the cycle of a min-sum dispatch",
+               fp_side_by_side);
+    end
+    if (model_on && model_picks != fp_decodes) begin
+      fail("model picks differ from first-pass decodes");
+    end
+    if (mode == MODE_FP_ORDER && (model_heads == 0 || model_topups == 0)) begin
+      fail("no re-queue or no first-pass top-up");
+    end
+    if (mode == MODE_FP_FAIR) check_fp_fair();
+    if (mode == MODE_FP_S1) check_fp_latency();
+    if (mode == MODE_FP_MIX && fp_side_by_side == 0) fail("no dispatch beside a min-sum dispatch");
+    if (mode == MODE_FP_ABORT) begin
+      $display("fp abort: queue 2 aborted with first-pass lists %b", fp_abort_listed[3:0]);
+      if (!fp_abort_sent || fp_drops == 0) fail("no abort or stop of a first-pass ready job");
+    end
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();
     if (mode == MODE_RACE && (revoke_hits == 0 || revokes == revoke_hits)) begin

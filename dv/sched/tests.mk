@@ -27,3 +27,33 @@ TESTS += sched_idle_bank
 sched_idle_bank_FILES := dv/sched/sched.f
 sched_idle_bank_TOP   := tb_lsh_sched
 sched_idle_bank_ARGS  := +mode=idle +engines=2 +jobs=900 +seed=5
+
+# first-pass dispatch and charges against the deficit model, with re-queues
+TESTS += sched_fp_order
+sched_fp_order_FILES := dv/sched/sched.f
+sched_fp_order_TOP   := tb_lsh_sched
+sched_fp_order_ARGS  := +mode=fp_order +engines=2 +jobs=900 +seed=6
+
+# first-pass shares of a capped and a light queue of equal weight
+TESTS += sched_fp_fair
+sched_fp_fair_FILES := dv/sched/sched.f
+sched_fp_fair_TOP   := tb_lsh_sched
+sched_fp_fair_ARGS  := +mode=fp_fair +engines=2 +jobs=1400 +seed=7
+
+# a light first-pass job behind capped first passes
+TESTS += sched_fp_s1
+sched_fp_s1_FILES := dv/sched/sched.f
+sched_fp_s1_TOP   := tb_lsh_sched
+sched_fp_s1_ARGS  := +mode=fp_s1 +engines=2 +jobs=600 +seed=8
+
+# stops and a queue abort of first-pass ready jobs
+TESTS += sched_fp_abort
+sched_fp_abort_FILES := dv/sched/sched.f
+sched_fp_abort_TOP   := tb_lsh_sched
+sched_fp_abort_ARGS  := +mode=fp_abort +engines=2 +jobs=800 +seed=9
+
+# first-pass and min-sum dispatch side by side
+TESTS += sched_fp_mix
+sched_fp_mix_FILES := dv/sched/sched.f
+sched_fp_mix_TOP   := tb_lsh_sched
+sched_fp_mix_ARGS  := +mode=fp_mix +engines=2 +jobs=900 +seed=10

@@ -26,10 +26,7 @@ module lsh_sched
     input  lsh_tbl_wr_t                  regs_all_tbl_wr,
     input  logic        [NUM_QUEUES-1:0] regs_sched_queue_enable,
     input  lsh_qcfg_t                    regs_sched_qcfg        [NUM_QUEUES],
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Weights, quantum and engine pulses feed the deficit arbiter only.
     input  logic        [          15:0] regs_sched_quantum,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NUM_QUEUES-1:0] regs_sched_abort_set,
     output logic        [NUM_QUEUES-1:0] sched_regs_abort_done,
     output logic        [SLOT_CNT_W-1:0] sched_regs_slots_used,
@@ -68,7 +65,15 @@ module lsh_sched
     input  logic                       engine_sched_revoke_ack_hit  [NUM_ENGINES],
     input  logic                       engine_sched_start_valid     [NUM_ENGINES],
     input  logic                       engine_sched_end_valid       [NUM_ENGINES],
-    input  logic         [CYCLE_W-1:0] engine_sched_end_cycles      [NUM_ENGINES]
+    input  logic         [CYCLE_W-1:0] engine_sched_end_cycles      [NUM_ENGINES],
+
+    // First-pass engine
+    output logic                       sched_bf_dispatch_valid,
+    input  logic                       bf_sched_dispatch_ready,
+    output lsh_job_ctx_t               sched_bf_dispatch,
+    input  logic                       bf_sched_start_valid,
+    input  logic                       bf_sched_end_valid,
+    input  logic         [CYCLE_W-1:0] bf_sched_end_cycles
 );
 
   // ===========================================================================
@@ -407,7 +412,7 @@ module lsh_sched
   logic [    SLOT_W-1:0] revoke_restore_slot;
   logic                  revoke_restore_cancel;
 
-  assign push_valid = retry_sched_ready_valid;
+  assign push_valid = retry_sched_ready_valid && !retry_sched_ready.first_pass;
   assign push_queue = retry_sched_ready.queue;
   assign push_slot  = retry_sched_ready.jid.slot;
   assign pop_slot   = list_head_q[pop_queue];
@@ -542,6 +547,14 @@ module lsh_sched
   logic         [     QUEUE_W-1:0] force_queue;
   logic         [  NUM_QUEUES-1:0] queue_eligible;
   logic         [  NUM_QUEUES-1:0] queue_refunded_eligible;
+  logic                            fp_push_valid;
+  logic                            fp_drop_valid;
+  logic         [      SLOT_W-1:0] fp_drop_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the checker
+  logic         [  NUM_QUEUES-1:0] fp_listed;
+  logic         [             1:0] fp_held_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                            revoke_hit_valid     [NUM_ENGINES];
   logic                            engine_active_valid  [NUM_ENGINES];
   logic         [     QUEUE_W-1:0] engine_active_queue  [NUM_ENGINES];
@@ -659,6 +672,8 @@ module lsh_sched
   assign pop_valid = drop_any || dispatch_fire;
   assign pop_queue = drop_any ? drop_queue : dispatch_grant_queue;
 
+  // The min-sum lists drop first, and a first-pass drop takes the port
+  // when they leave it free.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid_q          <= 1'b0;
@@ -667,12 +682,14 @@ module lsh_sched
       sched_retry_drop_slot  <= '0;
     end else begin
       fetch_valid_q          <= dispatch_fire;
-      sched_retry_drop_valid <= drop_any;
+      sched_retry_drop_valid <= drop_any || fp_drop_valid;
       if (dispatch_fire) begin
         fetch_engine_q <= engine_pick;
       end
       if (drop_any) begin
         sched_retry_drop_slot <= pop_slot;
+      end else if (fp_drop_valid) begin
+        sched_retry_drop_slot <= fp_drop_slot;
       end
     end
   end
@@ -701,6 +718,39 @@ module lsh_sched
     assign sched_engine_dispatch_valid[e] = dispatch_valid_q[e];
     assign sched_engine_dispatch[e]       = dispatch_ctx_q[e];
   end
+
+  // ===========================================================================
+  // First-pass dispatch
+  // ===========================================================================
+
+  assign fp_push_valid = retry_sched_ready_valid && retry_sched_ready.first_pass;
+
+  lsh_sched_fp u_fp (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_all_tbl_wr_valid    (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr          (regs_all_tbl_wr),
+      .regs_all_active_bank     (regs_all_active_bank),
+      .regs_sched_qcfg          (regs_sched_qcfg),
+      .regs_sched_quantum       (regs_sched_quantum),
+      .push_valid               (fp_push_valid),
+      .push_ctx                 (retry_sched_ready),
+      .retry_sched_stop_valid   (retry_sched_stop_valid),
+      .retry_sched_stop_slot    (retry_sched_stop_slot),
+      .retry_sched_release_valid(retry_sched_release_valid),
+      .retry_sched_release_slot (retry_sched_release_slot),
+      .drop_blocked             (drop_any),
+      .drop_valid               (fp_drop_valid),
+      .drop_slot                (fp_drop_slot),
+      .sched_bf_dispatch_valid  (sched_bf_dispatch_valid),
+      .bf_sched_dispatch_ready  (bf_sched_dispatch_ready),
+      .sched_bf_dispatch        (sched_bf_dispatch),
+      .bf_sched_start_valid     (bf_sched_start_valid),
+      .bf_sched_end_valid       (bf_sched_end_valid),
+      .bf_sched_end_cycles      (bf_sched_end_cycles),
+      .fp_listed                (fp_listed),
+      .fp_held_count            (fp_held_count)
+  );
 
   // ===========================================================================
   // Events

@@ -40,7 +40,14 @@ module lsh_sched_checker
     input logic         [    SLOT_W-1:0] revoke_restore_slot,
     input logic         [   QUEUE_W-1:0] engine_active_queue          [NUM_ENGINES],
     input logic         [   QUEUE_W-1:0] engine_loaded_queue          [NUM_ENGINES],
-    input logic         [   QUEUE_W-1:0] slot_queue_q                 [  NUM_SLOTS]
+    input logic         [   QUEUE_W-1:0] slot_queue_q                 [  NUM_SLOTS],
+    input logic                          sched_bf_dispatch_valid,
+    input logic                          bf_sched_dispatch_ready,
+    input logic         [NUM_QUEUES-1:0] sched_retry_abort,
+    input logic         [NUM_QUEUES-1:0] fp_listed,
+    input logic                          sched_retry_drop_valid,
+    input logic                          drop_any,
+    input logic                          fp_drop_valid
 );
 
   // ===========================================================================
@@ -169,6 +176,35 @@ module lsh_sched_checker
   )] == $past(
       revoke_restore_slot
   ));
+
+  // ===========================================================================
+  // First-pass dispatch beside the engines
+  // ===========================================================================
+
+  logic engine_handshake_any;
+
+  always_comb begin
+    engine_handshake_any = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      engine_handshake_any = engine_handshake_any
+          || (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]);
+    end
+  end
+
+  // One drop message a cycle, the min-sum lists first
+  a_drop_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drop_any && fp_drop_valid));
+
+  a_drop_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop_any || fp_drop_valid |=> sched_retry_drop_valid);
+
+  c_fp_beside_engine_dispatch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sched_bf_dispatch_valid && bf_sched_dispatch_ready && engine_handshake_any);
+
+  c_abort_with_fp_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) (sched_retry_abort & fp_listed) != '0);
 
   // ===========================================================================
   // Caps
