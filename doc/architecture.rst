@@ -119,7 +119,8 @@ output_intake_ring_advance     in    logic                 pulse: record written
 
 lsh_sched owns the free slots. Admission pops the descriptor and the slot and
 sends the job-table write in one cycle. Ready jobs wait on per-queue lists
-until an engine takes them.
+until an engine takes them. A ready message with first_pass set goes to the
+queue's first-pass list instead, which lsh_bf serves.
 
 ============================== ===== =========================== =======================================
 Signal                         Dir   Type                        Meaning
@@ -142,6 +143,12 @@ retry_sched_stop_valid         in    logic                       pulse: stop the
 retry_sched_stop_slot          in    [SLOT_W-1:0]
 sched_retry_drop_valid         out   logic                       pulse: stopped ready entry removed
 sched_retry_drop_slot          out   [SLOT_W-1:0]
+sched_bf_dispatch_valid        out   logic                       first-pass job into a free bank of lsh_bf
+bf_sched_dispatch_ready        in    logic
+sched_bf_dispatch              out   lsh_job_ctx_t
+bf_sched_start_valid           in    logic                       pulse: first-pass decode started
+bf_sched_end_valid             in    logic                       pulse: job left lsh_bf
+bf_sched_end_cycles            in    [CYCLE_W-1:0]               cycles from decode start to end, 0 if none
 ============================== ===== =========================== =======================================
 
 Dispatch is weighted deficit round robin. A dispatch charges the queue
@@ -159,7 +166,29 @@ is revoked when it follows a decode of its own queue and another eligible
 queue, with no job on the other engine, started its last decode earlier. It
 returns to the head of its ready list. A queue decoding on one engine is not
 loaded behind another queue's decode on the other. One revoke is in flight at
-a time.
+a time. The revoke check counts a refund still in its register.
+
+The pick goes to the lowest free engine that an eligible queue may enter.
+When an idle bank is open to a backlogged queue and every eligible queue is
+barred from every idle bank, the barred queues do not hold back the top-up,
+so the bank is filled once the queues that may enter it have credit. With no
+idle bank, or none open to a backlogged queue, the top-up waits for every
+eligible queue as before.
+
+First-pass jobs have their own lists, context RAM and deficits
+(lsh_sched_fp and lsh_sched_fp_wdrr). A dispatch charges
+fp_capped_decode(cap) of the job's FP_PROFILE cap, which the scheduler takes
+from the table bus (a cap of 0 runs as 1, above 32 as 32). The refund lands
+from a register one cycle after bf_sched_end, and the top-up stops at the
+charge of the longest first-pass profile of the active bank. There is no
+revoke. A job that was sent to lsh_bf since its admission comes back only
+after an engine fault or a parity error of its load, and returns to the head
+of its list. The end pulse names no job, so the scheduler keeps the two jobs
+that lsh_bf holds in dispatch order and gives an end with cycles to the
+older one started and an end with zero cycles to the older one not started.
+Stops mark first-pass entries as they do min-sum entries, and a first-pass
+drop takes the drop message in a cycle that no min-sum drop uses. The
+first-pass pick has the depth of the min-sum pick without the engine choice.
 
 3.4 Retry sequencer
 -------------------

@@ -40,7 +40,13 @@ module lsh_sched_formal
     input logic [ENGINES-1:0]              engine_revoke_ack_hit_in,
     input logic [ENGINES-1:0]              engine_start_valid_in,
     input logic [ENGINES-1:0]              engine_end_valid_in,
-    input logic [ENGINES-1:0][CYCLE_W-1:0] engine_end_cycles_in
+    input logic [ENGINES-1:0][CYCLE_W-1:0] engine_end_cycles_in,
+
+    // First-pass engine
+    input logic               bf_sched_dispatch_ready,
+    input logic               bf_sched_start_valid,
+    input logic               bf_sched_end_valid,
+    input logic [CYCLE_W-1:0] bf_sched_end_cycles
 );
 
   // ===========================================================================
@@ -70,6 +76,8 @@ module lsh_sched_formal
   logic                          sched_engine_dispatch_valid  [   ENGINES];
   lsh_job_ctx_t                  sched_engine_dispatch        [   ENGINES];
   logic                          sched_engine_revoke_valid    [   ENGINES];
+  logic                          sched_bf_dispatch_valid;
+  lsh_job_ctx_t                  sched_bf_dispatch;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_in
     assign regs_sched_qcfg[q] = regs_sched_qcfg_in[q];
@@ -128,7 +136,13 @@ module lsh_sched_formal
       .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
       .engine_sched_start_valid     (engine_sched_start_valid),
       .engine_sched_end_valid       (engine_sched_end_valid),
-      .engine_sched_end_cycles      (engine_sched_end_cycles)
+      .engine_sched_end_cycles      (engine_sched_end_cycles),
+      .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
+      .bf_sched_dispatch_ready      (bf_sched_dispatch_ready),
+      .sched_bf_dispatch            (sched_bf_dispatch),
+      .bf_sched_start_valid         (bf_sched_start_valid),
+      .bf_sched_end_valid           (bf_sched_end_valid),
+      .bf_sched_end_cycles          (bf_sched_end_cycles)
   );
 
   // ===========================================================================

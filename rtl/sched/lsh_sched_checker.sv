@@ -109,14 +109,26 @@ module lsh_sched_checker
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     lsh_job_ctx_t dispatch_ctx;
+    logic         waiting_q;
+    lsh_job_ctx_t waiting_ctx_q;
+
     assign dispatch_ctx = sched_engine_dispatch[e];
+
+    // The offered context is kept here rather than read through $stable,
+    // which Verilator compared against an older cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q     <= 1'b0;
+        waiting_ctx_q <= '0;
+      end else begin
+        waiting_q     <= sched_engine_dispatch_valid[e] && !engine_sched_dispatch_ready[e];
+        waiting_ctx_q <= dispatch_ctx;
+      end
+    end
 
     a_dispatch_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sched_engine_dispatch_valid[e] && !engine_sched_dispatch_ready[e] |=>
-        sched_engine_dispatch_valid[e] && $stable(
-        dispatch_ctx
-    ));
+      waiting_q |-> sched_engine_dispatch_valid[e] && dispatch_ctx == waiting_ctx_q);
 
     a_dispatch_held_slot :
     assert property (@(posedge clk) disable iff (!rst_n)

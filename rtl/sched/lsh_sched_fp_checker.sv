@@ -77,12 +77,22 @@ module lsh_sched_fp_checker
     dispatch_fire |-> bf_sched_dispatch_ready && !sched_bf_dispatch_valid && !fetch_valid_q
         && int'(fp_held_count) - int'(bf_sched_end_valid) < 2);
 
+  logic         waiting_q;
+  lsh_job_ctx_t waiting_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q     <= 1'b0;
+      waiting_ctx_q <= '0;
+    end else begin
+      waiting_q     <= sched_bf_dispatch_valid && !bf_sched_dispatch_ready;
+      waiting_ctx_q <= sched_bf_dispatch;
+    end
+  end
+
   a_fp_dispatch_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sched_bf_dispatch_valid && !bf_sched_dispatch_ready |=>
-      sched_bf_dispatch_valid && $stable(
-      sched_bf_dispatch
-  ));
+    waiting_q |-> sched_bf_dispatch_valid && sched_bf_dispatch == waiting_ctx_q);
 
   a_fp_dispatch_first_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
