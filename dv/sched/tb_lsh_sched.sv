@@ -413,12 +413,12 @@ module tb_lsh_sched;
           job_complete(tag);
         end else begin
           ready_list.push_back(tag);
-        // S1 holds the heavy job back so that the idle bank is often free
-        if (mode == MODE_S1 && job_queue[tag] == 0) begin
-          ready_due.push_back(cycle + draw(STREAM_RETRY, 300, 600));
-        end else begin
-          ready_due.push_back(cycle + draw(STREAM_RETRY, 4, 24));
-        end
+          // S1 holds the heavy job back so that the idle bank is often free
+          if (mode == MODE_S1 && job_queue[tag] == 0) begin
+            ready_due.push_back(cycle + draw(STREAM_RETRY, 300, 600));
+          end else begin
+            ready_due.push_back(cycle + draw(STREAM_RETRY, 4, 24));
+          end
         end
       end
 
@@ -444,8 +444,9 @@ module tb_lsh_sched;
       end
 
       // stops aimed at first-pass jobs on their lists
-      if (mode == MODE_FP_ABORT && retry_sched_ready_valid && retry_sched_ready.first_pass
-          && draw(STREAM_RETRY, 0, 7) == 0) begin
+      if (mode == MODE_FP_ABORT && retry_sched_ready_valid && retry_sched_ready.first_pass && draw(
+              STREAM_RETRY, 0, 7
+          ) == 0) begin
         stop_request.push_back(slot_tag[retry_sched_ready.jid.slot]);
       end
 
@@ -466,15 +467,15 @@ module tb_lsh_sched;
         if (ready_due[k] <= cycle) begin
           int tag;
           tag = ready_list[k];
-          retry_sched_ready_valid     <= 1'b1;
-          retry_sched_ready           <= '0;
-          retry_sched_ready.jid.epoch <= EPOCH_W'(tag);
-          retry_sched_ready.jid.slot  <= SLOT_W'(job_slot[tag]);
-          retry_sched_ready.queue     <= QUEUE_W'(job_queue[tag]);
-          retry_sched_ready.profile   <= PROFILE_W'(job_profile[tag]);
+          retry_sched_ready_valid      <= 1'b1;
+          retry_sched_ready            <= '0;
+          retry_sched_ready.jid.epoch  <= EPOCH_W'(tag);
+          retry_sched_ready.jid.slot   <= SLOT_W'(job_slot[tag]);
+          retry_sched_ready.queue      <= QUEUE_W'(job_queue[tag]);
+          retry_sched_ready.profile    <= PROFILE_W'(job_profile[tag]);
           retry_sched_ready.first_pass <= job_next_fp[tag];
-          retry_sched_ready.page_type <= PTYPE_W'(tag % 4);
-          retry_sched_ready.dest_addr <= ADDR_W'(tag);
+          retry_sched_ready.page_type  <= PTYPE_W'(tag % 4);
+          retry_sched_ready.dest_addr  <= ADDR_W'(tag);
           if (job_next_fp[tag]) begin
             job_fp_ready[tag] = cycle + 1;
           end else begin
@@ -547,10 +548,10 @@ module tb_lsh_sched;
     if (!rst_n) mix_window <= 1'b0;
     else mix_window <= cycle % MIX_PERIOD == MIX_PERIOD - 1;
   end
-  bit   engine_decoding  [ENGINES];
-  int   engine_queue     [ENGINES];
-  int   idle_wait_worst;
-  int   idle_wait_engine;
+  bit engine_decoding  [ENGINES];
+  int engine_queue     [ENGINES];
+  int idle_wait_worst;
+  int idle_wait_engine;
 
   // The dispatch rule as the specification gives it
   function automatic bit bank_open(input int engine, input int queue);
@@ -673,8 +674,9 @@ module tb_lsh_sched;
           end_cycles.push_back(cycle - active_start);
           end_backlogged.push_back(intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0);
           job_complete(active_tag);
-          if (mode == MODE_RACE && loaded_valid && !loaded_report
-              && draw(STREAM_ENGINE + e, 0, 3) == 0) begin
+          if (mode == MODE_RACE && loaded_valid && !loaded_report && draw(
+                  STREAM_ENGINE + e, 0, 3
+              ) == 0) begin
             stop_request.push_back(loaded_tag);
           end
         end else if (loaded_valid && loaded_report && !revoke_hit) begin
@@ -704,8 +706,9 @@ module tb_lsh_sched;
         end
 
         // a stop close to a revoke, in the revoke cycle or the answer cycle
-        if (mode == MODE_RACE && sched_engine_revoke_valid[e]
-            && draw(STREAM_ENGINE + e, 0, 3) == 0) begin
+        if (mode == MODE_RACE && sched_engine_revoke_valid[e] && draw(
+                STREAM_ENGINE + e, 0, 3
+            ) == 0) begin
           stop_request.push_back(loaded_tag);
         end
       end
@@ -720,10 +723,10 @@ module tb_lsh_sched;
   // A bank takes a job, loads it and holds it until its decode. One decode
   // runs at a time, the older loaded job first, and a job leaves at the end
   // of its decode or when a stop drops it before its decode.
-  int fp_bank_tag     [2];
-  bit fp_bank_valid   [2];
-  int fp_bank_ready_at[2];
-  int fp_bank_order   [2];
+  int fp_bank_tag       [         2];
+  bit fp_bank_valid     [         2];
+  int fp_bank_ready_at  [         2];
+  int fp_bank_order     [         2];
   int fp_active_bank;
   int fp_active_start;
   int fp_active_end_at;
@@ -731,10 +734,11 @@ module tb_lsh_sched;
   int fp_end_tag;
   int fp_decodes;
   int fp_cycles_by_queue[NUM_QUEUES];
-  int fp_end_queue [$];
-  int fp_end_cycles[$];
-  bit fp_end_backlogged[$];
+  int fp_end_queue      [         $];
+  int fp_end_cycles     [         $];
+  bit fp_end_backlogged [         $];
   int fp_side_by_side;
+  int fp_stop_second;
 
 
   function automatic int fp_charge(input int cap);
@@ -745,15 +749,15 @@ module tb_lsh_sched;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fp_bank_valid[0]     = 1'b0;
-      fp_bank_valid[1]     = 1'b0;
-      fp_active_bank       = -1;
-      fp_order_next        = 0;
-      fp_end_tag           <= -1;
+      fp_bank_valid[0] = 1'b0;
+      fp_bank_valid[1] = 1'b0;
+      fp_active_bank   = -1;
+      fp_order_next    = 0;
+      fp_end_tag              <= -1;
       bf_sched_dispatch_ready <= 1'b0;
-      bf_sched_start_valid <= 1'b0;
-      bf_sched_end_valid   <= 1'b0;
-      bf_sched_end_cycles  <= '0;
+      bf_sched_start_valid    <= 1'b0;
+      bf_sched_end_valid      <= 1'b0;
+      bf_sched_end_cycles     <= '0;
     end else begin
       bit ended;
       int bank;
@@ -769,6 +773,10 @@ module tb_lsh_sched;
             if (b == fp_active_bank) begin
               if (fp_active_end_at > cycle + 2) fp_active_end_at = cycle + 2;
             end else if (!ended) begin
+              if (fp_bank_valid[1-b] && 1 - b != fp_active_bank
+                  && fp_bank_order[1-b] < fp_bank_order[b]) begin
+                fp_stop_second++;
+              end
               ended = 1'b1;
               fp_bank_valid[b]    = 1'b0;
               fp_end_tag          <= fp_bank_tag[b];
@@ -785,12 +793,12 @@ module tb_lsh_sched;
       if (!ended && fp_active_bank >= 0 && cycle >= fp_active_end_at) begin
         int tag;
         int used;
-        tag  = fp_bank_tag[fp_active_bank];
+        tag = fp_bank_tag[fp_active_bank];
         used = cycle - fp_active_start;
         ended = 1'b1;
         fp_bank_valid[fp_active_bank] = 1'b0;
         fp_active_bank = -1;
-        fp_end_tag     <= tag;
+        fp_end_tag          <= tag;
         bf_sched_end_valid  <= 1'b1;
         bf_sched_end_cycles <= CYCLE_W'(used);
         fp_decodes++;
@@ -823,8 +831,8 @@ module tb_lsh_sched;
         if (bank >= 0) begin
           int tag;
           tag = fp_bank_tag[bank];
-          fp_active_bank   = bank;
-          fp_active_start  = cycle;
+          fp_active_bank = bank;
+          fp_active_start = cycle;
           fp_active_end_at = cycle + (job_fp_fault[tag] ? job_fp_cycles[tag] / 2 + 1 :
               job_fp_cycles[tag]);
           bf_sched_start_valid <= 1'b1;
@@ -841,18 +849,65 @@ module tb_lsh_sched;
           fail($sformatf("first-pass dispatch context of job %0d", tag));
         end
         if (job_done[tag] != 0) fail($sformatf("first-pass dispatch of finished job %0d", tag));
-        bank = fp_bank_valid[0] ? 1 : 0;
+        bank                   = fp_bank_valid[0] ? 1 : 0;
         fp_bank_valid[bank]    = 1'b1;
         fp_bank_tag[bank]      = tag;
         fp_bank_ready_at[bank] = cycle + FP_LOAD_CYCLES;
         fp_bank_order[bank]    = fp_order_next++;
         job_fp_sent[tag]       = 1'b1;
+        // a stop of a job loaded behind another job that has not started
+        if (mode == MODE_FP_ABORT && fp_bank_valid[1-bank] && 1 - bank != fp_active_bank && draw(
+                STREAM_RETRY, 0, 1
+            ) == 0) begin
+          stop_request.push_back(tag);
+        end
         for (int e = 0; e < ENGINES; e++) begin
           if (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) fp_side_by_side++;
         end
       end
       bf_sched_dispatch_ready <= (!fp_bank_valid[0] || !fp_bank_valid[1])
           && (mode != MODE_FP_MIX || cycle % MIX_PERIOD == MIX_PERIOD - 1);
+    end
+  end
+
+  // ===========================================================================
+  // Refund of each job that leaves the first-pass engine
+  // ===========================================================================
+
+  // The end pulse names no job, so the arbiter must find the job itself,
+  // a stopped one among two loaded jobs included.
+  bit refund_expected;
+  int refund_expected_queue;
+  int refund_expected_amount;
+  int refund_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refund_expected = 1'b0;
+      refund_checks   = 0;
+    end else begin
+      if (refund_expected) begin
+        refund_checks++;
+        if (!u_sched.u_fp.u_wdrr.refund_valid_q
+            || int'(u_sched.u_fp.u_wdrr.refund_queue_q) != refund_expected_queue
+            || int'(u_sched.u_fp.u_wdrr.refund_q) != refund_expected_amount) begin
+          fail($sformatf(
+               "first-pass refund %0d to queue %0d, expected %0d to queue %0d",
+               u_sched.u_fp.u_wdrr.refund_q,
+               u_sched.u_fp.u_wdrr.refund_queue_q,
+               refund_expected_amount,
+               refund_expected_queue
+               ));
+        end
+      end
+      refund_expected = bf_sched_end_valid;
+      if (bf_sched_end_valid) begin
+        int charge;
+        charge = fp_charge(model_fp_cap[job_profile[fp_end_tag]]);
+        refund_expected_queue = job_queue[fp_end_tag];
+        refund_expected_amount = charge > int'(bf_sched_end_cycles) ?
+            charge - int'(bf_sched_end_cycles) : 0;
+      end
     end
   end
 
@@ -865,18 +920,18 @@ module tb_lsh_sched;
   // backlogged queue in debt. Its deficits are compared with the arbiter's in
   // every cycle and its picks with every dispatch.
   bit     model_on;
-  int     model_list     [NUM_QUEUES] [$];
-  longint model_deficit  [NUM_QUEUES];
-  bit     model_empty    [NUM_QUEUES];
+  int     model_list          [  NUM_QUEUES] [$];
+  longint model_deficit       [  NUM_QUEUES];
+  bit     model_empty         [  NUM_QUEUES];
   int     model_last;
-  int     model_pick     [3];
-  int     model_pick_tag [3];
-  int     model_charge   [  MAX_JOBS];
+  int     model_pick          [           3];
+  int     model_pick_tag      [           3];
+  int     model_charge        [    MAX_JOBS];
   bit     model_refund_valid;
   int     model_refund_queue;
   int     model_refund;
   bit     model_handshake_q;
-  int     model_fp_cap   [NUM_PROFILES];
+  int     model_fp_cap        [NUM_PROFILES];
   int     model_picks;
   int     model_topups;
   int     model_heads;
@@ -885,10 +940,10 @@ module tb_lsh_sched;
 
   always @(posedge clk) begin
     if (!rst_n || !model_on) begin
-      model_last         = NUM_QUEUES - 1;
-      model_pick         = '{-1, -1, -1};
-      model_refund_valid = 1'b0;
-      model_handshake_q  = 1'b0;
+      model_last          = NUM_QUEUES - 1;
+      model_pick          = '{-1, -1, -1};
+      model_refund_valid  = 1'b0;
+      model_handshake_q   = 1'b0;
       model_dispatch_seen = 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         model_list[q].delete();
@@ -896,10 +951,10 @@ module tb_lsh_sched;
         model_empty[q]   = 1'b1;
       end
     end else begin
-      bit     backlog     [NUM_QUEUES];
-      bit     pending     [NUM_QUEUES];
-      bit     eligible    [NUM_QUEUES];
-      bit     landing     [NUM_QUEUES];
+      bit     backlog      [NUM_QUEUES];
+      bit     pending      [NUM_QUEUES];
+      bit     eligible     [NUM_QUEUES];
+      bit     landing      [NUM_QUEUES];
       bit     any_backlog;
       bit     any_eligible;
       bit     any_pending;
@@ -914,8 +969,14 @@ module tb_lsh_sched;
       // the arbiter's deficits match the model's
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (longint'($signed(u_sched.u_fp.u_wdrr.deficit_q[q])) != model_deficit[q]) begin
-          fail($sformatf("first-pass deficit of queue %0d is %0d, model %0d", q,
-                         $signed(u_sched.u_fp.u_wdrr.deficit_q[q]), model_deficit[q]));
+          fail($sformatf(
+               "first-pass deficit of queue %0d is %0d, model %0d",
+               q,
+               $signed(
+                   u_sched.u_fp.u_wdrr.deficit_q[q]
+               ),
+               model_deficit[q]
+               ));
         end
       end
 
@@ -924,8 +985,11 @@ module tb_lsh_sched;
         int tag;
         tag = slot_tag[sched_bf_dispatch.jid.slot];
         if (model_pick[1] < 0 || model_pick_tag[1] != tag) begin
-          fail($sformatf("first-pass dispatch of job %0d, model picked %0d two cycles before",
-                         tag, model_pick[1] < 0 ? -1 : model_pick_tag[1]));
+          fail($sformatf(
+               "first-pass dispatch of job %0d, model picked %0d two cycles before",
+               tag,
+               model_pick[1] < 0 ? -1 : model_pick_tag[1]
+               ));
         end
       end else if (model_pick[1] >= 0) begin
         fail($sformatf("model picked job %0d with no dispatch", model_pick_tag[1]));
@@ -947,9 +1011,9 @@ module tb_lsh_sched;
         pending[q]  = model_pick[0] == q || model_pick[1] == q;
         eligible[q] = backlog[q] && model_deficit[q] >= 0 && !pending[q];
         landing[q]  = model_refund_valid && model_refund_queue == q;
-        any_backlog  |= backlog[q];
+        any_backlog |= backlog[q];
         any_eligible |= eligible[q];
-        any_pending  |= pending[q];
+        any_pending |= pending[q];
         if (landing[q] && backlog[q] && model_deficit[q] < 0 && !pending[q]) any_waiting = 1'b1;
       end
       replenish = any_backlog && !any_eligible && !any_pending && !any_waiting;
@@ -1149,7 +1213,8 @@ module tb_lsh_sched;
     $display("fp latency: %0d light jobs, worst wait beside their own decode %0d, bound %0d",
              light_jobs, light_worst, bound);
     if (light_jobs == 0) fail("no light first-pass job");
-    if (light_worst > bound) fail("light first-pass job waited behind more than two capped decodes");
+    if (light_worst > bound)
+      fail("light first-pass job waited behind more than two capped decodes");
   endtask
 
   // ===========================================================================
@@ -1174,7 +1239,7 @@ module tb_lsh_sched;
     regs_all_tbl_wr.bank     <= 1'b0;
     regs_all_tbl_wr.index    <= 10'(profile * FP_PROFILE_WORDS);
     regs_all_tbl_wr.data     <= 32'(cap);
-    model_fp_cap[profile]    = cap;
+    model_fp_cap[profile] = cap;
     @(posedge clk);
     regs_all_tbl_wr_valid <= 1'b0;
   endtask
@@ -1189,20 +1254,21 @@ module tb_lsh_sched;
 
   initial begin
     string mode_name;
-    cycle       = 0;
-    errors      = 0;
-    admitted    = 0;
-    completed   = 0;
-    revokes     = 0;
-    revoke_hits = 0;
-    drops       = 0;
-    idle_wait_worst  = 0;
-    fp_drops         = 0;
-    fp_decodes       = 0;
-    fp_side_by_side  = 0;
-    model_picks      = 0;
-    model_topups     = 0;
-    model_heads      = 0;
+    cycle           = 0;
+    errors          = 0;
+    admitted        = 0;
+    completed       = 0;
+    revokes         = 0;
+    revoke_hits     = 0;
+    drops           = 0;
+    idle_wait_worst = 0;
+    fp_drops        = 0;
+    fp_decodes      = 0;
+    fp_side_by_side = 0;
+    fp_stop_second  = 0;
+    model_picks     = 0;
+    model_topups    = 0;
+    model_heads     = 0;
     for (int p = 0; p < NUM_PROFILES; p++) model_fp_cap[p] = 32;
     idle_wait_engine = 0;
     for (int q = 0; q < NUM_QUEUES; q++) queue_waiting[q] = 0;
@@ -1214,7 +1280,7 @@ module tb_lsh_sched;
         mode_name == "idle" ? MODE_IDLE : mode_name == "fp_order" ? MODE_FP_ORDER :
         mode_name == "fp_fair" ? MODE_FP_FAIR : mode_name == "fp_abort" ? MODE_FP_ABORT :
         mode_name == "fp_mix" ? MODE_FP_MIX : mode_name == "fp_s1" ? MODE_FP_S1 : MODE_RACE;
-    fp_mode  = mode >= MODE_FP_ORDER;
+    fp_mode = mode >= MODE_FP_ORDER;
     model_on = 1'b0;
     void'($urandom(seed));
 
@@ -1260,18 +1326,18 @@ module tb_lsh_sched;
       end
       job_cycles[tag] = job_queue[tag] == 0 ? HEAVY_CYCLES :
           int'($urandom_range(1, LIGHT_CAP)) * ITER_MODEL + FILL_MODEL;
-      job_profile[tag]   = job_queue[tag] == 0 ? 0 : 1;
-      job_fp[tag]        = 1'b0;
-      job_fp_fault[tag]  = 1'b0;
+      job_profile[tag] = job_queue[tag] == 0 ? 0 : 1;
+      job_fp[tag] = 1'b0;
+      job_fp_fault[tag] = 1'b0;
       job_fp_passes[tag] = 1'b0;
       job_fp_cycles[tag] = 0;
-      job_fp_runs[tag]   = 0;
-      job_fp_done[tag]   = 0;
-      job_fp_sent[tag]   = 1'b0;
+      job_fp_runs[tag] = 0;
+      job_fp_done[tag] = 0;
+      job_fp_sent[tag] = 1'b0;
       job_abort_adm[tag] = 1'b0;
-      stop_queued[tag]   = 1'b0;
+      stop_queued[tag] = 1'b0;
       if (fp_mode) fp_job(tag);
-      job_next_fp[tag]   = job_fp[tag];
+      job_next_fp[tag] = job_fp[tag];
       job_decodes[tag] = 0;
       job_done[tag] = 0;
       job_revoked[tag] = 0;
@@ -1305,7 +1371,7 @@ module tb_lsh_sched;
       regs_sched_abort_set <= '0;
       if (mode == MODE_FP_ABORT && !fp_abort_sent && completed >= num_jobs / 3
           && u_sched.fp_listed[2]) begin
-        fp_abort_sent = 1'b1;
+        fp_abort_sent   = 1'b1;
         fp_abort_listed = u_sched.fp_listed;
         regs_sched_abort_set <= NUM_QUEUES'(1) << 2;
       end
@@ -1338,12 +1404,14 @@ module tb_lsh_sched;
              stimulus_digest[STREAM_ENGINE+1]);
     $display("idle bank: worst wait %0d cycles on engine %0d with a ready job open to it",
              idle_wait_worst, idle_wait_engine);
-    if (idle_wait_worst > IDLE_WAIT_LIMIT) fail("idle bank left empty while a job it may take waits");
+    if (idle_wait_worst > IDLE_WAIT_LIMIT)
+      fail("idle bank left empty while a job it may take waits");
     if (fp_mode) begin
       $display("fp: %0d decodes, %0d drops, %0d model picks, %0d top-ups, %0d head re-queues",
                fp_decodes, fp_drops, model_picks, model_topups, model_heads);
-      $display("fp: %0d first-pass dispatches in the cycle of a min-sum dispatch",
-               fp_side_by_side);
+      $display("fp: %0d first-pass dispatches in the cycle of a min-sum dispatch", fp_side_by_side);
+      $display("fp: %0d refunds checked, %0d stops of a job loaded behind another", refund_checks,
+               fp_stop_second);
     end
     if (model_on && model_picks != fp_decodes) begin
       fail("model picks differ from first-pass decodes");

@@ -541,7 +541,7 @@ module lsh_sched
   logic         [ENGINE_IDX_W-1:0] fetch_engine_q;
   logic         [ NUM_ENGINES-1:0] dispatch_valid_q;
   logic         [ NUM_ENGINES-1:0] handshake_recent_q;
-  lsh_job_ctx_t                    dispatch_ctx_q       [NUM_ENGINES];
+  lsh_job_ctx_t                    dispatch_ctx_q          [NUM_ENGINES];
   logic                            pick_enable;
   logic                            force_valid;
   logic         [     QUEUE_W-1:0] force_queue;
@@ -555,14 +555,14 @@ module lsh_sched
   logic         [  NUM_QUEUES-1:0] fp_listed;
   logic         [             1:0] fp_held_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            revoke_hit_valid     [NUM_ENGINES];
-  logic                            engine_active_valid  [NUM_ENGINES];
-  logic         [     QUEUE_W-1:0] engine_active_queue  [NUM_ENGINES];
-  logic                            engine_loaded_valid  [NUM_ENGINES];
-  logic         [     QUEUE_W-1:0] engine_loaded_queue  [NUM_ENGINES];
-  logic         [      SLOT_W-1:0] engine_loaded_slot   [NUM_ENGINES];
-  logic                            engine_start_valid   [NUM_ENGINES];
-  logic         [     QUEUE_W-1:0] engine_start_queue   [NUM_ENGINES];
+  logic                            revoke_hit_valid        [NUM_ENGINES];
+  logic                            engine_active_valid     [NUM_ENGINES];
+  logic         [     QUEUE_W-1:0] engine_active_queue     [NUM_ENGINES];
+  logic                            engine_loaded_valid     [NUM_ENGINES];
+  logic         [     QUEUE_W-1:0] engine_loaded_queue     [NUM_ENGINES];
+  logic         [      SLOT_W-1:0] engine_loaded_slot      [NUM_ENGINES];
+  logic                            engine_start_valid      [NUM_ENGINES];
+  logic         [     QUEUE_W-1:0] engine_start_queue      [NUM_ENGINES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin

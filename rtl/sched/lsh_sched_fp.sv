@@ -53,9 +53,9 @@ module lsh_sched_fp
   // Ready lists
   // ===========================================================================
 
-  logic [    SLOT_W-1:0] list_next_q [ NUM_SLOTS];
-  logic [    SLOT_W-1:0] list_head_q [NUM_QUEUES];
-  logic [    SLOT_W-1:0] list_tail_q [NUM_QUEUES];
+  logic [    SLOT_W-1:0] list_next_q   [ NUM_SLOTS];
+  logic [    SLOT_W-1:0] list_head_q   [NUM_QUEUES];
+  logic [    SLOT_W-1:0] list_tail_q   [NUM_QUEUES];
   logic [NUM_QUEUES-1:0] list_valid_q;
   logic [ NUM_SLOTS-1:0] on_list_q;
   logic [ NUM_SLOTS-1:0] cancelled_q;
@@ -187,23 +187,23 @@ module lsh_sched_fp
   // Drop and pick
   // ===========================================================================
 
-  logic [NUM_QUEUES-1:0] dispatch_request;
-  logic [NUM_QUEUES-1:0] drop_request;
-  logic [   QUEUE_W-1:0] drop_queue;
-  logic                  drop_go;
-  logic                  engine_free;
-  logic                  pick_enable;
-  logic                  grant_valid;
-  logic [   QUEUE_W-1:0] grant_queue;
+  logic         [NUM_QUEUES-1:0] dispatch_request;
+  logic         [NUM_QUEUES-1:0] drop_request;
+  logic         [   QUEUE_W-1:0] drop_queue;
+  logic                          drop_go;
+  logic                          engine_free;
+  logic                          pick_enable;
+  logic                          grant_valid;
+  logic         [   QUEUE_W-1:0] grant_queue;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker
-  logic [NUM_QUEUES-1:0] queue_eligible;
+  logic         [NUM_QUEUES-1:0] queue_eligible;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  fetch_valid_q;
-  logic                  dispatch_valid_q;
-  logic                  handshake;
-  logic                  handshake_recent_q;
-  lsh_job_ctx_t          dispatch_ctx_q;
+  logic                          fetch_valid_q;
+  logic                          dispatch_valid_q;
+  logic                          handshake;
+  logic                          handshake_recent_q;
+  lsh_job_ctx_t                  dispatch_ctx_q;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -229,25 +229,27 @@ module lsh_sched_fp
       && !fetch_valid_q;
 
   lsh_sched_fp_wdrr u_wdrr (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_all_tbl_wr_valid(regs_all_tbl_wr_valid),
-      .regs_all_tbl_wr      (regs_all_tbl_wr),
-      .regs_all_active_bank (regs_all_active_bank),
-      .regs_sched_qcfg      (regs_sched_qcfg),
-      .regs_sched_quantum   (regs_sched_quantum),
-      .queue_backlog        (dispatch_request),
-      .queue_listed         (list_valid_q),
-      .pick_enable          (pick_enable),
-      .grant_valid          (grant_valid),
-      .grant_queue          (grant_queue),
-      .eligible             (queue_eligible),
-      .fetch_valid          (fetch_valid_q),
-      .fetch_ctx            (ctx_rdata),
-      .bf_sched_start_valid (bf_sched_start_valid),
-      .bf_sched_end_valid   (bf_sched_end_valid),
-      .bf_sched_end_cycles  (bf_sched_end_cycles),
-      .held_count           (fp_held_count)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_all_tbl_wr_valid (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr       (regs_all_tbl_wr),
+      .regs_all_active_bank  (regs_all_active_bank),
+      .regs_sched_qcfg       (regs_sched_qcfg),
+      .regs_sched_quantum    (regs_sched_quantum),
+      .queue_backlog         (dispatch_request),
+      .queue_listed          (list_valid_q),
+      .pick_enable           (pick_enable),
+      .grant_valid           (grant_valid),
+      .grant_queue           (grant_queue),
+      .eligible              (queue_eligible),
+      .fetch_valid           (fetch_valid_q),
+      .fetch_ctx             (ctx_rdata),
+      .bf_sched_start_valid  (bf_sched_start_valid),
+      .bf_sched_end_valid    (bf_sched_end_valid),
+      .bf_sched_end_cycles   (bf_sched_end_cycles),
+      .retry_sched_stop_valid(retry_sched_stop_valid),
+      .retry_sched_stop_slot (retry_sched_stop_slot),
+      .held_count            (fp_held_count)
   );
 
   assign pick_enable   = !drop_go && engine_free;
@@ -255,14 +257,14 @@ module lsh_sched_fp
   assign pop_valid     = drop_go || dispatch_fire;
   assign pop_queue     = drop_go ? drop_queue : grant_queue;
 
-  assign drop_valid = drop_go;
-  assign drop_slot  = pop_slot;
+  assign drop_valid    = drop_go;
+  assign drop_slot     = pop_slot;
 
   // ===========================================================================
   // Dispatch
   // ===========================================================================
 
-  assign handshake = dispatch_valid_q && bf_sched_dispatch_ready;
+  assign handshake     = dispatch_valid_q && bf_sched_dispatch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

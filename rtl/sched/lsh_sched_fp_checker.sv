@@ -7,27 +7,27 @@ module lsh_sched_fp_checker
 #(
     localparam int HELD_W = 2
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      push_valid,
-    input lsh_job_ctx_t              push_ctx,
-    input logic                      push_front,
-    input logic         [SLOT_W-1:0] push_slot,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          push_valid,
+    input lsh_job_ctx_t                  push_ctx,
+    input logic                          push_front,
+    input logic         [    SLOT_W-1:0] push_slot,
     input logic         [ NUM_SLOTS-1:0] on_list_q,
     input logic         [ NUM_SLOTS-1:0] cancelled_q,
     input logic         [NUM_QUEUES-1:0] list_valid_q,
-    input logic         [    SLOT_W-1:0] list_head_q       [NUM_QUEUES],
-    input logic         [    SLOT_W-1:0] list_tail_q       [NUM_QUEUES],
-    input logic                      pop_valid,
-    input logic         [SLOT_W-1:0] pop_slot,
-    input logic                      drop_go,
-    input logic                      dispatch_fire,
-    input logic                      fetch_valid_q,
-    input logic         [HELD_W-1:0] fp_held_count,
-    input logic                      sched_bf_dispatch_valid,
-    input logic                      bf_sched_dispatch_ready,
-    input lsh_job_ctx_t              sched_bf_dispatch,
-    input logic                      bf_sched_end_valid
+    input logic         [    SLOT_W-1:0] list_head_q            [NUM_QUEUES],
+    input logic         [    SLOT_W-1:0] list_tail_q            [NUM_QUEUES],
+    input logic                          pop_valid,
+    input logic         [    SLOT_W-1:0] pop_slot,
+    input logic                          drop_go,
+    input logic                          dispatch_fire,
+    input logic                          fetch_valid_q,
+    input logic         [    HELD_W-1:0] fp_held_count,
+    input logic                          sched_bf_dispatch_valid,
+    input logic                          bf_sched_dispatch_ready,
+    input lsh_job_ctx_t                  sched_bf_dispatch,
+    input logic                          bf_sched_end_valid
 );
 
   // ===========================================================================

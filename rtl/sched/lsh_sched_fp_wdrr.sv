@@ -33,12 +33,14 @@ module lsh_sched_fp_wdrr
     // Charge and refund
     input logic                       fetch_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The charge needs only the queue, bank and profile.
+    // The charge needs only the queue, slot, bank and profile.
     input lsh_job_ctx_t               fetch_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       bf_sched_start_valid,
     input logic                       bf_sched_end_valid,
     input logic         [CYCLE_W-1:0] bf_sched_end_cycles,
+    input logic                       retry_sched_stop_valid,
+    input logic         [ SLOT_W-1:0] retry_sched_stop_slot,
 
     // Jobs held by the first-pass engine
     output logic [HELD_W-1:0] held_count
@@ -78,8 +80,7 @@ module lsh_sched_fp_wdrr
         end
       end
     end else if (cap_write) begin
-      profile_cap_q[regs_all_tbl_wr.bank][cap_write_profile] <=
-          regs_all_tbl_wr.data[FP_CAP_W-1:0];
+      profile_cap_q[regs_all_tbl_wr.bank][cap_write_profile] <= regs_all_tbl_wr.data[FP_CAP_W-1:0];
     end
   end
 
@@ -121,6 +122,7 @@ module lsh_sched_fp_wdrr
 
   logic                  charge_valid_q;
   logic [   QUEUE_W-1:0] charge_queue_q;
+  logic [    SLOT_W-1:0] charge_slot_q;
   logic [  CHARGE_W-1:0] charge_q;
   logic [NUM_QUEUES-1:0] charge_pending;
   logic [NUM_QUEUES-1:0] picked_q;
@@ -129,11 +131,13 @@ module lsh_sched_fp_wdrr
     if (!rst_n) begin
       charge_valid_q <= 1'b0;
       charge_queue_q <= '0;
+      charge_slot_q  <= '0;
       charge_q       <= '0;
     end else begin
       charge_valid_q <= fetch_valid;
       if (fetch_valid) begin
         charge_queue_q <= fetch_ctx.queue;
+        charge_slot_q  <= fetch_ctx.jid.slot;
         charge_q       <= capped_first_pass(profile_cap_q[fetch_ctx.bank][fetch_ctx.profile]);
       end
     end
@@ -167,13 +171,19 @@ module lsh_sched_fp_wdrr
   // ===========================================================================
 
   // The end pulse names no job. A job that decoded ends with its cycles and
-  // is the oldest one started, and a job dropped before its decode ends with
-  // zero cycles and is the oldest one not started.
-  logic                held_valid_q  [HELD_MAX];
-  logic                held_started_q[HELD_MAX];
-  logic [ QUEUE_W-1:0] held_queue_q  [HELD_MAX];
-  logic [CHARGE_W-1:0] held_charge_q [HELD_MAX];
+  // is the oldest one started. A job that leaves before its decode ends with
+  // zero cycles, and is the oldest one not started that a stop has named, or
+  // else the oldest one not started.
+  logic                held_valid_q   [HELD_MAX];
+  logic                held_started_q [HELD_MAX];
+  logic                held_stopped_q [HELD_MAX];
+  logic [ QUEUE_W-1:0] held_queue_q   [HELD_MAX];
+  logic [  SLOT_W-1:0] held_slot_q    [HELD_MAX];
+  logic [CHARGE_W-1:0] held_charge_q  [HELD_MAX];
 
+  logic [HELD_MAX-1:0] stop_mark;
+  logic [HELD_MAX-1:0] stopped_now;
+  logic                charge_stopped;
   logic [HELD_MAX-1:0] start_mark;
   logic [HELD_MAX-1:0] end_mark;
   logic [HELD_MAX-1:0] started_now;
@@ -195,10 +205,27 @@ module lsh_sched_fp_wdrr
     end
   end
 
+  // stops of held jobs not yet decoding
+  always_comb begin
+    for (int i = 0; i < HELD_MAX; i++) begin
+      stop_mark[i] = retry_sched_stop_valid && held_valid_q[i] && !held_started_q[i]
+          && held_slot_q[i] == retry_sched_stop_slot;
+      stopped_now[i] = held_stopped_q[i] || stop_mark[i];
+    end
+  end
+
+  assign charge_stopped = retry_sched_stop_valid && charge_slot_q == retry_sched_stop_slot;
+
   always_comb begin
     end_mark = '0;
     if (bf_sched_end_valid) begin
-      if (bf_sched_end_cycles == '0 && held_valid_q[0] && !held_started_q[0]) begin
+      if (bf_sched_end_cycles == '0 && held_valid_q[0] && !held_started_q[0]
+          && held_stopped_q[0]) begin
+        end_mark[0] = 1'b1;
+      end else if (bf_sched_end_cycles == '0 && held_valid_q[1] && !held_started_q[1]
+          && held_stopped_q[1]) begin
+        end_mark[1] = 1'b1;
+      end else if (bf_sched_end_cycles == '0 && held_valid_q[0] && !held_started_q[0]) begin
         end_mark[0] = 1'b1;
       end else if (bf_sched_end_cycles == '0 && held_valid_q[1] && !held_started_q[1]) begin
         end_mark[1] = 1'b1;
@@ -218,7 +245,9 @@ module lsh_sched_fp_wdrr
       for (int i = 0; i < HELD_MAX; i++) begin
         held_valid_q[i]   <= 1'b0;
         held_started_q[i] <= 1'b0;
+        held_stopped_q[i] <= 1'b0;
         held_queue_q[i]   <= '0;
+        held_slot_q[i]    <= '0;
         held_charge_q[i]  <= '0;
       end
     end else begin
@@ -226,17 +255,23 @@ module lsh_sched_fp_wdrr
       if (end_mark[0]) begin
         held_valid_q[0]   <= held_valid_q[1];
         held_started_q[0] <= started_now[1];
+        held_stopped_q[0] <= stopped_now[1];
         held_queue_q[0]   <= held_queue_q[1];
+        held_slot_q[0]    <= held_slot_q[1];
         held_charge_q[0]  <= held_charge_q[1];
         held_valid_q[1]   <= 1'b0;
         held_started_q[1] <= 1'b0;
+        held_stopped_q[1] <= 1'b0;
       end else begin
         held_started_q[0] <= started_now[0];
+        held_stopped_q[0] <= stopped_now[0];
         if (end_mark[1]) begin
           held_valid_q[1]   <= 1'b0;
           held_started_q[1] <= 1'b0;
+          held_stopped_q[1] <= 1'b0;
         end else begin
           held_started_q[1] <= started_now[1];
+          held_stopped_q[1] <= stopped_now[1];
         end
       end
 
@@ -245,12 +280,16 @@ module lsh_sched_fp_wdrr
         if (!held_valid_q[0] || (end_mark[0] && !held_valid_q[1])) begin
           held_valid_q[0]   <= 1'b1;
           held_started_q[0] <= 1'b0;
+          held_stopped_q[0] <= charge_stopped;
           held_queue_q[0]   <= charge_queue_q;
+          held_slot_q[0]    <= charge_slot_q;
           held_charge_q[0]  <= charge_q;
         end else begin
           held_valid_q[1]   <= 1'b1;
           held_started_q[1] <= 1'b0;
+          held_stopped_q[1] <= charge_stopped;
           held_queue_q[1]   <= charge_queue_q;
+          held_slot_q[1]    <= charge_slot_q;
           held_charge_q[1]  <= charge_q;
         end
       end
@@ -278,7 +317,7 @@ module lsh_sched_fp_wdrr
       refund_valid_q <= end_any;
       if (end_any) begin
         refund_queue_q <= end_queue;
-        refund_q       <= (bf_sched_end_cycles < end_charge) ? end_charge - bf_sched_end_cycles : '0;
+        refund_q <= (bf_sched_end_cycles < end_charge) ? end_charge - bf_sched_end_cycles : '0;
       end
     end
   end

@@ -6,15 +6,15 @@ module lsh_sched_fp_wdrr_checker
   import lsh_pkg::*;
 #(
     parameter int DEFICIT_W = 26,
-    parameter int HELD_MAX = 2
+    parameter int HELD_MAX  = 2
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic signed [ DEFICIT_W-1:0] deficit_q     [NUM_QUEUES],
-    input logic                         held_valid_q  [  HELD_MAX],
-    input logic                         held_started_q[  HELD_MAX],
-    input logic        [   QUEUE_W-1:0] held_queue_q  [  HELD_MAX],
-    input logic        [   CYCLE_W-1:0] held_charge_q [  HELD_MAX],
+    input logic signed [ DEFICIT_W-1:0] deficit_q           [NUM_QUEUES],
+    input logic                         held_valid_q        [  HELD_MAX],
+    input logic                         held_started_q      [  HELD_MAX],
+    input logic        [   QUEUE_W-1:0] held_queue_q        [  HELD_MAX],
+    input logic        [   CYCLE_W-1:0] held_charge_q       [  HELD_MAX],
     input logic                         charge_valid_q,
     input logic        [   QUEUE_W-1:0] charge_queue_q,
     input logic        [   CYCLE_W-1:0] charge_q,
@@ -58,8 +58,7 @@ module lsh_sched_fp_wdrr_checker
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     // Never below minus one capped first pass
     a_fp_deficit_floor :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      longint'(deficit_q[q]) >= -FpCappedMax);
+    assert property (@(posedge clk) disable iff (!rst_n) longint'(deficit_q[q]) >= -FpCappedMax);
 
     // A top-up stops at one capped first pass, and refunds give back at
     // most the charges of the two held jobs.

@@ -17,13 +17,13 @@ module lsh_sched_revoke
     // Queue and engine state from the arbiter
     input logic [NUM_QUEUES-1:0] eligible,
     input logic [NUM_QUEUES-1:0] refunded_eligible,
-    input logic                  active_valid [NUM_ENGINES],
-    input logic [   QUEUE_W-1:0] active_queue [NUM_ENGINES],
-    input logic                  loaded_valid [NUM_ENGINES],
-    input logic [   QUEUE_W-1:0] loaded_queue [NUM_ENGINES],
-    input logic [    SLOT_W-1:0] loaded_slot  [NUM_ENGINES],
-    input logic                  start_valid  [NUM_ENGINES],
-    input logic [   QUEUE_W-1:0] start_queue  [NUM_ENGINES],
+    input logic                  active_valid     [NUM_ENGINES],
+    input logic [   QUEUE_W-1:0] active_queue     [NUM_ENGINES],
+    input logic                  loaded_valid     [NUM_ENGINES],
+    input logic [   QUEUE_W-1:0] loaded_queue     [NUM_ENGINES],
+    input logic [    SLOT_W-1:0] loaded_slot      [NUM_ENGINES],
+    input logic                  start_valid      [NUM_ENGINES],
+    input logic [   QUEUE_W-1:0] start_queue      [NUM_ENGINES],
     input logic                  dispatch_fire,
 
     // Engines

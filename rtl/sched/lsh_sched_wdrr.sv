@@ -295,7 +295,7 @@ module lsh_sched_wdrr
   // ===========================================================================
 
   logic [ NUM_QUEUES-1:0] decoding_any;
-  logic [ NUM_QUEUES-1:0] bank_open      [NUM_ENGINES];
+  logic [ NUM_QUEUES-1:0] bank_open     [NUM_ENGINES];
   logic [ NUM_QUEUES-1:0] placeable;
   logic [NUM_ENGINES-1:0] engine_fits;
   logic                   engine_any;
