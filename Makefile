@@ -340,7 +340,7 @@ gate: $(foreach t,$(GATE_TESTS),$(RESULTS)/gate_$(t).main)
 # =============================================================================
 
 FORMAL_PROOFS := formal/fifo_dup.sby formal/sched_slots.sby formal/sched_wdrr.sby \
-                 formal/retry_jobs.sby
+                 formal/sched_fp_wdrr.sby formal/retry_jobs.sby
 FORMAL_JOBS   ?= 2
 
 formal:

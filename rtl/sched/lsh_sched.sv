@@ -83,6 +83,7 @@ module lsh_sched
   localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
   localparam int CTX_W = $bits(lsh_job_ctx_t);
   localparam int UNUSED_W = SLOT_CNT_W + QUEUE_W;
+  localparam int CREDIT_W = 8 + 16;
 
   // one-hot admission states
   localparam int ADMIT_STATE_W = 3;
@@ -547,6 +548,7 @@ module lsh_sched
   logic         [     QUEUE_W-1:0] force_queue;
   logic         [  NUM_QUEUES-1:0] queue_eligible;
   logic         [  NUM_QUEUES-1:0] queue_refunded_eligible;
+  logic         [    CREDIT_W-1:0] queue_credit            [ NUM_QUEUES];
   logic                            fp_push_valid;
   logic                            fp_drop_valid;
   logic         [      SLOT_W-1:0] fp_drop_slot;
@@ -617,6 +619,7 @@ module lsh_sched
       .grant_queue             (dispatch_grant_queue),
       .eligible                (queue_eligible),
       .refunded_eligible       (queue_refunded_eligible),
+      .queue_credit            (queue_credit),
       .fetch_valid             (fetch_valid_q),
       .fetch_engine            (fetch_engine_q),
       .fetch_ctx               (ctx_rdata),
@@ -731,8 +734,7 @@ module lsh_sched
       .regs_all_tbl_wr_valid    (regs_all_tbl_wr_valid),
       .regs_all_tbl_wr          (regs_all_tbl_wr),
       .regs_all_active_bank     (regs_all_active_bank),
-      .regs_sched_qcfg          (regs_sched_qcfg),
-      .regs_sched_quantum       (regs_sched_quantum),
+      .queue_credit             (queue_credit),
       .push_valid               (fp_push_valid),
       .push_ctx                 (retry_sched_ready),
       .retry_sched_stop_valid   (retry_sched_stop_valid),

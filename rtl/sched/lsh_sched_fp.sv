@@ -5,17 +5,17 @@
 module lsh_sched_fp
   import lsh_pkg::*;
 #(
-    localparam int HELD_W = 2
+    localparam int HELD_W   = 2,
+    localparam int CREDIT_W = 8 + 16
 ) (
     input logic clk,
     input logic rst_n,
 
     // Settings
-    input logic               regs_all_tbl_wr_valid,
-    input lsh_tbl_wr_t        regs_all_tbl_wr,
-    input logic               regs_all_active_bank,
-    input lsh_qcfg_t          regs_sched_qcfg      [NUM_QUEUES],
-    input logic        [15:0] regs_sched_quantum,
+    input logic                       regs_all_tbl_wr_valid,
+    input lsh_tbl_wr_t                regs_all_tbl_wr,
+    input logic                       regs_all_active_bank,
+    input logic        [CREDIT_W-1:0] queue_credit         [NUM_QUEUES],
 
     // Ready messages of first-pass jobs
     input logic                      push_valid,
@@ -234,8 +234,7 @@ module lsh_sched_fp
       .regs_all_tbl_wr_valid (regs_all_tbl_wr_valid),
       .regs_all_tbl_wr       (regs_all_tbl_wr),
       .regs_all_active_bank  (regs_all_active_bank),
-      .regs_sched_qcfg       (regs_sched_qcfg),
-      .regs_sched_quantum    (regs_sched_quantum),
+      .queue_credit          (queue_credit),
       .queue_backlog         (dispatch_request),
       .queue_listed          (list_valid_q),
       .pick_enable           (pick_enable),

@@ -5,20 +5,17 @@
 module lsh_sched_fp_wdrr
   import lsh_pkg::*;
 #(
-    localparam int HELD_W = 2
+    localparam int HELD_W   = 2,
+    localparam int CREDIT_W = 8 + 16
 ) (
     input logic clk,
     input logic rst_n,
 
     // Settings
-    input logic               regs_all_tbl_wr_valid,
-    input lsh_tbl_wr_t        regs_all_tbl_wr,
-    input logic               regs_all_active_bank,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Caps and reservations belong to admission.
-    input lsh_qcfg_t          regs_sched_qcfg      [NUM_QUEUES],
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [15:0] regs_sched_quantum,
+    input logic                       regs_all_tbl_wr_valid,
+    input lsh_tbl_wr_t                regs_all_tbl_wr,
+    input logic                       regs_all_active_bank,
+    input logic        [CREDIT_W-1:0] queue_credit         [NUM_QUEUES],
 
     // Queue backlog
     input logic [NUM_QUEUES-1:0] queue_backlog,
@@ -52,7 +49,6 @@ module lsh_sched_fp_wdrr
 
   localparam int NUM_BANKS = 2;
   localparam int CHARGE_W = CYCLE_W;
-  localparam int CREDIT_W = 8 + 16;
   localparam int DEFICIT_W = CREDIT_W + 2;
   localparam int FP_CAP_W = 6;
   localparam int FP_WORD_W = $clog2(FP_PROFILE_WORDS);
@@ -327,24 +323,10 @@ module lsh_sched_fp_wdrr
   // ===========================================================================
 
   logic signed [ DEFICIT_W-1:0] deficit_q      [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] credit_q       [NUM_QUEUES];
   logic                         replenish;
   logic        [NUM_QUEUES-1:0] refund_pending;
   logic        [NUM_QUEUES-1:0] refund_waiting;
   logic        [NUM_QUEUES-1:0] queue_empty_q;
-
-  // Credit per queue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        credit_q[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        credit_q[q] <= CREDIT_W'(regs_sched_qcfg[q].weight) * CREDIT_W'(regs_sched_quantum);
-      end
-    end
-  end
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -398,7 +380,7 @@ module lsh_sched_fp_wdrr
       end
 
       // top-up limited to one capped first pass
-      topped_up[q] = deficit_next[q] + DEFICIT_W'(credit_q[q]);
+      topped_up[q] = deficit_next[q] + DEFICIT_W'(queue_credit[q]);
       if (replenish && queue_backlog[q]) begin
         if (topped_up[q] <= deficit_max) begin
           deficit_next[q] = topped_up[q];

@@ -11,7 +11,8 @@ module lsh_sched_wdrr
     /* verilator lint_on VARHIDDEN */
     parameter  int ITER_CYCLES  = 896,
     parameter  int FILL_CYCLES  = 128,
-    localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
+    localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1,
+    localparam int CREDIT_W     = 8 + 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +41,7 @@ module lsh_sched_wdrr
     output logic [     QUEUE_W-1:0] grant_queue,
     output logic [  NUM_QUEUES-1:0] eligible,
     output logic [  NUM_QUEUES-1:0] refunded_eligible,
+    output logic [    CREDIT_W-1:0] queue_credit     [NUM_QUEUES],
 
     // Charge and refund
     input logic                            fetch_valid,
@@ -69,7 +71,6 @@ module lsh_sched_wdrr
 
   localparam int NUM_BANKS = 2;
   localparam int CHARGE_W = CYCLE_W;
-  localparam int CREDIT_W = 8 + 16;
   localparam int DEFICIT_W = CREDIT_W + 2;
   localparam int PROFILE_WORDS_W = 2;
 
@@ -379,6 +380,9 @@ module lsh_sched_wdrr
       end
     end
   end
+
+  // The first-pass arbiter tops up by the same credit.
+  assign queue_credit = credit_q;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
