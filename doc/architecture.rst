@@ -178,7 +178,8 @@ eligible queue as before.
 First-pass jobs have their own lists, context RAM and deficits
 (lsh_sched_fp and lsh_sched_fp_wdrr). A dispatch charges
 fp_capped_decode(cap) of the job's FP_PROFILE cap, which the scheduler takes
-from the table bus (a cap of 0 runs as 1, above 32 as 32). The refund lands
+from the table bus (a cap of 0 runs as 1, above 32 as 32). Its top-up
+credit is the weight x QUANTUM register of the min-sum arbiter. The refund lands
 from a register one cycle after bf_sched_end, and the top-up stops at the
 charge of the longest first-pass profile of the active bank. There is no
 revoke. A job that was sent to lsh_bf since its admission comes back only

@@ -292,25 +292,32 @@ No. Property                                         Unit            Size       
 11  an empty queue holds no credit in the next       lsh_sched_wdrr  as above         as above       12 cycles    pass
     cycle, also from a refund that found it empty                                                    from reset
     at its end
-12  a slot is released only while held, once per     lsh_retry       4 slots, two     smtbmc yices   unbounded    pass    53 s
+12  a first-pass deficit never falls below minus     lsh_sched_fp\_  4 queues,        abc bmc3       12 cycles    pass    60 s
+    one capped first pass (C = 4,900 cycles), and    wdrr            2 held jobs                     from reset
+    with the charges of the two held jobs and the
+    refund register never exceeds 3 C
+13  a queue is charged only from a first-pass        lsh_sched_fp\_  as above         as above       12 cycles    pass
+    deficit of zero or more, every charge is at      wdrr                                            from reset
+    most C, and no third job is held
+14  a slot is released only while held, once per     lsh_retry       4 slots, two     smtbmc yices   unbounded    pass    53 s
     job, after its end was taken by the output and                   result ports                    (k = 4)
     its record written, with no read outstanding
-13  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
+15  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
     end once                                                                                         (k = 4)
-14  a held job never returns to idle before its      lsh_retry       as above         as above       unbounded    pass
+16  a held job never returns to idle before its      lsh_retry       as above         as above       unbounded    pass
     release, across control upsets, aborts and                                                       (k = 4)
     watchdog expiry
-15  a job counts at most L decodes, across control   lsh_retry       as above         as above       unbounded    pass
+17  a job counts at most L decodes, across control   lsh_retry       as above         as above       unbounded    pass
     upsets, aborts and watchdog expiry                                                               (k = 4)
-16  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
+18  a stopped job starts no stage and no decode      lsh_retry       as above         as above       unbounded    pass
                                                                                                      (k = 4)
-17  a job is handed to the engines at most L + 2     lsh_retry       as above         as above       unbounded    pass
+19  a job is handed to the engines at most L + 2     lsh_retry       as above         as above       unbounded    pass
     times, across parity errors, engine faults,                                                      (k = 4)
     aborted decodes, drops, control upsets, aborts
     and watchdog expiry
-18  a job starts at most L + 2 stages, across the    lsh_retry       as above         as above       unbounded    pass
+20  a job starts at most L + 2 stages, across the    lsh_retry       as above         as above       unbounded    pass
     same events                                                                                      (k = 4)
-19  a stage starts, and a job is handed out, only    lsh_retry       as above         as above       unbounded    pass
+21  a stage starts, and a job is handed out, only    lsh_retry       as above         as above       unbounded    pass
     for a held job that has not ended                                                                (k = 4)
 === ================================================ =============== ================ ============== ============ ======= ========
 
@@ -329,7 +336,9 @@ in five minutes. The same step written in 21-bit arithmetic is decided at
 once, but it needs a range lemma on the deficit that was not proved, so the
 proof stays bounded. Its 12 cycles from reset cover only a few charges and refunds, not the long
 runs in which a deficit reaches its bounds, so the bounds rest on the same
-properties in the scheduler tests. The retry proof models two result ports, so a result held on one
+properties in the scheduler tests. The first-pass deficit proof is bounded
+for the same reason, as k-induction with bitwuzla gave no answer in five
+minutes, and its credit is a free input. The retry proof models two result ports, so a result held on one
 port while the other is taken is covered. Control upsets of the retry
 proof are upsets of a slot phase or of the stage-issue state. The harnesses
 also assert strengthening invariants that tie their ghost state to the slot,
