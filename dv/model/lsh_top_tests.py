@@ -1557,6 +1557,12 @@ def miscorrection_job(test, queue, profile):
     return job
 
 
+def poll_unusable(program, value):
+    """STATUS.FP_UNUSABLE once the column walk of the last enable is done."""
+    flag = m.STATUS_FP_UNUSABLE
+    program.add("POLL", f"{m.REG_STATUS:04x}", f"{flag * value:08x}", f"{flag:08x}", 2000)
+
+
 def fp_mixed_jobs(test, count, queues, share=0.6):
     """Use-case-1 jobs, opcode 2 at the given share and opcode 1 otherwise."""
     weights = np.array([w for _, _, w in MIX], dtype=float)
@@ -1755,7 +1761,8 @@ def test_fp_tables(test):
         m.run_job(job, old_tables, test.cache)
         p.add("HOLD", test.jobs.index(job))
     test.send(held)
-    for job in held:
+    # a read shows that a job was admitted before the commit
+    for job in first + held:
         p.add("WAIT_READS", test.jobs.index(job), 1)
     test.tables.fp_profiles = fp_profile_set(test.rng)
     commit_tables(test)
@@ -1775,7 +1782,7 @@ def test_fp_tables(test):
     p.write(m.REG_CTRL, 0)
     p.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00000001", 2000)
     p.write(m.REG_CTRL, 1)
-    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 0)
     again = [test.run(test.new_job(n % 4, n % 8, 0, FRESH, **fp_jobs)) for n in range(6)]
     test.send(again)
     p.add("WAIT_IDLE")
@@ -1786,7 +1793,7 @@ def test_fp_tables(test):
     for addr, data in test.tables.code_writes():
         p.write(addr, data)
     p.write(m.REG_CTRL, 1)
-    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 0)
     last = []
     for n in range(8):
         setting = [FRESH, WORN][n % 2]
@@ -1815,7 +1822,7 @@ def test_fp_weight5(test):
     test.tables.code = heavy
     queues = [0, 1, 2]
     fp_setup(test, queues)
-    p.read(m.REG_STATUS, m.STATUS_FP_UNUSABLE, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 1)
 
     p.comment("opcode 1 only: min-sum decodes of the changed code, no event")
     ones = []
@@ -1846,11 +1853,74 @@ def test_fp_weight5(test):
     for addr, data in test.tables.code_writes():
         p.write(addr, data)
     p.write(m.REG_CTRL, 1)
-    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 0)
     good = [test.run(test.new_job(n % 3, n % 8, 0, FRESH, opcode=m.OP_FIRST_PASS)) for n in range(4)]
     test.send(good)
     test.finish()
     test.note = f"column {col} has weight five; {fp_note(twos + good)}"
+
+
+def test_fp_history(test):
+    """The history cache across first-pass successes and failures.
+
+    Page type 0 reads far from the level in its first three stages, so a job
+    of fresh cells ends at stage 3 and leaves that stage in the cache. The
+    first pass of a later job on the block reads at the offset of stage 3.
+    """
+    p = test.program
+    far = m.Stage(40, 0, 0, 0)
+    soft = m.Stage(0, 3, 4, 3)
+    test.tables.retry[0] = [far, far, far, soft]
+    fp_setup(test, [0, 1, 2])
+    fp = m.OP_FIRST_PASS
+
+    def alone(queue, profile, settings, accept, **extra):
+        job = test.job_where(queue, profile, 0, settings, accept, **extra)
+        test.send([job])
+        p.add("WAIT_IDLE")
+        return job
+
+    p.comment("an opcode-1 job leaves stage 3 in the cache")
+    anchor = alone(0, 3, [FRESH], lambda j: j.status == m.OK and j.stage == 3)
+
+    p.comment("a first-pass success at the cached offset leaves the entry as it was")
+    entry = test.cache.lookup(anchor.desc)
+    alone(1, 2, [FRESH], lambda j: j.fp_decoded, block_of=anchor, opcode=fp)
+    assert test.cache.lookup(anchor.desc) == entry
+
+    p.comment("a failed first pass walks from the cached stage and wraps")
+    alone(
+        2,
+        0,
+        [WORN, RETAINED, WORN_RETAINED],
+        lambda j: j.fp_ran and not j.fp_decoded and j.status == m.OK and j.runs[0][0] == 3,
+        block_of=anchor,
+        opcode=fp,
+    )
+
+    p.comment("a walk that fails everywhere clears the entry")
+    alone(
+        0,
+        1,
+        [DEAD],
+        lambda j: j.status == m.UNCORRECTABLE and [r[0] for r in j.runs] == [3, 0, 1, 2],
+        block_of=anchor,
+        opcode=fp,
+    )
+    assert test.cache.lookup(anchor.desc) is None
+
+    p.comment("the next first pass reads at stage 0 and fails, and the walk ends at stage 3")
+    alone(
+        1,
+        4,
+        [FRESH],
+        lambda j: j.fp_ran and not j.fp_decoded and j.status == m.OK and j.stage == 3,
+        block_of=anchor,
+        opcode=fp,
+    )
+    alone(2, 5, [FRESH], lambda j: j.fp_decoded, block_of=anchor, opcode=fp)
+    test.finish()
+    test.note = "; ".join(status_text(j) + f" fp {int(j.fp_ran)}{int(j.fp_decoded)}" for j in test.jobs)
 
 
 def test_fp_counters(test):
@@ -1924,6 +1994,7 @@ TESTS = {
     "top_fp_tables": (test_fp_tables, 63),
     "top_fp_weight5": (test_fp_weight5, 64),
     "top_fp_counters": (test_fp_counters, 65),
+    "top_fp_history": (test_fp_history, 67),
     "top_fp_long": (lambda t: test_fp_wear(t, 600), 66),
 }
 

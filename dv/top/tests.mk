@@ -304,3 +304,10 @@ top_fp_counters_FILES := dv/top/tb_lsh_top.f
 top_fp_counters_TOP   := tb_lsh_top
 top_fp_counters_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_counters +seed=65
 top_fp_counters_DEPS  := $(TOP_VECTORS)/top_fp_counters/program.txt
+
+# history-cache entries across first-pass successes and failures
+TESTS += top_fp_history
+top_fp_history_FILES := dv/top/tb_lsh_top.f
+top_fp_history_TOP   := tb_lsh_top
+top_fp_history_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_history +seed=67
+top_fp_history_DEPS  := $(TOP_VECTORS)/top_fp_history/program.txt
