@@ -732,6 +732,26 @@ def parity_on_stage_f(job, tables, cache, errors):
     return job
 
 
+def fault_in_first_pass(job, tables, cache, faults):
+    """An opcode-2 job whose first-pass decode ends with a fault once or twice.
+
+    The first fault hands the job to the first-pass engine again with the
+    same load, which is not counted. The second ends it with CTRL_FAULT.
+    """
+    assert job.desc.opcode == OP_FIRST_PASS
+    if faults == 1:
+        return run_job(job, tables, cache)
+    job.reads = [(0, 0, first_pass_read(job, tables, cache)[2])]
+    job.status = CTRL_FAULT
+    job.iters = job.stage = job.decodes = job.stalls = 0
+    job.fp_ran = job.fp_decoded = False
+    job.fp_result = None
+    job.data = None
+    job.runs = []
+    job.results = []
+    return job
+
+
 def reject(job, status):
     job.status = status
     job.iters = job.stage = job.decodes = job.stalls = 0

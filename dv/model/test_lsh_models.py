@@ -554,6 +554,72 @@ def test_bf_cap_is_reported_on_failure():
 
 
 # =============================================================================
+# Opcode-2 jobs in the system model
+# =============================================================================
+
+
+def fp_tables():
+    tables = lsh_system.Tables(
+        table(),
+        lsh_system.default_llr_tables(),
+        [lsh_system.default_profile(16) for _ in range(8)],
+        [[lsh_system.Stage(-4, 0, 0, 0), lsh_system.Stage(0, 3, 4, 3)]] * 4,
+        lsh_system.default_fp_profiles(),
+    )
+    return tables
+
+
+def fp_job(tables, rng, setting, queue=0):
+    desc = lsh_system.Descriptor(queue, 0, 0, 1, 2, 3, 0x123, 4, 5, 0x8000, opcode=lsh_system.OP_FIRST_PASS)
+    job = lsh_system.Job(desc=desc)
+    job.info = lsh_code.make_info(rng)
+    job.volts = setting.sample(rng, lsh_code.encode(tables.code, job.info))
+    return job
+
+
+def test_first_pass_success_keeps_the_cache():
+    tables = fp_tables()
+    rng = np.random.default_rng(21)
+    cache = lsh_system.HistoryCache()
+    job = lsh_system.run_job(fp_job(tables, rng, lsh_system.CellSetting("fresh", 0.0, 0)), tables, cache)
+    assert job.status == lsh_system.OK and job.fp_ran and job.fp_decoded
+    assert job.reads == [(0, 0, -4)] and job.decodes == 0 and job.stage == 0
+    assert job.iters == job.fp_result.iterations and (job.data == job.info).all()
+    assert cache.entries == {}
+    assert lsh_system.queue_fp_failed([job]) == {0: 0}
+
+
+def test_first_pass_failure_walks_from_the_start_stage():
+    tables = fp_tables()
+    rng = np.random.default_rng(22)
+    cache = lsh_system.HistoryCache()
+    worn = lsh_system.CellSetting("worn", 0.35, 4)
+    for _ in range(20):
+        job = lsh_system.run_job(fp_job(tables, rng, worn, queue=3), tables, cache)
+        if job.fp_ran and not job.fp_decoded and job.decodes >= 1:
+            break
+    else:
+        raise AssertionError("no first-pass failure found")
+    assert job.reads[0] == (0, 0, -4)
+    assert [r for r in job.reads if r[0] == 1][0] == (1, 0, -4)
+    assert job.iters == job.runs[-1][2]
+    assert lsh_system.queue_fp_failed([job]) == {3: 1}
+
+
+def test_first_pass_parity_and_fault():
+    tables = fp_tables()
+    rng = np.random.default_rng(23)
+    fresh = lsh_system.CellSetting("fresh", 0.0, 0)
+    once = lsh_system.parity_on_stage_f(fp_job(tables, rng, fresh), tables, lsh_system.HistoryCache(), 1)
+    assert once.reads[:2] == [(0, 0, -4), (1, 0, -4)] and once.fp_decoded
+    twice = lsh_system.parity_on_stage_f(fp_job(tables, rng, fresh), tables, lsh_system.HistoryCache(), 2)
+    assert twice.status == lsh_system.BUF_PARITY and twice.reads == [(0, 0, -4), (1, 0, -4)]
+    assert not twice.fp_ran
+    fault = lsh_system.fault_in_first_pass(fp_job(tables, rng, fresh), tables, lsh_system.HistoryCache(), 2)
+    assert fault.status == lsh_system.CTRL_FAULT and fault.reads == [(0, 0, -4)] and not fault.fp_ran
+
+
+# =============================================================================
 # Sense packets
 # =============================================================================
 
