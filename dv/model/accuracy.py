@@ -34,6 +34,11 @@ CYCLES = re.compile(r"cycles (\d+)")
 # stall profiles (W, M) of the final set, W = 0 being release 1.0
 STALL_PROFILES = [(3, 0), (3, 16)]
 
+# stall study: detection off and both stall profiles, every decode on the RTL
+STUDY_PROFILES = [(0, 0)] + STALL_PROFILES
+STUDY_CAP = 32
+STUDY_RATE = 0.024
+
 _code = None
 
 
@@ -104,7 +109,7 @@ def engine_tables(table, profile):
 
 def run_chunk(task):
     """Decode one chunk in both models, write it as engine vectors and run the RTL."""
-    index, label, rate, seeds, k, cap, window, margin, work, sim = task
+    index, label, rate, seeds, k, cap, window, margin, work, sim, floating_too = task
     started = time.time()
     jobs = []
     outcomes = []
@@ -112,9 +117,10 @@ def run_chunk(task):
     for n, seed in enumerate(seeds):
         word, bins, llrs = channel(rate, seed)
         outcome = Outcome(seed)
-        floating = lsh_float.decode_result(code(), np.array(llrs)[bins], k / 16.0, cap, window, margin)
-        outcome.float_ok = bool(floating.converged and (floating.hard == word).all())
-        outcome.float_stalled = floating.stalled
+        if floating_too:
+            floating = lsh_float.decode_result(code(), np.array(llrs)[bins], k / 16.0, cap, window, margin)
+            outcome.float_ok = bool(floating.converged and (floating.hard == word).all())
+            outcome.float_stalled = floating.stalled
         table, profile = exact_setup(llrs, k, cap, window, margin)
         if tables is None:
             tables = engine_tables(table, profile)
@@ -173,10 +179,11 @@ def run_chunk(task):
     return index, outcomes, model_seconds, sim_seconds, "\n".join(problems)
 
 
-def run_set(pool, label, rate, seeds, args, window, margin, sim):
+def run_set(pool, label, rate, seeds, args, window, margin, sim, cap=None, floating_too=True):
     """Run one profile over seeds. Returns (outcomes, problems, model s, RTL s)."""
+    cap = args.cap if cap is None else cap
     chunks = [seeds[n : n + args.chunk] for n in range(0, len(seeds), args.chunk)]
-    tasks = [(i, label, rate, c, args.k, args.cap, window, margin, os.path.abspath(args.work), sim)
+    tasks = [(i, label, rate, c, args.k, cap, window, margin, os.path.abspath(args.work), sim, floating_too)
              for i, c in enumerate(chunks)]
     results = sorted(pool.imap_unordered(run_chunk, tasks), key=lambda r: r[0])
     outcomes = [o for _, chunk, _, _, _ in results for o in chunk]
@@ -193,6 +200,52 @@ def mean_failing_cycles(outcomes):
     if not cycles:
         return "none", 0
     return f"{sum(cycles) / len(cycles):.0f}", len(cycles)
+
+
+# =============================================================================
+# Stall study
+# =============================================================================
+
+
+def run_study(pool, name, rate, seeds, cap, args, sim):
+    """Decode seeds with detection off and with each stall profile, all on the RTL.
+
+    Returns (report lines, RTL equal to the model everywhere, model s, RTL s).
+    """
+    runs = {}
+    model_seconds = sim_seconds = 0.0
+    for window, margin in STUDY_PROFILES:
+        label = f"study_{name}_w{window}_m{margin}"
+        outcomes, problems, m, r = run_set(pool, label, rate, seeds, args, window, margin, sim, cap=cap,
+                                           floating_too=False)
+        runs[(window, margin)] = (outcomes, problems)
+        model_seconds += m
+        sim_seconds += r
+
+    # a stall only ends decodes that detection off runs to the cap or converges in
+    released = {o.seed: o for o in runs[(0, 0)][0]}
+    count = len(seeds)
+    lines = [f"stall study {name}: raw BER {rate:.5f}, cap {cap}, k {args.k}/16, {count} codewords"]
+    agree = True
+    for (window, margin), (outcomes, problems) in runs.items():
+        label = "detection off" if window == 0 else f"W = {window}, M = {margin}"
+        stalled = sum(1 for o in outcomes if o.stalled)
+        lost = sum(1 for o in outcomes if o.stalled and released[o.seed].exact_ok)
+        if sim is None:
+            success = f"bit-exact model {share(outcomes, 'exact_ok'):.4f} (RTL not run)"
+            cycles = "not measured"
+        else:
+            same = sum(1 for o in outcomes if o.same)
+            mean, failing = mean_failing_cycles(outcomes)
+            success = (f"RTL {share(outcomes, 'rtl_ok'):.4f}, bit-exact model {share(outcomes, 'exact_ok'):.4f}, "
+                       f"RTL equal to the model on {same} of {count}")
+            cycles = f"{mean} over {failing}"
+            agree = agree and not problems and same == count
+        lines += problems
+        lines.append(f"stall study {name}, {label}: {success}; stalled {stalled / count:.4f}; "
+                     f"stalled but converging with detection off {lost / count:.4f}; "
+                     f"mean engine cycles of failing decodes {cycles}")
+    return lines, agree, model_seconds, sim_seconds
 
 
 # =============================================================================
@@ -256,6 +309,13 @@ def main(argv=None):
     parser.add_argument("--rate", type=float, help="raw bit error rate of the final set, no search")
     parser.add_argument("--full-release", action="store_true",
                         help="run every codeword of the release 1.0 profile through the RTL")
+    parser.add_argument("--study-cap", type=int, default=STUDY_CAP,
+                        help="cap of the stall study on the codewords of the final set")
+    parser.add_argument("--study-rate", type=float, default=STUDY_RATE,
+                        help="raw bit error rate of the stall study above the waterfall")
+    parser.add_argument("--study-count", type=int, default=2000, help="codewords of the study above the waterfall")
+    parser.add_argument("--no-study", action="store_true", help="skip the stall study")
+    parser.add_argument("--study-only", action="store_true", help="run the stall study alone, at --rate")
     args = parser.parse_args(argv)
 
     try:
@@ -274,8 +334,19 @@ def main(argv=None):
     if not 1 <= args.chunk <= MAX_CHUNK:
         print(f"FAIL: --chunk must be 1 to {MAX_CHUNK}", file=sys.stderr)
         return 1
+    if not 1 <= args.study_cap <= lsh_decoder.MAX_ITER:
+        print(f"FAIL: --study-cap must be 1 to {lsh_decoder.MAX_ITER}", file=sys.stderr)
+        return 1
+    if args.study_only and (args.rate is None or args.no_study):
+        print("FAIL: --study-only needs --rate and the study", file=sys.stderr)
+        return 1
     sim = None if args.model_only else os.path.abspath(args.sim)
     started = time.time()
+
+    seeds = [args.seed * 11_000_003 + 900_000 + n for n in range(args.count)]
+    if args.study_only:
+        with multiprocessing.Pool(args.jobs) as pool:
+            return report_study(pool, args, args.rate, seeds, sim, started)
 
     with multiprocessing.Pool(args.jobs) as pool:
         if args.rate is None:
@@ -285,9 +356,7 @@ def main(argv=None):
             print(f"raw BER {rate:.5f} as given, no search")
         search_seconds = time.time() - started
 
-        # final set, its own seeds
-        seeds = [args.seed * 11_000_003 + 900_000 + n for n in range(args.count)]
-        final_started = time.time()
+        # final set, its own seeds        final_started = time.time()
         model_seconds = sim_seconds = 0.0
         runs = []
 
@@ -353,7 +422,37 @@ def main(argv=None):
     print(f"time: search {search_seconds:.0f} s, final set {final_seconds:.0f} s on {args.jobs} processes "
           f"(model {model_seconds:.0f} s, RTL {sim_seconds:.0f} s, each summed over the runs)")
     print(f"accuracy (needs {REQUIRED:.2f}): {'pass' if verdict else 'FAIL'}")
-    return 0 if verdict else 1
+    if args.no_study:
+        return 0 if verdict else 1
+    with multiprocessing.Pool(args.jobs) as pool:
+        study = report_study(pool, args, rate, seeds, sim, time.time())
+    return 0 if verdict and study == 0 else 1
+
+
+def report_study(pool, args, rate, seeds, sim, started):
+    """The stall study on the final set's codewords and above the waterfall.
+
+    It sets no target, so only a disagreement between the RTL and the
+    bit-exact model fails it.
+    """
+    high_seeds = [args.seed * 13_000_003 + 300_000 + n for n in range(args.study_count)]
+    agree = True
+    model_seconds = sim_seconds = 0.0
+    for name, study_rate, study_seeds in (("final_set", rate, seeds), ("above_waterfall", args.study_rate,
+                                                                      high_seeds)):
+        lines, same, m, r = run_study(pool, name, study_rate, study_seeds, args.study_cap, args, sim)
+        for line in lines:
+            print(line, flush=True)
+        agree = agree and same
+        model_seconds += m
+        sim_seconds += r
+    print(f"time: stall study {time.time() - started:.0f} s on {args.jobs} processes "
+          f"(model {model_seconds:.0f} s, RTL {sim_seconds:.0f} s, each summed over the runs)")
+    if sim is None:
+        print("stall study: RTL not run (--model-only)")
+    else:
+        print(f"stall study, RTL against the bit-exact model: {'pass' if agree else 'FAIL'}")
+    return 0 if agree else 1
 
 
 if __name__ == "__main__":
