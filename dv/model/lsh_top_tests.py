@@ -1490,13 +1490,23 @@ def info_of_payload(payload):
     return lsh_code.bytes_to_bits(block)
 
 
-def miscorrected_codeword(test, free=240):
+def miscorrected_codeword(test, tries=10):
+    """miscorrection_pair of the first payload bit for which it has a solution."""
+    for _ in range(tries):
+        found = miscorrection_pair(test)
+        if found is not None:
+            return found
+    raise RuntimeError("no payload makes the codeword zero on the miscorrection support")
+
+
+def miscorrection_pair(test, free=240):
     """Data c and a codeword c' = c ^ d whose CRC-32C fails, with c zero on d.
 
     d is the codeword of one payload bit, so c' differs from c in that bit
     and the parity bits it reaches. c is solved over GF(2) from free payload
     bits to be zero wherever d is one, so a cell between two read offsets
-    reads as c' at the higher one and as c at the lower one.
+    reads as c' at the higher one and as c at the lower one. Returns None
+    when the free bits have no solution.
     """
     code = test.tables.code
     payload_bytes = lsh_code.DATA_BYTES + lsh_code.META_BYTES
@@ -1526,7 +1536,7 @@ def miscorrected_codeword(test, free=240):
         columns.append(lsh_code.encode(code, info_of_payload(trial.tobytes()))[support] ^ base[support])
     x = solve_gf2(np.array(columns, dtype=np.uint8).T, base[support])
     if x is None:
-        raise RuntimeError("no payload makes the codeword zero on the miscorrection support")
+        return None
     for b, bit in zip(choices, x):
         if bit:
             payload[b // 8] ^= np.uint8(1 << (b % 8))
