@@ -1438,7 +1438,7 @@ def fp_kind(job):
         return "fp_ok"
     if r is not None and r.converged:
         return "fp_miscorrected"
-    if job.status == m.OK:
+    if job.status in (m.OK, m.DMA_ERROR):
         return "walk_ok"
     return "every_stage_failed"
 
@@ -1724,6 +1724,18 @@ def test_fp_events(test):
     p.add("PARITY_RELEASE", n)
     p.add("WAIT_IDLE")
     test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)] * 2)
+
+    p.comment("data write errors after a first-pass success and after a walk")
+    written = test.job_where(0, 1, 0, [FRESH], lambda j: j.fp_decoded, dma_error=True, **first_pass)
+    walked_dma = test.job_where(
+        1, 2, 2, [WORN, RETAINED], lambda j: j.fp_ran and not j.fp_decoded and j.decodes >= 1,
+        dma_error=True, **first_pass
+    )
+    for job in (written, walked_dma):
+        assert job.status == m.DMA_ERROR, status_text(job)
+    test.send([written, walked_dma])
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_DMA_ERROR, m.UNIT_OUTPUT)] * 2)
 
     p.comment("the block still works")
     after = []
