@@ -315,6 +315,8 @@ def main(argv=None):
                         help="raw bit error rate of the stall study above the waterfall")
     parser.add_argument("--study-count", type=int, default=2000, help="codewords of the study above the waterfall")
     parser.add_argument("--no-study", action="store_true", help="skip the stall study")
+    parser.add_argument("--study-sets", default="final_set,above_waterfall",
+                        help="sets of the stall study, comma separated")
     parser.add_argument("--study-only", action="store_true", help="run the stall study alone, at --rate")
     args = parser.parse_args(argv)
 
@@ -438,8 +440,12 @@ def report_study(pool, args, rate, seeds, sim, started):
     high_seeds = [args.seed * 13_000_003 + 300_000 + n for n in range(args.study_count)]
     agree = True
     model_seconds = sim_seconds = 0.0
-    for name, study_rate, study_seeds in (("final_set", rate, seeds), ("above_waterfall", args.study_rate,
-                                                                      high_seeds)):
+    sets = {"final_set": (rate, seeds), "above_waterfall": (args.study_rate, high_seeds)}
+    for name in args.study_sets.split(","):
+        if name not in sets:
+            print(f"FAIL: no stall study set {name}")
+            return 1
+        study_rate, study_seeds = sets[name]
         lines, same, m, r = run_study(pool, name, study_rate, study_seeds, args.study_cap, args, sim)
         for line in lines:
             print(line, flush=True)
