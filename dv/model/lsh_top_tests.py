@@ -1623,7 +1623,9 @@ def test_fp_events(test):
     # any read latency up to the default 400 cycles.
     test.tables.fp_profiles = m.default_fp_profiles()
     test.tables.fp_profiles[7] = lsh_bf.Profile(32, [5] * 32)
-    fp_setup(test, [0, 1, 12])
+    queues = [0, 1, 12]
+    fp_setup(test, queues)
+    enabled = sum(1 << q for q in queues)
     first_pass = dict(opcode=m.OP_FIRST_PASS)
 
     p.comment("abort while the stage F read is out, then its late packet")
@@ -1638,6 +1640,8 @@ def test_fp_events(test):
     p.add("RELEASE", n)
     p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 12:08x}", f"{1 << 12:08x}", 2000)
     p.write(m.REG_ABORT_DONE, 1 << 12)
+    # the abort cleared the queue's enable
+    p.write(m.REG_QUEUE_ENABLE, enabled)
     p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
     test.drain_log([(m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
 
@@ -1674,6 +1678,8 @@ def test_fp_events(test):
     p.add("WAIT_IDLE")
     p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 12:08x}", f"{1 << 12:08x}", 2000)
     p.write(m.REG_ABORT_DONE, 1 << 12)
+    # the abort cleared the queue's enable
+    p.write(m.REG_QUEUE_ENABLE, enabled)
     p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
     test.drain_log([])
 
