@@ -1438,7 +1438,7 @@ def fp_kind(job):
         return "fp_ok"
     if r is not None and r.converged:
         return "fp_miscorrected"
-    if job.status == m.OK:
+    if job.status in (m.OK, m.DMA_ERROR):
         return "walk_ok"
     return "every_stage_failed"
 
@@ -1490,13 +1490,23 @@ def info_of_payload(payload):
     return lsh_code.bytes_to_bits(block)
 
 
-def miscorrected_codeword(test, free=240):
+def miscorrected_codeword(test, tries=10):
+    """miscorrection_pair of the first payload bit for which it has a solution."""
+    for _ in range(tries):
+        found = miscorrection_pair(test)
+        if found is not None:
+            return found
+    raise RuntimeError("no payload makes the codeword zero on the miscorrection support")
+
+
+def miscorrection_pair(test, free=240):
     """Data c and a codeword c' = c ^ d whose CRC-32C fails, with c zero on d.
 
     d is the codeword of one payload bit, so c' differs from c in that bit
     and the parity bits it reaches. c is solved over GF(2) from free payload
     bits to be zero wherever d is one, so a cell between two read offsets
-    reads as c' at the higher one and as c at the lower one.
+    reads as c' at the higher one and as c at the lower one. Returns None
+    when the free bits have no solution.
     """
     code = test.tables.code
     payload_bytes = lsh_code.DATA_BYTES + lsh_code.META_BYTES
@@ -1526,7 +1536,7 @@ def miscorrected_codeword(test, free=240):
         columns.append(lsh_code.encode(code, info_of_payload(trial.tobytes()))[support] ^ base[support])
     x = solve_gf2(np.array(columns, dtype=np.uint8).T, base[support])
     if x is None:
-        raise RuntimeError("no payload makes the codeword zero on the miscorrection support")
+        return None
     for b, bit in zip(choices, x):
         if bit:
             payload[b // 8] ^= np.uint8(1 << (b % 8))
@@ -1555,6 +1565,12 @@ def miscorrection_job(test, queue, profile):
     assert r is not None and r.converged and not job.fp_decoded, status_text(job)
     assert job.status == m.OK and job.stage == 1, status_text(job)
     return job
+
+
+def poll_unusable(program, value):
+    """STATUS.FP_UNUSABLE once the column walk of the last enable is done."""
+    flag = m.STATUS_FP_UNUSABLE
+    program.add("POLL", f"{m.REG_STATUS:04x}", f"{flag * value:08x}", f"{flag:08x}", 2000)
 
 
 def fp_mixed_jobs(test, count, queues, share=0.6):
@@ -1607,7 +1623,9 @@ def test_fp_events(test):
     # any read latency up to the default 400 cycles.
     test.tables.fp_profiles = m.default_fp_profiles()
     test.tables.fp_profiles[7] = lsh_bf.Profile(32, [5] * 32)
-    fp_setup(test, [0, 1, 12])
+    queues = [0, 1, 12]
+    fp_setup(test, queues)
+    enabled = sum(1 << q for q in queues)
     first_pass = dict(opcode=m.OP_FIRST_PASS)
 
     p.comment("abort while the stage F read is out, then its late packet")
@@ -1622,6 +1640,8 @@ def test_fp_events(test):
     p.add("RELEASE", n)
     p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 12:08x}", f"{1 << 12:08x}", 2000)
     p.write(m.REG_ABORT_DONE, 1 << 12)
+    # the abort cleared the queue's enable
+    p.write(m.REG_QUEUE_ENABLE, enabled)
     p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
     test.drain_log([(m.EV_SENSE_STALE, m.UNIT_ASSEMBLER)])
 
@@ -1658,6 +1678,8 @@ def test_fp_events(test):
     p.add("WAIT_IDLE")
     p.add("POLL", f"{m.REG_ABORT_DONE:04x}", f"{1 << 12:08x}", f"{1 << 12:08x}", 2000)
     p.write(m.REG_ABORT_DONE, 1 << 12)
+    # the abort cleared the queue's enable
+    p.write(m.REG_QUEUE_ENABLE, enabled)
     p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
     test.drain_log([])
 
@@ -1709,6 +1731,18 @@ def test_fp_events(test):
     p.add("WAIT_IDLE")
     test.drain_log([(m.EV_BUF_PARITY, m.UNIT_CWBUF)] * 2)
 
+    p.comment("data write errors after a first-pass success and after a walk")
+    written = test.job_where(0, 1, 0, [FRESH], lambda j: j.fp_decoded, dma_error=True, **first_pass)
+    walked_dma = test.job_where(
+        1, 2, 2, [WORN, RETAINED], lambda j: j.fp_ran and not j.fp_decoded and j.decodes >= 1,
+        dma_error=True, **first_pass
+    )
+    for job in (written, walked_dma):
+        assert job.status == m.DMA_ERROR, status_text(job)
+    test.send([written, walked_dma])
+    p.add("WAIT_IDLE")
+    test.drain_log([(m.EV_DMA_ERROR, m.UNIT_OUTPUT)] * 2)
+
     p.comment("the block still works")
     after = []
     for k in range(8):
@@ -1755,7 +1789,8 @@ def test_fp_tables(test):
         m.run_job(job, old_tables, test.cache)
         p.add("HOLD", test.jobs.index(job))
     test.send(held)
-    for job in held:
+    # a read shows that a job was admitted before the commit
+    for job in first + held:
         p.add("WAIT_READS", test.jobs.index(job), 1)
     test.tables.fp_profiles = fp_profile_set(test.rng)
     commit_tables(test)
@@ -1775,7 +1810,7 @@ def test_fp_tables(test):
     p.write(m.REG_CTRL, 0)
     p.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00000001", 2000)
     p.write(m.REG_CTRL, 1)
-    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 0)
     again = [test.run(test.new_job(n % 4, n % 8, 0, FRESH, **fp_jobs)) for n in range(6)]
     test.send(again)
     p.add("WAIT_IDLE")
@@ -1786,7 +1821,7 @@ def test_fp_tables(test):
     for addr, data in test.tables.code_writes():
         p.write(addr, data)
     p.write(m.REG_CTRL, 1)
-    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 0)
     last = []
     for n in range(8):
         setting = [FRESH, WORN][n % 2]
@@ -1815,7 +1850,7 @@ def test_fp_weight5(test):
     test.tables.code = heavy
     queues = [0, 1, 2]
     fp_setup(test, queues)
-    p.read(m.REG_STATUS, m.STATUS_FP_UNUSABLE, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 1)
 
     p.comment("opcode 1 only: min-sum decodes of the changed code, no event")
     ones = []
@@ -1846,11 +1881,74 @@ def test_fp_weight5(test):
     for addr, data in test.tables.code_writes():
         p.write(addr, data)
     p.write(m.REG_CTRL, 1)
-    p.read(m.REG_STATUS, 0, m.STATUS_FP_UNUSABLE)
+    poll_unusable(p, 0)
     good = [test.run(test.new_job(n % 3, n % 8, 0, FRESH, opcode=m.OP_FIRST_PASS)) for n in range(4)]
     test.send(good)
     test.finish()
     test.note = f"column {col} has weight five; {fp_note(twos + good)}"
+
+
+def test_fp_history(test):
+    """The history cache across first-pass successes and failures.
+
+    Page type 0 reads far from the level in its first three stages, so a job
+    of fresh cells ends at stage 3 and leaves that stage in the cache. The
+    first pass of a later job on the block reads at the offset of stage 3.
+    """
+    p = test.program
+    far = m.Stage(40, 0, 0, 0)
+    soft = m.Stage(0, 3, 4, 3)
+    test.tables.retry[0] = [far, far, far, soft]
+    fp_setup(test, [0, 1, 2])
+    fp = m.OP_FIRST_PASS
+
+    def alone(queue, profile, settings, accept, **extra):
+        job = test.job_where(queue, profile, 0, settings, accept, **extra)
+        test.send([job])
+        p.add("WAIT_IDLE")
+        return job
+
+    p.comment("an opcode-1 job leaves stage 3 in the cache")
+    anchor = alone(0, 3, [FRESH], lambda j: j.status == m.OK and j.stage == 3)
+
+    p.comment("a first-pass success at the cached offset leaves the entry as it was")
+    entry = test.cache.lookup(anchor.desc)
+    alone(1, 2, [FRESH], lambda j: j.fp_decoded, block_of=anchor, opcode=fp)
+    assert test.cache.lookup(anchor.desc) == entry
+
+    p.comment("a failed first pass walks from the cached stage and wraps")
+    alone(
+        2,
+        0,
+        [WORN, RETAINED, WORN_RETAINED],
+        lambda j: j.fp_ran and not j.fp_decoded and j.status == m.OK and j.runs[0][0] == 3,
+        block_of=anchor,
+        opcode=fp,
+    )
+
+    p.comment("a walk that fails everywhere clears the entry")
+    alone(
+        0,
+        1,
+        [DEAD],
+        lambda j: j.status == m.UNCORRECTABLE and [r[0] for r in j.runs] == [3, 0, 1, 2],
+        block_of=anchor,
+        opcode=fp,
+    )
+    assert test.cache.lookup(anchor.desc) is None
+
+    p.comment("the next first pass reads at stage 0 and fails, and the walk ends at stage 3")
+    alone(
+        1,
+        4,
+        [FRESH],
+        lambda j: j.fp_ran and not j.fp_decoded and j.status == m.OK and j.stage == 3,
+        block_of=anchor,
+        opcode=fp,
+    )
+    alone(2, 5, [FRESH], lambda j: j.fp_decoded, block_of=anchor, opcode=fp)
+    test.finish()
+    test.note = "; ".join(status_text(j) + f" fp {int(j.fp_ran)}{int(j.fp_decoded)}" for j in test.jobs)
 
 
 def test_fp_counters(test):
@@ -1924,6 +2022,7 @@ TESTS = {
     "top_fp_tables": (test_fp_tables, 63),
     "top_fp_weight5": (test_fp_weight5, 64),
     "top_fp_counters": (test_fp_counters, 65),
+    "top_fp_history": (test_fp_history, 67),
     "top_fp_long": (lambda t: test_fp_wear(t, 600), 66),
 }
 
