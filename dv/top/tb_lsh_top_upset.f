@@ -17,6 +17,8 @@ rtl/engine/lsh_dec_interlock_checker.sv
 rtl/engine/lsh_dec_update_checker.sv
 rtl/engine/lsh_dec_stop_checker.sv
 dv/engine/lsh_engine_bind.sv
+rtl/bf/lsh_bf_checker.sv
+dv/bf/lsh_bf_bind.sv
 dv/engine/lsh_dec_stop_bind.sv
 rtl/output/lsh_output_checker.sv
 rtl/output/lsh_axi_writer_checker.sv
