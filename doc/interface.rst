@@ -624,8 +624,9 @@ queue is eligible when it has a ready job and a deficit of zero or more. A
 dispatch charges the queue C, the engine cycles of one capped decode of the
 job's profile. The unused part of C is refunded when the decode ends, and all
 of it when the loaded job is revoked. When no backlogged queue is eligible,
-every backlogged queue gains weight x QUANTUM, but a top-up never raises a
-deficit above C of the longest profile. Refunds are not limited, so a
+or an idle bank is open to a backlogged queue while every eligible queue is
+barred from every idle bank, every backlogged queue gains weight x QUANTUM,
+but a top-up never raises a deficit above C of the longest profile. Refunds are not limited, so a
 deficit can exceed that value by the charges the queue has in flight. A queue
 that empties keeps a negative deficit and loses a positive one.
 
@@ -635,7 +636,8 @@ is decoding another queue. When a decode ends and the loaded job belongs to
 the same queue as that decode, the loaded job is checked against the other
 queues. It is revoked to the head of its ready list only for an eligible
 queue that holds no job on another engine and whose last decode started
-before the last decode of the loaded job's queue. A ready job therefore
+before the last decode of the loaded job's queue. A refund that lands in the
+cycle of the check counts toward eligibility. A ready job therefore
 waits behind at most one decode it did not choose.
 
 First-pass jobs are dispatched to the first-pass engine by a deficit round
@@ -906,10 +908,10 @@ logs FSM_ILLEGAL with the unit and the slot of the job in hand, and recovers
 the job in hand from its checkpoint. The intake names the queue of an open
 peek (0 without one), the stage issue with no slot in hand names the last
 slot it issued, an engine with no job in its active bank names the slot of
-its last active job (any slot before its first job), and the scheduler names
-slot 0. The checkpoint is kept in
-registers apart from the state register, so the recovery does not depend on
-the lost state. A job in hand is never run on two engines at once, never
+its last active job (any slot before its first job), the codeword buffer
+names the slot of the lane's last read, and the scheduler names slot 0. The
+checkpoint is kept in registers apart from the state register, so the
+recovery does not depend on the lost state. A job in hand is never run on two engines at once, never
 completes twice and is never given a new stage while another unit holds it.
 No other job is changed.
 
@@ -946,6 +948,9 @@ Output    staging buffer   the decoded codeword in the    the state is rebuilt f
 Output    record           the record taken from the      held or in flight as its checkpoint shows,
                            retry sequencer or the intake  otherwise a settle wait, then idle
 Output    burst issue      the data write in hand         resumes at its next burst
+Buffer    engine lane hold none; the lane's reads wait in the bank last waited for stays held in the fault's
+                           its queue apart from the state cycle, then the lane is active while a read waits
+                                                          at its head and idle otherwise
 Engine    unload           the job being unloaded         carries on from its column count when that count
                                                           and its FIFO are in range, otherwise the output
                                                           drops what it staged and the unload restarts
