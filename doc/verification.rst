@@ -480,6 +480,7 @@ Output      u_output.g_stage[e].u_stage.buf_state_q[b]   fill, check, staged, dr
                                                          free
 Output      u_output.u_records.state_q                   held, flight, settle, idle     topupset_output  pass
 Output      u_output.u_writer.issue_state_q              data, idle                     topupset_output  pass
+Buffer      u_cwbuf.g_engine_hold[e].u_hold.state_q      wait, idle (three times)       topupset_cwbuf   pass
 Engine      u_unload.state_q (unload)                    read, drain, idle (twice)      topupset_unload  pass
 Registers   u_regs.u_axil.write_state_q                  addr, data, exec, resp, idle   topupset_regs    pass
 Registers   u_regs.u_axil.read_state_q                   exec, resp, idle               topupset_regs    pass
@@ -487,10 +488,12 @@ Registers   u_regs.u_window.access_state_q               send, idle             
 Registers   u_regs.commit_state_q                        send, idle                     topupset_regs    pass
 =========== ============================================ ============================== ================ ==========
 
-The units below have no state register checked by lsh_fsm_check and no
-lsh_dup_ptrs instance, so no upset of the specification's kind can be placed
-in them: the codeword buffer. The event log of the register block, the output FIFO and
-the unload FIFO of the engines keep one copy of each pointer.
+The event log of the register block, the output FIFO and the unload FIFO
+of the engines keep one copy of each pointer, so no pointer upset of the
+specification's kind can be placed in them. The active state of the
+buffer's hold FSM is not reached by full-length sense packets, which never
+keep an engine read waiting 8 cycles, so topupset_cwbuf upsets only the
+idle and wait states, and the unit test cwbuf_hold_upset upsets all three.
 
 The results of the tests in both simulators are listed below. Each test
 ran to the same cycle count in Verilator as in the main simulator.
@@ -506,6 +509,7 @@ topupset_output  pass             pass             100 jobs, 26 upsets, no CTRL_
 topupset_regs    pass             pass             90 jobs, 16 register upsets and 3 idle upsets
                                                    of other units, no CTRL_FAULT
 topupset_unload  pass             pass             100 jobs, 12 upsets, no CTRL_FAULT
+topupset_cwbuf   pass             pass             100 jobs, 12 upsets, no CTRL_FAULT
 ================ ================ ================ ==============================================
 
 In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of
