@@ -21,6 +21,7 @@ Retry          lsh_retry             job table, stage walk, read commands, job e
 Assembler      lsh_assembler         sense packets, epoch check, bin accumulation
 Codeword buf   lsh_cwbuf             32 slots in four column-interleaved banks with parity
 Engine         lsh_engine            lsh_llrmap, lsh_dec_ctrl and lsh_dec_datapath of one engine
+First pass     lsh_bf                column view, hard-decision banks, bit-flipping decode, unload
 Output         lsh_output            unload staging, CRC-32C, AXI4 write master, completion records
 Top            lsh_top               the ports and the wiring
 ============== ===================== ===========================================================
@@ -34,7 +35,8 @@ lsh_reset_sync and the FSM checker lsh_fsm_check.
 =============
 
 Signals between units are named source_destination_meaning, with the unit
-names regs, intake, sched, retry, assembler, cwbuf, engine and output. A
+names regs, intake, sched, retry, assembler, cwbuf, engine, bf (the
+first-pass engine) and output. A
 transfer with backpressure uses a valid and ready pair and moves when both
 are high. A transfer without ready is a pulse that the receiver takes in
 that cycle. Payloads are the packed structs of lsh_pkg. Two-engine signals
@@ -454,7 +456,69 @@ An engine thus holds 182 fakeregfile_128x64 and 73 fakeregfile_64x64 tiles,
 255 in all, with 68,211 um^2 of macro footprint (113,455 um^2 with the 2 um
 halos). The read-ahead buffer adds 5,376 flops.
 
-3.7 Output
+3.7 First-pass engine
+---------------------
+
+lsh_bf decodes the hard read of stage F by gradient-descent bit flipping
+over the code table of the min-sum engines. It holds two jobs, one decoding
+and one loading or loaded, in two banks of x and y (148 x 256 bits each, in
+lsh_ram_1r1w). The x and y banks and the copy of the code table take 35
+fakeregfile_128x64 macros. Jobs take the banks in turn, and results leave in
+dispatch order. A converged decode reports its result before its unload, as
+an engine does, and its bank is freed once both are done.
+
+=================== ==================================================================
+Module              Function
+=================== ==================================================================
+lsh_bf              bank state, dispatch, stop, result, scheduler pulses, events
+lsh_bf_walk         code-table copy from the table bus and the column view walk
+lsh_bf_load         the slot's rows through the buffer's third lane, y = bin != 0
+lsh_bf_decode       syndrome pass, iteration and column sequencing, stop and cap
+lsh_bf_datapath     the four-stage update loop and the pipelined zero detect
+lsh_bf_unload       the 132 information columns of x to the output
+lsh_bf_banks        the x and y banks
+lsh_bf_profile      first-pass caps and thresholds of both table banks
+=================== ==================================================================
+
+The column view holds up to four (layer, shift) entries per base column in
+four flop arrays of 148 x 13 bits. The walk runs at the enable that follows a
+write to CODE_PAIR or CODE_LAYER. It reads the pair table in order and adds
+each circulant to its column, and a fifth circulant or a second one of a
+layer marks the table unusable. The walk writes each column with a
+read-modify-write, which is why the view stays in flops.
+
+A decode first forms S = H.y in a pass of its own (148 cycles), then runs one
+base column a cycle with no gap between iterations. The update loop has
+four stages, as below. The syndrome is read in stage 1 and written at the
+end of stage 4, so the column four slots later is the first to see a
+column's flips, which is the visibility distance FP_VISIBLE of the
+specification.
+
+======= ==================================================================
+Stage   Work
+======= ==================================================================
+1       select the syndrome rows of the column's circulants
+2       rotate each row into the column frame (256-bit rotators)
+3       energy and flip decision, first four levels of the rotation back,
+        decode of the rows each circulant updates
+4       last four levels of the rotation back, XOR into the syndrome
+5, 6    4,096-bit zero detect of the updated syndrome
+======= ==================================================================
+
+A bit flips when 1 + w - 2u <= -theta for a column of w circulants with u of
+them unsatisfied, so stage 3 compares u with a limit formed from theta
+ahead of the column. The x of a column is written once its zero detect is
+known, and no column after the stop column writes x.
+A capped decode takes 148 x cap + 159 cycles against the charge of
+148 x (cap + 1) + 16.
+
+The decode, load, unload and walk FSMs are one-hot under lsh_fsm_check. A
+decode fault drains the update loop and reports the job with its fault
+flag, and the job in the other bank stays as it is. A load fault restarts
+the load from column 0. An unload fault carries on or restarts behind a
+discard pulse to the output. A walk fault restarts the walk.
+
+3.8 Output
 ----------
 
 lsh_output stages each unload, checks the CRC, writes the data of a good
