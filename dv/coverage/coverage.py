@@ -18,7 +18,10 @@ BRANCH_TARGET = 90.0
 # if that has none), the items of a case and the two sides of a ?: operator
 BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
-COVER_FILES = ("dv/top/lsh_top_cover.sv", "dv/coverage/lsh_engine_cover.sv")
+COVER_FILES = ("dv/top/lsh_top_cover.sv", "dv/coverage/lsh_engine_cover.sv",
+               "rtl/bf/lsh_bf_checker.sv", "rtl/retry/lsh_retry_checker.sv",
+               "rtl/sched/lsh_sched_fp_checker.sv", "rtl/sched/lsh_sched_fp_wdrr_checker.sv",
+               "rtl/cwbuf/lsh_cwbuf_checker.sv", "rtl/output/lsh_output_checker.sv")
 
 # cover points that only the control-upset tests reach
 UPSET_PREFIX = "c_upset_"
