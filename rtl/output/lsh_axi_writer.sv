@@ -100,7 +100,7 @@ module lsh_axi_writer
   logic           [       ADDR_W-1:0] aw_addr_next;
   logic                               aw_handshake;
   logic                               b_handshake;
-  lsh_compl_t                         record_data_q;
+  lsh_out_compl_t                     record_data_q;
 
   lsh_fsm_check #(
       .WIDTH($bits(issue_state_e))
@@ -375,7 +375,7 @@ module lsh_axi_writer
     end
   end
 
-  assign wbuf_push_data = read_record_s1 ? DATA_W'(record_data_q) : read_data_s1;
+  assign wbuf_push_data = read_record_s1 ? DATA_W'(compl_beat(record_data_q)) : read_data_s1;
 
   lsh_output_fifo #(
       .WIDTH  (DATA_W + 1),

@@ -370,40 +370,33 @@ module lsh_output
   localparam int EVENT_RECORD = NUM_SOURCES + 3;
 
   logic       [EVENT_SOURCES-1:0] event_raise;
-  lsh_event_t                     event_new       [EVENT_SOURCES];
+  logic       [       SLOT_W-1:0] event_slot       [EVENT_SOURCES];
+  lsh_event_e                     event_code       [EVENT_SOURCES];
   logic       [EVENT_SOURCES-1:0] event_pending_q;
-  lsh_event_t                     event_q         [EVENT_SOURCES];
+  logic       [       SLOT_W-1:0] event_slot_q     [EVENT_SOURCES];
   logic       [EVENT_SOURCES-1:0] event_send;
+  logic       [       SLOT_W-1:0] event_out_slot_q;
+  lsh_event_e                     event_out_code_q;
 
+  // Every code is fixed by its source, so only the slot is held.
   always_comb begin
     for (int e = 0; e < NUM_SOURCES; e++) begin
       event_raise[e] = stage_output_fsm_illegal[e];
-      event_new[e]   = '{unit: UNIT_OUTPUT, slot: stage_output_fsm_slot[e], code: EV_FSM_ILLEGAL};
+      event_slot[e]  = stage_output_fsm_slot[e];
+      event_code[e]  = EV_FSM_ILLEGAL;
     end
     event_raise[EVENT_DMA] = output_retry_verdict_valid && (output_retry_verdict.verdict == VERDICT_DMA);
-    event_new[EVENT_DMA] = '{
-        unit: UNIT_OUTPUT,
-        slot: output_retry_verdict.jid.slot,
-        code: EV_DMA_ERROR
-    };
+    event_slot[EVENT_DMA] = output_retry_verdict.jid.slot;
+    event_code[EVENT_DMA] = EV_DMA_ERROR;
     event_raise[EVENT_RING] = record_output_ring_error;
-    event_new[EVENT_RING] = '{
-        unit: UNIT_OUTPUT,
-        slot: record_output_ring_error_slot,
-        code: EV_RING_WRITE_ERR
-    };
+    event_slot[EVENT_RING] = record_output_ring_error_slot;
+    event_code[EVENT_RING] = EV_RING_WRITE_ERR;
     event_raise[EVENT_WRITER] = writer_output_fsm_illegal;
-    event_new[EVENT_WRITER] = '{
-        unit: UNIT_OUTPUT,
-        slot: writer_output_fsm_slot,
-        code: EV_FSM_ILLEGAL
-    };
+    event_slot[EVENT_WRITER] = writer_output_fsm_slot;
+    event_code[EVENT_WRITER] = EV_FSM_ILLEGAL;
     event_raise[EVENT_RECORD] = record_output_fsm_illegal;
-    event_new[EVENT_RECORD] = '{
-        unit: UNIT_OUTPUT,
-        slot: record_output_fsm_slot,
-        code: EV_FSM_ILLEGAL
-    };
+    event_slot[EVENT_RECORD] = record_output_fsm_slot;
+    event_code[EVENT_RECORD] = EV_FSM_ILLEGAL;
   end
 
   always_comb begin
@@ -420,13 +413,15 @@ module lsh_output
     if (!rst_n) begin
       event_pending_q         <= '0;
       output_regs_event_valid <= 1'b0;
-      output_regs_event       <= '{unit: UNIT_OUTPUT, slot: '0, code: EV_NONE};
+      event_out_slot_q        <= '0;
+      event_out_code_q        <= EV_NONE;
     end else begin
       event_pending_q         <= (event_pending_q & ~event_send) | event_raise;
       output_regs_event_valid <= (event_send != '0);
       for (int i = 0; i < EVENT_SOURCES; i++) begin
         if (event_send[i]) begin
-          output_regs_event <= event_q[i];
+          event_out_slot_q <= event_slot_q[i];
+          event_out_code_q <= event_code[i];
         end
       end
     end
@@ -435,9 +430,15 @@ module lsh_output
   always_ff @(posedge clk) begin
     for (int i = 0; i < EVENT_SOURCES; i++) begin
       if (event_raise[i]) begin
-        event_q[i] <= event_new[i];
+        event_slot_q[i] <= event_slot[i];
       end
     end
   end
+
+  assign output_regs_event = '{
+          unit: UNIT_OUTPUT,
+          slot: event_out_slot_q,
+          code: event_out_code_q
+      };
 
 endmodule

@@ -84,10 +84,24 @@ package lsh_output_pkg;
     lsh_jid_t jid;
   } lsh_out_track_t;
 
+  // Completion record fields, without the reserved bits
+  typedef struct packed {
+    logic                   fp_decoded;
+    logic                   fp_ran;
+    logic [STAGE_CNT_W-1:0] stalls;
+    logic [STAGE_CNT_W-1:0] decodes;
+    logic [STAGE_W-1:0]     stage;
+    logic [ITER_W-1:0]      iterations;
+    logic                   phase;
+    lsh_status_e            status;
+    logic [QUEUE_W-1:0]     queue_id;
+    logic [TAG_W-1:0]       tag;
+  } lsh_out_compl_t;
+
   // Completion record
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
-    lsh_compl_t        data;
+    lsh_out_compl_t    data;
     logic              slot_valid;
     logic [SLOT_W-1:0] slot;
   } lsh_out_record_t;
@@ -106,5 +120,22 @@ package lsh_output_pkg;
     logic                   fp_ran;
     logic                   fp_decoded;
   } lsh_out_pending_t;
+
+  // Record beat with its reserved bits zero
+  function automatic lsh_compl_t compl_beat(input lsh_out_compl_t fields);
+    lsh_compl_t beat;
+    beat            = '0;
+    beat.fp_decoded = fields.fp_decoded;
+    beat.fp_ran     = fields.fp_ran;
+    beat.stalls     = fields.stalls;
+    beat.decodes    = fields.decodes;
+    beat.stage      = fields.stage;
+    beat.iterations = fields.iterations;
+    beat.phase      = fields.phase;
+    beat.status     = fields.status;
+    beat.queue      = fields.queue_id;
+    beat.tag        = fields.tag;
+    return beat;
+  endfunction
 
 endpackage

@@ -145,7 +145,7 @@ module lsh_output_records
     record_writer_record.slot_valid      = pending_q.job_end;
     record_writer_record.slot            = pending_q.slot;
     record_writer_record.data.tag        = pending_q.tag;
-    record_writer_record.data.queue      = pending_q.queue_id;
+    record_writer_record.data.queue_id   = pending_q.queue_id;
     record_writer_record.data.status     = pending_q.status;
     record_writer_record.data.phase      = intake_output_ring_phase;
     record_writer_record.data.iterations = pending_q.iterations;
