@@ -630,7 +630,7 @@ module lsh_regs
   lsh_event_t                   source_event       [NUM_SOURCES];
 
   // Sources are listed in unit order, which is the order events of one cycle
-  // enter the log. The unit field is set here from the port.
+  // enter the log. The log takes the unit of each event from its source.
   always_comb begin
     source_event_valid[0] = regs_fsm_illegal;
     source_event[0].unit  = UNIT_REGS;
@@ -638,30 +638,22 @@ module lsh_regs
     source_event[0].code  = EV_FSM_ILLEGAL;
     source_event_valid[1] = intake_regs_event_valid;
     source_event[1]       = intake_regs_event;
-    source_event[1].unit  = UNIT_INTAKE;
     source_event_valid[2] = sched_regs_event_valid;
     source_event[2]       = sched_regs_event;
-    source_event[2].unit  = UNIT_SCHED;
     source_event_valid[3] = retry_regs_event_valid;
     source_event[3]       = retry_regs_event;
-    source_event[3].unit  = UNIT_RETRY;
     source_event_valid[4] = assembler_regs_event_valid;
     source_event[4]       = assembler_regs_event;
-    source_event[4].unit  = UNIT_ASSEMBLER;
     source_event_valid[5] = cwbuf_regs_event_valid;
     source_event[5]       = cwbuf_regs_event;
-    source_event[5].unit  = UNIT_CWBUF;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       source_event_valid[SOURCE_ENGINE+e] = engine_regs_event_valid[e];
       source_event[SOURCE_ENGINE+e]       = engine_regs_event[e];
-      source_event[SOURCE_ENGINE+e].unit  = lsh_unit_e'(4'(UNIT_ENGINE0) + 4'(e));
     end
     source_event_valid[SOURCE_OUTPUT] = output_regs_event_valid;
     source_event[SOURCE_OUTPUT]       = output_regs_event;
-    source_event[SOURCE_OUTPUT].unit  = UNIT_OUTPUT;
     source_event_valid[SOURCE_FIRST]  = bf_regs_event_valid;
     source_event[SOURCE_FIRST]        = bf_regs_event;
-    source_event[SOURCE_FIRST].unit   = UNIT_FIRST;
   end
 
   lsh_regs_errlog #(

@@ -83,7 +83,7 @@ module lsh_regs_axil
   logic                           aw_held_q;
   logic                           w_held_q;
   logic                           b_valid_q;
-  logic         [            1:0] b_resp_q;
+  logic                           b_error_q;
   logic         [     WORD_W-1:0] aw_word_q;
   logic         [AXIL_DATA_W-1:0] w_data_q;
   logic         [AXIL_STRB_W-1:0] w_strb_q;
@@ -106,7 +106,7 @@ module lsh_regs_axil
   assign s_axil_awready = rst_n && ((write_state_q == WR_IDLE) || (write_state_q == WR_DATA));
   assign s_axil_wready = rst_n && ((write_state_q == WR_IDLE) || (write_state_q == WR_ADDR));
   assign s_axil_bvalid = b_valid_q;
-  assign s_axil_bresp = b_resp_q;
+  assign s_axil_bresp = b_error_q ? RESP_SLVERR : RESP_OKAY;
 
   assign aw_take = s_axil_awvalid && s_axil_awready;
   assign w_take = s_axil_wvalid && s_axil_wready;
@@ -175,9 +175,9 @@ module lsh_regs_axil
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_resp_q <= RESP_OKAY;
+      b_error_q <= 1'b0;
     end else if (write_go) begin
-      b_resp_q <= write_error ? RESP_SLVERR : RESP_OKAY;
+      b_error_q <= write_error;
     end
   end
 
@@ -204,7 +204,7 @@ module lsh_regs_axil
   logic                          read_illegal;
   logic                          ar_held_q;
   logic                          r_valid_q;
-  logic        [            1:0] r_resp_q;
+  logic                          r_error_q;
   logic        [AXIL_DATA_W-1:0] r_data_q;
   logic        [     WORD_W-1:0] ar_word_q;
   logic                          ar_take;
@@ -222,7 +222,7 @@ module lsh_regs_axil
   assign s_axil_arready = rst_n && (read_state_q == RD_IDLE);
   assign s_axil_rvalid = r_valid_q;
   assign s_axil_rdata = r_data_q;
-  assign s_axil_rresp = r_resp_q;
+  assign s_axil_rresp = r_error_q ? RESP_SLVERR : RESP_OKAY;
 
   assign ar_take = s_axil_arvalid && s_axil_arready;
   assign r_take = s_axil_rvalid && s_axil_rready;
@@ -272,9 +272,9 @@ module lsh_regs_axil
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_resp_q <= RESP_OKAY;
+      r_error_q <= 1'b0;
     end else if (read_go) begin
-      r_resp_q <= read_error ? RESP_SLVERR : RESP_OKAY;
+      r_error_q <= read_error;
     end
   end
 

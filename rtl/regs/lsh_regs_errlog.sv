@@ -11,7 +11,10 @@ module lsh_regs_errlog
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic       [NUM_SOURCES-1:0] unit_regs_event_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Sources are in unit order, so the unit of an event is its source index.
     input  lsh_event_t                   unit_regs_event      [NUM_SOURCES],
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         log_pop,
     output logic                         log_head_valid,
     output lsh_event_t                   log_head,
@@ -34,7 +37,8 @@ module lsh_regs_errlog
   // ===========================================================================
 
   logic       [NUM_SOURCES-1:0] event_valid_q1;
-  lsh_event_t                   event_q1       [NUM_SOURCES];
+  logic       [     SLOT_W-1:0] event_slot_q1  [NUM_SOURCES];
+  lsh_event_e                   event_code_q1  [NUM_SOURCES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -47,7 +51,8 @@ module lsh_regs_errlog
   for (genvar i = 0; i < NUM_SOURCES; i++) begin : g_event_q1
     always_ff @(posedge clk) begin
       if (unit_regs_event_valid[i]) begin
-        event_q1[i] <= unit_regs_event[i];
+        event_slot_q1[i] <= unit_regs_event[i].slot;
+        event_code_q1[i] <= unit_regs_event[i].code;
       end
     end
   end
@@ -105,7 +110,7 @@ module lsh_regs_errlog
       for (int i = 0; i < NUM_SOURCES; i++) begin
         if (event_logged[i] && (event_pos[i] == LOG_PTR_W'(e))) begin
           entry_load[e] = 1'b1;
-          entry_next[e] = event_q1[i];
+          entry_next[e] = '{unit: lsh_unit_e'(i), slot: event_slot_q1[i], code: event_code_q1[i]};
         end
       end
     end
@@ -165,7 +170,7 @@ module lsh_regs_errlog
   always_comb begin
     fatal_any = 1'b0;
     for (int i = 0; i < NUM_SOURCES; i++) begin
-      fatal_any = fatal_any || (event_valid_q1[i] && (event_q1[i].code == EV_PTR_FATAL));
+      fatal_any = fatal_any || (event_valid_q1[i] && (event_code_q1[i] == EV_PTR_FATAL));
     end
   end
 
