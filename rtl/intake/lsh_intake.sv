@@ -295,33 +295,34 @@ module lsh_intake
 
   // One event per cycle leaves, the most severe first. Pointer events name
   // the queue in the slot field.
-  logic       event_valid_q;
-  lsh_event_t event_q;
-  logic       event_valid;
-  lsh_event_t event_next;
+  logic                    event_valid_q;
+  logic       [SLOT_W-1:0] event_slot_q;
+  lsh_event_e              event_code_q;
+  logic                    event_valid;
+  logic       [SLOT_W-1:0] event_slot;
+  lsh_event_e              event_code;
 
   always_comb begin
-    event_valid     = 1'b0;
-    event_next.unit = UNIT_INTAKE;
-    event_next.slot = '0;
-    event_next.code = EV_NONE;
+    event_valid = 1'b0;
+    event_slot  = '0;
+    event_code  = EV_NONE;
     if (peek_illegal) begin
-      event_valid     = 1'b1;
-      event_next.slot = peek_open_q ? peek_queue_q : '0;
-      event_next.code = EV_FSM_ILLEGAL;
+      event_valid = 1'b1;
+      event_slot  = peek_open_q ? peek_queue_q : '0;
+      event_code  = EV_FSM_ILLEGAL;
     end
     for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
       if (queue_repaired[q]) begin
-        event_valid     = 1'b1;
-        event_next.slot = SLOT_W'(q);
-        event_next.code = EV_PTR_REPAIRED;
+        event_valid = 1'b1;
+        event_slot  = SLOT_W'(q);
+        event_code  = EV_PTR_REPAIRED;
       end
     end
     for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
       if (queue_fatal[q]) begin
-        event_valid     = 1'b1;
-        event_next.slot = SLOT_W'(q);
-        event_next.code = EV_PTR_FATAL;
+        event_valid = 1'b1;
+        event_slot  = SLOT_W'(q);
+        event_code  = EV_PTR_FATAL;
       end
     end
   end
@@ -336,12 +337,13 @@ module lsh_intake
 
   always_ff @(posedge clk) begin
     if (event_valid) begin
-      event_q <= event_next;
+      event_slot_q <= event_slot;
+      event_code_q <= event_code;
     end
   end
 
   assign intake_regs_event_valid = event_valid_q;
-  assign intake_regs_event = event_q;
+  assign intake_regs_event = '{unit: UNIT_INTAKE, slot: event_slot_q, code: event_code_q};
 
   // ===========================================================================
   // Completion ring

@@ -30,6 +30,8 @@ module lsh_intake_ring
   // ===========================================================================
 
   localparam int RECORD_SHIFT = 5;
+  localparam int RING_SIZE_W = 4;
+  localparam int PROD_W = (1 << RING_SIZE_W) - 1;
   localparam int COAL_COUNT_W = 8;
   localparam int COAL_TIMER_W = 24;
 
@@ -43,14 +45,15 @@ module lsh_intake_ring
   // Producer index, phase and record address
   // ===========================================================================
 
-  logic [       RING_IDX_W-1:0] ring_mask;
-  logic [       RING_IDX_W-1:0] prod_q;
-  logic [       RING_IDX_W-1:0] prod_next;
+  logic [           PROD_W-1:0] ring_mask;
+  logic [           PROD_W-1:0] prod_q;
+  logic [           PROD_W-1:0] prod_next;
   logic                         phase_q;
   logic [ADDR_W-1:RECORD_SHIFT] addr_q;
   logic                         prod_wrap;
 
-  assign ring_mask = RING_IDX_W'((17'd1 << regs_intake_ring_size) - 17'd1);
+  // The largest ring has 2^15 entries, so the top index bit is never set.
+  assign ring_mask = PROD_W'((17'd1 << regs_intake_ring_size) - 17'd1);
   assign prod_wrap = (prod_q == ring_mask);
   assign prod_next = (prod_q + 1'b1) & ring_mask;
 
@@ -70,10 +73,10 @@ module lsh_intake_ring
     end
   end
 
-  assign intake_regs_ring_prod    = prod_q;
+  assign intake_regs_ring_prod    = RING_IDX_W'(prod_q);
   assign intake_output_ring_addr  = {addr_q, RECORD_SHIFT'(0)};
   assign intake_output_ring_phase = phase_q;
-  assign intake_output_ring_space = (prod_next != regs_intake_ring_cons);
+  assign intake_output_ring_space = (RING_IDX_W'(prod_next) != regs_intake_ring_cons);
 
   // ===========================================================================
   // Completion coalescing
