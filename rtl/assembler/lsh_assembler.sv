@@ -602,6 +602,9 @@ module lsh_assembler
     end
   end
 
+  logic       [SLOT_W-1:0] event_slot_q;
+  lsh_event_e              event_code_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       assembler_retry_pkt_valid  <= 1'b0;
@@ -609,7 +612,8 @@ module lsh_assembler
       assembler_retry_done_valid <= 1'b0;
       assembler_retry_done       <= '0;
       assembler_regs_event_valid <= 1'b0;
-      assembler_regs_event       <= '{unit: UNIT_ASSEMBLER, slot: '0, code: EV_NONE};
+      event_slot_q               <= '0;
+      event_code_q               <= EV_NONE;
     end else begin
       assembler_retry_pkt_valid <= tail_return_s4;
       if (tail_return_s4) begin
@@ -625,17 +629,19 @@ module lsh_assembler
 
       assembler_regs_event_valid <= tail_event_s4 || fault_event_pending;
       if (tail_event_s4) begin
-        assembler_regs_event.slot <= tail_slot_s4;
+        event_slot_q <= tail_slot_s4;
         case (tail_kind_s4)
-          PKT_DUPLICATE: assembler_regs_event.code <= EV_SENSE_DUPLICATE;
-          PKT_MALFORMED: assembler_regs_event.code <= EV_SENSE_MALFORMED;
-          default:       assembler_regs_event.code <= EV_SENSE_STALE;
+          PKT_DUPLICATE: event_code_q <= EV_SENSE_DUPLICATE;
+          PKT_MALFORMED: event_code_q <= EV_SENSE_MALFORMED;
+          default:       event_code_q <= EV_SENSE_STALE;
         endcase
       end else if (fault_event_pending) begin
-        assembler_regs_event.slot <= fault_jid.slot;
-        assembler_regs_event.code <= EV_FSM_ILLEGAL;
+        event_slot_q <= fault_jid.slot;
+        event_code_q <= EV_FSM_ILLEGAL;
       end
     end
   end
+
+  assign assembler_regs_event = '{unit: UNIT_ASSEMBLER, slot: event_slot_q, code: event_code_q};
 
 endmodule
