@@ -583,12 +583,14 @@ module lsh_dec_ctrl
       EV_FSM_ILLEGAL
   };
 
-  logic [EventSources-1:0] event_raise;
-  logic [      SLOT_W-1:0] event_raise_slot[EventSources];
-  logic [EventSources-1:0] event_pending_q;
-  logic [      SLOT_W-1:0] event_slot_q    [EventSources];
-  logic [EventSources-1:0] event_send;
-  logic                    dec_illegal_q;
+  logic       [EventSources-1:0] event_raise;
+  logic       [      SLOT_W-1:0] event_raise_slot [EventSources];
+  logic       [EventSources-1:0] event_pending_q;
+  logic       [      SLOT_W-1:0] event_slot_q     [EventSources];
+  logic       [EventSources-1:0] event_send;
+  logic       [      SLOT_W-1:0] event_out_slot_q;
+  lsh_event_e                    event_out_code_q;
+  logic                          dec_illegal_q;
 
   always_comb begin
     event_raise[0]      = dec_illegal && !dec_illegal_q;
@@ -633,17 +635,20 @@ module lsh_dec_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_regs_event_valid <= 1'b0;
-      engine_regs_event       <= '{unit: EngineUnit, slot: '0, code: EV_FSM_ILLEGAL};
+      event_out_slot_q        <= '0;
+      event_out_code_q        <= EV_FSM_ILLEGAL;
     end else begin
       engine_regs_event_valid <= (event_pending_q != '0);
       for (int source = 0; source < EventSources; source++) begin
         if (event_send[source]) begin
-          engine_regs_event.slot <= event_slot_q[source];
-          engine_regs_event.code <= EventCode[source];
+          event_out_slot_q <= event_slot_q[source];
+          event_out_code_q <= EventCode[source];
         end
       end
     end
   end
+
+  assign engine_regs_event    = '{unit: EngineUnit, slot: event_out_slot_q, code: event_out_code_q};
 
   // ===========================================================================
   // Datapath control
