@@ -184,7 +184,7 @@ module lsh_retry
   logic        [    NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset;
   logic                                               issue_desc_ren;
   logic        [       SLOT_W-1:0]                    issue_desc_raddr;
-  lsh_rcmd_t                                          issue_desc;
+  rcmd_addr_t                                         issue_desc;
   logic                                               issue_pick_valid;
   logic        [       SLOT_W-1:0]                    issue_pick_slot;
   logic                                               issue_stage_valid;
@@ -217,7 +217,6 @@ module lsh_retry
   end
 
   always_comb begin
-    issue_desc           = '0;
     issue_desc.channel   = job_rdata.channel;
     issue_desc.die       = job_rdata.die;
     issue_desc.block     = job_rdata.block;
@@ -517,8 +516,8 @@ module lsh_retry
   // ===========================================================================
 
   // Ready job
-  logic         ready_send_q;
-  lsh_job_ctx_t ready_ctx_q;
+  logic       ready_send_q;
+  ready_ctx_t ready_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -530,7 +529,7 @@ module lsh_retry
         ready_ctx_q.first_pass <= slot_q[ready_pick_slot].first_pass;
         ready_ctx_q.jid.epoch  <= slot_q[ready_pick_slot].epoch;
         ready_ctx_q.jid.slot   <= ready_pick_slot;
-        ready_ctx_q.queue      <= slot_q[ready_pick_slot].job_queue;
+        ready_ctx_q.queue_id   <= slot_q[ready_pick_slot].job_queue;
         ready_ctx_q.profile    <= slot_q[ready_pick_slot].profile;
         ready_ctx_q.page_type  <= slot_q[ready_pick_slot].page_type;
         ready_ctx_q.llr_class  <= slot_q[ready_pick_slot].llr_class;
@@ -540,8 +539,14 @@ module lsh_retry
   end
 
   always_comb begin
-    retry_sched_ready           = ready_ctx_q;
-    retry_sched_ready.dest_addr = job_rdata.dest_addr;
+    retry_sched_ready.first_pass = ready_ctx_q.first_pass;
+    retry_sched_ready.jid        = ready_ctx_q.jid;
+    retry_sched_ready.queue      = ready_ctx_q.queue_id;
+    retry_sched_ready.profile    = ready_ctx_q.profile;
+    retry_sched_ready.page_type  = ready_ctx_q.page_type;
+    retry_sched_ready.llr_class  = ready_ctx_q.llr_class;
+    retry_sched_ready.bank       = ready_ctx_q.bank;
+    retry_sched_ready.dest_addr  = job_rdata.dest_addr;
   end
 
   assign retry_sched_ready_valid = ready_send_q;
@@ -648,12 +653,14 @@ module lsh_retry
   localparam int NUM_EVENT_KINDS = 3;
   localparam lsh_event_e EVENT_CODE[NUM_EVENT_KINDS] = '{EV_FSM_ILLEGAL, EV_WATCHDOG, EV_READ_LOST};
 
-  logic       [NUM_SLOTS-1:0] event_pending_q[NUM_EVENT_KINDS];
-  logic       [NUM_SLOTS-1:0] event_raise    [NUM_EVENT_KINDS];
-  logic       [NUM_SLOTS-1:0] event_take     [NUM_EVENT_KINDS];
+  logic       [NUM_SLOTS-1:0] event_pending_q  [NUM_EVENT_KINDS];
+  logic       [NUM_SLOTS-1:0] event_raise      [NUM_EVENT_KINDS];
+  logic       [NUM_SLOTS-1:0] event_take       [NUM_EVENT_KINDS];
   logic                       event_any;
   lsh_event_e                 event_code;
   logic       [   SLOT_W-1:0] event_slot;
+  lsh_event_e                 event_out_code_q;
+  logic       [   SLOT_W-1:0] event_out_slot_q;
 
   // A dead issue state is logged with its last slot, even when it holds none.
   assign event_raise[0] = fault_event | (NUM_SLOTS'(issue_fault_valid) << issue_fault_slot);
@@ -686,18 +693,20 @@ module lsh_retry
         event_pending_q[k] <= '0;
       end
       retry_regs_event_valid <= 1'b0;
-      retry_regs_event       <= '0;
+      event_out_slot_q       <= '0;
+      event_out_code_q       <= EV_NONE;
     end else begin
       for (int k = 0; k < NUM_EVENT_KINDS; k++) begin
         event_pending_q[k] <= (event_pending_q[k] & ~event_take[k]) | event_raise[k];
       end
       retry_regs_event_valid <= event_any;
       if (event_any) begin
-        retry_regs_event.unit <= UNIT_RETRY;
-        retry_regs_event.slot <= event_slot;
-        retry_regs_event.code <= event_code;
+        event_out_slot_q <= event_slot;
+        event_out_code_q <= event_code;
       end
     end
   end
+
+  assign retry_regs_event = '{unit: UNIT_RETRY, slot: event_out_slot_q, code: event_out_code_q};
 
 endmodule

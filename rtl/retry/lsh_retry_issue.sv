@@ -5,6 +5,9 @@
 module lsh_retry_issue
   import lsh_pkg::*;
   import lsh_retry_pkg::MASK_W;
+  import lsh_retry_pkg::rcmd_addr_t;
+  import lsh_retry_pkg::rcmd_body_t;
+  import lsh_retry_pkg::rcmd_beat;
 (
     input logic clk,
     input logic rst_n,
@@ -23,10 +26,10 @@ module lsh_retry_issue
     input logic [NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset,
 
     // Shared job table port
-    input  logic                   desc_port_busy,
-    output logic                   desc_ren,
-    output logic      [SLOT_W-1:0] desc_raddr,
-    input  lsh_rcmd_t              desc_rdata,
+    input  logic                    desc_port_busy,
+    output logic                    desc_ren,
+    output logic       [SLOT_W-1:0] desc_raddr,
+    input  rcmd_addr_t              desc_rdata,
 
     // Slot updates
     output logic                            issue_pick_valid,
@@ -103,7 +106,7 @@ module lsh_retry_issue
   logic        [       SLOT_W-1:0] issue_slot_q;
   logic                            issue_first_pass_q;
   logic        [      EPOCH_W-1:0] issue_epoch_q;
-  lsh_rcmd_t                       issue_desc_q;
+  rcmd_addr_t                      issue_addr_q;
   logic        [       MASK_W-1:0] issue_unsent_q;
   logic        [     STROBE_W-1:0] issue_strobe_q;
   logic        [     STROBE_W-1:0] issue_last_strobe_q;
@@ -193,7 +196,7 @@ module lsh_retry_issue
       issue_slot_q        <= '0;
       issue_first_pass_q  <= 1'b0;
       issue_epoch_q       <= '0;
-      issue_desc_q        <= '0;
+      issue_addr_q        <= '0;
       issue_unsent_q      <= '0;
       issue_strobe_q      <= '0;
       issue_last_strobe_q <= '0;
@@ -206,7 +209,7 @@ module lsh_retry_issue
         issue_epoch_q      <= slot_epoch[pick_grant_slot] + 1'b1;
       end
       if (issue_state_q == ISSUE_TABLE) begin
-        issue_desc_q <= desc_rdata;
+        issue_addr_q <= desc_rdata;
       end
       if (issue_state_q == ISSUE_EXPECT) begin
         issue_unsent_q <= stage_mask;
@@ -268,7 +271,7 @@ module lsh_retry_issue
 
   logic signed [SUM_W-1:0] strobe_delta;
   logic signed [SUM_W-1:0] command_sum;
-  lsh_rcmd_t               command;
+  rcmd_body_t              command;
 
   // Strobes step out as -1, +1, -2, +2, -3 and +3 times the step.
   always_comb begin
@@ -286,8 +289,7 @@ module lsh_retry_issue
   assign command_sum = issue_base_q + strobe_delta;
 
   always_comb begin
-    command           = issue_desc_q;
-    command.reserved  = '0;
+    command.addr      = issue_addr_q;
     command.strobe    = issue_strobe_q;
     command.tag.epoch = issue_epoch_q;
     command.tag.slot  = issue_slot_q;
@@ -304,10 +306,10 @@ module lsh_retry_issue
   // Command skid buffer
   // ===========================================================================
 
-  logic              out_valid_q;
-  logic [RCMD_W-1:0] out_data_q;
-  logic              skid_valid_q;
-  logic [RCMD_W-1:0] skid_data_q;
+  logic       out_valid_q;
+  rcmd_body_t out_data_q;
+  logic       skid_valid_q;
+  rcmd_body_t skid_data_q;
 
   assign command_ready = !skid_valid_q;
 
@@ -338,6 +340,6 @@ module lsh_retry_issue
   end
 
   assign m_axis_rcmd_tvalid = out_valid_q;
-  assign m_axis_rcmd_tdata  = out_data_q;
+  assign m_axis_rcmd_tdata  = rcmd_beat(out_data_q);
 
 endmodule

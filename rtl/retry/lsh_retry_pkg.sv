@@ -14,6 +14,55 @@ package lsh_retry_pkg;
   localparam int LOST_CYCLES = 1 << 20;
 
   // ===========================================================================
+  // Read commands and ready jobs
+  // ===========================================================================
+
+  // Read command address, as the job descriptor gives it
+  typedef struct packed {
+    logic [PTYPE_W-1:0] page_type;
+    logic [3:0]         codeword;
+    logic [11:0]        page;
+    logic [15:0]        block;
+    logic [3:0]         die;
+    logic [3:0]         channel;
+  } rcmd_addr_t;
+
+  // Read command without its reserved bits
+  typedef struct packed {
+    lsh_jid_t                 tag;
+    logic [READ_OFFSET_W-1:0] offset;
+    logic [STROBE_W-1:0]      strobe;
+    rcmd_addr_t               addr;
+  } rcmd_body_t;
+
+  // Ready job context without the destination, which the job table adds
+  typedef struct packed {
+    logic                 first_pass;
+    lsh_jid_t             jid;
+    logic [QUEUE_W-1:0]   queue_id;
+    logic [PROFILE_W-1:0] profile;
+    logic [PTYPE_W-1:0]   page_type;
+    logic [LLRCLS_W-1:0]  llr_class;
+    logic                 bank;
+  } ready_ctx_t;
+
+  // Read command beat with its reserved bits zero
+  function automatic lsh_rcmd_t rcmd_beat(input rcmd_body_t body);
+    lsh_rcmd_t beat;
+    beat           = '0;
+    beat.tag       = body.tag;
+    beat.offset    = body.offset;
+    beat.strobe    = body.strobe;
+    beat.page_type = body.addr.page_type;
+    beat.codeword  = body.addr.codeword;
+    beat.page      = body.addr.page;
+    beat.block     = body.addr.block;
+    beat.die       = body.addr.die;
+    beat.channel   = body.addr.channel;
+    return beat;
+  endfunction
+
+  // ===========================================================================
   // One-hot slot phases
   // ===========================================================================
 
