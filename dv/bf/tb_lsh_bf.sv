@@ -831,6 +831,9 @@ module tb_lsh_bf;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
+    // FP_UNUSABLE reads 0 from reset until a walk finds a table it cannot use
+    if (bf_regs_fp_unusable !== 1'b0) fail("FP_UNUSABLE is not 0 after reset");
+
     run_program();
     final_checks();
 
