@@ -552,16 +552,23 @@ module lsh_cwbuf
     end
   end
 
+  logic       [SLOT_W-1:0] event_slot_out_q;
+  lsh_event_e              event_code_out_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cwbuf_regs_event_valid <= 1'b0;
-      cwbuf_regs_event       <= '{unit: UNIT_CWBUF, slot: '0, code: EV_NONE};
+      event_slot_out_q       <= '0;
+      event_code_out_q       <= EV_NONE;
     end else begin
       cwbuf_regs_event_valid <= event_pick_valid;
       if (event_pick_valid) begin
-        cwbuf_regs_event <= '{unit: UNIT_CWBUF, slot: event_pick_slot, code: event_pick_code};
+        event_slot_out_q <= event_pick_slot;
+        event_code_out_q <= event_pick_code;
       end
     end
   end
+
+  assign cwbuf_regs_event = '{unit: UNIT_CWBUF, slot: event_slot_out_q, code: event_code_out_q};
 
 endmodule

@@ -758,18 +758,15 @@ module lsh_sched
   // Events
   // ===========================================================================
 
+  // The scheduler's only event is its admission FSM leaving its encodings.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_regs_event_valid <= 1'b0;
-      sched_regs_event       <= '0;
     end else begin
       sched_regs_event_valid <= admit_state_illegal;
-      if (admit_state_illegal) begin
-        sched_regs_event.unit <= UNIT_SCHED;
-        sched_regs_event.slot <= '0;
-        sched_regs_event.code <= EV_FSM_ILLEGAL;
-      end
     end
   end
+
+  assign sched_regs_event = '{unit: UNIT_SCHED, slot: '0, code: EV_FSM_ILLEGAL};
 
 endmodule
