@@ -50,6 +50,7 @@ module lsh_dec_datapath
 
   localparam int AppWordW = LANES * APP_W;
   localparam int SetAddrW = $clog2(SET_COLS);
+  localparam int LaneShiftW = $clog2(LANES);
 
   // ===========================================================================
   // Column rotations
@@ -89,18 +90,18 @@ module lsh_dec_datapath
   // Release stage: rotation lookup and APP read
   // ===========================================================================
 
-  logic [SHIFT_W-1:0] delta_a;
-  logic [SHIFT_W-1:0] delta_b;
+  logic [LaneShiftW-1:0] delta_a;
+  logic [LaneShiftW-1:0] delta_b;
 
   always_comb begin
-    delta_a = lock_dp_pair.a_shift - rotation_q[ctrl_dp_dec_bank][0][lock_dp_pair.a_col];
-    delta_b = lock_dp_pair.b_shift - rotation_q[ctrl_dp_dec_bank][1][lock_dp_pair.b_col];
+    delta_a = LaneShiftW'(lock_dp_pair.a_shift - rotation_q[ctrl_dp_dec_bank][0][lock_dp_pair.a_col]);
+    delta_b = LaneShiftW'(lock_dp_pair.b_shift - rotation_q[ctrl_dp_dec_bank][1][lock_dp_pair.b_col]);
   end
 
   logic                        a_valid;
   lsh_dec_pair_t               a_pair;
-  logic          [SHIFT_W-1:0] a_delta_a;
-  logic          [SHIFT_W-1:0] a_delta_b;
+  logic          [LaneShiftW-1:0] a_delta_a;
+  logic          [LaneShiftW-1:0] a_delta_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -275,7 +275,7 @@ module lsh_intake
       .en   (qram_en),
       .we   (!peek_read),
       .addr (qram_addr),
-      .wdata(desc_q1),
+      .wdata(DESC_W'(desc_q1)),
       .rdata(qram_rdata)
   );
 
@@ -306,7 +306,7 @@ module lsh_intake
     event_next.code = EV_NONE;
     if (peek_illegal) begin
       event_valid     = 1'b1;
-      event_next.slot = peek_open_q ? peek_queue_q : '0;
+      event_next.slot = peek_open_q ? SLOT_W'(peek_queue_q) : '0;
       event_next.code = EV_FSM_ILLEGAL;
     end
     for (int q = NUM_QUEUES - 1; q >= 0; q--) begin

@@ -324,8 +324,8 @@ module lsh_regs
   assign wr_merged = (wr_old & ~wr_mask) | (wr_data & wr_mask);
 
   assign wr_qcfg.weight = wr_merged[7:0];
-  assign wr_qcfg.reservation = wr_merged[13:8];
-  assign wr_qcfg.cap = wr_merged[21:16];
+  assign wr_qcfg.reservation = SLOT_CNT_W'(wr_merged[13:8]);
+  assign wr_qcfg.cap = SLOT_CNT_W'(wr_merged[21:16]);
 
   always_comb begin
     wr_error = 1'b0;
@@ -375,10 +375,10 @@ module lsh_regs
   logic [     IRQ_W-1:0] irq_clear_bits;
 
   assign abort_write_bits = (wr_csr_commit && (wr_csr == CSR_QUEUE_ABORT)) ?
-      (wr_data & wr_mask) : '0;
+      NUM_QUEUES'(wr_data & wr_mask) : '0;
   assign abort_new_bits = abort_write_bits & ~queue_abort_q;
   assign abort_done_clear_bits = (wr_csr_commit && (wr_csr == CSR_ABORT_DONE)) ?
-      (wr_data & wr_mask) : '0;
+      NUM_QUEUES'(wr_data & wr_mask) : '0;
   assign irq_clear_bits = (wr_csr_commit && (wr_csr == CSR_IRQ_STATUS)) ?
       wr_data[IRQ_W-1:0] & wr_mask[IRQ_W-1:0] : '0;
 
@@ -450,7 +450,7 @@ module lsh_regs
     if (!rst_n) begin
       queue_enable_q <= '0;
     end else if ((wr_csr_commit && (wr_csr == CSR_QUEUE_ENABLE)) || (abort_write_bits != '0)) begin
-      queue_enable_q <= (wr_csr == CSR_QUEUE_ENABLE) ? (wr_merged & ~queue_abort_q) :
+      queue_enable_q <= (wr_csr == CSR_QUEUE_ENABLE) ? (NUM_QUEUES'(wr_merged) & ~queue_abort_q) :
           (queue_enable_q & ~abort_write_bits);
     end
   end
@@ -689,13 +689,13 @@ module lsh_regs
             rd_data = 32'({sched_regs_slots_used, 5'b0, fatal_q, active_bank_q, disabled_q});
           end
           CSR_BANK_USE: begin
-            rd_data = {10'b0, retry_regs_bank_use[1], 10'b0, retry_regs_bank_use[0]};
+            rd_data = {10'b0, 6'(retry_regs_bank_use[1]), 10'b0, 6'(retry_regs_bank_use[0])};
           end
           CSR_WATCHDOG:     rd_data = watchdog_q;
           CSR_QUANTUM:      rd_data = 32'(quantum_q);
-          CSR_QUEUE_ENABLE: rd_data = queue_enable_q;
-          CSR_QUEUE_ABORT:  rd_data = queue_abort_q;
-          CSR_ABORT_DONE:   rd_data = abort_done_q;
+          CSR_QUEUE_ENABLE: rd_data = 32'(queue_enable_q);
+          CSR_QUEUE_ABORT:  rd_data = 32'(queue_abort_q);
+          CSR_ABORT_DONE:   rd_data = 32'(abort_done_q);
           CSR_IRQ_STATUS:   rd_data = 32'(irq_status_q);
           CSR_IRQ_ENABLE:   rd_data = 32'(irq_enable_q);
           CSR_IRQ_COALESCE: rd_data = coalesce_q;
@@ -706,7 +706,7 @@ module lsh_regs
           CSR_RING_CONS:    rd_data = 32'(ring_cons_q);
           CSR_ERRLOG: begin
             if (log_head_valid) begin
-              rd_data = {1'b1, 11'b0, log_head.unit, 3'b0, log_head.slot, 4'b0, log_head.code};
+              rd_data = {1'b1, 11'b0, log_head.unit, 3'b0, 5'(log_head.slot), 4'b0, log_head.code};
             end
           end
           CSR_ERR_COUNT:    rd_data = 32'(log_err_count);

@@ -315,18 +315,18 @@ module lsh_retry_issue
         out_data_q   <= skid_data_q;
         skid_valid_q <= 1'b0;
       end else if (command_push) begin
-        out_data_q <= command;
+        out_data_q <= RCMD_W'(command);
       end else begin
         out_valid_q <= 1'b0;
       end
     end else if (!out_valid_q) begin
       if (command_push) begin
         out_valid_q <= 1'b1;
-        out_data_q  <= command;
+        out_data_q  <= RCMD_W'(command);
       end
     end else if (command_push) begin
       skid_valid_q <= 1'b1;
-      skid_data_q  <= command;
+      skid_data_q  <= RCMD_W'(command);
     end
   end
 
