@@ -14,7 +14,7 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint test summary elab sim mutants mutant-checks model synth pnr gate accuracy formal \
+.PHONY: all lint lint-shipped test summary elab sim mutants mutant-checks model synth pnr gate accuracy formal \
         ci clean FORCE
 .SECONDEXPANSION:
 
@@ -26,10 +26,33 @@ all: lint elab test
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --timescale 1ns/1ps
+LINT_FILES     := -f $(TOP_F) -f rtl/macros/macros_sim.f
 
-lint:
-	$(VERILATOR_LINT) -f $(TOP_F) -f rtl/macros/macros_sim.f --top-module lsh_top
-	$(SLANG_LINT) -f $(TOP_F) -f rtl/macros/macros_sim.f --top lsh_top
+# The shipped top, then every build that a layout takes, as PNR_<run> gives
+# its top module, parameters and size branch. The layout builds add the
+# waivers of rtl/lint/layout_waivers.vlt, each with its reason. Each build is
+# a job of its own, so that make -j lints them side by side.
+LINT_RUNS = $(addprefix lint-layout-,$(PNR_RUNS))
+
+lint: lint-shipped $$(LINT_RUNS)
+
+lint-shipped:
+	$(VERILATOR_LINT) $(LINT_FILES) --top-module lsh_top
+	$(SLANG_LINT) $(LINT_FILES) --top lsh_top
+
+# Parameters as NAME=VALUE, and a bare NAME as a define
+LINT_VERILATOR_ARGS = $(foreach p,$(1),$(if $(findstring =,$(p)),-G$(p),+define+$(p)))
+LINT_SLANG_ARGS     = $(foreach p,$(1),$(if $(findstring =,$(p)),-G $(p),-D $(p)))
+
+lint-layout-%:
+	@mkdir -p $(BUILD)/lint
+	@$(VERILATOR_LINT) rtl/lint/layout_waivers.vlt $(LINT_FILES) --top-module $(call PNR_TOP,$*) \
+	  $(call LINT_VERILATOR_ARGS,$(call PNR_PARAM,$*)) > $(BUILD)/lint/$*.log 2>&1 \
+	  && $(SLANG_LINT) $(LINT_FILES) --top $(call PNR_TOP,$*) \
+	  $(call LINT_SLANG_ARGS,$(call PNR_PARAM,$*)) >> $(BUILD)/lint/$*.log 2>&1 \
+	  && echo "lint $* ($(PNR_$*)): pass" \
+	  || { grep -E '^%(Warning|Error)|(warning|error):' $(BUILD)/lint/$*.log; \
+	       echo "lint $* ($(PNR_$*)): fail"; exit 1; }
 
 # =============================================================================
 # Tests
@@ -281,9 +304,10 @@ synth:
 # that the paths between units are timed. At 8 slots the codeword buffer
 # maps to 144 small macros, whose rows left global routing over capacity.
 # It stays out of the default list while its equivalence gives no answer.
-PNR_UNITS ?= intake sched retry assembler cwbuf output regs \
+PNR_RUNS  := intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath \
-             engine_records engine_update engine
+             engine_records engine_update engine top
+PNR_UNITS ?= $(filter-out top,$(PNR_RUNS))
 
 PNR_intake          := lsh_intake
 PNR_sched           := lsh_sched LSH_16_QUEUES
