@@ -84,6 +84,14 @@ ifneq ($(filter engine_datapath engine,$(DESIGN_NICKNAME)),)
 endif
 
 # -----------------------------------------------------------------------------
+# Port timing
+# -----------------------------------------------------------------------------
+
+# syn/lsh_top.sdc times the ports of a layout run from the clock arrival at a
+# flop of the run's own tree, and synthesis from the ideal edge
+export PORT_DELAY_REFERENCE = 1
+
+# -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
 

@@ -19,6 +19,27 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 # 50 ps of setup on hold would cost thousands of hold buffers.
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
+# Port timing reference
+#
+# In the chip the ports are driven and read by flops behind a clock tree of
+# their own, as deep as this one. A layout run (PORT_DELAY_REFERENCE set in
+# pnr/config.mk) therefore times the port delays from the clock arrival at a
+# flop of its own, the first register that is no macro. Before the tree is
+# built that arrival is the ideal edge, so each port keeps its budget, and
+# after it the arrival follows the built tree at each corner. A virtual clock
+# with the WC insertion delay as its latency was tried first, and the outputs
+# of the whole block missed BC hold by 48 ps, because the tree at BC is half
+# as deep as at WC. Synthesis times the ports from the ideal edge.
+set port_reference {}
+if {[info exists ::env(PORT_DELAY_REFERENCE)] && $::env(PORT_DELAY_REFERENCE)} {
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![string match fake* [get_property [get_property $pin instance] ref_name]]} {
+      set port_reference [list -reference_pin $pin]
+      break
+    }
+  }
+}
+
 # Data ports, every input but the clock and the reset
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
@@ -27,10 +48,10 @@ foreach port [all_inputs -no_clocks] {
   }
 }
 
-set_input_delay  -max $in_max  -clock clk $data_inputs
-set_input_delay  -min $in_min  -clock clk $data_inputs
-set_output_delay -max $out_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set_input_delay  -max $in_max  -clock clk {*}$port_reference $data_inputs
+set_input_delay  -min $in_min  -clock clk {*}$port_reference $data_inputs
+set_output_delay -max $out_max -clock clk {*}$port_reference [all_outputs]
+set_output_delay -min $out_min -clock clk {*}$port_reference [all_outputs]
 
 # Reset
 #
