@@ -93,13 +93,15 @@ PNR_RUN = mkdir -p $(PNR_RESULTS) && cp $(4) $(PNR_RESULTS)/1_2_yosys.v \
 # The stages instantiate the macros without declaring them, and eqcheck
 # leaves out every stage that it cannot read ("ladder left out"), which left
 # the proof of lsh_output unguided and open after 19 minutes. Each stage copy
-# therefore gets the box declarations of the reference appended. gatesyn
-# packs the stages with gzip, whatever their names, past 400 MiB in all or
-# 60 MiB in one file, and eqcheck 0.14 takes no packed file (its report says
-# "hints not taken" at a byte that is no printable ASCII). The stages of the
-# reduced whole block are that large, so its proof ran unguided and ended
-# with exit 2 and 9,318 registers unpaired. Every packed file of the copy,
-# the ladder and hints.lec included, is therefore unpacked in place first.
+# therefore gets the box declarations of the reference appended. Past
+# about 400 MiB gatesyn 0.19 packs the stages with gzip whatever their
+# names, in a short form of its own inside the packed text, and eqcheck 0.14
+# reads neither form: a packed stage is refused ("hints not taken" at a byte
+# that is no printable ASCII), and an unpacked one stops at the first line of
+# the short form ("expected an item or endmodule"). The declarations still
+# go inside the packed text, so that a checker that reads packed stages
+# finds them, but at the reduced whole block no stage is read and the search
+# runs without hints.
 # $(1) file list, $(2) top, $(3) top parameters and defines, $(4) routed
 # netlist, $(5) synthesis stages folder, $(6) working folder
 EQUIV_BUDGET_S ?= 3600
@@ -109,14 +111,13 @@ EQUIV_RUN = rm -rf $(6) && mkdir -p $(6)/in \
                $(foreach m,$(MACRO_NAMES),--blackbox $(m)) $(call TOP_ARGS,$(3)) \
                -o $(6)/in/ref.v --findings $(6)/in/findings.txt $(MACRO_MODELS) -f $(1) \
                > $(6)/ref.log 2>&1 \
-            && for packed in $$(find $(6)/in/stages -type f); do \
-                 if gzip -t $$packed 2> /dev/null; then \
-                   gzip -dc $$packed > $$packed.tmp && mv $$packed.tmp $$packed || exit 1; \
-                 fi; \
-               done \
             && if [ -s $(6)/in/ref.v.boxes ]; then \
-                 for stage in $$(find $(6)/in/stages -type f -name '*.v'); do \
-                   cat $(6)/in/ref.v.boxes >> $$stage || exit 1; \
+                 for stage in $(6)/in/stages/*.v $(6)/in/stages/*.v.gz; do \
+                   [ -f $$stage ] || continue; \
+                   if gzip -t $$stage 2> /dev/null; then \
+                     { gzip -dc $$stage; cat $(6)/in/ref.v.boxes; } | gzip > $$stage.tmp \
+                       && mv $$stage.tmp $$stage || exit 1; \
+                   else cat $(6)/in/ref.v.boxes >> $$stage; fi; \
                  done; \
                fi \
             && { echo "input_paths:"; \
