@@ -27,9 +27,9 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 # flop of its own, the first register that is no macro. Before the tree is
 # built that arrival is the ideal edge, so each port keeps its budget, and
 # after it the arrival follows the built tree at each corner. A virtual clock
-# with the WC insertion delay as its latency was tried first, and the outputs
-# of the whole block missed BC hold by 48 ps, because the tree at BC is half
-# as deep as at WC. Synthesis times the ports from the ideal edge.
+# with one figure of insertion delay as its latency was tried first, and the
+# outputs of the whole block missed BC hold by 48 ps, because the tree at BC
+# is half as deep as at WC. Synthesis times the ports from the ideal edge.
 set port_reference {}
 if {[info exists ::env(PORT_DELAY_REFERENCE)] && $::env(PORT_DELAY_REFERENCE)} {
   foreach pin [all_registers -edge_triggered -clock_pins] {
