@@ -273,7 +273,7 @@ SYNTH_PARAMS ?=
 # Units of the block by instance path, for the flop and macro split
 SYNTH_UNITS := regs=u_regs intake=u_intake sched=u_sched retry=u_retry \
                assembler=u_assembler cwbuf=u_cwbuf engine0=g_engine[0] \
-               engine1=g_engine[1] output=u_output
+               engine1=g_engine[1] bf=u_bf output=u_output
 
 synth:
 	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
@@ -314,7 +314,7 @@ $(BLOCK_NETLIST): $(RTL_SOURCES)
 # It stays out of the default list while its equivalence gives no answer.
 PNR_RUNS  := intake sched retry assembler cwbuf output regs \
              engine_ctrl engine_tables engine_llrmap engine_unload engine_datapath \
-             engine_records engine_update engine top
+             engine_records engine_update engine bf top
 PNR_UNITS ?= $(filter-out top,$(PNR_RUNS))
 
 PNR_intake          := lsh_intake
@@ -332,6 +332,7 @@ PNR_engine_datapath := lsh_dec_datapath LANES=64
 PNR_engine_records  := lsh_dec_records
 PNR_engine_update   := lsh_dec_update LANES=64
 PNR_engine          := lsh_engine LANES=64
+PNR_bf              := lsh_bf
 PNR_top             := lsh_top LSH_REDUCED_TOP LANES=16
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
