@@ -306,7 +306,8 @@ $(BLOCK_NETLIST): $(RTL_SOURCES)
 # gives the top module, then its parameters as NAME=VALUE and the define
 # of a package size branch by its bare name. The engine also runs whole
 # with LANES cut to 64 (107,748 cells), so that the glue between its parts
-# is timed.
+# is timed. The first-pass engine lsh_bf runs whole, 130,820 cells in
+# synthesis and 35 fakeregfile_128x64 macros.
 # lsh_top runs whole at reduced sizes, 8 queues and 16 slots (the size
 # branch LSH_REDUCED_TOP) with 16 lanes in each engine, 185,012 cells, so
 # that the paths between units are timed. At 8 slots the codeword buffer
