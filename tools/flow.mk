@@ -93,10 +93,15 @@ PNR_RUN = mkdir -p $(PNR_RESULTS) && cp $(4) $(PNR_RESULTS)/1_2_yosys.v \
 # The stages instantiate the macros without declaring them, and eqcheck
 # leaves out every stage that it cannot read ("ladder left out"), which left
 # the proof of lsh_output unguided and open after 19 minutes. Each stage copy
-# therefore gets the box declarations of the reference appended. Large
-# stages are written gzip-packed whatever their name, so the declarations
-# go inside the packed text, where eqcheck reads them, and never after it
-# as a second member.
+# therefore gets the box declarations of the reference appended. Past
+# about 400 MiB gatesyn 0.19 packs the stages with gzip whatever their
+# names, in a short form of its own inside the packed text, and eqcheck 0.14
+# reads neither form: a packed stage is refused ("hints not taken" at a byte
+# that is no printable ASCII), and an unpacked one stops at the first line of
+# the short form ("expected an item or endmodule"). The declarations still
+# go inside the packed text, so that a checker that reads packed stages
+# finds them, but at the reduced whole block no stage is read and the search
+# runs without hints.
 # $(1) file list, $(2) top, $(3) top parameters and defines, $(4) routed
 # netlist, $(5) synthesis stages folder, $(6) working folder
 EQUIV_BUDGET_S ?= 3600
