@@ -324,22 +324,22 @@ module lsh_retry_issue
         out_data_q   <= skid_data_q;
         skid_valid_q <= 1'b0;
       end else if (command_push) begin
-        out_data_q <= RCMD_W'(command);
+        out_data_q <= command;
       end else begin
         out_valid_q <= 1'b0;
       end
     end else if (!out_valid_q) begin
       if (command_push) begin
         out_valid_q <= 1'b1;
-        out_data_q  <= RCMD_W'(command);
+        out_data_q  <= command;
       end
     end else if (command_push) begin
       skid_valid_q <= 1'b1;
-      skid_data_q  <= RCMD_W'(command);
+      skid_data_q  <= command;
     end
   end
 
   assign m_axis_rcmd_tvalid = out_valid_q;
-  assign m_axis_rcmd_tdata  = rcmd_beat(out_data_q);
+  assign m_axis_rcmd_tdata  = RCMD_W'(rcmd_beat(out_data_q));
 
 endmodule
