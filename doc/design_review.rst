@@ -112,7 +112,6 @@ T5   A job stalls at stages 0 and 1 and          low      The retry sequencer co
      a decode repeated after a fault twice.
 ==== ========================================== ======== ============================================ ==========================
 
-The test names in the last column are those of the make target test.
 
 4 First-pass review
 ===================
@@ -125,24 +124,26 @@ specification.
 ==== ========================================== ======== ============================================ ==========================
 Ref  Failing case                               Severity Fix                                          Covered by
 ==== ========================================== ======== ============================================ ==========================
-F1   Engine 0 loads slot 3, engine 1 slot 9 and medium   The first-pass lane has the lowest bank      COVER_F1
-     the first pass slot 20 while strobe 4 of            priority and never holds the assembler or a
+F1   Engine 0 loads slot 3, engine 1 slot 9 and medium   The first-pass lane has the lowest bank      cwbuf_first_starved,
+     the first pass slot 20 while strobe 4 of            priority and never holds the assembler or a  top_fp_mixed_throughput
      slot 12 merges, five accesses on four               min-sum lane back. Its load uses the cycles
      banks. A min-sum lane lost a grant, the             they leave and may take longer than 148
      assembler's ready dropped and the sense             cycles.
      port stalled.
-F2   ENABLE cleared while the first pass        medium   The view is built only at the enable that    COVER_F2
+F2   ENABLE cleared while the first pass        medium   The view is built only at the enable that    top_fp_tables
      decodes job J and set again 50 cycles               follows a code-table write, when no job is
      later rebuilt the column view under the             in the engine, which a checker asserts. Any
      decode, and J stopped on a false zero               other enable builds nothing.
      syndrome.
-F3   A first-pass FSM upset flushed both banks  high     Recovery is per FSM. A decode fault drains   COVER_F3
-     but returned only the decoding job, so the          the pipeline and returns that job, the
-     loaded job was lost, and an unload cut              loaded job stays, and an unload completes or
-     short hung the output.                              restarts with the output told to drop what
+F3   A first-pass FSM upset flushed both banks  high     Recovery is per FSM. A decode fault drains   bf_upset_decode,
+     but returned only the decoding job, so the          the pipeline and returns that job, the       bf_upset_load,
+     loaded job was lost, and an unload cut              loaded job stays, and an unload completes or bf_upset_unload,
+     short hung the output.                              restarts with the output told to drop what   bf_upset_walk, topupset_bf
                                                          it staged.
-F4   A table of release 1.1 with a column in    low      A status bit reports the table unusable for  COVER_F4
-     five layers decodes in min-sum, but the             the first pass, and the event is logged only
+F4   A table of release 1.1 with a column in    low      A status bit reports the table unusable for  top_fp_weight5,
+     five layers decodes in min-sum, but the             the first pass, and the event is logged only bf_unusable
      view check logged an error and raised irq           when a first-pass job is dispatched against
      on a system that sends only opcode 1.               it.
 ==== ========================================== ======== ============================================ ==========================
+
+The test names in the last column are those of the make target test.
