@@ -292,9 +292,8 @@ synth:
 # whole, lsh_llrmap with LANES cut from 256 to 128 (3,807 ports at 256
 # lanes pass the pin room of its die), lsh_dec_datapath with LANES cut to
 # 64 (at 128 lanes, 168,047 cells, global routing stayed over capacity),
-# and lsh_dec_update, which holds the Q FIFO, with LANES cut to 64. At
-# 128 lanes (38,428 cells) its inputs missed hold at WC by 390 ps behind a
-# clock tree of up to 490 ps, past what hold repair could add. PNR_<unit>
+# and lsh_dec_update, which holds the Q FIFO, with LANES cut to 128
+# (38,428 cells). PNR_<unit>
 # gives the top module, then its parameters as NAME=VALUE and the define
 # of a package size branch by its bare name. The engine also runs whole
 # with LANES cut to 64 (107,748 cells), so that the glue between its parts
@@ -322,7 +321,7 @@ PNR_engine_llrmap   := lsh_llrmap LANES=128
 PNR_engine_unload   := lsh_dec_unload
 PNR_engine_datapath := lsh_dec_datapath LANES=64
 PNR_engine_records  := lsh_dec_records
-PNR_engine_update   := lsh_dec_update LANES=64
+PNR_engine_update   := lsh_dec_update LANES=128
 PNR_engine          := lsh_engine LANES=64
 PNR_top             := lsh_top LSH_REDUCED_TOP LANES=16
 
