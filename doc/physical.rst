@@ -43,6 +43,29 @@ output delay, maximum        0.30     706
 output delay, minimum        0.05     118
 ============================ ======== ==========
 
+In the chip the ports of a unit are driven and read by flops behind a clock
+tree as deep as its own. A layout run therefore times its port delays from
+the clock arrival at one of its own flops (set_input_delay and
+set_output_delay with -reference_pin), the first register of the netlist
+that is no macro. pnr/config.mk sets PORT_DELAY_REFERENCE for this, and
+synthesis, which has no tree, times the ports from the ideal edge. Before
+the clock tree is built the arrival at that flop is the ideal edge, so each
+port keeps the budget of the table above. After it the arrival follows the
+built tree at each corner, so an input arrives its minimum delay after the
+flops that capture it are clocked, less their skew.
+
+A virtual clock whose source latency was one figure of insertion delay was
+tried first, on the whole block at reduced sizes with a latency of 600 ps
+(its tree measured 736 ps at WC and about 350 to 385 ps at BC). The outputs
+then missed BC hold by 48.3 ps, because the BC tree is about half as deep as
+the WC tree and one figure serves only one corner. The latency of the
+reference flop needs no figure and scales with each corner.
+
+The clock tree step writes the clock arrival at the flops and macros of the
+run (fewest, mean and most, WC) and report_clock_latency to
+4_clock_tree.rpt (pnr/clock_tree_report.tcl). The insertion delays quoted
+in section 3 come from that report.
+
 rst_n carries no input delay and is the one timing exception (a false path
 from the port). It is asynchronous, and its release reaches the flops of the
 block only through the two-flop synchronizer lsh_reset_sync. In a unit run
@@ -74,6 +97,9 @@ CORE_UTILIZATION           30
 PLACE_DENSITY              0.55
 NUM_CORES                  3
 POST_DETAIL_ROUTE_TCL      tools/routed_repair.tcl (engine_datapath, engine)
+POST_CTS_TCL               pnr/hold_repair.tcl
+HOLD_SLACK_MARGIN          20
+PORT_DELAY_REFERENCE       1 (read by syn/lsh_top.sdc)
 ========================== =========================================
 
 The datapath met setup on the global-route estimate and missed it by
@@ -159,12 +185,14 @@ with fewer lanes. lsh_dec_records, which holds the 128 x 672 check-record
 RAM, runs whole, and lsh_dec_update carries the Q FIFO. lsh_top runs whole
 at reduced sizes through the size branch LSH_REDUCED_TOP (8 queues, 16
 slots) with 16 lanes in each engine, so that the paths between units are
-timed. The runs of engine_ctrl, engine_datapath, engine, cwbuf and top were
-made on the RTL of this release, the others on that of release 1.0. Of
-those units, the retry sequencer, the output and the register block have
-changed since, to carry the count of stalled decodes, and the scheduler,
-whose refund is now registered. The synthesized cell counts of the runs
-are given below.
+timed. The runs of engine_ctrl, engine_datapath, engine, engine_update,
+cwbuf and top were made on the RTL of this release, the others on that of
+release 1.0. Of those units, the retry sequencer, the output and the
+register block have changed since, to carry the count of stalled decodes,
+and the scheduler, whose refund is now registered. The runs of cwbuf,
+engine_update and top take the port timing of section 1.1, and the others
+were made when the ports were timed from the ideal clock edge. The
+synthesized cell counts of the runs are given below.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
@@ -182,7 +210,7 @@ engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
 engine_unload    lsh_dec_unload    7,274       7,274      whole, 256 lanes
 engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
-engine_update    lsh_dec_update    74,965      19,861     LANES = 64 of 256
+engine_update    lsh_dec_update    74,965      38,428     LANES = 128 of 256
 engine           lsh_engine        371,603     107,748    LANES = 64 of 256
 top              lsh_top           945,452     185,012    8 queues, 16 slots, LANES = 16
 ================ ================= =========== ========== ==================================
@@ -210,7 +238,7 @@ intake          13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        6
 sched           43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
 retry           66,027  2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
 assembler       20,038  0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
-cwbuf           118,916 80     595,641    -189.0 / -5,167.1  57.7 / 0.0        462.4 / 0.0        14.9 / 0.0        0   pass        37      fail
+cwbuf           77,662  80     595,641    77.6 / 0.0         55.3 / 0.0        494.0 / 0.0        15.9 / 0.0        0   pass        22      pass
 output          36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
 regs            37,258  0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
 engine_ctrl     5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
@@ -219,9 +247,9 @@ engine_llrmap   15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        8
 engine_unload   12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
 engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
 engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
-engine_update   57,368  19     24,529     300.2 / 0.0        28.0 / 0.0        631.3 / 0.0        16.1 / 0.0        0   pass        4       pass
+engine_update   53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
 engine          162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
-top             259,236 150    548,939    138.5 / 0.0        38.2 / 0.0         821.8 / 0.0        16.0 / 0.0        0   no answer   21      fail
+top             244,298 150    549,582    168.1 / 0.0        37.1 / 0.0        638.2 / 0.0        -48.3 / -9,166.7   0   stopped     28      fail
 =============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
@@ -254,6 +282,9 @@ engine_records   1        10,763 ports for 5,768 pin places, stopped at pin
 engine_update    1        at LANES = 128, WC hold -389.8 ps on about 11,000 input
                           endpoints after the clock tree step, past the buffer limit
                           of the hold repair; passed at LANES = 64
+engine_update    2        at LANES = 128 with the port delays of section 1.1: passed,
+                          2,145 hold buffers against a tree of 463 to 472 ps at the
+                          flops and 232 to 420 ps at the macros (WC)
 output           1        layout clean, equivalence gave no answer in 10 minutes,
                           because the checker dropped every synthesis stage that
                           lacked the macro declaration; passed once the stages
@@ -286,16 +317,32 @@ top              1        8 queues, 8 slots and 16 lanes (169,786 cells, 254 mac
                           the buffer's 144 fakeram7_128x64 tiles in rows 4 um apart
                           left global routing over capacity (45,164 tracks after 30
                           extra passes), stopped after 38 minutes
+cwbuf            6        the buffer's next revision (read parity checked per bank
+                          ahead of the port multiplexer, a first-pass read lane,
+                          27,486 cells and 4,157 flops) with the port delays of
+                          section 1.1: global routing ended over capacity beside
+                          the data-RAM tiles of banks 0 and 3 (5,349 nets across an
+                          edge of 4,608 tracks), so the flow stopped; the clock tree
+                          step had added 6 hold buffers against a tree of 834 to
+                          857 ps at the flops
+cwbuf            7        the present RTL with the port delays of section 1.1:
+                          routed with DRC 0, every slack positive and equivalent,
+                          WC setup 77.6 ps spare on the read path from a data-RAM
+                          row register to port_rsp_s3; 90 hold buffers in 77,662
+                          cells against a tree of 807 to 834 ps at the flops
 top              2        8 queues, 16 slots and 16 lanes: routed with DRC 0, every
                           slack positive; equivalence exit 2 (no answer)
+top              3        same size on this RTL, with a virtual port clock of 600 ps
+                          latency: routed with DRC 0, BC hold -48.3 ps at output
+                          ports; equivalence read no stage and was stopped
+                          (section 3.4)
 ================ ======== ===========================================================
 
-Runs 3 and 4 count as the two attempts on the RTL of this release. Run 5
-measures the shipped RTL with unchanged settings and is the cwbuf row of
-the results table. Its failing paths start at unit inputs, which arrive at
-118 ps against a clock tree of about 500 ps in a unit run, and the block
-layout of section 3.4 times the same logic behind flops of the other
-units.
+Runs 3 and 4 were the two attempts under the earlier port timing, which
+referred every port to the ideal clock edge. Run 7 lays out the present RTL
+under the port timing of section 1.1, passes, and is the cwbuf row of the
+results table. Run 6 laid out the buffer's next revision, which is not part
+of this release, and it needs its own layout settings before it routes.
 
 The layout settings that apply to every unit are the paired macro
 placement with 12 um pin channels (pnr/macro_place.tcl), widened in
@@ -307,30 +354,39 @@ the instance count in buffers (pnr/hold_repair.tcl). Units whose ports
 exceed the pin places of a 30% die get a lower utilization in
 pnr/config.mk.
 
-Every unit with macros builds a clock tree with 150 to 300 ps of skew,
-because the macro clock pins are reached early and the flops late. Units
-without macros show 2 to 4 ps. This is where the hold buffers go. With the
-hold uncertainty cut from 50 to 10 ps, the decoder datapath at 16 lanes
-needs 2,068 hold buffers where it needed about 17,600 (36,525 cells, WC
-setup 338.1 ps, WC hold 51.2 ps, BC setup 679.6 ps, BC hold 16.3 ps, DRC 0,
-equivalent).
+With the hold uncertainty cut from 50 to 10 ps, the decoder datapath at
+16 lanes needed 2,068 hold buffers where it had needed about 17,600 (36,525
+cells, WC setup 338.1 ps, WC hold 51.2 ps, BC setup 679.6 ps, BC hold
+16.3 ps, DRC 0, equivalent).
 
-In a unit run, inputs arrive at the minimum input delay of 118 ps against
-a clock tree of up to 490 ps, which no block-level path would see, because
-there the driving flops sit on the same tree.
+Under the earlier port timing, an input of a unit run arrived at its
+minimum delay of 118 ps while the flops behind it were clocked 300 to
+750 ps later by the tree of the run, which no path of the block sees. The
+hold repair padded every input path to cover that gap, and in cwbuf these
+chains were what missed setup. Run 5 of cwbuf needed 40,675 hold buffers,
+a third of its cells, and its worst paths ran from the engine request
+inputs through 17 hold buffers each. With the port delays taken from a
+flop of the run (run 7), the clock tree step added 24 hold buffers, the
+repair after global routing 66 more, and the worst WC path lies between
+registers.
 
-The one setup miss, in cwbuf, comes from that hold repair. Its clock tree
-reaches 500 to 850 ps over a 772 um die with 80 macros, so the repair pads
-every input path by several hundred ps at BC. In release 1.0 the worst of
-these paths went from assembler_cwbuf_wr through the row-parity XOR tree to
-write_parity_s1. The parity is now formed from the registered row, and the
-engine lanes' ready comes from their own queues, so that path and the
-same-cycle path from the assembler's requests to cwbuf_engine_req_ready are
-gone. The remaining misses run through the bank-address adders and the
-write-data enable, which the present RTL also moves behind registers. In
-the present RTL's run (5) the worst paths start at the engine request
-inputs, which the hold repair pads with 17 buffers each, and 40,675 hold
-buffers make up a third of its cells.
+The hold buffers of each run are listed below. The reports of the earlier
+runs are not kept on this machine, so only the counts that this document
+recorded at the time are given, and the other runs show none.
+
+=============== =========== ========================================================
+Run             Hold bufs   Run and port timing
+=============== =========== ========================================================
+cwbuf           90          run 7, present RTL, port delays from a flop of the run
+cwbuf           40,675      run 5, present RTL, ideal edge (earlier report)
+cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
+engine_update   2,145       128 lanes, port delays from a flop of the run
+top             8,456       run 3, virtual port clock of 600 ps
+engine_datapath 2,068       16 lanes, ideal edge, 10 ps hold uncertainty (earlier)
+engine_datapath 17,600      16 lanes, ideal edge, 50 ps hold uncertainty (earlier,
+                            about)
+other runs      not kept    earlier reports not available
+=============== =========== ========================================================
 
 3.4 Whole block
 ---------------
@@ -360,14 +416,34 @@ u_sched dispatch to engine 1 loaded job         WC hold      54.4
 engine 1 unload to u_output stage               BC hold      20.7
 =============================================== ============ ==========
 
-The routed netlist was not proved equivalent. The equivalence check ended
-with exit 2 (no answer) after 21 minutes with 9,318 registers unpaired,
-because the synthesis stages of this size are packed in a form that the
-checker did not read, so its search ran unguided. A check in reset mode
-ended with exit 1 at a data pin of an output-stage macro while rst_n was
-low, with an incomplete witness and the same unpaired registers, and it is
-not known whether that is a real difference. The run therefore counts as
-failed, and top stays out of the default list of make pnr.
+The routed netlist was not proved equivalent. The first check ended with
+exit 2 (no answer) after 21 minutes with 9,318 registers unpaired, because
+the checker read none of the synthesis stages and its search ran unguided.
+At this size the synthesis tool packs the stages with gzip, past about
+400 MiB of text, and writes them inside the packing in a short form of its
+own. The checker of this release reads neither form. A packed stage is
+refused at its first byte, and an unpacked one stops at the first line of
+the short form. tools/flow.mk records the checker's words for both.
+
+The second attempt was a fresh synthesis and layout of the same size on
+this RTL (section 3.2, run top). The stages were unpacked before the check,
+which then found every stage unreadable at its first short line and ran
+without hints again. It was stopped after its search had started unguided. Two further trials
+found no way around the packing. A synthesis at low effort packed its
+stages alike, and a ladder written by hand from the design dumps of the
+synthesis tool was refused, because the checker does not parse the text of
+those dumps either. The whole block at reduced sizes therefore has no
+equivalence proof, and it counts as failed after two attempts. It needs a
+checker that reads packed stages, or a synthesis that writes them unpacked.
+
+The second attempt also ran with a virtual port clock whose latency was a
+single figure of 600 ps, before the port delays were moved to a flop of the
+run's own tree (section 1.1). Its clock tree measured 726 to 750 ps at the
+flops at WC and 350 to 385 ps at BC, and 8,456 hold buffers were added. It
+routed with DRC 0 and WC setup 168.1 ps spare, and missed BC hold by
+48.3 ps (TNS -9,166.7 ps) on output ports such as m_axi_wdata, whose
+capture the virtual clock placed at 600 ps. The block was not laid out
+again with the flop reference.
 
 4 Gate level
 ============
@@ -402,9 +478,11 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* cwbuf misses WC setup after two attempts on the RTL of this release, by
-  69.8 ps in its best run and by 189.0 ps on its present RTL (section
-  3.3).
+* Only cwbuf, engine_update and top were laid out again under the port
+  timing of section 1.1. The other unit runs were made with the ports timed
+  from the ideal clock edge, and their figures are those of that timing.
+* The buffer's next revision (run 6 of cwbuf) stopped in global routing,
+  and no layout setting was changed for it.
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
