@@ -249,7 +249,7 @@ engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        4
 engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
 engine_update   53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
 engine          162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
-top             244,298 150    549,582    168.1 / 0.0        37.1 / 0.0        638.2 / 0.0        -48.3 / -9,166.7   0   stopped     28      fail
+top             234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
 =============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
@@ -336,6 +336,9 @@ top              3        same size on this RTL, with a virtual port clock of 60
                           latency: routed with DRC 0, BC hold -48.3 ps at output
                           ports; equivalence read no stage and was stopped
                           (section 3.4)
+top              4        same size and RTL with the port delays of section 1.1:
+                          routed with DRC 0 and every slack positive; its
+                          equivalence check had not ended when this was written
 ================ ======== ===========================================================
 
 Runs 3 and 4 were the two attempts under the earlier port timing, which
@@ -381,6 +384,7 @@ cwbuf           90          run 7, present RTL, port delays from a flop of the r
 cwbuf           40,675      run 5, present RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
 engine_update   2,145       128 lanes, port delays from a flop of the run
+top             916         run 4, port delays from a flop of the run
 top             8,456       run 3, virtual port clock of 600 ps
 engine_datapath 2,068       16 lanes, ideal edge, 10 ps hold uncertainty (earlier)
 engine_datapath 17,600      16 lanes, ideal edge, 50 ps hold uncertainty (earlier,
@@ -398,8 +402,8 @@ LSH_REDUCED_TOP of lsh_pkg (8 queues of 16 entries and 16 slots) and
 Fewer lanes save little, because most of an engine does not scale with the
 lanes. At 8 slots the codeword buffer maps to 144 fakeram7_128x64 tiles,
 and global routing over their rows stayed over capacity, so that run was
-stopped. At 16 slots the block routed with DRC 0 in 21 minutes, and every
-slack is positive (section 3.2). The clock tree spans 419 to 770 ps.
+stopped. At 16 slots the block routed with DRC 0 in 21 minutes in run 2,
+and every slack was positive. Its clock tree spanned 419 to 770 ps.
 
 The paths between units were read from the routed layout with their worst
 slack. They are listed below.
@@ -442,8 +446,13 @@ run's own tree (section 1.1). Its clock tree measured 726 to 750 ps at the
 flops at WC and 350 to 385 ps at BC, and 8,456 hold buffers were added. It
 routed with DRC 0 and WC setup 168.1 ps spare, and missed BC hold by
 48.3 ps (TNS -9,166.7 ps) on output ports such as m_axi_wdata, whose
-capture the virtual clock placed at 600 ps. The block was not laid out
-again with the flop reference.
+capture the virtual clock placed at 600 ps. Run 4 laid the block out again
+with the port delays taken from a flop of its own tree. Its tree measured
+611 to 664 ps at the flops (WC), and it routed with DRC 0, WC setup
+274.5 ps, WC hold 47.8 ps, BC setup 1,026.9 ps and BC hold 12.7 ps spare,
+with 916 hold buffers. Its equivalence check, on the same packed stages,
+had not ended when this was written, and it is counted as failed. The
+paths between units in the table above are those of run 2.
 
 4 Gate level
 ============
