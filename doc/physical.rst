@@ -131,22 +131,24 @@ make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure. The figures below and the flop split by unit
-come from one run of make synth on the RTL of this release.
+come from one run of make synth on the RTL of this release with the
+first-pass engine, before the constant register bits of the event, record
+and read-command registers were removed (section 2.1), which was not
+synthesized as a whole.
 
 ==================== =====================
 Figure               Value
 ==================== =====================
-run time             7 min on 3 threads
 clock period         2,353 ps
-worst slack          8 ps (met)
-cells                945,452
-flops                163,621
-macros               624
-macro area           327,428.90 um^2
+worst slack          21 ps (met)
+cells                1,125,243
+flops                191,040
+macros               671
+macro area           340,631 um^2
 ==================== =====================
 
-The latest path runs inside the scheduler, from the registered refund of an
-engine end to a deficit counter.
+The latest path runs from a read pointer copy of an intake queue to the
+output s_axis_desc_tready.
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
@@ -155,18 +157,60 @@ footprint of each macro.
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
-regs         6,510    0       0.00
+regs         7,555    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        6,493    0       0.00
-retry        14,899   2       6,773.96       2 fakeram7_2048x39
+sched        10,127   0       0.00
+retry        14,999   2       6,773.96       2 fakeram7_2048x39
 assembler    2,550    0       0.00
-cwbuf        3,297    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
-engine 0     63,498   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-engine 1     61,296   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-output       4,013    24      6,741.50       24 fakeregfile_128x64
+cwbuf        4,157    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
+engine 0     62,229   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+engine 1     62,587   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+first pass   20,680   35      9,831.36       35 fakeregfile_128x64
+output       5,091    36      10,112.26      36 fakeregfile_128x64
 top          2        0       0.00
-block        163,621  624     327,428.90
+block        191,040  671     340,631
 ============ ======== ======= ============== ========================================
+
+2.1 Constant register bits
+--------------------------
+
+Synthesis of release 1.1 turned 582 register bits into constants (its note
+FLOW-050). Most were fields that the RTL held in flops although they never
+change: the reserved bits of the completion record in the output writer,
+the unit field of every registered event, the reserved fields of the read
+command and the descriptor in the retry sequencer, and one error bit of the
+AXI4-Lite responses. These registers now hold only their live fields, and
+the constant fields are added where the value leaves the flop. The popcount
+flops of the decoder, one of which the tool took to power up at its constant
+value, now have a reset. Unit synthesis of the changed units counted the
+constant bits below. The whole block was not synthesized again after these
+changes, so no block figure is given for them.
+
+============== ======== ======= ===============================================
+Unit           Before   After   Bits that remain and why
+============== ======== ======= ===============================================
+lsh_output     270      2       one code bit of its event, zero in every code it
+                                sends; the writer's illegal-state event flag,
+                                kept for recovery
+lsh_retry      72       2       one code bit of its event; one strobe-code bit
+                                that the retry proof reads by name
+lsh_regs       51       9       the log's own event source, always slot 0 and
+                                FSM_ILLEGAL
+lsh_intake     8        3       two event code bits, as the intake's codes fit
+                                in two bits; the top status bit of a reject,
+                                never set by the intake
+lsh_assembler  5        1       one event code bit
+lsh_dec_ctrl   6        2       two event code bits
+============== ======== ======= ===============================================
+
+The event code keeps its shared four-bit format in every unit, because a
+code per unit would obscure the event port. The scheduler's event is now a
+constant beside its valid flop, and the buffer holds only the slot and code
+of its events. The scheduler's charge registers still hold cycle counts
+whose low seven bits are always zero (every charge is a multiple of 128
+cycles), and the diagonal of its revoke order matrix is always zero. These
+were left, because holding the charges in units of 128 cycles would change
+the arithmetic that the deficit proofs and checkers read.
 
 3 Layout
 ========
@@ -190,7 +234,7 @@ cwbuf and top were made on the RTL of this release, the others on that of
 release 1.0. Of those units, the retry sequencer, the output and the
 register block have changed since, to carry the count of stalled decodes,
 and the scheduler, whose refund is now registered. The runs of cwbuf,
-engine_update and top take the port timing of section 1.1, and the others
+engine_update, top and bf take the port timing of section 1.1, and the others
 were made when the ports were timed from the ideal clock edge. The
 synthesized cell counts of the runs are given below.
 
@@ -212,6 +256,7 @@ engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      38,428     LANES = 128 of 256
 engine           lsh_engine        371,603     107,748    LANES = 64 of 256
+bf               lsh_bf            130,820     130,820    whole
 top              lsh_top           945,452     185,012    8 queues, 16 slots, LANES = 16
 ================ ================= =========== ========== ==================================
 
@@ -249,6 +294,7 @@ engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        4
 engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
 engine_update   53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
 engine          162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
+bf              145,145 35     85,935     768.2 / 0.0        44.6 / 0.0        827.6 / 0.0        16.9 / 0.0        0   pass        14      pass
 top             234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
 =============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
