@@ -196,6 +196,15 @@ accuracy: $(ACCURACY_SIM)
 	$(PYTHON) dv/model/accuracy.py --count 2000 --jobs $(ACCURACY_JOBS) --sim $(ACCURACY_SIM) \
 	  --work $(BUILD)/accuracy
 
+# First-pass success rate of the model and the first-pass engine RTL, codeword by codeword
+.PHONY: fp-accuracy
+FP_ACCURACY_JOBS ?= 3
+FP_ACCURACY_SIM  := $(call VBIN,bf_clean)/sim
+
+fp-accuracy: $(FP_ACCURACY_SIM)
+	$(PYTHON) dv/model/fp_accuracy.py --count 2000 --jobs $(FP_ACCURACY_JOBS) --sim $(FP_ACCURACY_SIM) \
+	  --work $(BUILD)/fp_accuracy
+
 # =============================================================================
 # Mutants: deliberate one-line faults, each applied to a copy of the RTL
 # =============================================================================
