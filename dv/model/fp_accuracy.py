@@ -25,6 +25,7 @@ import lsh_system  # noqa: E402
 TABLE = os.path.join(HERE, "..", "tests", "cases", "code_table.hex")
 TARGET = 0.90
 MAX_CHUNK = 200
+RERUN_SEED = 1
 SWEEP = "0.0005,0.001,0.0015,0.002,0.0025,0.003,0.004"
 
 # the buffer and handshake settings of the bf_* tests
@@ -97,6 +98,35 @@ class Outcome:
         return self.rtl_checked and self.success
 
 
+def run_sim(sim, folder, index, sim_seed, log_name):
+    """One testbench run. Returns (passed, log lines)."""
+    log_path = os.path.join(folder, log_name)
+    with open(log_path, "w") as log:
+        proc = subprocess.run(
+            [sim, f"+vectors={folder}", f"+seed={index + 1}", f"+verilator+seed+{sim_seed}",
+             "+verilator+rand+reset+2", f"+verilator+coverage+file+{os.path.join(folder, 'coverage.dat')}"]
+            + SIM_ARGS,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            cwd=folder,
+        )
+    lines = open(log_path).read().splitlines()
+    return proc.returncode == 0 and "TEST PASSED" in lines, lines
+
+
+def flagged_jobs(lines):
+    """Jobs named by an error line, and the count of error lines naming none."""
+    flagged = set()
+    loose = 0
+    for line in lines:
+        match = JOB_ERROR.match(line)
+        if match:
+            flagged.add(int(match.group(1)))
+        elif ANY_ERROR.match(line):
+            loose += 1
+    return flagged, loose
+
+
 def run_chunk(task):
     index, label, rate, seeds, profile_index, work, sim, keep = task
     started = time.time()
@@ -132,32 +162,23 @@ def run_chunk(task):
 
     folder = os.path.join(work, label, f"chunk_{index:03d}")
     program.write(folder)
-    log_path = os.path.join(folder, "sim.log")
     started = time.time()
-    with open(log_path, "w") as log:
-        proc = subprocess.run(
-            [sim, f"+vectors={folder}", f"+seed={index + 1}", f"+verilator+seed+{index + 1}",
-             "+verilator+rand+reset+2", f"+verilator+coverage+file+{os.path.join(folder, 'coverage.dat')}"]
-            + SIM_ARGS,
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            cwd=folder,
-        )
-    sim_seconds = time.time() - started
-    lines = open(log_path).read().splitlines()
-
+    passed, lines = run_sim(sim, folder, index, index + 1, "sim.log")
     problems = []
-    passed = proc.returncode == 0 and "TEST PASSED" in lines
+    flagged, loose = flagged_jobs(lines)
     if not passed:
-        problems.append(f"{label} chunk {index}: first-pass testbench failed, see {log_path}")
-    flagged = set()
-    loose = 0
-    for line in lines:
-        match = JOB_ERROR.match(line)
-        if match:
-            flagged.add(int(match.group(1)))
-        elif ANY_ERROR.match(line):
-            loose += 1
+        problems.append(f"{label} chunk {index}: first-pass testbench failed with simulator seed {index + 1}, "
+                        f"see {os.path.join(folder, 'sim.log')}")
+        # A second run with the simulator seed of the unit tests still
+        # compares every decode, while the failure above fails the run.
+        passed, lines = run_sim(sim, folder, index, RERUN_SEED, "rerun.log")
+        more, more_loose = flagged_jobs(lines)
+        flagged |= more
+        loose = more_loose
+        if not passed:
+            problems.append(f"{label} chunk {index}: first-pass testbench failed again with simulator seed "
+                            f"{RERUN_SEED}, see {os.path.join(folder, 'rerun.log')}")
+    sim_seconds = time.time() - started
     cycles = {int(m.group(1)): int(m.group(2)) for m in map(JOB_CYCLES.match, lines) if m}
 
     for n, outcome in enumerate(outcomes):
@@ -332,8 +353,11 @@ def main(argv=None):
         print(f"RTL engine cycles less 148 x iterations less stopping column, converged decodes: "
               f"{', '.join(str(c) for c in offsets) or 'none'}")
         for point in everything:
-            if not point.agree or point.count("rtl_success") != point.count("success"):
-                print(f"raw BER {point.rate:.5f}: RTL differs from the model")
+            failed = sum(1 for p in point.problems if "failed with simulator seed" in p)
+            unchecked = len(point.outcomes) - point.count("rtl_checked")
+            if failed or unchecked or point.count("rtl_success") != point.count("success"):
+                print(f"raw BER {point.rate:.5f}: {failed} testbench runs failed on their own simulator seed, "
+                      f"{unchecked} codewords not shown equal to the model")
                 verdict = False
     else:
         print("RTL not run (--model-only)")
