@@ -15,7 +15,11 @@ module tb_lsh_bf;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // A falling edge of the reset at time 0 clears the flops before the first
+  // clock edge, whatever value they start from.
+  initial rst_n = 1'b0;
 
   always #5 clk = !clk;
 
