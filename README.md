@@ -1,23 +1,26 @@
 # Lashio-LDPC
 
 Lashio-LDPC is a NAND read-recovery and soft-decoding subsystem for an
-enterprise NVMe SSD controller. It takes codewords that failed the first-pass
-hard decoder, walks programmable read-retry tables, gathers hard and up to
+enterprise NVMe SSD controller. It decodes a codeword's first hard read in
+a bit-flipping engine, or takes codewords that failed the first pass
+elsewhere, walks programmable read-retry tables, gathers hard and up to
 3-bit soft reads, decodes them in two layered min-sum LDPC engines for a
 4 KiB quasi-cyclic code (Z = 256, 16 x 148 base matrix, rate 0.89) and
 writes corrected data and completion records to DRAM. It serves 32 job
 queues (16 NVM sets with a host-read and a relocation class each) and runs
 on one 425 MHz clock in ASAP7.
 
-This is release 1.1 of the block, and its VERSION register reads
-0x00010100. It is release 1.0 with stall detection, the first item of the
-specification's later work. Every feature of release 1.0 and stall
-detection are built, and no data corruption or hang is known. The other
-four items of the later work are not started. Two checks of its sign-off
-are missed: the codeword buffer's unit layout misses WC setup (by 189.0 ps
-on its present RTL, 69.8 ps at best), and the whole-block layout at
-reduced sizes routes with every slack positive but has no equivalence
-proof. dv/known_issues.txt lists these.
+This is release 1.2 of the block, and its VERSION register reads
+0x00010200. It is release 1.1 with the bit-flipping first pass, the second
+item of the specification's later work: a descriptor of opcode 2 is read
+once and decoded by the first-pass engine, and a codeword that it cannot
+decode goes on to the retry walk in the same job. Descriptors of opcode 1
+behave as in release 1.1. The other three items of the later work are not
+started. No data corruption or hang is known. The misses of this release
+are listed in dv/known_issues.txt: the whole-block layout at reduced sizes
+has no equivalence proof, the codeword buffer with its first-pass lane does
+not route in its unit layout, and a light first-pass job can wait behind
+three capped first-pass decodes where the plan bounds the wait at two.
 
 ## Block diagram
 
@@ -25,20 +28,20 @@ proof. dv/known_issues.txt lists these.
                  +-------+     +-------+     +-------+
  s_axis_desc --->| intake|<--->| sched |<--->| retry |---> m_axis_rcmd
                  +-------+     +-------+     +-------+
-                     |             |  ready      ^  |  expectation
-                     |             v             |  v
- s_axil ------>  +-------+     +--------+    +-----------+
-   irq <-------  | regs  |     | engine |    | assembler |<--- s_axis_sense
-                 +-------+     |  x 2   |    +-----------+
-                     |         +--------+          |
-               tables to       ^  load  |          v
-               all units       |        |      +-------+
-                               +--------)------| cwbuf |
-                                        | unload +-------+
-                                        v
-                                   +--------+
-                                   | output |---> m_axi (data, records)
-                                   +--------+
+                     |          |ready |         ^  |  expectation
+                     |          v      v         |  v
+ s_axil ------>  +-------+  +--------+ +-------+ +-----------+
+   irq <-------  | regs  |  | engine | | first | | assembler |<--- s_axis_sense
+                 +-------+  |  x 2   | | pass  | +-----------+
+                     |      +--------+ +-------+       |
+               tables to       ^  |      ^  |          v
+               all units       |  | load |  |      +-------+
+                               +--)------+--)------| cwbuf |
+                                  | unload  |      +-------+
+                                  v         v
+                                 +-----------+
+                                 |  output   |---> m_axi (data, records)
+                                 +-----------+
 ```
 
 ## Features
@@ -79,6 +82,18 @@ proof. dv/known_issues.txt lists these.
   open, the count of stalled decodes in each completion record and a
   QSTALL counter per queue. With the window at 0 the block behaves as
   release 1.0.
+- First pass: a gradient-descent bit-flipping engine on the code table of
+  the min-sum engines, with a column view built at the enable that follows a
+  code-table write, a syndrome pass, one base column a cycle with a
+  visibility distance of four columns, thresholds from -5 to 0 per
+  iteration, a stop at the first column that clears the syndrome, two banks
+  so the next codeword loads during a decode, and checked FSMs whose
+  recovery keeps the loaded job. Stage F reads the codeword once at the
+  offset of the walk's start stage. The first-pass engine has its own
+  deficit round robin, reads the codeword buffer through a third lane at the
+  lowest bank priority, and unloads through a third output source. The
+  completion record says whether a first pass ran and decoded the job, and
+  QFPFAIL counts failed first passes per queue.
 
 What is not built, what fails and which targets are missed is listed in
 dv/known_issues.txt.
