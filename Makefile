@@ -191,10 +191,14 @@ coverage-checks: $(COVERAGE_RESULTS)
 # Decoding accuracy of both models and the engine RTL against the floating-point bar
 ACCURACY_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 ACCURACY_SIM  := $(call VBIN,engine_hard)/sim
+ACCURACY_ARGS ?=
 
+# Stall sets: the use-case-4 codewords at cap 32, and 2,000 codewords above
+# the waterfall, each with W = 0, W = 3 and M = 0, and W = 3 and M = 16
 accuracy: $(ACCURACY_SIM)
 	$(PYTHON) dv/model/accuracy.py --count 2000 --jobs $(ACCURACY_JOBS) --sim $(ACCURACY_SIM) \
-	  --work $(BUILD)/accuracy
+	  --stall-cap 32 --stall-rate 0.024 --stall-count 2000 \
+	  --work $(BUILD)/accuracy $(ACCURACY_ARGS)
 
 # =============================================================================
 # Mutants: deliberate one-line faults, each applied to a copy of the RTL

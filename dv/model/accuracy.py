@@ -34,6 +34,9 @@ CYCLES = re.compile(r"cycles (\d+)")
 # stall profiles (W, M) of the final set, W = 0 being release 1.0
 STALL_PROFILES = [(3, 0), (3, 16)]
 
+# stall sets: the RTL runs every codeword under each profile, W = 0 first
+STALL_SET_PROFILES = [(0, 0), (3, 0), (3, 16)]
+
 _code = None
 
 
@@ -81,7 +84,7 @@ class Outcome:
 
     def __init__(self, seed):
         self.seed = seed
-        self.float_ok = False
+        self.float_ok = None
         self.float_stalled = False
         self.exact_ok = False
         self.converged = False
@@ -104,7 +107,7 @@ def engine_tables(table, profile):
 
 def run_chunk(task):
     """Decode one chunk in both models, write it as engine vectors and run the RTL."""
-    index, label, rate, seeds, k, cap, window, margin, work, sim = task
+    index, label, rate, seeds, k, cap, window, margin, work, sim, with_float = task
     started = time.time()
     jobs = []
     outcomes = []
@@ -112,9 +115,10 @@ def run_chunk(task):
     for n, seed in enumerate(seeds):
         word, bins, llrs = channel(rate, seed)
         outcome = Outcome(seed)
-        floating = lsh_float.decode_result(code(), np.array(llrs)[bins], k / 16.0, cap, window, margin)
-        outcome.float_ok = bool(floating.converged and (floating.hard == word).all())
-        outcome.float_stalled = floating.stalled
+        if with_float:
+            floating = lsh_float.decode_result(code(), np.array(llrs)[bins], k / 16.0, cap, window, margin)
+            outcome.float_ok = bool(floating.converged and (floating.hard == word).all())
+            outcome.float_stalled = floating.stalled
         table, profile = exact_setup(llrs, k, cap, window, margin)
         if tables is None:
             tables = engine_tables(table, profile)
@@ -173,15 +177,43 @@ def run_chunk(task):
     return index, outcomes, model_seconds, sim_seconds, "\n".join(problems)
 
 
+class SetSpec:
+    """One profile over one list of codewords."""
+
+    def __init__(self, label, rate, seeds, cap, window, margin, with_float=True, title=""):
+        self.label = label
+        self.title = title
+        self.rate = rate
+        self.seeds = seeds
+        self.cap = cap
+        self.window = window
+        self.margin = margin
+        self.with_float = with_float
+
+
+def run_sets(pool, specs, args, sim):
+    """Run the chunks of every spec in one pool, so that no set waits on the
+    last chunk of another. Returns {label: (outcomes, problems, model s, RTL s)}."""
+    tasks = []
+    for spec in specs:
+        chunks = [spec.seeds[n : n + args.chunk] for n in range(0, len(spec.seeds), args.chunk)]
+        tasks += [(i, spec.label, spec.rate, c, args.k, spec.cap, spec.window, spec.margin,
+                   os.path.abspath(args.work), sim, spec.with_float) for i, c in enumerate(chunks)]
+    done = {}
+    for task, result in zip(tasks, pool.imap(run_chunk, tasks)):
+        done.setdefault(task[1], []).append(result)
+    sets = {}
+    for spec in specs:
+        results = done.get(spec.label, [])
+        outcomes = [o for _, chunk, _, _, _ in results for o in chunk]
+        problems = [p for *_, p in results if p]
+        sets[spec.label] = (outcomes, problems, sum(r[2] for r in results), sum(r[3] for r in results))
+    return sets
+
+
 def run_set(pool, label, rate, seeds, args, window, margin, sim):
     """Run one profile over seeds. Returns (outcomes, problems, model s, RTL s)."""
-    chunks = [seeds[n : n + args.chunk] for n in range(0, len(seeds), args.chunk)]
-    tasks = [(i, label, rate, c, args.k, args.cap, window, margin, os.path.abspath(args.work), sim)
-             for i, c in enumerate(chunks)]
-    results = sorted(pool.imap_unordered(run_chunk, tasks), key=lambda r: r[0])
-    outcomes = [o for _, chunk, _, _, _ in results for o in chunk]
-    problems = [p for *_, p in results if p]
-    return outcomes, problems, sum(r[2] for r in results), sum(r[3] for r in results)
+    return run_sets(pool, [SetSpec(label, rate, seeds, args.cap, window, margin)], args, sim)[label]
 
 
 def share(outcomes, attribute):
@@ -235,6 +267,60 @@ def find_rate(pool, args):
     return interpolate(curve, TARGET_FLOAT)
 
 
+# =============================================================================
+# Stall sets: where decodes stall, each profile on every codeword
+# =============================================================================
+
+
+def stall_specs(args, rate):
+    """The use-case-4 codewords at a higher cap, and a set above the waterfall."""
+    final_seeds = [args.seed * 11_000_003 + 900_000 + n for n in range(args.count)]
+    high_seeds = [args.seed * 13_000_003 + 300_000 + n for n in range(args.stall_count)]
+    sets = [(f"cap{args.stall_cap}", f"use-case-4 codewords, cap {args.stall_cap}", rate, final_seeds,
+             args.stall_cap),
+            ("waterfall", f"above the waterfall, cap {args.cap}", args.stall_rate, high_seeds, args.cap)]
+    specs = []
+    for name, title, set_rate, seeds, cap in sets:
+        for window, margin in STALL_SET_PROFILES:
+            specs.append(SetSpec(f"{name}_w{window}_m{margin}", set_rate, seeds, cap, window, margin,
+                                 with_float=False, title=title))
+    return specs
+
+
+def report_stall_sets(specs, results, args, sim):
+    """Print each stall set. Returns False on any RTL disagreement."""
+    verdict = True
+    success = "rtl_ok" if sim is not None else "exact_ok"
+    decoder = "RTL" if sim is not None else "bit-exact model"
+    baseline = {}
+    for spec in specs:
+        outcomes, problems, _, _ = results[spec.label]
+        count = len(outcomes)
+        if spec.window == 0:
+            baseline = {o.seed: o for o in outcomes}
+            print(f"{spec.title}: raw BER {spec.rate:.5f}, k {args.k}/16, {count} codewords")
+        name = f"{spec.title}, " + ("W = 0" if spec.window == 0 else f"W = {spec.window}, M = {spec.margin}")
+
+        # A stall costs a decode when the same codeword succeeds with W = 0.
+        lost = sum(1 for o in outcomes if o.stalled and getattr(baseline[o.seed], success))
+        mean_iterations = sum(o.iterations for o in outcomes) / count if count else 0.0
+        print(f"{name}: {decoder} {share(outcomes, success):.4f}, stalled {share(outcomes, 'stalled'):.4f}, "
+              f"stalled and successful with W = 0 {lost / count if count else 0.0:.4f} ({lost}), "
+              f"mean iterations {mean_iterations:.2f}")
+        if sim is None:
+            continue
+        for line in problems:
+            print(line)
+        same = sum(1 for o in outcomes if o.same)
+        cycles, failing = mean_failing_cycles(outcomes)
+        measured = [o.cycles for o in outcomes if o.cycles is not None]
+        mean_cycles = f"{sum(measured) / len(measured):.0f}" if measured else "none"
+        print(f"{name}: RTL equal to the bit-exact model on {same} of {count}, mean engine cycles "
+              f"of the {failing} failing decodes {cycles}, of every decode {mean_cycles}")
+        verdict = verdict and not problems and count == len(spec.seeds) and same == count
+    return verdict
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="decoding accuracy of the model and the engine RTL")
     parser.add_argument("--count", type=int, default=2000, help="codewords at the found rate")
@@ -256,6 +342,12 @@ def main(argv=None):
     parser.add_argument("--rate", type=float, help="raw bit error rate of the final set, no search")
     parser.add_argument("--full-release", action="store_true",
                         help="run every codeword of the release 1.0 profile through the RTL")
+    parser.add_argument("--stall-cap", type=int, default=32, help="cap of the use-case-4 stall set")
+    parser.add_argument("--stall-rate", type=float, default=0.024,
+                        help="raw bit error rate of the stall set above the waterfall")
+    parser.add_argument("--stall-count", type=int, default=2000, help="codewords above the waterfall")
+    parser.add_argument("--stall-sets-only", action="store_true",
+                        help="run the stall sets alone, without the final set")
     args = parser.parse_args(argv)
 
     try:
@@ -267,6 +359,13 @@ def main(argv=None):
         if not (1 <= window <= lsh_decoder.MAX_WINDOW and 0 <= margin <= lsh_decoder.MAX_MARGIN):
             print(f"FAIL: stall profile {window}:{margin} out of range", file=sys.stderr)
             return 1
+    for cap in (args.cap, args.stall_cap):
+        if not 1 <= cap <= lsh_decoder.MAX_ITER:
+            print(f"FAIL: cap {cap} out of range", file=sys.stderr)
+            return 1
+    if args.count < 1 or args.stall_count < 1:
+        print("FAIL: --count and --stall-count must be 1 or more", file=sys.stderr)
+        return 1
 
     if not args.model_only and (args.sim is None or not os.access(args.sim, os.X_OK)):
         print(f"FAIL: engine testbench binary {args.sim} not found", file=sys.stderr)
@@ -291,32 +390,42 @@ def main(argv=None):
         model_seconds = sim_seconds = 0.0
         runs = []
 
-        # release 1.0: both models on every codeword, the RTL on the failing
-        # ones only unless --full-release
-        release, problems, m, r = run_set(pool, "release", rate, seeds, args, 0, 0, None)
-        model_seconds += m
-        if sim is not None:
-            rtl_seeds = seeds if args.full_release else [o.seed for o in release if not o.exact_ok]
-            rtl_release, more, m, r = run_set(pool, "release_rtl", rate, rtl_seeds, args, 0, 0, sim)
-            problems += more
+        if not args.stall_sets_only:
+            # release 1.0: both models on every codeword, the RTL on the failing
+            # ones only unless --full-release
+            release, problems, m, r = run_set(pool, "release", rate, seeds, args, 0, 0, None)
             model_seconds += m
-            sim_seconds += r
-        else:
-            rtl_release = []
-        runs.append(((0, 0), release, rtl_release, problems))
+            if sim is not None:
+                rtl_seeds = seeds if args.full_release else [o.seed for o in release if not o.exact_ok]
+                rtl_release, more, m, r = run_set(pool, "release_rtl", rate, rtl_seeds, args, 0, 0, sim)
+                problems += more
+                model_seconds += m
+                sim_seconds += r
+            else:
+                rtl_release = []
+            runs.append(((0, 0), release, rtl_release, problems))
 
-        for window, margin in stall_profiles:
-            outcomes, problems, m, r = run_set(pool, f"stall_w{window}_m{margin}", rate, seeds, args, window,
-                                               margin, sim)
-            model_seconds += m
-            sim_seconds += r
-            runs.append(((window, margin), outcomes, outcomes if sim is not None else [], problems))
+            for window, margin in stall_profiles:
+                outcomes, problems, m, r = run_set(pool, f"stall_w{window}_m{margin}", rate, seeds, args,
+                                                   window, margin, sim)
+                model_seconds += m
+                sim_seconds += r
+                runs.append(((window, margin), outcomes, outcomes if sim is not None else [], problems))
         final_seconds = time.time() - final_started
 
+        stall_started = time.time()
+        specs = stall_specs(args, rate)
+        stall_results = run_sets(pool, specs, args, sim)
+        for _, _, m, r in stall_results.values():
+            model_seconds += m
+            sim_seconds += r
+        stall_seconds = time.time() - stall_started
+
     count = len(seeds)
-    release_failing = {o.seed for o in runs[0][1] if not o.exact_ok}
-    print(f"final set: raw BER {rate:.5f}, cap {args.cap}, k {args.k}/16, {count} codewords")
     verdict = True
+    if runs:
+        release_failing = {o.seed for o in runs[0][1] if not o.exact_ok}
+        print(f"final set: raw BER {rate:.5f}, cap {args.cap}, k {args.k}/16, {count} codewords")
     for (window, margin), outcomes, rtl_outcomes, problems in runs:
         name = "release 1.0 (W = 0)" if window == 0 else f"stall W = {window}, M = {margin}"
         exact_rate = share(outcomes, "exact_ok")
@@ -350,8 +459,23 @@ def main(argv=None):
         verdict = verdict and not problems and same == len(rtl_outcomes)
     if sim is None:
         print("RTL not run (--model-only), so the verdict is the bit-exact model's alone")
-    print(f"time: search {search_seconds:.0f} s, final set {final_seconds:.0f} s on {args.jobs} processes "
-          f"(model {model_seconds:.0f} s, RTL {sim_seconds:.0f} s, each summed over the runs)")
+
+    # The stall sets have no success target, only the RTL's agreement.
+    stall_verdict = report_stall_sets(specs, stall_results, args, sim)
+    if sim is None:
+        print("stall sets: RTL not run (--model-only)")
+    else:
+        print(f"stall sets (RTL equal to the bit-exact model on every codeword): "
+              f"{'pass' if stall_verdict else 'FAIL'}")
+
+    print(f"time: search {search_seconds:.0f} s, final set {final_seconds:.0f} s, stall sets "
+          f"{stall_seconds:.0f} s on {args.jobs} processes (model {model_seconds:.0f} s, "
+          f"RTL {sim_seconds:.0f} s, each summed over the runs)")
+    if args.stall_sets_only:
+        print("final set not run (--stall-sets-only), so its 88% requirement is not checked")
+        print(f"accuracy (stall sets only): {'pass' if stall_verdict else 'FAIL'}")
+        return 0 if stall_verdict else 1
+    verdict = verdict and stall_verdict
     print(f"accuracy (needs {REQUIRED:.2f}): {'pass' if verdict else 'FAIL'}")
     return 0 if verdict else 1
 
