@@ -348,7 +348,12 @@ def main(argv=None):
     parser.add_argument("--stall-count", type=int, default=2000, help="codewords above the waterfall")
     parser.add_argument("--stall-sets-only", action="store_true",
                         help="run the stall sets alone, without the final set")
+    parser.add_argument("--final-set-only", action="store_true",
+                        help="run the final set alone, without the stall sets")
     args = parser.parse_args(argv)
+    if args.stall_sets_only and args.final_set_only:
+        print("FAIL: --stall-sets-only and --final-set-only exclude each other", file=sys.stderr)
+        return 1
 
     try:
         stall_profiles = [tuple(int(v) for v in item.split(":")) for item in args.stall.split(",") if item]
@@ -414,7 +419,7 @@ def main(argv=None):
         final_seconds = time.time() - final_started
 
         stall_started = time.time()
-        specs = stall_specs(args, rate)
+        specs = [] if args.final_set_only else stall_specs(args, rate)
         stall_results = run_sets(pool, specs, args, sim)
         for _, _, m, r in stall_results.values():
             model_seconds += m
@@ -462,7 +467,9 @@ def main(argv=None):
 
     # The stall sets have no success target, only the RTL's agreement.
     stall_verdict = report_stall_sets(specs, stall_results, args, sim)
-    if sim is None:
+    if args.final_set_only:
+        print("stall sets not run (--final-set-only)")
+    elif sim is None:
         print("stall sets: RTL not run (--model-only)")
     else:
         print(f"stall sets (RTL equal to the bit-exact model on every codeword): "
