@@ -216,6 +216,10 @@ def run_set(pool, label, rate, seeds, args, window, margin, sim):
     return run_sets(pool, [SetSpec(label, rate, seeds, args.cap, window, margin)], args, sim)[label]
 
 
+def final_seeds(args):
+    return [args.seed * 11_000_003 + 900_000 + n for n in range(args.count)]
+
+
 def share(outcomes, attribute):
     return sum(1 for o in outcomes if getattr(o, attribute)) / len(outcomes) if outcomes else 0.0
 
@@ -274,9 +278,8 @@ def find_rate(pool, args):
 
 def stall_specs(args, rate):
     """The use-case-4 codewords at a higher cap, and a set above the waterfall."""
-    final_seeds = [args.seed * 11_000_003 + 900_000 + n for n in range(args.count)]
     high_seeds = [args.seed * 13_000_003 + 300_000 + n for n in range(args.stall_count)]
-    sets = [(f"cap{args.stall_cap}", f"use-case-4 codewords, cap {args.stall_cap}", rate, final_seeds,
+    sets = [(f"cap{args.stall_cap}", f"use-case-4 codewords, cap {args.stall_cap}", rate, final_seeds(args),
              args.stall_cap),
             ("waterfall", f"above the waterfall, cap {args.cap}", args.stall_rate, high_seeds, args.cap)]
     specs = []
@@ -390,7 +393,7 @@ def main(argv=None):
         search_seconds = time.time() - started
 
         # final set, its own seeds
-        seeds = [args.seed * 11_000_003 + 900_000 + n for n in range(args.count)]
+        seeds = final_seeds(args)
         final_started = time.time()
         model_seconds = sim_seconds = 0.0
         runs = []
