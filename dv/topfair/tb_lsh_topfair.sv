@@ -24,6 +24,7 @@ module tb_lsh_topfair;
   localparam real SHARE_LOW = 0.45;
   localparam real SHARE_HIGH = 0.55;
   localparam int REPORT_LIMIT = 8;
+  localparam int FP_ENGINE = NUM_ENGINES;
 
   typedef enum int {
     FEED_WAIT,
@@ -48,6 +49,17 @@ module tb_lsh_topfair;
   int window_jobs;
   int min_windows;
   int feed_limit;
+
+  // With +first_pass the share, backlog and latency are those of the
+  // first-pass engine and its ready lists, and the light-queue bound allows
+  // for two capped decodes (the one in progress and the loaded one).
+  bit first_pass_mode;
+  int capped_allowance;
+
+  initial begin
+    first_pass_mode  = $test$plusargs("first_pass");
+    capped_allowance = first_pass_mode ? 2 : 1;
+  end
 
   initial begin
     string vectors;
@@ -190,7 +202,7 @@ module tb_lsh_topfair;
   // list to its completion record. That leaves out the NAND time and the wait
   // behind earlier jobs of its own queue, which the backlog makes long.
   int ready_list[NUM_CLASSES][$];
-  int engine_jobs[NUM_ENGINES][$];
+  int engine_jobs[NUM_ENGINES + 1][$];
   longint head_cycle[MAX_JOBS];
   longint record_cycle[MAX_JOBS];
   int order_mismatches;
@@ -363,24 +375,43 @@ module tb_lsh_topfair;
     end
   endfunction
 
+  // first-pass engine and its ready lists
   always @(posedge clk) begin
-    // a revoke is taken before a dispatch of the same cycle, which refills the bank
-    if (u_tb.u_dut.retry_sched_ready_valid) ready_event(u_tb.u_dut.retry_sched_ready);
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (u_tb.u_dut.engine_sched_revoke_ack_valid[e] && u_tb.u_dut.engine_sched_revoke_ack_hit[e])
-        revoke_event(e);
+    if (first_pass_mode) begin
+      if (u_tb.u_dut.retry_sched_ready_valid && u_tb.u_dut.retry_sched_ready.first_pass)
+        ready_event(u_tb.u_dut.retry_sched_ready);
+      if (u_tb.u_dut.sched_bf_dispatch_valid && u_tb.u_dut.bf_sched_dispatch_ready)
+        dispatch_event(FP_ENGINE, u_tb.u_dut.sched_bf_dispatch);
+      if (u_tb.u_dut.bf_sched_end_valid)
+        end_event(FP_ENGINE, longint'(u_tb.u_dut.bf_sched_end_cycles));
+      if (measuring()) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (ready_list[c].size() < ready_min[c]) ready_min[c] = ready_list[c].size();
+        end
+      end
     end
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (u_tb.u_dut.sched_engine_dispatch_valid[e] && u_tb.u_dut.engine_sched_dispatch_ready[e])
-        dispatch_event(e, u_tb.u_dut.sched_engine_dispatch[e]);
-    end
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (u_tb.u_dut.engine_sched_end_valid[e])
-        end_event(e, longint'(u_tb.u_dut.engine_sched_end_cycles[e]));
-    end
-    if (measuring()) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (ready_list[c].size() < ready_min[c]) ready_min[c] = ready_list[c].size();
+  end
+
+  always @(posedge clk) begin
+    if (!first_pass_mode) begin
+      // a revoke is taken before a dispatch of the same cycle, which refills the bank
+      if (u_tb.u_dut.retry_sched_ready_valid) ready_event(u_tb.u_dut.retry_sched_ready);
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (u_tb.u_dut.engine_sched_revoke_ack_valid[e] && u_tb.u_dut.engine_sched_revoke_ack_hit[e])
+          revoke_event(e);
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (u_tb.u_dut.sched_engine_dispatch_valid[e] && u_tb.u_dut.engine_sched_dispatch_ready[e])
+          dispatch_event(e, u_tb.u_dut.sched_engine_dispatch[e]);
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (u_tb.u_dut.engine_sched_end_valid[e])
+          end_event(e, longint'(u_tb.u_dut.engine_sched_end_cycles[e]));
+      end
+      if (measuring()) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (ready_list[c].size() < ready_min[c]) ready_min[c] = ready_list[c].size();
+        end
       end
     end
   end
@@ -474,7 +505,7 @@ module tb_lsh_topfair;
         end
       end
     end
-    bound = isolated_worst + capped_cycles;
+    bound = isolated_worst + capped_allowance * capped_cycles;
     over_bound = 0;
     for (int j = isolated_jobs; j < num_jobs; j++) begin
       if (class_of(
@@ -505,6 +536,9 @@ module tb_lsh_topfair;
              worst_job, mixed_count > 0 ? mixed_total / mixed_count : 0, mixed_count);
     $display("LATENCY capped decode %0d cycles, bound %0d, %0d jobs over it", capped_cycles, bound,
              over_bound);
+    if (first_pass_mode)
+      $display("LATENCY first-pass engine: bound is isolated worst plus %0d capped decodes",
+               capped_allowance);
     if (worst_job >= 0)
       $display(
           "LATENCY worst job %0d: head at %0d, record at %0d",
