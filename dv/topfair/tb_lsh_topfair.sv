@@ -375,9 +375,10 @@ module tb_lsh_topfair;
     end
   endfunction
 
-  // first-pass engine and its ready lists
+  // Pulses are taken only out of reset, because the block's flops can hold
+  // random start values at the first edge of a random-start run.
   always @(posedge clk) begin
-    if (first_pass_mode) begin
+    if (first_pass_mode && u_tb.rst_n) begin
       if (u_tb.u_dut.retry_sched_ready_valid && u_tb.u_dut.retry_sched_ready.first_pass)
         ready_event(u_tb.u_dut.retry_sched_ready);
       if (u_tb.u_dut.sched_bf_dispatch_valid && u_tb.u_dut.bf_sched_dispatch_ready)
