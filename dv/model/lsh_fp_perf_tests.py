@@ -293,7 +293,8 @@ TESTS = {
     "top_fp_throughput": (test_fp_throughput, 71, False),
     "top_fp_mixed_throughput": (test_fp_mixed_throughput, 72, False),
     "top_fp_fairness": (lambda t: build_fairness(t, isolated=32, windows=2, warmup=48), 73, True),
-    "top_fp_throughput_long": (lambda t: test_fp_throughput(t, 800), 74, False),
+    # the testbench holds the cells of 768 codewords
+    "top_fp_throughput_long": (lambda t: test_fp_throughput(t, 760), 74, False),
     "top_fp_mixed_throughput_long": (lambda t: test_fp_mixed_throughput(t, 200), 75, False),
     "top_fp_fairness_long": (lambda t: build_fairness(t, isolated=64, windows=8, warmup=64), 76, True),
 }
