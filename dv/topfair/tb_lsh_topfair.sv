@@ -538,8 +538,10 @@ module tb_lsh_topfair;
     $display("LATENCY capped decode %0d cycles, bound %0d, %0d jobs over it", capped_cycles, bound,
              over_bound);
     if (first_pass_mode)
-      $display("LATENCY first-pass engine: bound is isolated worst plus %0d capped decodes",
-               capped_allowance);
+      $display(
+          "LATENCY first-pass engine: bound is isolated worst plus %0d capped decodes",
+          capped_allowance
+      );
     if (worst_job >= 0)
       $display(
           "LATENCY worst job %0d: head at %0d, record at %0d",
