@@ -611,9 +611,82 @@ mean engine cycles of failing decodes   2,274 with W = 0, 2,274 with each
 No decode stalls at this point. With a cap of 8, the unsatisfied count of
 a failing decode is still falling steeply at the cap, so count never
 reaches 3, and the success rates and the cycles of failing decodes are
-those of release 1.0. Above the waterfall, at a raw bit error rate of
-0.024, the profile with W = 3 and M = 16 stalls 15% of the bit-exact
-decodes in a smaller run of the model.
+those of release 1.0. The final set above was run with
+``--final-set-only`` at the rate of the search of the run in section 5.5,
+which gives the same codewords as a searched run. It took 2,258 s on three
+processes.
+
+5.5 Stall sets
+--------------
+
+make accuracy runs two more sets in which decodes do stall. The first holds
+the 2,000 codewords of the final set with the cap raised to 32. The second
+holds 2,000 new codewords at a raw bit error rate of 0.024, above the
+waterfall, with a cap of 8. Each set is decoded with stall detection off
+(W = 0), with W = 3 and M = 0, and with W = 3 and M = 16, by the bit-exact
+model and the engine RTL. The run fails when the RTL differs from the model
+on any codeword in convergence, iteration count, stall flag or data. The
+floating-point model is not run on these sets, and no success target is
+set. A stall is counted as lost when the same codeword succeeds with
+W = 0. ``--stall-sets-only`` and ``--final-set-only`` run either part
+alone after the search.
+
+The last run (``--stall-sets-only``, 3,700 s on three processes) gave the
+figures below, with the RTL equal to the bit-exact model on 2,000 of 2,000
+codewords in each of the six runs.
+
+================== ============== =========== ======== ===== ================ ===========
+Set                Profile        RTL success Stalled  Lost  Cycles, failing  Cycles, all
+================== ============== =========== ======== ===== ================ ===========
+use case 4, cap 32 W = 0          100.00%     0        0     none fail        2,009
+use case 4, cap 32 W = 3, M = 0   100.00%     0        0     none fail        2,009
+use case 4, cap 32 W = 3, M = 16  99.95%      1        1     3,132            2,008
+0.024, cap 8       W = 0          0%          0        0     2,274            2,274
+0.024, cap 8       W = 3, M = 0   0%          7.05%    0     2,255            2,255
+0.024, cap 8       W = 3, M = 16  0%          16.40%   0     2,230            2,230
+================== ============== =========== ======== ===== ================ ===========
+
+With a cap of 32 every use-case-4 codeword converges, the slowest at
+iteration 17. The profile with M = 0 never stalls there, and the profile
+with M = 16 stalls one decode at iteration 11 that converges at iteration
+17 without stall detection. At 0.024 no decode succeeds under any profile,
+so stalls cost nothing there. They save 0.8% (M = 0) and 1.9% (M = 16) of
+the engine cycles of failing decodes, because a stall is found only late
+in a decode of eight iterations.
+
+5.6 First-pass success rate
+---------------------------
+
+make fp-accuracy decodes 2,000 hard reads at each of several raw bit error
+rates with the first-pass model and the lsh_bf unit testbench, and fails
+when the RTL differs from the model on any codeword in convergence,
+iteration count or data. The reads are codewords of the team's code with
+independent bit flips, decoded with profile 0 of the system model (cap 16,
+threshold magnitudes 3, 3, 1, 1, 0, then 1 and 0 in turn). No target is set.
+The last run gave the figures below (2,425 s on three processes).
+
+========== ========== ====================== ================ ================
+Raw BER    Successes  RTL equal to the model Mean iterations  Miscorrections
+========== ========== ====================== ================ ================
+0.00050    99.85%     2,000 of 2,000         3.10             0
+0.00100    99.10%     2,000 of 2,000         3.52             0
+0.00150    97.40%     2,000 of 2,000         3.86             0
+0.00200    94.40%     2,000 of 2,000         4.22             0
+0.00225    91.95%     2,000 of 2,000         4.42             0
+0.002375   90.75%     2,000 of 2,000         4.50             0
+0.00250    89.60%     2,000 of 2,000         4.59             0
+0.00300    82.15%     2,000 of 2,000         5.01             0
+0.00400    54.80%     2,000 of 2,000         6.75             0
+========== ========== ====================== ================ ================
+
+90% of first passes succeed at a raw bit error rate of 0.00246, found by
+interpolation between 0.002375 and 0.0025. The same uniform draws serve
+every rate, so the error patterns are nested. That run ended as failed,
+because 45 of its 180 chunk runs (Verilator seeds 6, 11, 14, 16 and 18)
+stopped on a RAM checker at the first clock edge, before the testbench
+gave its reset an edge. Each of them was run again at seed 1 and matched
+the model, which the figures above include. The testbench now starts with
+a reset edge, and make fp-accuracy was not run again.
 
 6 Mutants
 =========
@@ -755,3 +828,83 @@ Seed 58 first stopped at the parity event. A sense packet of another job
 had begun before that job was held and ended after the quiet point, so that
 job's load took the parity error and the target's stage was never
 reissued. The quiet wait now counts a running packet as busy.
+
+8 First pass
+============
+
+8.1 Tests
+---------
+
+The first-pass engine has a unit testbench of its own (dv/bf), which reads
+vector programs written by the first-pass model (dv/model/gen_bf_vectors.py)
+and checks every result and unload beat against them. The scheduler, the
+retry sequencer, the codeword buffer and the output have unit tests of
+their first-pass parts, and the top-level tests below run opcode-2 jobs
+against the system model. The tests are listed below.
+
+======================== ===================================================================
+Test                     Stimulus and checks
+======================== ===================================================================
+bf_clean, bf_one_iter,   codewords clean at load (0 iterations), converging in one and in
+bf_several, bf_cap       several iterations, reaching the cap
+bf_thresholds, bf_caps   profiles with every threshold from -5 to 0, caps of 1 and 32
+bf_stop_inflight         a stop with flippable columns within three columns behind it
+bf_unusable              a column of weight five, two circulants of one column in a layer,
+                         then a good table after ENABLE 0 and 1
+bf_back_to_back          40 jobs back to back, each loading during the decode before it
+bf_abort, bf_parity      stops while loading, loaded and decoding; parity errors on a load
+bf_upset_decode, _load,  an illegal state of each FSM in mid-traffic, with a job in the
+_unload, _walk           other bank
+sched_fp_order, _fair,   first-pass dispatch, deficits and picks against a model in the
+_abort, _mix, _s1        testbench, shares, drops, dispatch beside the min-sum one, and the
+                         light job's wait
+retry_first_pass,        every first-pass outcome against a model in the testbench, and
+retry_first_pass_mixed   1,500 jobs of both opcodes with phase upsets
+cwbuf_first_alone,       the third lane alone, starved beside a merge stream and two engine
+_starved, _parity        loads, and with parity errors
+output_unit,             the third unload source, and unloads restarted behind a discard
+output_unload_restart
+top_fp_wear              141 jobs of both opcodes over the wear sets of use case 1: 33
+                         first-pass successes, 56 recovered in the walk, a constructed
+                         miscorrection and failures of every stage
+top_fp_events            abort and watchdog in stage F and during the decode, a malformed
+                         stage F packet, one and two parity errors, data write errors
+top_fp_tables            first-pass profiles rewritten and committed under traffic, the
+                         block disabled and enabled with and without a code-table write
+top_fp_weight5           a column of weight five with opcode 1 only, then with opcode 2
+top_fp_counters          QFPFAIL of every queue against the sum of the records
+top_fp_history           a first-pass success leaves the history cache as it was
+top_fp_throughput,       the figures of section 8.2
+top_fp_mixed_throughput,
+top_fp_fairness
+======================== ===================================================================
+
+8.2 Figures
+-----------
+
+The figures of the first pass, measured at the top level in the main
+simulator, are listed below. Verilator gave the same figures.
+
+============================================= ======================== ===================
+Quantity                                      Target                   Measured
+============================================= ======================== ===================
+first-pass throughput, 160 jobs, mean 2.99    2 GB/s                   2,891.6 MB/s
+iterations (top_fp_throughput)
+min-sum soft throughput beside first-pass     1 GB/s, 500 MB/s per     1,105.1 MB/s, 552.6
+traffic, 48 + 48 jobs                         engine, with 1 GB/s of   MB/s per engine,
+(top_fp_mixed_throughput)                     first pass               1,105.1 MB/s first
+                                                                       pass
+light share of first-pass engine cycles, 257  45% to 55%               48.8% to 51.3%
+windows of 256 decodes (top_fp_fairness)
+light worst latency, NAND time excluded       6,149 cycles             5,780 cycles
+(top_fp_fairness)
+============================================= ======================== ===================
+
+The mixed run counts every OK record in one window and has equal job
+counts of each kind, so each kind's figure is half the block rate, a lower
+bound for each. In top_fp_fairness both queues held a ready job at all 511
+dispatches, and the latency bound is the isolated worst of 1,095 cycles
+plus two capped first-pass decodes of 2,527 cycles. The scheduler unit test
+sched_fp_s1 shows a case where the bound is missed, and it is listed in
+dv/known_issues.txt.
+
