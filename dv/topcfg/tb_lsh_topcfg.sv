@@ -1008,17 +1008,17 @@ module tb_lsh_topcfg;
         do begin
           @(negedge clk);
           waited++;
-        end while (u_dut.g_engine[0].g_built.u_engine.u_ctrl.dec_state_q != lsh_dec_pkg::DEC_RUN &&
+        end while (u_dut.g_engine[0].u_engine.u_ctrl.dec_state_q != lsh_dec_pkg::DEC_RUN &&
                    waited < 100000);
-        u_dut.g_engine[0].g_built.u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value[3:0]);
+        u_dut.g_engine[0].u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value[3:0]);
       end
       "engine_load": begin
         do begin
           @(negedge clk);
           waited++;
-        end while (u_dut.g_engine[0].g_built.u_engine.u_llrmap.state_q != lsh_dec_pkg::LOAD_READ &&
+        end while (u_dut.g_engine[0].u_engine.u_llrmap.state_q != lsh_dec_pkg::LOAD_READ &&
                    waited < 100000);
-        u_dut.g_engine[0].g_built.u_engine.u_llrmap.state_q = lsh_dec_pkg::load_state_e'(value[3:0]);
+        u_dut.g_engine[0].u_engine.u_llrmap.state_q = lsh_dec_pkg::load_state_e'(value[3:0]);
       end
 
       // one copy of the Q FIFO write pointer of engine 0, while it decodes
@@ -1026,9 +1026,9 @@ module tb_lsh_topcfg;
         do begin
           @(negedge clk);
           waited++;
-        end while (u_dut.g_engine[0].g_built.u_engine.u_ctrl.dec_state_q != lsh_dec_pkg::DEC_RUN &&
+        end while (u_dut.g_engine[0].u_engine.u_ctrl.dec_state_q != lsh_dec_pkg::DEC_RUN &&
                    waited < 100000);
-        u_dut.g_engine[0].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_a_q ^=
+        u_dut.g_engine[0].u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_a_q ^=
             7'(value);
       end
 
@@ -1071,8 +1071,8 @@ module tb_lsh_topcfg;
 
   function automatic bit decoding(int engine);
     if (engine == 0)
-      return u_dut.g_engine[0].g_built.u_engine.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN;
-    return u_dut.g_engine[1].g_built.u_engine.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN;
+      return u_dut.g_engine[0].u_engine.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN;
+    return u_dut.g_engine[1].u_engine.u_ctrl.dec_state_q == lsh_dec_pkg::DEC_RUN;
   endfunction
 
   // One-cycle deposit into the decode FSM of the engine that holds job,
@@ -1086,8 +1086,8 @@ module tb_lsh_topcfg;
       return;
     end
     if (engine == 0)
-      u_dut.g_engine[0].g_built.u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value);
-    else u_dut.g_engine[1].g_built.u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value);
+      u_dut.g_engine[0].u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value);
+    else u_dut.g_engine[1].u_engine.u_ctrl.dec_state_q = lsh_dec_pkg::dec_state_e'(value);
     upsets_done++;
     $display("%0d: decode upset for job %0d on engine %0d, %0d cycles after admission", cycle, job,
              engine, cycle - admit_cycle[job]);

@@ -358,16 +358,16 @@ module lsh_topupset
       hand = request_state == 0 ? HAND_NONE : HAND_ENGINE;
       wanted = 5'd1 << request_state;
       if (rst_n && request_index == e && request_target == T_DECODE &&
-          4'(g_engine[e].g_built.u_engine.u_ctrl.dec_state_q) == wanted[3:0]) begin
+          4'(g_engine[e].u_engine.u_ctrl.dec_state_q) == wanted[3:0]) begin
         value = 5'(illegal_of(8'(wanted), 4, request_zero));
-        for (int b = 0; b < 4; b++) g_engine[e].g_built.u_engine.u_ctrl.dec_state_q[b] = value[b];
+        for (int b = 0; b < 4; b++) g_engine[e].u_engine.u_ctrl.dec_state_q[b] = value[b];
         engine_armed[e] = hand == HAND_ENGINE;
         deposited(UNIT_ENGINE0 + e, EV_FSM_ILLEGAL, -1, hand);
       end
       if (rst_n && request_index == e && request_target == T_LOAD &&
-          4'(g_engine[e].g_built.u_engine.u_llrmap.state_q) == wanted[3:0]) begin
+          4'(g_engine[e].u_engine.u_llrmap.state_q) == wanted[3:0]) begin
         value = 5'(illegal_of(8'(wanted), 4, request_zero));
-        for (int b = 0; b < 4; b++) g_engine[e].g_built.u_engine.u_llrmap.state_q[b] = value[b];
+        for (int b = 0; b < 4; b++) g_engine[e].u_engine.u_llrmap.state_q[b] = value[b];
         engine_armed[e] = hand == HAND_ENGINE;
         deposited(UNIT_ENGINE0 + e, EV_FSM_ILLEGAL, -1, hand);
       end
@@ -404,23 +404,23 @@ module lsh_topupset
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_qfifo
     always @(negedge clk) begin
       if (rst_n && request_target == T_QFIFO_PTR && request_index == e &&
-          g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.count_q != 0) begin
+          g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.count_q != 0) begin
         case (request_sub)
           P_WR_A:
-          g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_a_q[0] =
-              !g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_a_q[0];
+          g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_a_q[0] =
+              !g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_a_q[0];
           P_WR_B:
-          g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_b_q[0] =
-              !g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_b_q[0];
+          g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_b_q[0] =
+              !g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.wr_ptr_copy_b_q[0];
           P_RD_A:
-          g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_a_q[0] =
-              !g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_a_q[0];
+          g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_a_q[0] =
+              !g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_a_q[0];
           P_RD_B:
-          g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_b_q[0] =
-              !g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_b_q[0];
+          g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_b_q[0] =
+              !g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.rd_ptr_copy_b_q[0];
           default:
-          g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.count_q[0] =
-              !g_engine[e].g_built.u_engine.u_datapath.u_update.u_qfifo_ptrs.count_q[0];
+          g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.count_q[0] =
+              !g_engine[e].u_engine.u_datapath.u_update.u_qfifo_ptrs.count_q[0];
         endcase
         deposited(UNIT_ENGINE0 + e, EV_PTR_REPAIRED, -1, HAND_NONE);
       end
@@ -820,7 +820,7 @@ module lsh_topupset
     always @(posedge clk) begin
       logic [3:0] state;
       int job;
-      state = 4'(g_engine[e].g_built.u_engine.u_llrmap.state_q);
+      state = 4'(g_engine[e].u_engine.u_llrmap.state_q);
       if (!rst_n) begin
         draining_before = 1'b0;
         stops_while_reading[e] = 0;

@@ -49,12 +49,12 @@ module lsh_topupset_unload
       int slot;
       if (rst_n && u_topupset.request_target == T_UNLOAD && u_topupset.request_index == e) begin
         wanted = UNLOAD_W'(1) << u_topupset.request_state;
-        if (UNLOAD_W'(g_engine[e].g_built.u_engine.u_unload.state_q) == wanted) begin
+        if (UNLOAD_W'(g_engine[e].u_engine.u_unload.state_q) == wanted) begin
           value = u_topupset.request_zero ? '0 : (wanted | {wanted[UNLOAD_W-2:0], wanted[UNLOAD_W-1]});
           for (int b = 0; b < UNLOAD_W; b++)
-          g_engine[e].g_built.u_engine.u_unload.state_q[b] = value[b];
+          g_engine[e].u_engine.u_unload.state_q[b] = value[b];
           slot = u_topupset.request_state == 0 ? -1 :
-              int'(g_engine[e].g_built.u_engine.u_unload.queue_q[0].hdr.jid.slot);
+              int'(g_engine[e].u_engine.u_unload.queue_q[0].hdr.jid.slot);
           unload_upsets++;
           u_topupset.hit_unit = int'(UNIT_ENGINE0) + e;
           u_topupset.hit_code = int'(EV_FSM_ILLEGAL);

@@ -524,45 +524,42 @@ module lsh_top
   // ===========================================================================
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
-    // The scope stays because the testbenches reach each engine by this path
-    if (1) begin : g_built
-      lsh_engine #(
-          .ENGINE_ID(engine),
-          .LANES    (LANES)
-      ) u_engine (
-          .clk                          (clk),
-          .rst_n                        (rst_n_sync),
-          .regs_all_tbl_wr_valid        (regs_all_tbl_wr_valid),
-          .regs_all_tbl_wr              (regs_all_tbl_wr),
-          .sched_engine_dispatch_valid  (sched_engine_dispatch_valid[engine]),
-          .engine_sched_dispatch_ready  (engine_sched_dispatch_ready[engine]),
-          .sched_engine_dispatch        (sched_engine_dispatch[engine]),
-          .sched_engine_revoke_valid    (sched_engine_revoke_valid[engine]),
-          .engine_sched_revoke_ack_valid(engine_sched_revoke_ack_valid[engine]),
-          .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit[engine]),
-          .engine_sched_start_valid     (engine_sched_start_valid[engine]),
-          .engine_sched_end_valid       (engine_sched_end_valid[engine]),
-          .engine_sched_end_cycles      (engine_sched_end_cycles[engine]),
-          .retry_engine_stop_valid      (retry_engine_stop_valid),
-          .retry_engine_stop_jid        (retry_engine_stop_jid),
-          .engine_cwbuf_req_valid       (engine_cwbuf_req_valid[engine]),
-          .cwbuf_engine_req_ready       (cwbuf_engine_req_ready[engine]),
-          .engine_cwbuf_req             (engine_cwbuf_req[engine]),
-          .cwbuf_engine_rsp_valid       (cwbuf_engine_rsp_valid[engine]),
-          .cwbuf_engine_rsp             (cwbuf_engine_rsp[engine]),
-          .engine_retry_result_valid    (engine_retry_result_valid[engine]),
-          .retry_engine_result_ready    (retry_engine_result_ready[engine]),
-          .engine_retry_result          (engine_retry_result[engine]),
-          .engine_output_unload_valid   (engine_output_unload_valid[engine]),
-          .output_engine_unload_ready   (output_engine_unload_ready[engine]),
-          .engine_output_unload_data    (engine_output_unload_data[engine]),
-          .engine_output_unload_last    (engine_output_unload_last[engine]),
-          .engine_output_unload_hdr     (engine_output_unload_hdr[engine]),
-          .engine_output_unload_discard (engine_output_unload_discard[engine]),
-          .engine_regs_event_valid      (engine_regs_event_valid[engine]),
-          .engine_regs_event            (engine_regs_event[engine])
-      );
-    end
+    lsh_engine #(
+        .ENGINE_ID(engine),
+        .LANES    (LANES)
+    ) u_engine (
+        .clk                          (clk),
+        .rst_n                        (rst_n_sync),
+        .regs_all_tbl_wr_valid        (regs_all_tbl_wr_valid),
+        .regs_all_tbl_wr              (regs_all_tbl_wr),
+        .sched_engine_dispatch_valid  (sched_engine_dispatch_valid[engine]),
+        .engine_sched_dispatch_ready  (engine_sched_dispatch_ready[engine]),
+        .sched_engine_dispatch        (sched_engine_dispatch[engine]),
+        .sched_engine_revoke_valid    (sched_engine_revoke_valid[engine]),
+        .engine_sched_revoke_ack_valid(engine_sched_revoke_ack_valid[engine]),
+        .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit[engine]),
+        .engine_sched_start_valid     (engine_sched_start_valid[engine]),
+        .engine_sched_end_valid       (engine_sched_end_valid[engine]),
+        .engine_sched_end_cycles      (engine_sched_end_cycles[engine]),
+        .retry_engine_stop_valid      (retry_engine_stop_valid),
+        .retry_engine_stop_jid        (retry_engine_stop_jid),
+        .engine_cwbuf_req_valid       (engine_cwbuf_req_valid[engine]),
+        .cwbuf_engine_req_ready       (cwbuf_engine_req_ready[engine]),
+        .engine_cwbuf_req             (engine_cwbuf_req[engine]),
+        .cwbuf_engine_rsp_valid       (cwbuf_engine_rsp_valid[engine]),
+        .cwbuf_engine_rsp             (cwbuf_engine_rsp[engine]),
+        .engine_retry_result_valid    (engine_retry_result_valid[engine]),
+        .retry_engine_result_ready    (retry_engine_result_ready[engine]),
+        .engine_retry_result          (engine_retry_result[engine]),
+        .engine_output_unload_valid   (engine_output_unload_valid[engine]),
+        .output_engine_unload_ready   (output_engine_unload_ready[engine]),
+        .engine_output_unload_data    (engine_output_unload_data[engine]),
+        .engine_output_unload_last    (engine_output_unload_last[engine]),
+        .engine_output_unload_hdr     (engine_output_unload_hdr[engine]),
+        .engine_output_unload_discard (engine_output_unload_discard[engine]),
+        .engine_regs_event_valid      (engine_regs_event_valid[engine]),
+        .engine_regs_event            (engine_regs_event[engine])
+    );
   end
 
   // ===========================================================================
