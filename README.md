@@ -112,15 +112,26 @@ workload, which is a 3-bit soft-read mix.
 | Block throughput, 48 jobs, mean 8.04 iterations | 1 GB/s | 1,082.2 MB/s | `make sim T=top_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 541.1 MB/s | `make sim T=top_throughput SIM=main` |
 | Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,480.2 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
-| Light-queue share of engine cycles, every 256-job window | 45% to 55% | 50.5% to 51.5% | `make sim T=top_fairness SIM=main` |
-| Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,209 cycles | `make sim T=top_fairness SIM=main` |
-| Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 50.3% to 53.0% | `make sim T=top_fairness_stall SIM=main` |
-| Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 6,092 cycles | `make sim T=top_fairness_stall SIM=main` |
-| Heavy queue's mean engine cycles a decode, fairness runs | reported | 2,906 with stall detection (W = 3, M = 0), 4,514 without | `make sim T=top_fairness_stall SIM=main`, and `T=top_fairness` |
+| Light-queue share of engine cycles, every 256-job window | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=main` |
+| Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
+| Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 49.0% to 50.8% | `make sim T=top_fairness_stall SIM=main` |
+| Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 3,156 cycles | `make sim T=top_fairness_stall SIM=main` |
 | Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
 | Same, stall detection on, W = 3, M = 0 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
 | Same, stall detection on, W = 3, M = 16 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
 | Mean engine cycles of the 208 failing decodes at that point | reported | 2,274 with W = 0 and 2,274 with either stall profile | `make accuracy` |
+| Stall set, use-case-4 codewords at cap 32, RTL success with W = 0, W = 3 and M = 0, W = 3 and M = 16 | reported, RTL equal to the bit-exact model | 100%, 100%, 99.95%, equal on 2,000 of 2,000 in each | `make accuracy` |
+| Same, stalled decodes that succeed with W = 0 | reported | none with M = 0, 1 of 2,000 with M = 16 | `make accuracy` |
+| Stall set, 2,000 codewords at a raw bit error rate of 0.024, cap 8, RTL success and stalled share | reported, RTL equal to the bit-exact model | 0% under each profile, stalled 0%, 7.05% and 16.4%, equal on 2,000 of 2,000 in each | `make accuracy` |
+| Same, mean engine cycles of failing decodes | reported | 2,274 with W = 0, 2,255 with M = 0, 2,230 with M = 16 | `make accuracy` |
+| First-pass throughput, 160 jobs, mean 2.99 first-pass iterations | 2 GB/s | 2,891.6 MB/s | `make sim T=top_fp_throughput SIM=main` |
+| Same, 760 jobs, mean 3.00 | 2 GB/s | 2,908.6 MB/s | `make sim T=top_fp_throughput_long SIM=main LONG=1` |
+| Soft min-sum throughput beside first-pass traffic, 48 + 48 jobs | 1 GB/s (500 MB/s per engine), with 1 GB/s or more of first pass | 1,105.1 MB/s (552.6 per engine) beside 1,105.1 MB/s of first pass | `make sim T=top_fp_mixed_throughput SIM=main` |
+| Light-queue share of first-pass engine cycles, every 256-decode window | 45% to 55% | 48.8% to 51.3% | `make sim T=top_fp_fairness SIM=main` |
+| Light-queue worst latency on the first pass, NAND time excluded | isolated worst plus two capped first-pass decodes (6,149 cycles) | 5,780 cycles | `make sim T=top_fp_fairness SIM=main` |
+| Light first-pass job's wait behind capped first passes, scheduler unit test | two capped first-pass decodes plus its own turn (10,014 cycles) | 14,687 cycles, missed (listed) | `make sim T=sched_fp_s1 SIM=main` |
+| First-pass success at several raw bit error rates, 2,000 codewords each | reported, RTL equal to the model | 90% succeed at 0.00246; equal on every codeword (section 5.6 of doc/verification.rst) | `make fp-accuracy` |
+| First-pass jobs of both opcodes over the wear sets matching the model | all | 141 of 141, among them 33 first-pass successes, 56 recovered in the walk and a miscorrection | `make sim T=top_fp_wear SIM=main` |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_long, _2, _3) |
 | Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_stall_long) |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
@@ -134,14 +145,14 @@ workload, which is a 3-bit soft-read mix.
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
 | Mixed-feature soak, 100 jobs with every fault kind under traffic | every record as the model allows, counters equal to the records, no hang | pass in both simulators (seeds 51 and 58) | `make sim T=top_soak_mixed SIM=main`, and `T=top_soak_mixed_s58` |
 | Control upsets under two-engine traffic, 100 upsets | only the job in hand changed | 4 of 4 tests pass | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output |
-| Synthesis, whole block, slow corner | 2.353 ns met | met, 8 ps spare, 945,452 cells, 163,621 flops | `make synth` |
-| Macros, whole block, each array at half its tile depth or more | none set | 624 macros, 327,429 um² of footprint | `make synth` |
+| Synthesis, whole block with the first-pass engine, slow corner | 2.353 ns met | met, 21 ps spare, 1,125,243 cells, 191,040 flops | `make synth` |
+| Macros, whole block, each array at half its tile depth or more | none set | 671 macros, 340,631 um² of footprint | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 14 of 15 unit runs pass, among them lsh_engine whole at 64 lanes (WC setup 35.7 ps spare) on this release's RTL; cwbuf routes with DRC 0, hold met and equivalent but misses WC setup by 189.0 ps on its present RTL (69.8 ps at best, after two attempts) | `make pnr` |
-| Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 138.5 ps and BC hold 16.0 ps spare, worst path between units 304.2 ps; equivalence no answer (exit 2), so failed | `make pnr PNR_UNITS=top` |
-| Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist of this RTL) | `make gate` |
-| Lint, Verilator -Wall and slang on the shipped top | no warning unwaived | pass | `make lint` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole (WC setup 768.2 ps, BC hold 16.9 ps, first attempt), cwbuf on the release 1.1 RTL with the port timing of this release (WC setup 77.6 ps) and lsh_engine whole at 64 lanes; the buffer with its first-pass lane does not route after two attempts (listed) | `make pnr` |
+| Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 274.5 ps and BC hold 12.7 ps spare; no equivalence proof after two attempts (packed stages unread), so failed | `make pnr PNR_UNITS=top` |
+| Gate level, top_smoke and reset from an unknown state | pass | not run on this release (release 1.1: pass, pass) | `make gate` |
+| Lint, Verilator -Wall and slang on the shipped top and every layout build | no warning unwaived | pass | `make lint` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 
