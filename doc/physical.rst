@@ -131,24 +131,23 @@ make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure. The figures below and the flop split by unit
-come from one run of make synth on the RTL of this release with the
-first-pass engine, before the constant register bits of the event, record
-and read-command registers were removed (section 2.1), which was not
-synthesized as a whole.
+come from one run of the synthesis command of make synth on the RTL of this
+release, with its stages written for section 2.1.
 
 ==================== =====================
 Figure               Value
 ==================== =====================
 clock period         2,353 ps
-worst slack          21 ps (met)
-cells                1,125,243
-flops                191,040
+worst slack          44 ps (met)
+cells                1,125,064
+flops                191,041
 macros               671
 macro area           340,631 um^2
 ==================== =====================
 
-The latest path runs from a read pointer copy of an intake queue to the
-output s_axis_desc_tready.
+An earlier run of this release, before the constant register bits were
+removed, met with 21 ps on the path from a read pointer copy of an intake
+queue to the output s_axis_desc_tready.
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
@@ -157,9 +156,9 @@ footprint of each macro.
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
-regs         7,555    0       0.00
+regs         7,554    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        10,127   0       0.00
+sched        10,129   0       0.00
 retry        14,999   2       6,773.96       2 fakeram7_2048x39
 assembler    2,550    0       0.00
 cwbuf        4,157    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
@@ -168,7 +167,7 @@ engine 1     62,587   255     68,210.91      182 fakeregfile_128x64, 73 fakeregf
 first pass   20,680   35      9,831.36       35 fakeregfile_128x64
 output       5,091    36      10,112.26      36 fakeregfile_128x64
 top          2        0       0.00
-block        191,040  671     340,631
+block        191,041  671     340,631
 ============ ======== ======= ============== ========================================
 
 2.1 Constant register bits
@@ -184,7 +183,14 @@ the constant fields are added where the value leaves the flop. The popcount
 flops of the decoder, one of which the tool took to power up at its constant
 value, now have a reset. Unit synthesis of the changed units counted the
 constant bits below. The whole block was not synthesized again after these
-changes, so no block figure is given for them.
+changes as well. The whole block then had 33 constant register bits by
+the tool's count (582 in release 1.1). Most are event code and slot bits
+that are constant only because of how the block uses each source, and the
+charge registers of the scheduler below. Two are the top bits of the
+first-pass flip limit in lsh_bf_datapath (limit2_q and limit3_q), datapath
+flops without reset whose sum is formed one bit wider than the limit can
+be, and the tool takes one of them to power up at its constant value, so
+the netlist differs from the RTL until the first decode loads it.
 
 ============== ======== ======= ===============================================
 Unit           Before   After   Bits that remain and why
