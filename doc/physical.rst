@@ -182,8 +182,8 @@ AXI4-Lite responses. These registers now hold only their live fields, and
 the constant fields are added where the value leaves the flop. The popcount
 flops of the decoder, one of which the tool took to power up at its constant
 value, now have a reset. Unit synthesis of the changed units counted the
-constant bits below. The whole block was not synthesized again after these
-changes as well. The whole block then had 33 constant register bits by
+constant bits below. The whole block, synthesized after these changes (the
+run of section 2), has 33 constant register bits by
 the tool's count (582 in release 1.1). Most are event code and slot bits
 that are constant only because of how the block uses each source, and the
 charge registers of the scheduler below. Two are the top bits of the
