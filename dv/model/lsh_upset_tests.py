@@ -244,7 +244,8 @@ def main(argv=None):
     return 0
 
 
-# ======================================================================# Register block upsets
+# =============================================================================
+# Register block upsets
 # =============================================================================
 
 # idle states of other units, upset beside the register block and changing no job
@@ -285,7 +286,12 @@ def test_regs(test, count=90, queues=tuple(range(8))):
 
 
 TESTS["topupset_regs"] = (test_regs, 45)
-=======
+
+
+# =============================================================================
+# Codeword buffer upsets
+# =============================================================================
+
 # Hold FSM of each engine lane of the codeword buffer, a target of
 # dv/topupset/lsh_topupset_cwbuf.sv. Sense packets of full length never keep
 # an engine read waiting long enough for its hold, so the traffic does not
