@@ -311,5 +311,102 @@ def test_cwbuf(test):
 TESTS["topupset_cwbuf"] = (test_cwbuf, 45)
 
 
+
+# =============================================================================
+# First-pass engine upsets
+# =============================================================================
+
+# Targets of dv/topupset/lsh_topupset_bf.sv. Sub 1 on a decode upset asks for
+# the job that the previous decode upset returned, as its second fault.
+BF_DECODE = 21
+BF_LOAD = 22
+BF_UNLOAD = 23
+BF_WALK = 24
+BF_DECODE_STATES = {"idle": 0, "syndrome": 1, "gap": 2, "iterate": 3, "drain": 4, "done": 5}
+BF_UNLOAD_STATES = {"idle": 0, "read": 1, "flush": 2}
+BF_WALK_STATES = {"idle": 0, "clear": 1, "read": 2, "finish": 3}
+
+# The load drains only after a stop, which this traffic does not send.
+BF_LOAD_STATES = {"idle": 0, "issue": 1, "wait": 2}
+
+BF_QUEUES = list(range(8))
+BF_SHARE = 0.8
+BF_WALK_ROUNDS = 6
+BF_ROUND_JOBS = 10
+
+
+def fp_traffic_end(test, count):
+    """Log drains while the upsets run, then the idle checks and the end mark."""
+    p = test.program
+    for _ in range(count * CYCLES_PER_JOB // DRAIN_INTERVAL):
+        p.add("CYCLES", DRAIN_INTERVAL)
+        p.add("DRAIN")
+    p.add("WAIT_IDLE")
+    p.add("DRAIN")
+    p.add("POLL", f"{m.REG_STATUS:04x}", "00000000", "00003f00", 2000)
+    p.read(m.REG_BANK_USE, 0)
+    top.poll_unusable(p, 0)
+    for q, (done, _, _, _) in sorted(m.queue_counters(test.jobs).items()):
+        p.read(m.REG_QCOUNT + 16 * q, done)
+    p.add("HOLD", END_MARK_JOB)
+    test.finish(counters=False)
+
+
+def test_bf(test, count=160):
+    """Decode, load and unload FSMs of the first-pass engine under mixed traffic."""
+    busy = ((BF_DECODE, BF_DECODE_STATES), (BF_LOAD, BF_LOAD_STATES), (BF_UNLOAD, BF_UNLOAD_STATES))
+    for _ in range(2):
+        for target, states in busy:
+            for state in sorted(s for s in states.values() if s):
+                test.upset(target, state)
+
+    # a decode fault and then a second one on the same job
+    test.upset(BF_DECODE, BF_DECODE_STATES["iterate"], gap=0)
+    test.upset(BF_DECODE, BF_DECODE_STATES["iterate"], sub=1)
+
+    for target in (BF_DECODE, BF_LOAD, BF_UNLOAD):
+        test.upset(target, 0)
+
+    p = test.program
+    top.fp_setup(test, BF_QUEUES, ring_log2=4)
+    top.fp_mixed_jobs(test, count, BF_QUEUES, share=BF_SHARE)
+    p.add("BP", 1)
+    p.add("NAND", 40, 800)
+    p.add("LIMIT", 16)
+    test.send(test.jobs)
+    fp_traffic_end(test, count)
+
+
+def test_bf_walk(test):
+    """Column walk FSM of the first-pass engine, upset in the walk of each enable."""
+    for state in ("read", "clear", "finish", "read", "read"):
+        test.upset(BF_WALK, BF_WALK_STATES[state], gap=3000)
+    test.upset(BF_WALK, 0)
+
+    # The code table is written again, unchanged, while the block is disabled,
+    # so the enable that follows walks it and no job of the model changes.
+    p = test.program
+    top.fp_setup(test, BF_QUEUES, ring_log2=4)
+    p.add("BP", 1)
+    p.add("NAND", 40, 800)
+    p.add("LIMIT", 12)
+    for _ in range(BF_WALK_ROUNDS):
+        batch = top.fp_mixed_jobs(test, BF_ROUND_JOBS, BF_QUEUES)
+        test.send(batch)
+        p.add("WAIT_IDLE")
+        p.add("DRAIN")
+        p.write(m.REG_CTRL, 0)
+        p.add("POLL", f"{m.REG_STATUS:04x}", "00000001", "00000001", 2000)
+        for addr, data in test.tables.code_writes():
+            p.write(addr, data)
+        p.write(m.REG_CTRL, 1)
+        top.poll_unusable(p, 0)
+    test.send(top.fp_mixed_jobs(test, BF_ROUND_JOBS, BF_QUEUES))
+    fp_traffic_end(test, BF_ROUND_JOBS)
+
+
+TESTS["topupset_bf"] = (test_bf, 46)
+TESTS["topupset_bf_walk"] = (test_bf_walk, 47)
+
 if __name__ == "__main__":
     sys.exit(main())

@@ -33,5 +33,6 @@ dv/topupset/lsh_topupset_bind.sv
 dv/topupset/lsh_topupset_regs.sv
 dv/topupset/lsh_topupset_unload.sv
 dv/topupset/lsh_topupset_cwbuf.sv
+dv/topupset/lsh_topupset_bf.sv
 -f dv/coverage/top_cover.f
 dv/top/tb_lsh_top.sv

@@ -57,3 +57,17 @@ topupset_cwbuf_FILES := dv/topupset/tb_lsh_topupset.f
 topupset_cwbuf_TOP   := tb_lsh_top
 topupset_cwbuf_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_cwbuf +seed=45 +watchdog=1500000
 topupset_cwbuf_DEPS  := $(UPSET_VECTORS)/topupset_cwbuf/program.txt
+
+# decode, load and unload FSMs of the first-pass engine, mixed opcodes
+TESTS += topupset_bf
+topupset_bf_FILES := dv/topupset/tb_lsh_topupset.f
+topupset_bf_TOP   := tb_lsh_top
+topupset_bf_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_bf +seed=46 +watchdog=1500000 +data_once
+topupset_bf_DEPS  := $(UPSET_VECTORS)/topupset_bf/program.txt
+
+# first-pass column walk, upset in the walk of each enable after a code-table write
+TESTS += topupset_bf_walk
+topupset_bf_walk_FILES := dv/topupset/tb_lsh_topupset.f
+topupset_bf_walk_TOP   := tb_lsh_top
+topupset_bf_walk_ARGS  := +vectors=$(UPSET_VECTORS)/topupset_bf_walk +seed=47 +watchdog=1500000 +data_once
+topupset_bf_walk_DEPS  := $(UPSET_VECTORS)/topupset_bf_walk/program.txt
