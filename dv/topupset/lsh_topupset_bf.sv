@@ -25,6 +25,7 @@ module lsh_topupset_bf
     input logic            bf_output_unload_valid,
     input logic            output_bf_unload_ready,
     input logic            bf_output_unload_last,
+    input lsh_unload_hdr_t bf_output_unload_hdr,
     input logic            bf_output_unload_discard,
     input logic            bf_regs_event_valid,
     input lsh_event_t      bf_regs_event,
@@ -80,9 +81,13 @@ module lsh_topupset_bf
   // load upset: the slot whose next row read must be row 0
   int restart_slot;
 
-  // unload upset: a discard must come before the next last beat
+  // unload upset: the next beat must name the job in hand, and a discard
+  // must come before the next last beat
   bit unload_armed;
   bit discard_seen;
+  bit unload_named;
+  int converged_slot;
+  int unload_slot;
 
   // walk upset: the walk must pass its read state again
   bit walk_armed;
@@ -108,6 +113,9 @@ module lsh_topupset_bf
     kept_job = -1;
     restart_slot = -1;
     unload_armed = 1'b0;
+    unload_named = 1'b0;
+    converged_slot = -1;
+    unload_slot = -1;
     discard_seen = 1'b0;
     walk_armed = 1'b0;
     walk_cycle = 0;
@@ -241,23 +249,34 @@ module lsh_topupset_bf
     end
   end
 
-  // unload FSM
+  // unload FSM, whose job is the last one that converged
   always @(negedge clk) begin
     logic [UNLOAD_STATES-1:0] wanted;
     logic [UNLOAD_STATES-1:0] value;
+    int job;
     if (rst_n && u_topupset.request_target == T_BF_UNLOAD) begin
       wanted = UNLOAD_STATES'(1) << u_topupset.request_state;
-      if (u_bf.u_unload.state_q == wanted) begin
+      job = converged_slot >= 0 ? u_topupset.slot_job(converged_slot) : -1;
+      if (u_bf.u_unload.state_q == wanted &&
+          (u_topupset.request_state == UNLOAD_IDLE || fresh_job(job))) begin
         value = UNLOAD_STATES'(u_topupset.illegal_of(8'(wanted), UNLOAD_STATES,
                                                      u_topupset.request_zero));
         for (int b = 0; b < UNLOAD_STATES; b++) u_bf.u_unload.state_q[b] = value[b];
         unload_upsets++;
-        if (u_topupset.request_state != UNLOAD_IDLE) begin
+        if (u_topupset.request_state == UNLOAD_IDLE) begin
+          $display("%0d: first-pass unload FSM upset from %b to %b while idle", cycle, wanted,
+                   value);
+          deposit(-1, HAND_NONE, -1);
+        end else begin
           unload_armed = 1'b1;
+          unload_named = 1'b0;
           discard_seen = 1'b0;
+          unload_slot = converged_slot;
+          in_hand[job] = 1'b1;
+          $display("%0d: first-pass unload FSM upset from %b to %b, job %0d unloading", cycle,
+                   wanted, value, job);
+          deposit(unload_slot, HAND_JOB, job);
         end
-        $display("%0d: first-pass unload FSM upset from %b to %b", cycle, wanted, value);
-        deposit(-1, HAND_NONE, -1);
       end
     end
   end
@@ -332,6 +351,7 @@ module lsh_topupset_bf
                            held_slot[0]));
           void'(held_slot.pop_front());
         end
+        if (bf_retry_result.converged && !bf_retry_result.fault) converged_slot = slot;
         if (bf_retry_result.fault) begin
           if (!decode_armed || slot != decode_slot)
             fail($sformatf("fault result for slot %0d with no decode upset on it", slot));
@@ -363,6 +383,13 @@ module lsh_topupset_bf
       if (bf_output_unload_discard && unload_armed) begin
         if (!discard_seen) unload_discards++;
         discard_seen = 1'b1;
+      end
+      if (bf_output_unload_valid && output_bf_unload_ready && unload_armed && !unload_named) begin
+        slot = int'(bf_output_unload_hdr.jid.slot);
+        if (slot != unload_slot)
+          fail($sformatf("unload goes on with slot %0d after its upset, not slot %0d", slot,
+                         unload_slot));
+        unload_named = 1'b1;
       end
       if (bf_output_unload_valid && output_bf_unload_ready && bf_output_unload_last && unload_armed)
       begin
@@ -494,6 +521,7 @@ bind lsh_top lsh_topupset_bf u_topupset_bf (
     .bf_output_unload_valid  (bf_output_unload_valid),
     .output_bf_unload_ready  (output_bf_unload_ready),
     .bf_output_unload_last   (bf_output_unload_last),
+    .bf_output_unload_hdr    (bf_output_unload_hdr),
     .bf_output_unload_discard(bf_output_unload_discard),
     .bf_regs_event_valid     (bf_regs_event_valid),
     .bf_regs_event           (bf_regs_event),
