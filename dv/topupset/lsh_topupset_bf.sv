@@ -11,31 +11,31 @@ module lsh_topupset_bf
   import lsh_bf_pkg::*;
   import lsh_tb_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            sched_bf_dispatch_valid,
-    input logic            bf_sched_dispatch_ready,
-    input lsh_job_ctx_t    sched_bf_dispatch,
-    input logic            bf_cwbuf_req_valid,
-    input logic            cwbuf_bf_req_ready,
-    input lsh_buf_req_t    bf_cwbuf_req,
-    input logic            bf_retry_result_valid,
-    input logic            retry_bf_result_ready,
-    input lsh_dec_result_t bf_retry_result,
-    input logic            bf_output_unload_valid,
-    input logic            output_bf_unload_ready,
-    input logic            bf_output_unload_last,
-    input lsh_unload_hdr_t bf_output_unload_hdr,
-    input logic            bf_output_unload_discard,
-    input logic            bf_regs_event_valid,
-    input lsh_event_t      bf_regs_event,
-    input logic [    39:0] m_axi_awaddr,
-    input logic [     7:0] m_axi_awlen,
-    input logic            m_axi_awvalid,
-    input logic            m_axi_awready,
-    input logic [   255:0] m_axi_wdata,
-    input logic            m_axi_wvalid,
-    input logic            m_axi_wready
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    sched_bf_dispatch_valid,
+    input logic                    bf_sched_dispatch_ready,
+    input lsh_job_ctx_t            sched_bf_dispatch,
+    input logic                    bf_cwbuf_req_valid,
+    input logic                    cwbuf_bf_req_ready,
+    input lsh_buf_req_t            bf_cwbuf_req,
+    input logic                    bf_retry_result_valid,
+    input logic                    retry_bf_result_ready,
+    input lsh_dec_result_t         bf_retry_result,
+    input logic                    bf_output_unload_valid,
+    input logic                    output_bf_unload_ready,
+    input logic                    bf_output_unload_last,
+    input lsh_unload_hdr_t         bf_output_unload_hdr,
+    input logic                    bf_output_unload_discard,
+    input logic                    bf_regs_event_valid,
+    input lsh_event_t              bf_regs_event,
+    input logic            [ 39:0] m_axi_awaddr,
+    input logic            [  7:0] m_axi_awlen,
+    input logic                    m_axi_awvalid,
+    input logic                    m_axi_awready,
+    input logic            [255:0] m_axi_wdata,
+    input logic                    m_axi_wvalid,
+    input logic                    m_axi_wready
 );
 
   // ===========================================================================
@@ -194,7 +194,7 @@ module lsh_topupset_bf
           deposit(-1, HAND_NONE, -1);
         end else begin
           decode_armed = 1'b1;
-          decode_slot = held_slot[0];
+          decode_slot  = held_slot[0];
           in_hand[job] = 1'b1;
           if (u_topupset.request_sub == SUB_SECOND) begin
             // A second fault ends the job CTRL_FAULT with no first-pass result,
@@ -210,7 +210,7 @@ module lsh_topupset_bf
                      cycle, wanted, value, job);
           end else begin
             kept_slot = held_slot[1];
-            kept_job = other;
+            kept_job  = other;
             $display("%0d: first-pass decode FSM upset from %b to %b, job %0d decoding, job %0d %s",
                      cycle, wanted, value, job, kept_job,
                      u_bf.u_load.state_q[LOAD_IDLE] ? "loaded" : "loading");
@@ -226,13 +226,14 @@ module lsh_topupset_bf
     logic [LOAD_STATES-1:0] wanted;
     logic [LOAD_STATES-1:0] value;
     int job;
+    bit take;
     if (rst_n && u_topupset.request_target == T_BF_LOAD) begin
       wanted = LOAD_STATES'(1) << u_topupset.request_state;
       job = load_slot >= 0 ? u_topupset.slot_job(load_slot) : -1;
-      if (u_bf.u_load.state_q == wanted &&
-          (u_topupset.request_state == LOAD_IDLE || fresh_job(job))) begin
-        value = LOAD_STATES'(u_topupset.illegal_of(8'(wanted), LOAD_STATES,
-                                                   u_topupset.request_zero));
+      take = u_topupset.request_state == LOAD_IDLE || fresh_job(job);
+      if (u_bf.u_load.state_q == wanted && take) begin
+        value =
+            LOAD_STATES'(u_topupset.illegal_of(8'(wanted), LOAD_STATES, u_topupset.request_zero));
         for (int b = 0; b < LOAD_STATES; b++) u_bf.u_load.state_q[b] = value[b];
         load_upsets++;
         if (u_topupset.request_state == LOAD_IDLE) begin
@@ -254,13 +255,14 @@ module lsh_topupset_bf
     logic [UNLOAD_STATES-1:0] wanted;
     logic [UNLOAD_STATES-1:0] value;
     int job;
+    bit take;
     if (rst_n && u_topupset.request_target == T_BF_UNLOAD) begin
       wanted = UNLOAD_STATES'(1) << u_topupset.request_state;
       job = converged_slot >= 0 ? u_topupset.slot_job(converged_slot) : -1;
-      if (u_bf.u_unload.state_q == wanted &&
-          (u_topupset.request_state == UNLOAD_IDLE || fresh_job(job))) begin
-        value = UNLOAD_STATES'(u_topupset.illegal_of(8'(wanted), UNLOAD_STATES,
-                                                     u_topupset.request_zero));
+      take = u_topupset.request_state == UNLOAD_IDLE || fresh_job(job);
+      if (u_bf.u_unload.state_q == wanted && take) begin
+        value = UNLOAD_STATES
+            '(u_topupset.illegal_of(8'(wanted), UNLOAD_STATES, u_topupset.request_zero));
         for (int b = 0; b < UNLOAD_STATES; b++) u_bf.u_unload.state_q[b] = value[b];
         unload_upsets++;
         if (u_topupset.request_state == UNLOAD_IDLE) begin
@@ -271,7 +273,7 @@ module lsh_topupset_bf
           unload_armed = 1'b1;
           unload_named = 1'b0;
           discard_seen = 1'b0;
-          unload_slot = converged_slot;
+          unload_slot  = converged_slot;
           in_hand[job] = 1'b1;
           $display("%0d: first-pass unload FSM upset from %b to %b, job %0d unloading", cycle,
                    wanted, value, job);
@@ -288,8 +290,8 @@ module lsh_topupset_bf
     if (rst_n && u_topupset.request_target == T_BF_WALK) begin
       wanted = WALK_STATES'(1) << u_topupset.request_state;
       if (u_bf.u_walk.state_q == wanted) begin
-        value = WALK_STATES'(u_topupset.illegal_of(8'(wanted), WALK_STATES,
-                                                   u_topupset.request_zero));
+        value =
+            WALK_STATES'(u_topupset.illegal_of(8'(wanted), WALK_STATES, u_topupset.request_zero));
         for (int b = 0; b < WALK_STATES; b++) u_bf.u_walk.state_q[b] = value[b];
         walk_upsets++;
         walk_armed = 1'b1;
@@ -315,8 +317,8 @@ module lsh_topupset_bf
       if (sched_bf_dispatch_valid && bf_sched_dispatch_ready) begin
         slot = int'(sched_bf_dispatch.jid.slot);
         if (slot == kept_slot)
-          fail($sformatf("job %0d is dispatched again while it stays loaded after a decode upset",
-                         kept_job));
+          fail($sformatf(
+               "job %0d is dispatched again while it stays loaded after a decode upset", kept_job));
         if (!u_bf.u_walk.state_q[WALK_IDLE])
           fail($sformatf("slot %0d dispatched while the column walk runs", slot));
         held_slot.push_back(slot);
@@ -329,12 +331,11 @@ module lsh_topupset_bf
         slot = int'(bf_cwbuf_req.slot);
         rows_read[slot]++;
         if (slot == kept_slot && bf_cwbuf_req.row == '0)
-          fail($sformatf("load of job %0d starts again after a decode upset in the other bank",
-                         kept_job));
+          fail($sformatf(
+               "load of job %0d starts again after a decode upset in the other bank", kept_job));
         if (slot == restart_slot) begin
           if (bf_cwbuf_req.row != '0)
-            fail($sformatf("load of slot %0d goes on at row %0d after its upset, not row 0", slot,
-                           bf_cwbuf_req.row));
+            fail($sformatf("load of slot %0d resumes at row %0d", slot, bf_cwbuf_req.row));
           else load_restarts++;
           restart_slot = -1;
         end
@@ -343,12 +344,12 @@ module lsh_topupset_bf
       // results
       if (bf_retry_result_valid && retry_bf_result_ready) begin
         slot = int'(bf_retry_result.jid.slot);
-        job = u_topupset.slot_job(slot);
+        job  = u_topupset.slot_job(slot);
         if (held_slot.size() == 0) fail($sformatf("result for slot %0d with no job held", slot));
         else begin
           if (held_slot[0] != slot)
-            fail($sformatf("result for slot %0d, the oldest job held is slot %0d", slot,
-                           held_slot[0]));
+            fail($sformatf(
+                 "result for slot %0d, the oldest job held is slot %0d", slot, held_slot[0]));
           void'(held_slot.pop_front());
         end
         if (bf_retry_result.converged && !bf_retry_result.fault) converged_slot = slot;
@@ -367,11 +368,10 @@ module lsh_topupset_bf
           fail($sformatf("slot %0d decoding at its upset ends without a fault result", slot));
         if (slot == kept_slot && !bf_retry_result.fault) begin
           if (bf_retry_result.aborted || bf_retry_result.parity_error)
-            fail($sformatf("job %0d kept loaded through a decode upset ends aborted or with a parity error",
-                           kept_job));
+            fail($sformatf("job %0d kept loaded through a decode upset ends aborted", kept_job));
           kept_checked++;
           kept_slot = -1;
-          kept_job = -1;
+          kept_job  = -1;
         end
         if (slot == restart_slot) begin
           fail($sformatf("slot %0d decoded with no row read after its load upset", slot));
@@ -387,8 +387,8 @@ module lsh_topupset_bf
       if (bf_output_unload_valid && output_bf_unload_ready && unload_armed && !unload_named) begin
         slot = int'(bf_output_unload_hdr.jid.slot);
         if (slot != unload_slot)
-          fail($sformatf("unload goes on with slot %0d after its upset, not slot %0d", slot,
-                         unload_slot));
+          fail($sformatf(
+               "unload goes on with slot %0d after its upset, not slot %0d", slot, unload_slot));
         unload_named = 1'b1;
       end
       if (bf_output_unload_valid && output_bf_unload_ready && bf_output_unload_last && unload_armed)
@@ -402,8 +402,7 @@ module lsh_topupset_bf
         walk_rebuilds++;
         walk_armed = 1'b0;
       end else if (walk_armed && cycle - walk_cycle > REBUILD_WINDOW) begin
-        fail($sformatf("column view not walked again within %0d cycles of its upset",
-                       REBUILD_WINDOW));
+        fail($sformatf("column view not walked again within %0d cycles", REBUILD_WINDOW));
         walk_armed = 1'b0;
       end
     end
@@ -426,8 +425,11 @@ module lsh_topupset_bf
           u_topupset.logged_code.push_back(int'(EV_FSM_ILLEGAL));
           bf_events++;
         end else
-          fail($sformatf("event %0d from the first-pass engine, slot %0d, at cycle %0d, not from an upset",
-                         bf_regs_event.code, bf_regs_event.slot, cycle));
+          fail($sformatf(
+               "first-pass event %0d, slot %0d, not from an upset",
+               bf_regs_event.code,
+               bf_regs_event.slot
+               ));
       end
     end
   end
@@ -450,8 +452,7 @@ module lsh_topupset_bf
     ended_fault[job] = status == CODE_CTRL_FAULT;
     if (second_fault[job]) begin
       if (status != CODE_CTRL_FAULT)
-        fail($sformatf("job %0d ends with status %0d after a second decode fault, not CTRL_FAULT",
-                       job, status));
+        fail($sformatf("job %0d ends with status %0d after a second fault", job, status));
       else second_faults++;
     end else if (status == CODE_CTRL_FAULT)
       fail($sformatf("job %0d ends CTRL_FAULT after %0d first-pass faults", job, faults_seen[job]));
@@ -487,11 +488,14 @@ module lsh_topupset_bf
              decode_upsets, load_upsets, unload_upsets, walk_upsets, bf_events);
     $display("first-pass recovery: %0d jobs returned, %0d loaded jobs kept, %0d loads restarted",
              decode_returns, kept_checked, load_restarts);
-    $display("first-pass recovery: %0d unload discards, %0d views walked again, %0d CTRL_FAULT ends",
-             unload_discards, walk_rebuilds, second_faults);
-    if (decode_armed) fail($sformatf("slot %0d never returned after its decode upset", decode_slot));
+    $display(
+        "first-pass recovery: %0d unload discards, %0d views walked again, %0d CTRL_FAULT ends",
+        unload_discards, walk_rebuilds, second_faults);
+    if (decode_armed)
+      fail($sformatf("slot %0d never returned after its decode upset", decode_slot));
     if (kept_slot >= 0) fail($sformatf("job %0d kept loaded never decoded", kept_job));
-    if (restart_slot >= 0) fail($sformatf("slot %0d never loaded again after its upset", restart_slot));
+    if (restart_slot >= 0)
+      fail($sformatf("slot %0d never loaded again after its upset", restart_slot));
     if (unload_armed) fail("no unload ended after the last unload upset");
     if (walk_armed) fail("column view not walked again after the last walk upset");
     for (int j = 0; j < num_jobs; j++) begin
