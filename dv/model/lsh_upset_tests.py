@@ -326,7 +326,8 @@ BF_DECODE_STATES = {"idle": 0, "syndrome": 1, "gap": 2, "iterate": 3, "drain": 4
 BF_UNLOAD_STATES = {"idle": 0, "read": 1, "flush": 2}
 BF_WALK_STATES = {"idle": 0, "clear": 1, "read": 2, "finish": 3}
 
-# The load drains only after a stop, which this traffic does not send.
+# The load's drain state is left out, as the traffic sends no stop and no
+# buffer parity error.
 BF_LOAD_STATES = {"idle": 0, "issue": 1, "wait": 2}
 
 BF_QUEUES = list(range(8))
