@@ -482,6 +482,13 @@ Output      u_output.u_records.state_q                   held, flight, settle, i
 Output      u_output.u_writer.issue_state_q              data, idle                     topupset_output  pass
 Buffer      u_cwbuf.g_engine_hold[e].u_hold.state_q      wait, idle (three times)       topupset_cwbuf   pass
 Engine      u_unload.state_q (unload)                    read, drain, idle (twice)      topupset_unload  pass
+First pass  u_bf.u_decode.state_q (decode)               syndrome, gap, iterate, drain, topupset_bf      pass
+                                                         done (twice), iterate twice
+                                                         on one job, idle
+First pass  u_bf.u_load.state_q (load)                   issue, wait (twice), idle      topupset_bf      pass
+First pass  u_bf.u_unload.state_q (unload)               read, flush (twice), idle      topupset_bf      pass
+First pass  u_bf.u_walk.state_q (column view)            read (three times), clear,     topupset_bf_walk pass
+                                                         finish, idle
 Registers   u_regs.u_axil.write_state_q                  addr, data, exec, resp, idle   topupset_regs    pass
 Registers   u_regs.u_axil.read_state_q                   exec, resp, idle               topupset_regs    pass
 Registers   u_regs.u_window.access_state_q               send, idle                     topupset_regs    pass
@@ -510,6 +517,10 @@ topupset_regs    pass             pass             90 jobs, 16 register upsets a
                                                    of other units, no CTRL_FAULT
 topupset_unload  pass             pass             100 jobs, 12 upsets, no CTRL_FAULT
 topupset_cwbuf   pass             pass             100 jobs, 12 upsets, no CTRL_FAULT
+topupset_bf      pass             pass             160 jobs (120 of opcode 2), 23 upsets,
+                                                   1 CTRL_FAULT (the second fault of one job)
+topupset_bf_walk pass             pass             70 jobs (44 of opcode 2), 6 upsets, no
+                                                   CTRL_FAULT
 ================ ================ ================ ==============================================
 
 In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of

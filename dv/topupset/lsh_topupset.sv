@@ -440,7 +440,7 @@ module lsh_topupset
   int logged_unit[$];
   int logged_code[$];
 
-  string target_names[21] = '{
+  string target_names[25] = '{
       "none",
       "retry slot phase",
       "retry stage issue",
@@ -461,7 +461,11 @@ module lsh_topupset
       "",
       "",
       "",
-      "codeword buffer hold"
+      "codeword buffer hold",
+      "first-pass decode",
+      "first-pass load",
+      "first-pass unload",
+      "first-pass column walk"
   };
 
   function automatic string describe(int k);

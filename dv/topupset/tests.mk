@@ -4,7 +4,7 @@
 
 UPSET_VECTORS := $(BUILD)/vectors/topupset
 UPSET_MODEL   := dv/model/lsh_upset_tests.py dv/model/lsh_top_tests.py dv/model/lsh_system.py \
-                 dv/model/lsh_code.py dv/model/lsh_decoder.py dv/tests/cases/code_table.hex
+                 dv/model/lsh_code.py dv/model/lsh_decoder.py dv/model/lsh_bf.py dv/tests/cases/code_table.hex
 
 $(UPSET_VECTORS)/%/program.txt: $(UPSET_MODEL)
 	$(PYTHON) dv/model/lsh_upset_tests.py $* $(@D)
