@@ -67,17 +67,6 @@ SETUPS = {
         "nomatch": ["*queue_q*", "*queue_valid_q*"],
         "script": ["memory_map", "opt_clean"],
     },
-    # The unusable flag is loaded from bad_q only at the end of a walk, and
-    # every walk clears bad_q first, so its reset value never shows
-    "036": {
-        "top": "lsh_bf_walk",
-        "list": "rtl/bf/bf.f",
-        "boxes": RAM_WRAPPERS,
-        "pack": True,
-        "qualify": {},
-        "nomatch": ["*bad_q*", "*unusable_q*", "*state_q*", "*illegal*", "*clear*"],
-        "script": ["memory_map", "opt_clean"],
-    },
     # The started flag of an empty second entry is read only with its valid
     "039": {
         "top": "lsh_sched_fp_wdrr",
