@@ -522,7 +522,12 @@ discard pulse to the output. A walk fault restarts the walk.
 ----------
 
 lsh_output stages each unload, checks the CRC, writes the data of a good
-decode and returns the verdict after the last B response. It then writes
+decode and returns the verdict after the last B response. It takes unloads
+from three sources, the two engines and the first-pass engine, each with a
+staging buffer and a CRC of its own, so no source multiplexer sits ahead of
+a CRC. A round robin picks the next staged job among the sources. A discard
+pulse of a source frees the part it has staged, gives no verdict and takes
+that source's unload again from column 0. It then writes
 the record of every job end and every rejected descriptor. Every unloaded job
 gets a verdict, and a job end is held while its slot still has data staged
 or in flight. Records are written one at a time, each after the B response of
