@@ -132,6 +132,7 @@ workload, which is a 3-bit soft-read mix.
 | Light first-pass job's wait behind capped first passes, scheduler unit test | two capped first-pass decodes plus its own turn (10,014 cycles) | 14,687 cycles, missed (listed) | `make sim T=sched_fp_s1 SIM=main` |
 | First-pass success at several raw bit error rates, 2,000 codewords each | reported, RTL equal to the model | 90% succeed at 0.00246; equal on every codeword (section 5.6 of doc/verification.rst) | `make fp-accuracy` |
 | First-pass jobs of both opcodes over the wear sets matching the model | all | 141 of 141, among them 33 first-pass successes, 56 recovered in the walk and a miscorrection | `make sim T=top_fp_wear SIM=main` |
+| Long first-pass run of both opcodes matching the model | all | 701 of 701 (main simulator) | `make test LONG=1` (top_fp_long) |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_long, _2, _3) |
 | Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_stall_long) |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
@@ -151,7 +152,7 @@ workload, which is a 3-bit soft-read mix.
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
 | Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole (WC setup 768.2 ps, BC hold 16.9 ps, first attempt), cwbuf on the release 1.1 RTL with the port timing of this release (WC setup 77.6 ps) and lsh_engine whole at 64 lanes; the buffer with its first-pass lane does not route after two attempts (listed) | `make pnr` |
 | Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 274.5 ps and BC hold 12.7 ps spare; no equivalence proof after two attempts (packed stages unread), so failed | `make pnr PNR_UNITS=top` |
-| Gate level, top_smoke and reset from an unknown state | pass | not run on this release (release 1.1: pass, pass) | `make gate` |
+| Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist of this release's RTL, before the engines' generate scope was flattened, which changes no logic) | `make gate` |
 | Lint, Verilator -Wall and slang on the shipped top and every layout build | no warning unwaived | pass | `make lint` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
@@ -164,17 +165,21 @@ The macros of each unit, as `make synth` reports them, are listed below.
 | retry | 2 | 6,774 um² | fakeram7_2048x39 |
 | cwbuf | 80 | 174,602 um² | 60 fakeram7_256x256, 20 fakeram7_256x32 |
 | each engine | 255 | 68,211 um² | 182 fakeregfile_128x64, 73 fakeregfile_64x64 |
-| output | 24 | 6,742 um² | fakeregfile_128x64 |
+| first pass | 35 | 9,831 um² | fakeregfile_128x64 |
+| output | 36 | 10,112 um² | fakeregfile_128x64 |
 | regs, sched, assembler | 0 | | |
-| block | 624 | 327,429 um² | |
+| block | 671 | 340,631 um² | |
 
 The synthesis slack is the synthesis tool's estimate of the layout. The
 units that were placed and routed, their sizes and the misses are listed in
-doc/physical.rst. `make accuracy` took 22 minutes on four processes
-and runs outside CI. The long runs of `make test LONG=1` take about
-30 minutes and run before a release, outside CI. All six long runs pass in
-the main simulator on the RTL of this release, and passed in both
-simulators before the scheduler's refund was registered.
+doc/physical.rst. `make accuracy` and `make fp-accuracy` run outside CI.
+The last `make accuracy` ran in two parts on three processes (62 and 38
+minutes), and the last `make fp-accuracy` took 40 minutes on three
+processes. The long runs of `make test LONG=1` run before a release,
+outside CI. Of them, top_fp_long, top_fp_throughput_long and
+top_fp_mixed_throughput_long ran in the main simulator on the RTL of this
+release and pass. The six long runs of release 1.1 were not run again on
+this release, and top_fp_fairness_long was not run.
 
 ## Build and test
 
