@@ -43,7 +43,8 @@ SETUPS = {
         "list": "rtl/intake/intake.f",
         "boxes": [],
         "qualify": {"intake_regs_event_valid": "intake_regs_event"},
-        "nomatch": ["*event_valid_q*", "*event_q*", "*intake_regs_event*"],
+        "nomatch": ["*event_valid_q*", "*event_q*", "*event_slot_q*", "*event_code_q*",
+                    "*intake_regs_event*"],
         "script": [],
     },
     "012": {
