@@ -442,12 +442,21 @@ module lsh_topupset_bf
   int aw_length[$];
   logic [255:0] w_beat[$];
 
+  // The record checks apply only to a run that upsets the first-pass engine,
+  // because the upsets of other units end jobs CTRL_FAULT of their own.
+  bit bf_run = 1'b0;
+
+  always @(posedge clk) begin
+    if (u_topupset.request_target >= T_BF_DECODE && u_topupset.request_target <= T_BF_WALK)
+      bf_run = 1'b1;
+  end
+
   function automatic void take_record(logic [255:0] record);
     int job;
     int status;
     job = int'(record[15:0]);
     status = int'(record[27:24]);
-    if (job >= num_jobs) return;
+    if (job >= num_jobs || !bf_run) return;
     record_seen[job] = 1'b1;
     ended_fault[job] = status == CODE_CTRL_FAULT;
     if (second_fault[job]) begin
