@@ -111,7 +111,7 @@ workload, which is a 3-bit soft-read mix.
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
 | Block throughput, 48 jobs, mean 8.04 iterations | 1 GB/s | 1,082.2 MB/s | `make sim T=top_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 541.1 MB/s | `make sim T=top_throughput SIM=main` |
-| Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,480.2 MB/s | `make sim T=top_throughput_long SIM=main LONG=1` |
+| Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,480.2 MB/s on the release 1.1 RTL, not run again on this RTL | `make sim T=top_throughput_long SIM=main LONG=1` |
 | Light-queue share of engine cycles, every 256-job window | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=main` |
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 49.0% to 50.8% | `make sim T=top_fairness_stall SIM=main` |
@@ -133,8 +133,8 @@ workload, which is a 3-bit soft-read mix.
 | First-pass success at several raw bit error rates, 2,000 codewords each | reported, RTL equal to the model | 90% succeed at 0.00246; equal on every codeword (section 5.6 of doc/verification.rst) | `make fp-accuracy` |
 | First-pass jobs of both opcodes over the wear sets matching the model | all | 141 of 141, among them 33 first-pass successes, 56 recovered in the walk and a miscorrection | `make sim T=top_fp_wear SIM=main` |
 | Long first-pass run of both opcodes matching the model | all | 701 of 701 (main simulator) | `make test LONG=1` (top_fp_long) |
-| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_long, _2, _3) |
-| Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 (main simulator on this RTL, both simulators before the scheduler's refund register) | `make test LONG=1` (top_e2e_stall_long) |
+| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 on the release 1.1 RTL; on this RTL top_e2e_long (700 jobs) passes in the main simulator, _2 and _3 were not run again | `make test LONG=1` (top_e2e_long, _2, _3) |
+| Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 on the release 1.1 RTL, not run again on this RTL | `make test LONG=1` (top_e2e_stall_long) |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
 | Line coverage of the shipped RTL | 90% | 98.3% (3,771 of 3,835) | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.2% (1,553 of 1,597) | `make coverage` |
@@ -178,8 +178,9 @@ minutes), and the last `make fp-accuracy` took 40 minutes on three
 processes. The long runs of `make test LONG=1` run before a release,
 outside CI. Of them, top_fp_long, top_fp_throughput_long and
 top_fp_mixed_throughput_long ran in the main simulator on the RTL of this
-release and pass. The six long runs of release 1.1 were not run again on
-this release, and top_fp_fairness_long was not run.
+release and pass, and so does top_e2e_long. The other five long runs of
+release 1.1 were not run again on this release, and top_fp_fairness_long
+was not run.
 
 ## Build and test
 
