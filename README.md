@@ -109,8 +109,8 @@ workload, which is a 3-bit soft-read mix.
 | --- | --- | --- | --- |
 | Engine cycles per iteration, team code table | about 280 plus stalls | 284.4 | `make sim T=engine_throughput SIM=verilator` |
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
-| Block throughput, 48 jobs, mean 8.04 iterations | 1 GB/s | 1,082.2 MB/s | `make sim T=top_throughput SIM=main` |
-| Per-engine throughput, same run | 500 MB/s | 541.1 MB/s | `make sim T=top_throughput SIM=main` |
+| Block throughput, 48 jobs, mean 8.04 iterations | 1 GB/s | 1,091.0 MB/s | `make sim T=top_throughput SIM=main` |
+| Per-engine throughput, same run | 500 MB/s | 545.5 MB/s | `make sim T=top_throughput SIM=main` |
 | Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,480.2 MB/s on the release 1.1 RTL, not run again on this RTL | `make sim T=top_throughput_long SIM=main LONG=1` |
 | Light-queue share of engine cycles, every 256-job window | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=main` |
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
