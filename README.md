@@ -136,11 +136,11 @@ workload, which is a 3-bit soft-read mix.
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 on the release 1.1 RTL; on this RTL top_e2e_long (700 jobs) passes in the main simulator, _2 and _3 were not run again | `make test LONG=1` (top_e2e_long, _2, _3) |
 | Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 on the release 1.1 RTL, not run again on this RTL | `make test LONG=1` (top_e2e_stall_long) |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.3% (3,771 of 3,835) | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.2% (1,553 of 1,597) | `make coverage` |
-| Test-plan cover points hit | all | 90 of 90, the 9 of stall detection included | `make coverage` |
-| Formal proofs at 4 slots and 4 queues | every proof decided | 4 of 4 pass, sched_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived, and three or more on the stall rule | 24 killed, 8 proved equivalent, 2 waived, of 34 rows; the 4 rows on the stall rule: 3 killed, 1 proved | `make mutants` |
+| Line coverage of the shipped RTL | 90% | 98.4% (4,848 of 4,928), from the rehearsal of CI below without the data of topupset_retry and topupset_engine | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.0% (2,017 of 2,080), same data | `make coverage` |
+| Test-plan cover points hit | all | 118 of 119 in the same data, the first-pass points of the checkers included; the one missed (c_upset_ptr_engine1) is hit only by topupset_engine, whose data was missing | `make coverage` |
+| Formal proofs at 4 slots and 4 queues | every proof decided | 5 of 5 pass; sched_wdrr and sched_fp_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived, and four or more on the first pass | 26 killed, 8 proved equivalent, 3 waived of 37 rows, so the waiver limit is missed (listed); the 5 rows on the first pass: 3 killed, 1 proved, 1 waived | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
@@ -198,28 +198,33 @@ of the mutants, and removes the main simulator's image cache once the tests
 are done. The run ends with the test count and the time from its start at
 which each stage ended, which `make summary` prints again.
 
-One clean run of `.ci/run` on this release (empty HOME, CI=true, 8 cores,
-a fresh clone) passed in 2,256 s, with 205 of 207 test results passing and
-the two results of top_one_engine_fairness failing as listed. It left 4.7 GB
-in the build folder. The stages overlap, so the table below gives the time
-from the start of the run at which each stage had ended. The union lists of
-the shared builds were moved ahead of the parallel part after this run,
-because the topcfg build had waited on its list until the unit builds were
-done (it ended at 2,038 s and its tests closed the run).
+One rehearsal of `.ci/run` on this release (fresh clone, empty HOME,
+CI=true, 8 cores, with long runs and a gate-level run of the block on the
+machine beside it) ended in 3,039 s and failed. It showed three faults
+that were fixed after it: the first-pass upset module checked the records
+of every upset run (topupset_retry and topupset_engine failed on it),
+mutant row 021 had lost its line, which takes it out of the table, and the
+proof of mutant 007 had lost the names of the intake's event registers.
+It also showed topupset_engine failing on the scheduler of this release,
+which is now listed. Its tests gave 281 passes and 6 failures, and it
+left 4.5 GB in the build folder. The fixed runs were checked one by one
+(topupset_retry and topupset_bf in the main simulator, the proof of 007),
+and .ci/run was not run again. The stages overlap, so the table below
+gives the time from the start of the run at which each stage had ended.
 
 | Stage | Ended at |
 | --- | --- |
-| elaboration | 22 s |
-| lint | 136 s |
-| formal proofs | 242 s |
-| mutants, proofs and runs | 1,104 s |
-| top-level testbench builds (Verilator) | 2,038 s |
-| tests | 2,246 s |
-| coverage | 2,255 s |
+| elaboration | 14 s |
+| lint | 86 s |
+| formal proofs | 160 s |
+| mutants, proofs and runs | 1,187 s |
+| top-level testbench builds (Verilator) | 2,313 s |
+| tests | 3,036 s |
+| coverage | 3,034 s |
 
 | Target | Does |
 | --- | --- |
-| `make lint` | Verilator -Wall and slang on the shipped top, waivers in rtl/lint/waivers.vlt |
+| `make lint` | Verilator -Wall and slang on the shipped top and on each build that a layout takes, waivers in rtl/lint/waivers.vlt and rtl/lint/layout_waivers.vlt |
 | `make elab` | synthesis front end under chip rules: no latch, loop, undriven or multiply driven net |
 | `make test` | all tests, both simulators |
 | `make sim T=name SIM=main` | one test in one simulator (main or verilator) |
@@ -227,8 +232,9 @@ done (it ended at 2,038 s and its tests closed the run).
 | `make formal` | the SymbiYosys proofs of formal/ at reduced sizes |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.csv, each on a copy of the RTL |
 | `make ci` | every check of CI in one make graph, for `make -j` |
-| `make test LONG=1` | adds the long runs: the three 700-job wear sets, the 712-job stall-profile set, the 400-job throughput run and the long fairness run |
-| `make accuracy` | use-case accuracy of the float model, the bit-exact model and the engine RTL (outside CI) |
+| `make test LONG=1` | adds the long runs: the three 700-job wear sets, the 712-job stall-profile set, the 400-job throughput run, the long fairness run and the long first-pass runs |
+| `make accuracy` | use-case accuracy of the float model, the bit-exact model and the engine RTL, and the stall sets (outside CI) |
+| `make fp-accuracy` | first-pass success rate of the model and the first-pass RTL at several raw bit error rates (outside CI) |
 | `make model` | the Murphi slot protocol model (needs rumur, outside CI) |
 | `make synth` | synthesis of the whole block at the slow corner, with flops and macros by unit |
 | `make pnr` | place, route and equivalence of each unit (outside CI) |
