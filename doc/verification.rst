@@ -516,7 +516,8 @@ topupset_output  pass             pass             100 jobs, 26 upsets, no CTRL_
 topupset_regs    pass             pass             90 jobs, 16 register upsets and 3 idle upsets
                                                    of other units, no CTRL_FAULT
 topupset_unload  pass             pass             100 jobs, 12 upsets, no CTRL_FAULT
-topupset_cwbuf   pass             pass             100 jobs, 12 upsets, no CTRL_FAULT
+topupset_cwbuf   pass             pass             100 jobs, 17 upsets (5 of them engine 1's Q
+                                                   FIFO pointers), no CTRL_FAULT
 topupset_bf      pass             pass             160 jobs (120 of opcode 2), 23 upsets,
                                                    1 CTRL_FAULT (the second fault of one job)
 topupset_bf_walk pass             pass             70 jobs (44 of opcode 2), 6 upsets, no

@@ -301,10 +301,13 @@ CWBUF_HOLD_STATES = {"idle": 0, "wait": 1}
 
 
 def test_cwbuf(test):
-    """Hold FSM of both engine lanes of the codeword buffer, three times each."""
+    """Hold FSM of both engine lanes of the codeword buffer, three times each,
+    and the Q FIFO pointer copies of engine 1 beside them."""
     for _ in range(3):
         for engine in range(top.ENGINES):
             test.walk(CWBUF_HOLD, CWBUF_HOLD_STATES, index=engine)
+    for copy in POINTER_COPIES.values():
+        test.upset(QFIFO_PTR, 0, 1, copy)
     test.run_traffic(100, list(range(8)))
 
 
