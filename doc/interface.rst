@@ -100,7 +100,8 @@ Bits        Field    Meaning
 [8:4]       queue    queue 0 to 31
 [11:9]      profile  decoder profile 0 to 7
 [13:12]     ptype    page type 0 to 3, selects the retry table
-[15:14]     --       reserved
+[14]        noagg    the page has no aggressor wordline (section 5.9)
+[15]        --       reserved
 [31:16]     tag      returned in the completion record
 [35:32]     channel  NAND channel
 [39:36]     die      die on the channel
@@ -143,7 +144,8 @@ Bits        Field    Meaning
 [35:24]     page     from the descriptor
 [39:36]     cw       from the descriptor
 [41:40]     ptype    from the descriptor
-[44:42]     strobe   0 for the hard read, 1 to 6 for the extra strobes
+[44:42]     strobe   0 for the hard read, 1 to 6 for the extra strobes,
+                     7 for the neighbor read of section 5.9
 [52:45]     offset   signed read-level offset in threshold steps
 [60:53]     tag      {epoch[2:0], slot[4:0]}, returned as the packet's TID
 [63:61]     --       zero
@@ -159,8 +161,10 @@ from the first beat, TID being the read command's tag and TUSER its strobe
 index.
 
 The bin of a codeword bit is the number of a stage's reads that returned 1 for
-that bit, 0 to 7. The order in which a stage's packets arrive has no effect on
-the bins.
+that bit, 0 to 7. In a neighbor stage (section 5.9) the bin is {n, count},
+where n is the bit of the neighbor read and count (0 to 3) is the number of
+the stage's victim reads that returned 1. The order in which a stage's
+packets arrive has no effect on the bins.
 
 3.5 Completion record
 ---------------------
@@ -226,8 +230,9 @@ the order of pairs and layers. The order only changes the cycle count.
 ------------------
 
 Each codeword bit starts with a 5-bit signed channel value looked up from its
-bin in one of 16 LLR tables of eight entries. The table is number
-4 x ptype + llr_class, llr_class coming from the job's current retry stage.
+bin in one of 16 LLR tables of eight entries. The job's current retry stage
+selects the table. A stage with tsel clear uses table 4 x ptype + llr_class,
+and a stage with tsel set uses table llr_table (section 7.4).
 The histogram of a load counts the bins over all 37,888 bits.
 
 A positive value favours bit 0. The hard decision of a value x is 1 when x is
@@ -466,9 +471,11 @@ time a job waits for sense data, a ready list or the output is not bounded
 by the block.
 
 A stage holds a signed read offset o, a strobe count code (0, 1, 2 or 3 for
-0, 2, 4 or 6 strobes), an unsigned step and an LLR class. Every stage starts
+0, 2, 4 or 6 strobes), an unsigned step, an LLR table choice and a neighbor
+flag with a neighbor page type (section 5.9). Every stage starts
 by advancing the slot's epoch by one, modulo 8, and issues its hard read and
-then its strobes in index order, all tagged with {epoch, slot}. The hard read
+then its strobes in index order, and a neighbor stage then its neighbor read
+(section 5.9), all tagged with {epoch, slot}. The hard read
 has offset sat8(o + t), where t is the job's tracked offset and sat8 limits
 to -128 to 127. Strobe j has offset sat8(o + t + d_j), with d_j equal to
 -step, +step, -2 step, +2 step, -3 step and +3 step for j = 1 to 6.
@@ -491,7 +498,8 @@ that ended stalled, so it never exceeds decodes.
 A job of opcode 2 runs stage F before the walk. Stage F starts like any
 stage, by advancing the epoch, and issues one read, the hard read (strobe
 0) at offset sat8(o + t) of the stage s at which the walk would start, so a
-block with a history-cache entry is read at its cached offset first. When
+block with a history-cache entry is read at its cached offset first. Stage F
+never reads a neighbor, also when stage s is a neighbor stage. When
 the read has returned, the job is decoded by the first-pass engine (section
 4.6) with the cap and thresholds of its profile. Its outcome is taken as
 follows.
@@ -608,7 +616,9 @@ start stage and the tracked offset t. A miss gives stage 0 and t = 0.
 
 A job that ends OK writes its entry with the stage that succeeded and a new
 tracked offset. For a stage with strobes, count n strobes, the histogram of
-its load has h_lo = h[n/2 + 1] and h_hi = h[n/2]. The new offset is
+its load has h_lo = h[n/2 + 1] and h_hi = h[n/2]. A neighbor stage folds the
+bins of both neighbor bits first, so h_lo = h[n/2 + 1] + h[n/2 + 5] and
+h_hi = h[n/2] + h[n/2 + 4], compared at full width. The new offset is
 sat8(t + step) when h_lo > h_hi, sat8(t - step) when h_hi > h_lo, and t
 otherwise. A stage without strobes keeps t. A job that ends UNCORRECTABLE or
 CRC_MISMATCH clears its entry, and COMMIT clears the whole cache. An entry is
@@ -674,6 +684,62 @@ Both also end a job in stage F, on a first-pass ready list or in the
 first-pass engine, which drops a loaded job and stops a decode within a few
 cycles.
 
+5.9 Neighbor stages
+-------------------
+
+Programming the next wordline of a block (the aggressor) shifts the
+threshold voltages of the cells below it by an amount that grows with the
+level the aggressor cell was programmed to. A neighbor stage reads the
+aggressor page beside its victim reads, and the bin of each codeword bit
+then holds the aggressor bit above the victim count, so that an LLR table
+can give each bit a channel value that accounts for its shift.
+
+A stage is a neighbor stage when the nbr flag of its RETRY entry is set. Its
+strobe code is 0 or 1, so it has one or three victim reads, and the RETRY
+write that would give it more is refused (section 7.4). The stage issues its
+hard read and strobes as any stage, and then one neighbor read, a read
+command with the fields below and the stage's tag.
+
+=========== ==========================================================
+Field       Value in the neighbor read
+=========== ==========================================================
+channel     from the descriptor
+die         from the descriptor
+block       from the descriptor
+page        page + delta
+cw          from the descriptor
+ptype       nptype of the stage
+strobe      7
+offset      the pair's neighbor offset, not moved by the tracked offset
+=========== ==========================================================
+
+The pair is the NEIGHBOR entry of the descriptor's ptype and the stage's
+nptype, taken from the bank that the job latched at admission. Its signed
+page delta, signed neighbor offset and nbit are given in section 7.4. The
+aggressor page is page + delta computed without wrap, so the block makes no
+assumption about how pages map to wordlines.
+
+The job has no aggressor when the descriptor's noagg bit is set or when
+page + delta lies outside 0 to 4,095. A neighbor stage of such a job issues
+no neighbor read, and every bin of the stage takes the pair's nbit as its
+neighbor bit, so the bin is {nbit, count}.
+
+The neighbor read is one of the stage's reads in every rule of the block. It
+counts in the stage's outstanding reads, its packet is classified by section
+5.3 like any other (a strobe-7 packet for a stage that issued no neighbor
+read is a strobe not read in the stage), and the stage has returned when its
+1 + strobes + 1 packets have counted. Abort, watchdog expiry, quarantine,
+sense errors, a parity error's reissue and a control fault's restart treat
+it as they treat a victim read, so a reissued or restarted neighbor stage
+reads its neighbor again. The bins are merged by adding 1 for a victim read
+and 4 for a neighbor read that returned 1, so the packets merge in any order
+with the same result and the count never reaches the neighbor bit. The
+histogram of the load counts all eight bins, and the tracked offset folds
+them as section 5.6 gives.
+
+A retry table without a neighbor stage, with descriptors of release 1.2,
+behaves exactly as release 1.2.
+
 6 Status codes
 ==============
 
@@ -728,7 +794,7 @@ The control and status registers are listed below with their reset values.
 Offset  Name           Access Reset      Fields
 ======= ============== ====== ========== ==========================================
 0x000   ID             RO     0x4C534831
-0x004   VERSION        RO     0x00010200 [31:16] MAJOR, [15:8] MINOR, [7:0] PATCH
+0x004   VERSION        RO     0x00010300 [31:16] MAJOR, [15:8] MINOR, [7:0] PATCH
 0x008   CTRL           RW     0          [0] ENABLE
 0x00C   STATUS         RO     0x1        [0] DISABLED, [1] ACTIVE_BANK, [2] FATAL,
                                          [3] FP_UNUSABLE, [13:8] SLOTS_USED
@@ -839,8 +905,11 @@ Offset Window       Banked   Entry
                              w = 1 to 4 [4k+2:4k] -theta of iteration 8(w - 1) + k + 1,
                              0 to 5, for k from 0 to 7
 0x1800 RETRY        yes      0x1800 + 4(16 ptype + s): [7:0] offset, [9:8] strobe code,
-                             [13:10] step, [15:14] llr_class
+                             [13:10] step, [15:14] llr_class, [16] nbr,
+                             [18:17] nptype, [19] tsel, [23:20] llr_table
 0x1900 RETRY_LEN    yes      0x1900 + 4 ptype: [4:0] stages, 1 to 16
+0x1A00 NEIGHBOR     yes      0x1A00 + 4(4 ptype + nptype): [12:0] signed page delta,
+                             [23:16] signed neighbor offset, [24] nbit
 0x2000 SCHED        yes      0x2000 + 4(128p + 4(i - 1) + b): [6:2] k 1 to 16,
                              [1:0] offset
 0x4000 CODE_PAIR    no       0x4000 + 4n, n from 0 to 319: the pair of section 3.6,
@@ -849,7 +918,12 @@ Offset Window       Banked   Entry
 ====== ============ ======== =========================================================
 
 RETRY_LEN resets to 1 in both banks. Other table contents start unknown and
-must be written before the block is enabled.
+must be written before the block is enabled. A NEIGHBOR entry is read only
+by neighbor stages, so software that uses none need not write the window.
+
+A RETRY write whose entry would have nbr set and a strobe code above 1 is out
+of range. It is answered with SLVERR and leaves the entry unchanged. An entry
+written with bits 23:16 zero is a plain stage with the table of release 1.2.
 
 8 Reset
 =======

@@ -102,6 +102,11 @@ package lsh_pkg;
   localparam int STAGE_CNT_W = STAGE_W + 1;
   localparam int MAX_STROBES = 6;
   localparam int STROBE_W = 3;
+  localparam int NUM_READ_KINDS = 8;
+  localparam logic [STROBE_W-1:0] NEIGHBOR_STROBE = 3'd7;
+  localparam int NEIGHBOR_MAX_VICTIM_READS = 3;
+  localparam int PAGE_W = 12;
+  localparam int PAGE_DELTA_W = PAGE_W + 1;
   localparam int READ_OFFSET_W = 8;
   localparam int STROBE_STEP_W = 4;
   localparam int HCACHE_ENTRIES = 4096;
@@ -219,12 +224,13 @@ package lsh_pkg;
     logic [ADDR_W-1:0]    dest_addr;
     logic [15:0]          reserved_hi;
     logic [3:0]           codeword;
-    logic [11:0]          page;
+    logic [PAGE_W-1:0]    page;
     logic [15:0]          block;
     logic [3:0]           die;
     logic [3:0]           channel;
     logic [TAG_W-1:0]     tag;
-    logic [1:0]           reserved_lo;
+    logic                 reserved_lo;
+    logic                 no_aggressor;
     logic [PTYPE_W-1:0]   page_type;
     logic [PROFILE_W-1:0] profile;
     logic [QUEUE_W-1:0]   queue;
@@ -245,7 +251,7 @@ package lsh_pkg;
     logic [STROBE_W-1:0]      strobe;
     logic [PTYPE_W-1:0]       page_type;
     logic [3:0]               codeword;
-    logic [11:0]              page;
+    logic [PAGE_W-1:0]        page;
     logic [15:0]              block;
     logic [3:0]               die;
     logic [3:0]               channel;
@@ -299,23 +305,35 @@ package lsh_pkg;
     logic [UNSAT_W-1:0] thresh3;
   } lsh_profile_t;
 
-  // Retry-table stage
+  // Retry-table stage, llr_table used when table_select is set
   typedef struct packed {
+    logic [LLR_TABLE_W-1:0]   llr_table;
+    logic                     table_select;
+    logic [PTYPE_W-1:0]       neighbor_page_type;
+    logic                     neighbor;
     logic [LLRCLS_W-1:0]      llr_class;
     logic [STROBE_STEP_W-1:0] step;
     logic [1:0]               strobe_code;
     logic [READ_OFFSET_W-1:0] offset;
   } lsh_stage_t;
 
-  typedef enum logic [2:0] {
-    TBL_CODE_PAIR  = 3'd0,
-    TBL_CODE_LAYER = 3'd1,
-    TBL_LLR        = 3'd2,
-    TBL_SCHED      = 3'd3,
-    TBL_PROFILE    = 3'd4,
-    TBL_RETRY      = 3'd5,
-    TBL_RETRY_LEN  = 3'd6,
-    TBL_FP_PROFILE = 3'd7
+  // Neighbor entry of a victim and aggressor page-type pair
+  typedef struct packed {
+    logic                     no_aggressor_bit;
+    logic [READ_OFFSET_W-1:0] offset;
+    logic [PAGE_DELTA_W-1:0]  page_delta;
+  } lsh_neighbor_t;
+
+  typedef enum logic [3:0] {
+    TBL_CODE_PAIR  = 4'd0,
+    TBL_CODE_LAYER = 4'd1,
+    TBL_LLR        = 4'd2,
+    TBL_SCHED      = 4'd3,
+    TBL_PROFILE    = 4'd4,
+    TBL_RETRY      = 4'd5,
+    TBL_RETRY_LEN  = 4'd6,
+    TBL_FP_PROFILE = 4'd7,
+    TBL_NEIGHBOR   = 4'd8
   } lsh_table_e;
 
   // Table write broadcast
@@ -350,16 +368,17 @@ package lsh_pkg;
     lsh_jid_t             jid;
     logic [QUEUE_W-1:0]   queue;
     logic [PROFILE_W-1:0] profile;
-    logic [PTYPE_W-1:0]   page_type;
-    logic [LLRCLS_W-1:0]  llr_class;
-    logic                 bank;
+    logic [PTYPE_W-1:0]     page_type;
+    logic [LLR_TABLE_W-1:0] llr_table;
+    logic                   bank;
     logic [ADDR_W-1:0]    dest_addr;
   } lsh_job_ctx_t;
 
-  // Stage expectation
+  // Stage expectation, neighbor_preset starts every bin at 4
   typedef struct packed {
-    lsh_jid_t             jid;
-    logic [MAX_STROBES:0] strobe_mask;
+    lsh_jid_t                  jid;
+    logic                      neighbor_preset;
+    logic [NUM_READ_KINDS-1:0] strobe_mask;
   } lsh_expect_t;
 
   typedef enum logic [1:0] {

@@ -164,7 +164,7 @@ module lsh_dec_ctrl
   assign ctrl_llrmap_bank = load_bank;
   assign ctrl_llrmap_slot = sched_engine_dispatch.jid.slot;
   assign ctrl_llrmap_table_bank = sched_engine_dispatch.bank;
-  assign ctrl_llrmap_table = {sched_engine_dispatch.page_type, sched_engine_dispatch.llr_class};
+  assign ctrl_llrmap_table = sched_engine_dispatch.llr_table;
   assign ctrl_llrmap_abort = (revoke_hit || stop_loaded) && !loaded_done_q;
 
   // ===========================================================================

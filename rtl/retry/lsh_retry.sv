@@ -544,7 +544,7 @@ module lsh_retry
     retry_sched_ready.queue      = ready_ctx_q.queue_id;
     retry_sched_ready.profile    = ready_ctx_q.profile;
     retry_sched_ready.page_type  = ready_ctx_q.page_type;
-    retry_sched_ready.llr_class  = ready_ctx_q.llr_class;
+    retry_sched_ready.llr_table  = {ready_ctx_q.page_type, ready_ctx_q.llr_class};
     retry_sched_ready.bank       = ready_ctx_q.bank;
     retry_sched_ready.dest_addr  = job_rdata.dest_addr;
   end
