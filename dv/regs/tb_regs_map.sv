@@ -41,6 +41,7 @@ module tb_regs_map;
   localparam logic [15:0] A_FP_PROFILE = 16'h1500;
   localparam logic [15:0] A_RETRY = 16'h1800;
   localparam logic [15:0] A_RETRY_LEN = 16'h1900;
+  localparam logic [15:0] A_NEIGHBOR = 16'h1A00;
   localparam logic [15:0] A_SCHED = 16'h2000;
   localparam logic [15:0] A_CODE_PAIR = 16'h4000;
   localparam logic [15:0] A_CODE_LAYER = 16'h4800;
@@ -49,8 +50,8 @@ module tb_regs_map;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int WATCHDOG_CYCLES = 200000;
 
-  // VERSION fields: MAJOR 1, MINOR 2, PATCH 0
-  localparam logic [31:0] VERSION_EXPECTED = {16'd1, 8'd2, 8'd0};
+  // VERSION fields: MAJOR 1, MINOR 3, PATCH 0
+  localparam logic [31:0] VERSION_EXPECTED = {16'd1, 8'd3, 8'd0};
 
   // ===========================================================================
   // Design under test
@@ -365,6 +366,58 @@ module tb_regs_map;
     wait_cycles(2);
     if (tbl_count != count_before)
       fail($sformatf("window 0x%04h: refused write reached the bus", addr));
+  endtask
+
+  // ===========================================================================
+  // Neighbor fields
+  // ===========================================================================
+
+  function automatic logic [31:0] retry_word(input int offset, input int code, input int step,
+                                             input int llr_class, input int nbr, input int nptype,
+                                             input int tsel, input int llr_table);
+    return (32'(llr_table) & 32'hF) << 20 | (32'(tsel) & 32'h1) << 19 |
+        (32'(nptype) & 32'h3) << 17 | (32'(nbr) & 32'h1) << 16 |
+        (32'(llr_class) & 32'h3) << 14 | (32'(step) & 32'hF) << 10 | (32'(code) & 32'h3) << 8 |
+        (32'(offset) & 32'hFF);
+  endfunction
+
+  // Broadcast entry {nbit, offset, delta} of a NEIGHBOR window word
+  function automatic logic [31:0] neighbor_entry(input logic [31:0] word);
+    return {10'b0, word[24], word[23:16], word[12:0]};
+  endfunction
+
+  task automatic neighbor_fields(input logic bank);
+    logic [31:0] word;
+
+    // every RETRY field reaches the bus, bits above 23 are dropped
+    word = retry_word(8'hC3, 3, 9, 2, 0, 2, 1, 11);
+    table_expect(A_RETRY + 16'(4 * (16 * 1 + 4)), word | 32'hFF00_0000, TBL_RETRY, 20, word, bank);
+    for (int code = 0; code < 4; code++) begin
+      word = retry_word(8'h7F - code, code, 15, 1, 1, 3 - code, code & 1, 15 - code);
+      if (code <= 1) begin
+        table_expect(A_RETRY + 16'(4 * (16 * 2 + code)), word, TBL_RETRY, 32 + code, word, bank);
+      end else begin
+        table_refused(A_RETRY + 16'(4 * (16 * 2 + code)), word, 4'hF);
+      end
+    end
+
+    // the rule applies to the written entry, not to the strobe code alone
+    table_expect(A_RETRY, retry_word(0, 3, 1, 0, 0, 0, 0, 0), TBL_RETRY, 0,
+                 retry_word(0, 3, 1, 0, 0, 0, 0, 0), bank);
+    table_refused(A_RETRY, retry_word(0, 2, 1, 0, 1, 0, 0, 0), 4'hF);
+    table_refused(A_RETRY, retry_word(0, 1, 1, 0, 1, 0, 0, 0), 4'b0111);
+
+    // NEIGHBOR entries from their window fields, unused bits ignored
+    word = {7'h7F, 1'b1, 8'h9C, 3'b111, 13'h1FFD};
+    table_expect(A_NEIGHBOR + 16'(4 * (4 * 2 + 3)), word, TBL_NEIGHBOR, 11, neighbor_entry(word),
+                 bank);
+    word = {7'h00, 1'b0, 8'h05, 3'b000, 13'h0FFF};
+    table_expect(A_NEIGHBOR + 16'(4 * 15), word, TBL_NEIGHBOR, 15, neighbor_entry(word), bank);
+    word = {7'h00, 1'b1, 8'h80, 3'b000, 13'h1000};
+    table_expect(A_NEIGHBOR, word, TBL_NEIGHBOR, 0, neighbor_entry(word), bank);
+    table_refused(A_NEIGHBOR + 16'h4, 32'h0100_0001, 4'b1110);
+    read_expect(A_NEIGHBOR + 16'h4, 32'h0, OKAY);
+    read_expect(A_NEIGHBOR + 16'h3C, 32'h0, OKAY);
   endtask
 
   // ===========================================================================
@@ -1029,7 +1082,7 @@ module tb_regs_map;
       16'h15FC,
       16'h1600,
       16'h1910,
-      16'h1A00,
+      16'h1A40,
       16'h3000,
       16'h4500,
       16'h4840,
@@ -1181,6 +1234,7 @@ module tb_regs_map;
     table_expect(A_RETRY_LEN + 16'd12, 32'd16, TBL_RETRY_LEN, 3, 32'd16, 1'b1);
     table_refused(A_RETRY_LEN, 32'd0, 4'hF);
     table_refused(A_RETRY_LEN, 32'd17, 4'hF);
+    neighbor_fields(1'b1);
     table_expect(A_SCHED + 16'(4 * (128 * 7 + 4 * 31 + 3)), {25'b0, 5'd16, 2'd3}, TBL_SCHED, 1023, {
                  25'b0, 5'd16, 2'd3}, 1'b1);
     table_refused(A_SCHED, {25'b0, 5'd0, 2'd1}, 4'hF);
@@ -1200,6 +1254,8 @@ module tb_regs_map;
     retry_regs_bank_use[1] = 6'd3;
     rd(A_BANK_USE, 32'h0003_0000);
     table_refused(A_LLR, 32'h1, 4'hF);
+    table_refused(A_NEIGHBOR + 16'h8, 32'h0000_0003, 4'hF);
+    table_refused(A_RETRY + 16'h8, retry_word(0, 1, 1, 0, 1, 1, 0, 0), 4'hF);
     retry_regs_bank_use[0] = 6'd5;
     retry_regs_bank_use[1] = 6'd0;
     table_expect(A_LLR, 32'h1, TBL_LLR, 0, 32'h1, 1'b1);
@@ -1207,8 +1263,10 @@ module tb_regs_map;
     if (regs_all_active_bank !== 1'b1) fail("commit did not flip the bank");
     rd(A_STATUS, 32'h3);
     table_refused(A_LLR, 32'h1, 4'hF);
+    table_refused(A_NEIGHBOR + 16'h8, 32'h0000_0003, 4'hF);
     retry_regs_bank_use[0] = 6'd0;
     table_expect(A_LLR, 32'h1, TBL_LLR, 0, 32'h1, 1'b0);
+    neighbor_fields(1'b0);
     wr(A_COMMIT, 32'h0);
     rd(A_STATUS, 32'h3);
     wr(A_COMMIT, 32'h1);

@@ -128,7 +128,7 @@ module lsh_regs
   localparam logic [CSR_W-1:0] CSR_ERR_COUNT = 5'd25;
 
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd2;
+  localparam logic [7:0] VERSION_MINOR = 8'd3;
   localparam logic [7:0] VERSION_PATCH = 8'd0;
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam logic [15:0] QUANTUM_RESET = 16'd64;

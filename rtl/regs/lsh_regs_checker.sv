@@ -22,7 +22,7 @@ module lsh_regs_checker
     input logic                          s_axil_rready,
     input logic                          regs_all_tbl_wr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the table, the bank and the first-pass profile fields are checked here.
+    // Only the table, the bank, the index and a few data fields are checked here.
     input lsh_tbl_wr_t                   regs_all_tbl_wr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          regs_all_active_bank,
@@ -30,6 +30,10 @@ module lsh_regs_checker
     input logic                          regs_all_disabled,
     input logic                          regs_retry_commit,
     input logic                          regs_fsm_illegal,
+    input logic                          wr_go,
+    input logic        [AXIL_ADDR_W-3:0] wr_word,
+    input logic        [AXIL_DATA_W-1:0] wr_data,
+    input logic                          wr_error,
     input logic        [ NUM_QUEUES-1:0] regs_sched_abort_set,
     input logic        [ NUM_QUEUES-1:0] regs_sched_queue_enable,
     input logic        [            3:0] irq_status_q,
@@ -160,6 +164,64 @@ module lsh_regs_checker
       fp_profile_legal(
       regs_all_tbl_wr
   ));
+
+  // ===========================================================================
+  // Neighbor stages
+  // ===========================================================================
+
+  localparam logic [AXIL_ADDR_W-3:0] RETRY_WORD_BASE = 14'h0600;
+  localparam logic [AXIL_ADDR_W-3:0] NEIGHBOR_WORD_BASE = 14'h0680;
+  localparam int RETRY_ENTRIES = NUM_PAGE_TYPES * MAX_STAGES;
+  localparam int NEIGHBOR_ENTRIES = NUM_PAGE_TYPES * NUM_PAGE_TYPES;
+
+  logic       retry_write;
+  logic       neighbor_write;
+  lsh_stage_t write_stage;
+  logic       retry_refused;
+
+  assign retry_write = wr_go && (wr_word >= RETRY_WORD_BASE)
+      && (wr_word < RETRY_WORD_BASE + 14'(RETRY_ENTRIES));
+  assign neighbor_write = wr_go && (wr_word >= NEIGHBOR_WORD_BASE)
+      && (wr_word < NEIGHBOR_WORD_BASE + 14'(NEIGHBOR_ENTRIES));
+  assign write_stage = lsh_stage_t'(wr_data[$bits(lsh_stage_t)-1:0]);
+  assign retry_refused = retry_write && write_stage.neighbor && (write_stage.strobe_code > 2'd1);
+
+  a_retry_neighbor_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_refused |-> wr_error);
+
+  // A refused write sends nothing on the table bus, so no bank sees it.
+  a_retry_refused_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_refused |=> !regs_all_tbl_wr_valid);
+
+  a_retry_broadcast_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_RETRY) |->
+      !(regs_all_tbl_wr.data[16] && (regs_all_tbl_wr.data[9:8] > 2'd1)));
+
+  a_neighbor_broadcast_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_NEIGHBOR) |->
+      (regs_all_tbl_wr.data[AXIL_DATA_W-1:$bits(lsh_neighbor_t)] == '0)
+      && (int'(regs_all_tbl_wr.index) < NEIGHBOR_ENTRIES));
+
+  c_retry_refused_code2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    retry_refused && (write_stage.strobe_code == 2'd2));
+
+  c_retry_refused_code3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    retry_refused && (write_stage.strobe_code == 2'd3));
+
+  c_retry_neighbor_accepted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    retry_write && write_stage.neighbor && !wr_error);
+
+  c_neighbor_write :
+  cover property (@(posedge clk) disable iff (!rst_n) neighbor_write && !wr_error);
+
+  // ===========================================================================
+  // Bank flips and recovery
+  // ===========================================================================
 
   // Every bank flip sends one commit pulse, in the cycle the new bank shows.
   a_commit_with_flip :

@@ -39,21 +39,26 @@ module lsh_regs_window
   localparam int FP_THETA_STRIDE = 4;
   localparam int FP_PROFILE_MAPPED = 5;
   localparam int TBL_INDEX_W = 10;
+  localparam int NEIGHBOR_OFFSET_LSB = 16;
+  localparam int NEIGHBOR_NBIT = 24;
+  localparam logic [1:0] NEIGHBOR_STROBE_CODE_MAX = 2'd1;
 
-  typedef enum logic [8:0] {
-    WINDOW_NONE       = 9'b0_0000_0000,
-    WINDOW_LLR        = 9'b0_0000_0001,
-    WINDOW_PROFILE    = 9'b0_0000_0010,
-    WINDOW_RETRY      = 9'b0_0000_0100,
-    WINDOW_RETRY_LEN  = 9'b0_0000_1000,
-    WINDOW_SCHED      = 9'b0_0001_0000,
-    WINDOW_CODE_PAIR  = 9'b0_0010_0000,
-    WINDOW_CODE_LAYER = 9'b0_0100_0000,
-    WINDOW_FP_PROFILE = 9'b0_1000_0000
+  typedef enum logic [9:0] {
+    WINDOW_NONE       = 10'b00_0000_0000,
+    WINDOW_LLR        = 10'b00_0000_0001,
+    WINDOW_PROFILE    = 10'b00_0000_0010,
+    WINDOW_RETRY      = 10'b00_0000_0100,
+    WINDOW_RETRY_LEN  = 10'b00_0000_1000,
+    WINDOW_SCHED      = 10'b00_0001_0000,
+    WINDOW_CODE_PAIR  = 10'b00_0010_0000,
+    WINDOW_CODE_LAYER = 10'b00_0100_0000,
+    WINDOW_FP_PROFILE = 10'b00_1000_0000,
+    WINDOW_NEIGHBOR   = 10'b01_0000_0000
   } window_e;
 
   // Byte bases: LLR 0x1000, PROFILE 0x1400, FP_PROFILE 0x1500, RETRY 0x1800,
-  // RETRY_LEN 0x1900, SCHED 0x2000, CODE_PAIR 0x4000, CODE_LAYER 0x4800.
+  // RETRY_LEN 0x1900, NEIGHBOR 0x1A00, SCHED 0x2000, CODE_PAIR 0x4000,
+  // CODE_LAYER 0x4800.
   function automatic window_e decode_window(input logic [WORD_W-1:0] word);
     window_e window;
     window = WINDOW_NONE;
@@ -67,6 +72,8 @@ module lsh_regs_window
       window = WINDOW_RETRY;
     end else if (word[WORD_W-1:2] == 12'h190) begin
       window = WINDOW_RETRY_LEN;
+    end else if (word[WORD_W-1:4] == 10'h068) begin
+      window = WINDOW_NEIGHBOR;
     end else if (word[WORD_W-1:10] == 4'h2) begin
       window = WINDOW_SCHED;
     end else if ((word[WORD_W-1:9] == 5'h08) && (word[8:0] < 9'(MAX_PAIRS))) begin
@@ -92,7 +99,17 @@ module lsh_regs_window
   /* verilator lint_off UNUSEDSIGNAL */
   lsh_code_pair_t                   code_pair;
   /* verilator lint_on UNUSEDSIGNAL */
+  lsh_stage_t                       stage;
+  lsh_neighbor_t                    neighbor;
   assign code_pair = lsh_code_pair_t'(write_data[$bits(lsh_code_pair_t)-1:0]);
+  assign stage = lsh_stage_t'(write_data[$bits(lsh_stage_t)-1:0]);
+
+  // The broadcast carries the packed entry, not the window layout.
+  assign neighbor = '{
+          no_aggressor_bit: write_data[NEIGHBOR_NBIT],
+          offset: write_data[NEIGHBOR_OFFSET_LSB+:READ_OFFSET_W],
+          page_delta: write_data[PAGE_DELTA_W-1:0]
+      };
 
   assign write_window = decode_window(write_word);
   assign write_hit = (write_window != WINDOW_NONE);
@@ -150,7 +167,9 @@ module lsh_regs_window
         tbl_id     = TBL_RETRY;
         tbl_banked = 1'b1;
         tbl_index  = TBL_INDEX_W'(write_word[5:0]);
-        tbl_data   = AXIL_DATA_W'(write_data[$bits(lsh_stage_t)-1:0]);
+        tbl_data   = AXIL_DATA_W'(stage);
+        // A neighbor stage has at most three victim reads
+        range_error = stage.neighbor && (stage.strobe_code > NEIGHBOR_STROBE_CODE_MAX);
       end
       WINDOW_RETRY_LEN: begin
         tbl_id = TBL_RETRY_LEN;
@@ -159,6 +178,12 @@ module lsh_regs_window
         tbl_data = AXIL_DATA_W'(write_data[STAGE_CNT_W-1:0]);
         range_error = (write_data[STAGE_CNT_W-1:0] == '0) ||
             (write_data[STAGE_CNT_W-1:0] > STAGE_CNT_W'(RETRY_LEN_MAX));
+      end
+      WINDOW_NEIGHBOR: begin
+        tbl_id     = TBL_NEIGHBOR;
+        tbl_banked = 1'b1;
+        tbl_index  = TBL_INDEX_W'(write_word[3:0]);
+        tbl_data   = AXIL_DATA_W'(neighbor);
       end
       WINDOW_SCHED: begin
         tbl_id = TBL_SCHED;
