@@ -19,7 +19,7 @@ from pathlib import Path
 # fields are (name, lsb, width)
 REGISTERS = [
     ("ID",           0x000, "RO",  0x4C534831, []),
-    ("VERSION",      0x004, "RO",  0x00010200, [("PATCH", 0, 8), ("MINOR", 8, 8),
+    ("VERSION",      0x004, "RO",  0x00010300, [("PATCH", 0, 8), ("MINOR", 8, 8),
                                                 ("MAJOR", 16, 16)]),
     ("CTRL",         0x008, "RW",  0x0,        [("ENABLE", 0, 1)]),
     ("STATUS",       0x00C, "RO",  0x1,        [("DISABLED", 0, 1), ("ACTIVE_BANK", 1, 1),
@@ -64,8 +64,10 @@ WINDOWS = [
     ("PROFILE",    0x1400, 32,   True,  [("CAP", 0, 6), ("STALL_WINDOW", 8, 4),
                                          ("STALL_MARGIN", 16, 8), ("THRESH", 0, 13)]),
     ("RETRY",      0x1800, 64,   True,  [("OFFSET", 0, 8), ("STROBES", 8, 2), ("STEP", 10, 4),
-                                         ("LLR_CLASS", 14, 2)]),
+                                         ("LLR_CLASS", 14, 2), ("NBR", 16, 1), ("NPTYPE", 17, 2),
+                                         ("TSEL", 19, 1), ("LLR_TABLE", 20, 4)]),
     ("RETRY_LEN",  0x1900, 4,    True,  [("STAGES", 0, 5)]),
+    ("NEIGHBOR",   0x1A00, 16,   True,  [("DELTA", 0, 13), ("OFFSET", 16, 8), ("NBIT", 24, 1)]),
     ("SCHED",      0x2000, 1024, True,  [("OFFSET", 0, 2), ("NORM", 2, 5)]),
     ("FP_PROFILE", 0x1500, 64,   True,  [("CAP", 0, 6)] +
                                         [(f"THETA{k}", 4 * k, 3) for k in range(8)]),
@@ -80,6 +82,7 @@ WINDOW_INDEX = {
     "PROFILE":    ("p, w", "(4u * (p) + (w))"),
     "RETRY":      ("ptype, s", "(16u * (ptype) + (s))"),
     "RETRY_LEN":  ("ptype", "(ptype)"),
+    "NEIGHBOR":   ("ptype, nptype", "(4u * (ptype) + (nptype))"),
     "SCHED":      ("p, i, b", "(128u * (p) + 4u * ((i) - 1u) + (b))"),
     "FP_PROFILE": ("p, w", "(8u * (p) + (w))"),
     "CODE_PAIR":  ("n", "(n)"),

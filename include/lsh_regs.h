@@ -15,7 +15,7 @@
 
 /* VERSION, RO */
 #define LSH_REG_VERSION                                  0x0004u
-#define LSH_VERSION_RESET                                0x00010200u
+#define LSH_VERSION_RESET                                0x00010300u
 #define LSH_VERSION_PATCH_SHIFT                          0u
 #define LSH_VERSION_PATCH_MASK                           0x000000FFu
 #define LSH_VERSION_MINOR_SHIFT                          8u
@@ -220,6 +220,14 @@
 #define LSH_RETRY_STEP_MASK                              0x00003C00u
 #define LSH_RETRY_LLR_CLASS_SHIFT                        14u
 #define LSH_RETRY_LLR_CLASS_MASK                         0x0000C000u
+#define LSH_RETRY_NBR_SHIFT                              16u
+#define LSH_RETRY_NBR_MASK                               0x00010000u
+#define LSH_RETRY_NPTYPE_SHIFT                           17u
+#define LSH_RETRY_NPTYPE_MASK                            0x00060000u
+#define LSH_RETRY_TSEL_SHIFT                             19u
+#define LSH_RETRY_TSEL_MASK                              0x00080000u
+#define LSH_RETRY_LLR_TABLE_SHIFT                        20u
+#define LSH_RETRY_LLR_TABLE_MASK                         0x00F00000u
 
 /* RETRY_LEN, 4 entries, banked */
 #define LSH_WIN_RETRY_LEN                                0x1900u
@@ -227,6 +235,17 @@
 #define LSH_WIN_RETRY_LEN_ADDR(ptype)                    (0x1900u + 4u * (ptype))
 #define LSH_RETRY_LEN_STAGES_SHIFT                       0u
 #define LSH_RETRY_LEN_STAGES_MASK                        0x0000001Fu
+
+/* NEIGHBOR, 16 entries, banked */
+#define LSH_WIN_NEIGHBOR                                 0x1A00u
+#define LSH_WIN_NEIGHBOR_ENTRIES                         16u
+#define LSH_WIN_NEIGHBOR_ADDR(ptype, nptype)             (0x1A00u + 4u * (4u * (ptype) + (nptype)))
+#define LSH_NEIGHBOR_DELTA_SHIFT                         0u
+#define LSH_NEIGHBOR_DELTA_MASK                          0x00001FFFu
+#define LSH_NEIGHBOR_OFFSET_SHIFT                        16u
+#define LSH_NEIGHBOR_OFFSET_MASK                         0x00FF0000u
+#define LSH_NEIGHBOR_NBIT_SHIFT                          24u
+#define LSH_NEIGHBOR_NBIT_MASK                           0x01000000u
 
 /* SCHED, 1024 entries, banked */
 #define LSH_WIN_SCHED                                    0x2000u
