@@ -154,7 +154,7 @@ module tb_intake;
     desc.dest_addr[4:0] = '0;
     unique case (bad_kind)
       1: desc.opcode = 4'($urandom_range(3, 15));
-      2: desc.reserved_lo = 2'($urandom_range(1, 3));
+      2: desc.reserved_lo = 1'b1;
       3: desc.reserved_hi[$urandom_range(0, 15)] = 1'b1;
       4: desc.dest_addr[$urandom_range(0, 4)] = 1'b1;
       default: ;
@@ -190,6 +190,25 @@ module tb_intake;
     s_axis_desc_tvalid = 1'b1;
     wait_desc_ready();
     model_accept(desc, bad_kind);
+    @(negedge clk);
+    s_axis_desc_tvalid = 1'b0;
+    s_axis_desc_tdata  = '0;
+  endtask
+
+  // Bit 14 (noagg) is legal and bit 15 is reserved. The bits are set in the
+  // raw beat, so that the package's field positions are checked as well.
+  int noagg_heads;
+
+  task automatic send_low_bits(input int queue, input bit noagg, input bit reserved);
+    logic [DESC_W-1:0] raw;
+    raw = random_desc(queue, 0);
+    raw[14] = noagg;
+    raw[15] = reserved;
+    @(negedge clk);
+    s_axis_desc_tdata  = raw;
+    s_axis_desc_tvalid = 1'b1;
+    wait_desc_ready();
+    model_accept(lsh_desc_t'(raw), reserved ? 2 : 0);
     @(negedge clk);
     s_axis_desc_tvalid = 1'b0;
     s_axis_desc_tdata  = '0;
@@ -302,6 +321,7 @@ module tb_intake;
                "queue %0d head tag %h, expected %h", queue, head.tag, model_queue[queue][0].tag));
         end
         heads_checked++;
+        if (head.no_aggressor) noagg_heads++;
         if ($urandom_range(0, 3) != 0) begin
           wait_cycles($urandom_range(0, 2));
           pop_queue(queue);
@@ -469,6 +489,14 @@ module tb_intake;
     drain();
     $display("traffic: ok, %0d accepted, %0d rejected, %0d heads", accepted, rejects_seen,
              heads_checked);
+
+    // no-aggressor descriptors
+    noagg_heads = 0;
+    for (int n = 0; n < 16; n++) send_low_bits(n % 4, n[0], 1'b0);
+    for (int n = 0; n < 4; n++) send_low_bits(n, n[0], 1'b1);
+    drain();
+    if (noagg_heads < 8) fail($sformatf("%0d no-aggressor heads, expected 8 or more", noagg_heads));
+    $display("no-aggressor bit: ok");
 
     // pointer copies corrupted under traffic
     sched_run = 1'b0;
