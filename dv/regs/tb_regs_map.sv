@@ -402,8 +402,8 @@ module tb_regs_map;
     end
 
     // the rule applies to the written entry, not to the strobe code alone
-    table_expect(A_RETRY, retry_word(0, 3, 1, 0, 0, 0, 0, 0), TBL_RETRY, 0,
-                 retry_word(0, 3, 1, 0, 0, 0, 0, 0), bank);
+    table_expect(A_RETRY, retry_word(0, 3, 1, 0, 0, 0, 0, 0), TBL_RETRY, 0, retry_word(
+                 0, 3, 1, 0, 0, 0, 0, 0), bank);
     table_refused(A_RETRY, retry_word(0, 2, 1, 0, 1, 0, 0, 0), 4'hF);
     table_refused(A_RETRY, retry_word(0, 1, 1, 0, 1, 0, 0, 0), 4'b0111);
 

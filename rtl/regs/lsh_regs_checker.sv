@@ -201,8 +201,9 @@ module lsh_regs_checker
   a_neighbor_broadcast_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_NEIGHBOR) |->
-      (regs_all_tbl_wr.data[AXIL_DATA_W-1:$bits(lsh_neighbor_t)] == '0)
-      && (int'(regs_all_tbl_wr.index) < NEIGHBOR_ENTRIES));
+      (regs_all_tbl_wr.data[AXIL_DATA_W-1:$bits(
+      lsh_neighbor_t
+  )] == '0) && (int'(regs_all_tbl_wr.index) < NEIGHBOR_ENTRIES));
 
   c_retry_refused_code2 :
   cover property (@(posedge clk) disable iff (!rst_n)

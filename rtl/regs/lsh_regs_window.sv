@@ -164,10 +164,10 @@ module lsh_regs_window
         end
       end
       WINDOW_RETRY: begin
-        tbl_id     = TBL_RETRY;
-        tbl_banked = 1'b1;
-        tbl_index  = TBL_INDEX_W'(write_word[5:0]);
-        tbl_data   = AXIL_DATA_W'(stage);
+        tbl_id      = TBL_RETRY;
+        tbl_banked  = 1'b1;
+        tbl_index   = TBL_INDEX_W'(write_word[5:0]);
+        tbl_data    = AXIL_DATA_W'(stage);
         // A neighbor stage has at most three victim reads
         range_error = stage.neighbor && (stage.strobe_code > NEIGHBOR_STROBE_CODE_MAX);
       end
