@@ -115,7 +115,8 @@ module tb_lsh_assembler;
 
   // Expectation of a slot as the specification defines it
   logic [EPOCH_W-1:0] model_epoch[NUM_SLOTS];
-  logic [MAX_STROBES:0] model_mask[NUM_SLOTS];
+  logic [NUM_READ_KINDS-1:0] model_mask[NUM_SLOTS];
+  bit model_preset[NUM_SLOTS];
   logic [2**STROBE_W-1:0] model_got[NUM_SLOTS];
   bit model_written[NUM_SLOTS];
   int model_reads[NUM_SLOTS];
@@ -130,6 +131,7 @@ module tb_lsh_assembler;
   bit only_duplicate;
   bit only_short_merges;
   bit only_short_writes;
+  bit only_neighbor;
 
   packet_t packets[$];
   lsh_pkt_report_t expect_reports[$];
@@ -214,15 +216,18 @@ module tb_lsh_assembler;
   endfunction
 
   // A clear of the current stage leaves it, and its reads go on counting
-  function automatic void model_expect(input lsh_jid_t jid, input logic [MAX_STROBES:0] mask);
+  function automatic void model_expect(input lsh_jid_t jid, input logic [NUM_READ_KINDS-1:0] mask,
+                                       input bit preset);
     if (trace) begin
-      $display("expect slot %0d epoch %0d mask %b at cycle %0d", jid.slot, jid.epoch, mask, cycle);
+      $display("expect slot %0d epoch %0d mask %b preset %0d at cycle %0d", jid.slot, jid.epoch,
+               mask, preset, cycle);
     end
     model_mask[jid.slot] = mask;
     if (mask == '0 && jid.epoch == model_epoch[jid.slot]) begin
       return;
     end
     model_epoch[jid.slot] = jid.epoch;
+    model_preset[jid.slot] = preset;
     model_got[jid.slot] = '0;
     model_written[jid.slot] = 1'b0;
     model_reads[jid.slot] = $countones(mask);
@@ -231,10 +236,16 @@ module tb_lsh_assembler;
     model_done[jid.slot] = 1'b0;
   endfunction
 
+  // In a neighbor stage the bin is {n, count}: a neighbor read counts 4 and
+  // the first packet starts from the preset neighbor bit.
   function automatic void model_merge(input packet_t packet, input bit first);
     logic [SENSE_W-1:0] bits;
+    logic [BIN_W-1:0] weight;
+    logic [BIN_W-1:0] start;
     int rows;
-    rows = (packet.length < BASE_COLS) ? packet.length : BASE_COLS;
+    rows   = (packet.length < BASE_COLS) ? packet.length : BASE_COLS;
+    weight = (packet.strobe == 3'd7) ? 3'd4 : 3'd1;
+    start  = model_preset[packet.jid.slot] ? 3'd4 : 3'd0;
 
     // Rows that a short first packet leaves out hold no defined bins
     if (first) begin
@@ -246,13 +257,13 @@ module tb_lsh_assembler;
       bits = beat_bits(packet.id, row);
       if (first) begin
         for (int lane = 0; lane < Z; lane++) begin
-          model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] = {2'b00, bits[lane]};
+          model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] = start + (bits[lane] ? weight : 3'd0);
         end
         model_known[packet.jid.slot][row]  = 1'b1;
         model_poison[packet.jid.slot][row] = 1'b0;
       end else begin
         for (int lane = 0; lane < Z; lane++) begin
-          model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] += BIN_W'(bits[lane]);
+          model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] += bits[lane] ? weight : 3'd0;
         end
       end
     end
@@ -277,7 +288,7 @@ module tb_lsh_assembler;
       report.kind = PKT_DUPLICATE;
     end else if (model_returned[slot] >= model_reads[slot]) begin
       report.kind = PKT_STALE;
-    end else if (int'(packet.strobe) > MAX_STROBES || !model_mask[slot][packet.strobe]) begin
+    end else if (!model_mask[slot][packet.strobe]) begin
       report.kind = PKT_STALE;
       counted = 1'b1;
     end else begin
@@ -418,13 +429,18 @@ module tb_lsh_assembler;
     s_axis_sense_tlast  <= 1'b0;
   endtask
 
-  task automatic send_expect(input lsh_jid_t jid, input logic [MAX_STROBES:0] mask);
+  task automatic send_stage(input lsh_jid_t jid, input logic [NUM_READ_KINDS-1:0] mask,
+                            input bit preset);
     retry_assembler_expect_valid <= 1'b1;
-    retry_assembler_expect       <= '{jid: jid, strobe_mask: mask};
-    model_expect(jid, mask);
+    retry_assembler_expect       <= '{jid: jid, neighbor_preset: preset, strobe_mask: mask};
+    model_expect(jid, mask, preset);
     @(posedge clk);
     retry_assembler_expect_valid <= 1'b0;
     @(posedge clk);
+  endtask
+
+  task automatic send_expect(input lsh_jid_t jid, input logic [MAX_STROBES:0] mask);
+    send_stage(jid, NUM_READ_KINDS'(mask), 1'b0);
   endtask
 
   task automatic wait_drained();
@@ -519,6 +535,19 @@ module tb_lsh_assembler;
     endcase
   endfunction
 
+  // Stages of one or three victim reads, with the neighbor read or preset
+  function automatic void neighbor_mask(output logic [NUM_READ_KINDS-1:0] mask, output bit preset);
+    mask   = ($urandom_range(1) == 0) ? 8'b0000_0001 : 8'b0000_0111;
+    preset = 1'b0;
+    case ($urandom_range(
+        3
+    ))
+      0: preset = 1'b1;
+      1: preset = 1'b0;
+      default: mask[NUM_READ_KINDS-1] = 1'b1;
+    endcase
+  endfunction
+
   function automatic void shuffle_packets(ref packet_t list[$]);
     for (int index = list.size() - 1; index > 0; index--) begin
       int other;
@@ -532,15 +561,18 @@ module tb_lsh_assembler;
 
   // One stage on each of a few slots, with stale, repeated and malformed
   // packets mixed in, in random order
-  task automatic random_round(input bit clean);
+  task automatic random_round(input bit clean, input bit neighbor = 1'b0);
     packet_t round_packets[$];
     int slots[$];
     int count;
+    int last_strobe;
+    last_strobe = neighbor ? NUM_READ_KINDS - 1 : MAX_STROBES;
     count = $urandom_range(1, 6);
     for (int index = 0; index < count; index++) begin
       int slot;
       lsh_jid_t jid;
-      logic [MAX_STROBES:0] mask;
+      logic [NUM_READ_KINDS-1:0] mask;
+      bit preset;
       slot = $urandom_range(NUM_SLOTS - 1);
       if (slot inside {slots}) begin
         continue;
@@ -548,9 +580,14 @@ module tb_lsh_assembler;
       slots.push_back(slot);
       jid.slot = SLOT_W'(slot);
       jid.epoch = model_epoch[slot] + 1'b1;
-      mask = random_mask();
-      send_expect(jid, mask);
-      for (int strobe = 0; strobe <= MAX_STROBES; strobe++) begin
+      preset = 1'b0;
+      if (neighbor) begin
+        neighbor_mask(mask, preset);
+      end else begin
+        mask = NUM_READ_KINDS'(random_mask());
+      end
+      send_stage(jid, mask, preset);
+      for (int strobe = 0; strobe <= last_strobe; strobe++) begin
         packet_t packet;
         packet.jid = jid;
         packet.strobe = STROBE_W'(strobe);
@@ -569,7 +606,7 @@ module tb_lsh_assembler;
           round_packets.push_back(packet);
         end
       end
-      if (!clean && $urandom_range(99) < 10) begin
+      if (!neighbor && !clean && $urandom_range(99) < 10) begin
         packet_t packet;
         packet.jid = jid;
         packet.strobe = 3'd7;
@@ -703,6 +740,148 @@ module tb_lsh_assembler;
     send_strobes(jid, '{0, 2});
     expect_counts("next stage", 3, 1, 1, 1);
     check_slot(jid.slot);
+  endtask
+
+  // ===========================================================================
+  // Neighbor stages
+  // ===========================================================================
+
+  // Bins of a neighbor stage straight from its reads: {n, count}, n being the
+  // neighbor read's bit, or nbit when the stage has no neighbor read
+  task automatic check_neighbor_bins(input lsh_jid_t jid, input int victim_ids[$],
+                                     input int neighbor_id, input bit nbit);
+    for (int row = 0; row < BASE_COLS; row++) begin
+      logic [SENSE_W-1:0] neighbor_bits;
+      logic [SENSE_W-1:0] victim_bits[$];
+      neighbor_bits = (neighbor_id < 0) ? {SENSE_W{nbit}} : beat_bits(neighbor_id, row);
+      foreach (victim_ids[index]) victim_bits.push_back(beat_bits(victim_ids[index], row));
+      for (int lane = 0; lane < Z; lane++) begin
+        int count;
+        logic [BIN_W-1:0] bin;
+        count = 0;
+        foreach (victim_bits[index]) count += int'(victim_bits[index][lane]);
+        bin = {neighbor_bits[lane], 2'(count)};
+        if (model_row[jid.slot][row][lane*BIN_W+:BIN_W] !== bin) begin
+          fail($sformatf(
+               "slot %0d row %0d lane %0d: model bin %0d, {n, count} %0d",
+               jid.slot,
+               row,
+               lane,
+               model_row[jid.slot][row][lane*BIN_W+:BIN_W],
+               bin
+               ));
+        end
+      end
+    end
+    check_slot(jid.slot);
+  endtask
+
+  function automatic lsh_jid_t next_jid(input int slot);
+    lsh_jid_t jid;
+    jid.slot  = SLOT_W'(slot);
+    jid.epoch = model_epoch[slot] + 1'b1;
+    return jid;
+  endfunction
+
+  // One neighbor stage with its packets in the order given. Returns the ids
+  // of the victim reads and of the neighbor read that merged.
+  task automatic neighbor_stage(input lsh_jid_t jid, input logic [NUM_READ_KINDS-1:0] mask,
+                                input bit preset, input int order[$], output int victim_ids[$],
+                                output int neighbor_id);
+    logic [NUM_READ_KINDS-1:0] seen;
+    victim_ids = {};
+    neighbor_id = -1;
+    seen = '0;
+    send_stage(jid, mask, preset);
+    foreach (order[index]) begin
+      int id;
+      id = packet_count;
+      if (mask[order[index]] && !seen[order[index]]) begin
+        if (order[index] == 7) neighbor_id = id;
+        else victim_ids.push_back(id);
+      end
+      seen[order[index]] = 1'b1;
+      model_packet('{jid: jid, strobe: STROBE_W'(order[index]), length: BASE_COLS,
+                   id: packet_count++});
+    end
+    send_packets();
+    wait_drained();
+  endtask
+
+  task automatic neighbor_round();
+    lsh_jid_t jid;
+    lsh_jid_t old_jid;
+    int victim_ids[$];
+    int neighbor_id;
+    int slot;
+    slot = $urandom_range(NUM_SLOTS - 1);
+    mark_reports = report_count;
+    mark_duplicates = duplicate_events;
+    mark_stales = stale_events;
+    mark_dones = done_count;
+
+    // strobe 7 first, between and last
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b1000_0111, 1'b0, '{7, 0, 1, 2}, victim_ids, neighbor_id);
+    expect_counts("neighbor read first", 4, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, neighbor_id, 1'b0);
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b1000_0111, 1'b0, '{2, 0, 7, 1}, victim_ids, neighbor_id);
+    expect_counts("neighbor read between", 4, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, neighbor_id, 1'b0);
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b1000_0111, 1'b0, '{1, 2, 0, 7}, victim_ids, neighbor_id);
+    expect_counts("neighbor read last", 4, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, neighbor_id, 1'b0);
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b1000_0001, 1'b0, '{0, 7}, victim_ids, neighbor_id);
+    expect_counts("hard read and neighbor read", 2, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, neighbor_id, 1'b0);
+
+    // a repeated and a late neighbor read
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b1000_0111, 1'b0, '{0, 7, 7, 1}, victim_ids, neighbor_id);
+    expect_counts("repeated neighbor read", 3, 1, 0, 0);
+    send_strobes(jid, '{2});
+    victim_ids.push_back(packet_count - 1);
+    expect_counts("stage end after the repeat", 1, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, neighbor_id, 1'b0);
+    send_strobes(jid, '{7});
+    expect_counts("neighbor read during the decode", 0, 1, 0, 0);
+    old_jid = jid;
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b1000_0001, 1'b0, '{7}, victim_ids, neighbor_id);
+    send_strobes(old_jid, '{7});
+    expect_counts("old neighbor read in the next stage", 1, 0, 1, 0);
+    send_strobes(jid, '{0});
+    victim_ids.push_back(packet_count - 1);
+    expect_counts("next stage end", 1, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, neighbor_id, 1'b0);
+
+    // strobe 7 in a stage without a neighbor read counts and is dropped
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b0000_0111, 1'b0, '{0, 7, 1, 2}, victim_ids, neighbor_id);
+    expect_counts("neighbor read not issued", 3, 0, 2, 1);
+    forget_slot(slot);
+
+    // preset stages, in any packet order
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b0000_0111, 1'b1, '{1, 0, 2}, victim_ids, neighbor_id);
+    expect_counts("preset stage", 3, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, -1, 1'b1);
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b0000_0111, 1'b0, '{2, 1, 0}, victim_ids, neighbor_id);
+    expect_counts("stage after a preset stage", 3, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, -1, 1'b0);
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b0000_0001, 1'b1, '{0}, victim_ids, neighbor_id);
+    expect_counts("preset hard read", 1, 0, 0, 1);
+    check_neighbor_bins(jid, victim_ids, -1, 1'b1);
+    jid = next_jid(slot);
+    neighbor_stage(jid, 8'b0000_0111, 1'b1, '{2, 7, 0, 1}, victim_ids, neighbor_id);
+    expect_counts("neighbor read in a preset stage", 3, 0, 2, 1);
+    forget_slot(slot);
+    $display("neighbor stages: ok");
   endtask
 
   // The stage is left in the middle of a packet, which then ends stale
@@ -1018,6 +1197,7 @@ module tb_lsh_assembler;
     only_duplicate = $test$plusargs("duplicate_only");
     only_short_merges = $test$plusargs("short_merges_only");
     only_short_writes = $test$plusargs("short_writes_only");
+    only_neighbor = $test$plusargs("neighbor_only");
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       model_epoch[slot] = EPOCH_W'($urandom);
       model_mask[slot] = '0;
@@ -1091,6 +1271,19 @@ module tb_lsh_assembler;
     end
     if (only_short_merges) begin
       short_merge_round();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if (only_neighbor) begin
+      neighbor_round();
+      stream_gaps = 1'b1;
+      for (int round = 0; round < rounds; round++) begin
+        random_round(1'b0, 1'b1);
+        if (round % 4 == 1) neighbor_round();
+      end
+      $display("packets %0d, beats %0d, reports %0d, stages done %0d", packet_count, beat_count,
+               report_count, done_count);
       $display("TEST PASSED");
       $finish;
     end

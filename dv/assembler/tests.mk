@@ -26,3 +26,8 @@ TESTS += assembler_short_writes
 assembler_short_writes_FILES := dv/assembler/tb_lsh_assembler.f
 assembler_short_writes_TOP   := tb_lsh_assembler
 assembler_short_writes_ARGS  := +seed=5 +rounds=0 +short_writes_only
+
+TESTS += assembler_neighbor
+assembler_neighbor_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_neighbor_TOP   := tb_lsh_assembler
+assembler_neighbor_ARGS  := +seed=11 +rounds=16 +neighbor_only

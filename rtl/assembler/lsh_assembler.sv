@@ -42,13 +42,14 @@ module lsh_assembler
   // Types
   // ===========================================================================
 
-  localparam int NUM_STROBES = MAX_STROBES + 1;
   localparam int BEAT_COUNT_W = 8;
   localparam logic [BIN_W-1:0] BIN_MAX = '1;
-  localparam int READ_CNT_W = $clog2(NUM_STROBES + 1);
+  localparam int BIN_SUM_W = BIN_W + 1;
+  localparam int NEIGHBOR_WEIGHT_LSB = 2;
+  localparam int READ_CNT_W = $clog2(NUM_READ_KINDS + 1);
   localparam int STROBE_CODES = 2 ** STROBE_W;
 
-  typedef logic [NUM_STROBES-1:0] strobe_mask_t;
+  typedef logic [NUM_READ_KINDS-1:0] strobe_mask_t;
   typedef logic [STROBE_CODES-1:0] strobe_code_mask_t;
   typedef logic [READ_CNT_W-1:0] read_count_t;
 
@@ -83,6 +84,7 @@ module lsh_assembler
     logic [STROBE_W-1:0] strobe;
     logic [ROW_W-1:0]    row;
     logic [SENSE_W-1:0]  bits;
+    logic                preset;
     logic                report;
     logic                counted;
     lsh_pkt_e            kind;
@@ -96,14 +98,14 @@ module lsh_assembler
   function automatic read_count_t read_count(input strobe_mask_t mask);
     read_count_t count;
     count = '0;
-    for (int strobe = 0; strobe < NUM_STROBES; strobe++) begin
+    for (int strobe = 0; strobe < NUM_READ_KINDS; strobe++) begin
       count += read_count_t'(mask[strobe]);
     end
     return count;
   endfunction
 
   function automatic strobe_mask_t strobe_bit(input logic [STROBE_W-1:0] strobe);
-    return (int'(strobe) < NUM_STROBES) ? strobe_mask_t'(1) << strobe : '0;
+    return (int'(strobe) < NUM_READ_KINDS) ? strobe_mask_t'(1) << strobe : '0;
   endfunction
 
   function automatic strobe_code_mask_t strobe_code_bit(input logic [STROBE_W-1:0] strobe);
@@ -164,6 +166,7 @@ module lsh_assembler
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
     strobe_mask_t       mask;
+    logic               preset;
     read_count_t        reads;
     strobe_code_mask_t  received;
     logic               written;
@@ -177,10 +180,11 @@ module lsh_assembler
   function automatic slot_t apply_expect(input slot_t slot, input lsh_expect_t expectation);
     slot_t next;
     if ((expectation.strobe_mask != '0) || (expectation.jid.epoch != slot.epoch)) begin
-      next       = '0;
-      next.epoch = expectation.jid.epoch;
-      next.mask  = expectation.strobe_mask;
-      next.reads = read_count(expectation.strobe_mask);
+      next        = '0;
+      next.epoch  = expectation.jid.epoch;
+      next.mask   = expectation.strobe_mask;
+      next.preset = expectation.neighbor_preset;
+      next.reads  = read_count(expectation.strobe_mask);
     end else begin
       next      = slot;
       next.mask = '0;
@@ -203,6 +207,7 @@ module lsh_assembler
   logic     [    STROBE_W-1:0] packet_strobe_q;
   logic     [     CLASS_W-1:0] packet_class_q;
   logic                        packet_counted_q;
+  logic                        packet_preset_q;
   logic     [BEAT_COUNT_W-1:0] packet_beats_q;
   logic                        packet_open_q;
 
@@ -297,6 +302,7 @@ module lsh_assembler
     beat_s0.strobe = beat_strobe_s0;
     beat_s0.row    = ROW_W'(beat_index_s0);
     beat_s0.bits   = in_beat_s0.data;
+    beat_s0.preset = head_s0 ? head_state_s0.preset : packet_preset_q;
     beat_s0.report = in_beat_s0.last && (beat_class_s0 != CLASS_DROP);
     beat_s0.counted = head_s0 ? head_counted_s0 : packet_counted_q;
 
@@ -334,6 +340,7 @@ module lsh_assembler
       packet_strobe_q  <= '0;
       packet_class_q   <= CLASS_W'(CLASS_DROP);
       packet_counted_q <= 1'b0;
+      packet_preset_q  <= 1'b0;
       packet_beats_q   <= '0;
       packet_open_q    <= 1'b0;
     end else if (packet_fault) begin
@@ -347,6 +354,7 @@ module lsh_assembler
         packet_strobe_q  <= in_beat_s0.strobe;
         packet_class_q   <= CLASS_W'(head_class_s0);
         packet_counted_q <= head_counted_s0;
+        packet_preset_q  <= head_state_s0.preset;
       end
       if (beat_index_s0 != '1) begin
         packet_beats_q <= beat_index_s0 + 1'b1;
@@ -454,18 +462,33 @@ module lsh_assembler
   // ===========================================================================
 
   logic [SENSE_ROW_W-1:0] bins_s4;
+  logic [          Z-1:0] bin_carry_s4;
   logic                   merge_data_s4;
+  logic                   neighbor_read_s4;
+  logic [      BIN_W-1:0] first_bin_s4;
 
   assign merge_data_s4 = (beat_s4.op == OP_MERGE);
+  assign neighbor_read_s4 = (beat_s4.strobe == NEIGHBOR_STROBE);
 
+  // The first packet of a stage starts from the preset neighbor bit
+  assign first_bin_s4 = BIN_W'({beat_s4.preset, NEIGHBOR_WEIGHT_LSB'(0)});
+
+  // A neighbor read adds 4 and a victim read 1. A carry saturates the bin,
+  // which no legal stage can cause.
   always_comb begin
     for (int lane = 0; lane < Z; lane++) begin
       logic [BIN_W-1:0] old_bin;
-      old_bin = merge_data_s4 ? cwbuf_assembler_rsp.data[lane*BIN_W+:BIN_W] : '0;
-      if (old_bin == BIN_MAX) begin
+      logic [BIN_W-1:0] add_bin;
+      logic [BIN_SUM_W-1:0] sum_bin;
+      old_bin = merge_data_s4 ? cwbuf_assembler_rsp.data[lane*BIN_W+:BIN_W] : first_bin_s4;
+      add_bin = neighbor_read_s4 ? BIN_W'({beat_s4.bits[lane], NEIGHBOR_WEIGHT_LSB'(0)}) :
+          BIN_W'(beat_s4.bits[lane]);
+      sum_bin = BIN_SUM_W'(old_bin) + BIN_SUM_W'(add_bin);
+      bin_carry_s4[lane] = sum_bin[BIN_W];
+      if (bin_carry_s4[lane]) begin
         bins_s4[lane*BIN_W+:BIN_W] = BIN_MAX;
       end else begin
-        bins_s4[lane*BIN_W+:BIN_W] = old_bin + BIN_W'(beat_s4.bits[lane]);
+        bins_s4[lane*BIN_W+:BIN_W] = sum_bin[BIN_W-1:0];
       end
     end
   end

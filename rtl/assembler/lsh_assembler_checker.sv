@@ -37,7 +37,9 @@ module lsh_assembler_checker
     input lsh_buf_rsp_t cwbuf_assembler_rsp,
 
     input logic       assembler_regs_event_valid,
-    input lsh_event_t assembler_regs_event
+    input lsh_event_t assembler_regs_event,
+
+    input logic [Z-1:0] bin_carry_s4
 );
 
   localparam int MERGE_LATENCY = 3;
@@ -155,6 +157,94 @@ module lsh_assembler_checker
     assembler_retry_done_valid && !assembler_retry_done.fault
     && (assembler_retry_pkt.kind == PKT_MALFORMED)
     |-> assembler_retry_done.error);
+
+  // ===========================================================================
+  // Neighbor stages
+  // ===========================================================================
+
+  // Stage of each slot as the expectations give it, and its counted packets
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic               neighbor;
+    logic               preset;
+    logic [3:0]         reads;
+    logic [3:0]         counted;
+  } stage_track_t;
+
+  stage_track_t stage_q[NUM_SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) stage_q[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        stage_track_t next;
+        next = stage_q[slot];
+        if (assembler_retry_pkt_valid && (int'(assembler_retry_pkt.jid.slot) == slot)
+            && (assembler_retry_pkt.jid.epoch == next.epoch)) begin
+          next.counted = next.counted + 1'b1;
+        end
+        if (retry_assembler_expect_valid && (int'(retry_assembler_expect.jid.slot) == slot)
+            && ((retry_assembler_expect.strobe_mask != '0)
+                || (retry_assembler_expect.jid.epoch != next.epoch))) begin
+          next.epoch = retry_assembler_expect.jid.epoch;
+          next.neighbor = retry_assembler_expect.strobe_mask[NEIGHBOR_STROBE]
+              || retry_assembler_expect.neighbor_preset;
+          next.preset = retry_assembler_expect.neighbor_preset;
+          next.reads = 4'($countones(retry_assembler_expect.strobe_mask));
+          next.counted = '0;
+        end
+        stage_q[slot] <= next;
+      end
+    end
+  end
+
+  stage_track_t write_stage;
+  stage_track_t report_stage;
+  logic         neighbor_merged;
+
+  assign write_stage = stage_q[assembler_cwbuf_wr.slot];
+  assign report_stage = stage_q[assembler_retry_pkt.jid.slot];
+  assign neighbor_merged = assembler_retry_pkt_valid && (assembler_retry_pkt.kind == PKT_MERGED)
+      && (assembler_retry_pkt.strobe == NEIGHBOR_STROBE)
+      && (assembler_retry_pkt.jid.epoch == report_stage.epoch);
+
+  // A neighbor stage has one or three victim reads and either a neighbor
+  // read or a preset neighbor bit.
+  a_expect_neighbor_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_assembler_expect_valid
+    && (retry_assembler_expect.strobe_mask[NEIGHBOR_STROBE]
+        || retry_assembler_expect.neighbor_preset)
+    |-> !(retry_assembler_expect.strobe_mask[NEIGHBOR_STROBE]
+          && retry_assembler_expect.neighbor_preset)
+        && ($countones(
+      retry_assembler_expect.strobe_mask[NEIGHBOR_STROBE-1:0]
+  ) <= NEIGHBOR_MAX_VICTIM_READS));
+
+  // No bin overflow
+  a_neighbor_no_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_wr_valid && write_stage.neighbor |-> (bin_carry_s4 == '0));
+
+  c_neighbor_merged_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    neighbor_merged && (report_stage.counted == '0));
+
+  c_neighbor_merged_between :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    neighbor_merged && (report_stage.counted != '0)
+    && (report_stage.counted + 1'b1 != report_stage.reads));
+
+  c_neighbor_merged_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    neighbor_merged && (report_stage.counted != '0)
+    && (report_stage.counted + 1'b1 == report_stage.reads));
+
+  c_preset_stage_merged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    assembler_retry_pkt_valid && (assembler_retry_pkt.kind == PKT_MERGED)
+    && (assembler_retry_pkt.jid.epoch == report_stage.epoch) && report_stage.preset);
 
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
