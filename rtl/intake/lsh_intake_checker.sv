@@ -11,6 +11,11 @@ module lsh_intake_checker
     input logic                                       rst_n,
     input logic                                       s_axis_desc_tvalid,
     input logic                                       s_axis_desc_tready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields of the legality rule are checked.
+    input logic        [    DESC_W-1:0]               s_axis_desc_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                       desc_in_bad,
     input logic                                       regs_all_enable,
     input logic                                       sched_intake_peek_valid,
     input logic                                       intake_sched_peek_ready,
@@ -57,6 +62,13 @@ module lsh_intake_checker
   a_take_only_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axis_desc_tvalid && s_axis_desc_tready |-> regs_all_enable);
+
+  // Bit 14 (noagg) takes no part in the legality rule, bit 15 does.
+  a_desc_legality :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_desc_tvalid && s_axis_desc_tready |->
+      desc_in_bad == (!(s_axis_desc_tdata[3:0] inside {4'd1, 4'd2}) || s_axis_desc_tdata[15]
+                      || (s_axis_desc_tdata[87:72] != '0) || (s_axis_desc_tdata[92:88] != '0)));
 
   a_no_take_while_reject_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
