@@ -77,7 +77,9 @@ rtl/engine/lsh_dec_popcount.sv:32   1     2        guard for a partial last grou
 The cover points sit in bound modules, so the RTL carries none of them.
 lsh_top_cover (dv/top) is bound into lsh_top in every top-level testbench,
 and lsh_engine_cover (dv/coverage) into every lsh_engine, in the top-level
-testbenches and in the engine testbench. Multi-valued points are
+testbenches and in the engine testbench. The neighbor-stage points sit in
+the checkers of the register block and the assembler, and their unit tests
+(regs_map, assembler_neighbor) reach them. Multi-valued points are
 covergroups with one bin per value, and single events are named cover
 properties. Hits are read from the merged data file. The points are listed
 below.
@@ -116,6 +118,14 @@ c_stall_deferred_broken                  a stall that waited for an open clean r
 c_stall_deferred_converged               a waiting stall overtaken by the run reaching 16 layers
 c_stall_found_before_cap                 a stall found at iteration cap - 1
 c_stall_window_at_cap                    the count reaching the window in the cap's iteration, no stall
+c_retry_refused_code2                    a RETRY write with nbr set and strobe code 2, refused
+c_retry_refused_code3                    a RETRY write with nbr set and strobe code 3, refused
+c_retry_neighbor_accepted                a RETRY write of a neighbor stage accepted
+c_neighbor_write                         a NEIGHBOR window write accepted
+c_neighbor_merged_first                  a strobe-7 packet merged as the first counted packet of its stage
+c_neighbor_merged_between                a strobe-7 packet merged after the first and before the last
+c_neighbor_merged_last                   a strobe-7 packet merged as the last read of its stage
+c_preset_stage_merged                    a packet merged in a stage with a preset neighbor bit
 ======================================== ==============================================================
 
 2.5 Results
