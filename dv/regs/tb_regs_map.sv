@@ -381,9 +381,9 @@ module tb_regs_map;
         (32'(offset) & 32'hFF);
   endfunction
 
-  // Broadcast entry {nbit, offset, delta} of a NEIGHBOR window word
+  // NEIGHBOR fields of a window word: [24] nbit, [23:16] offset, [12:0] delta
   function automatic logic [31:0] neighbor_entry(input logic [31:0] word);
-    return {10'b0, word[24], word[23:16], word[12:0]};
+    return {7'b0, word[24], word[23:16], 3'b0, word[12:0]};
   endfunction
 
   task automatic neighbor_fields(input logic bank);

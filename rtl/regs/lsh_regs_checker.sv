@@ -198,12 +198,12 @@ module lsh_regs_checker
     regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_RETRY) |->
       !(regs_all_tbl_wr.data[16] && (regs_all_tbl_wr.data[9:8] > 2'd1)));
 
-  a_neighbor_broadcast_packed :
+  // NEIGHBOR entries keep their window layout on the bus
+  a_neighbor_broadcast_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_NEIGHBOR) |->
-      (regs_all_tbl_wr.data[AXIL_DATA_W-1:$bits(
-      lsh_neighbor_t
-  )] == '0) && (int'(regs_all_tbl_wr.index) < NEIGHBOR_ENTRIES));
+      ((regs_all_tbl_wr.data & ~32'h01FF_1FFF) == '0)
+      && (int'(regs_all_tbl_wr.index) < NEIGHBOR_ENTRIES));
 
   c_retry_refused_code2 :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -100,16 +100,8 @@ module lsh_regs_window
   lsh_code_pair_t                   code_pair;
   /* verilator lint_on UNUSEDSIGNAL */
   lsh_stage_t                       stage;
-  lsh_neighbor_t                    neighbor;
   assign code_pair = lsh_code_pair_t'(write_data[$bits(lsh_code_pair_t)-1:0]);
   assign stage = lsh_stage_t'(write_data[$bits(lsh_stage_t)-1:0]);
-
-  // The broadcast carries the packed entry, not the window layout.
-  assign neighbor = '{
-          no_aggressor_bit: write_data[NEIGHBOR_NBIT],
-          offset: write_data[NEIGHBOR_OFFSET_LSB+:READ_OFFSET_W],
-          page_delta: write_data[PAGE_DELTA_W-1:0]
-      };
 
   assign write_window = decode_window(write_word);
   assign write_hit = (write_window != WINDOW_NONE);
@@ -180,10 +172,13 @@ module lsh_regs_window
             (write_data[STAGE_CNT_W-1:0] > STAGE_CNT_W'(RETRY_LEN_MAX));
       end
       WINDOW_NEIGHBOR: begin
-        tbl_id     = TBL_NEIGHBOR;
+        tbl_id = TBL_NEIGHBOR;
         tbl_banked = 1'b1;
-        tbl_index  = TBL_INDEX_W'(write_word[3:0]);
-        tbl_data   = AXIL_DATA_W'(neighbor);
+        tbl_index = TBL_INDEX_W'(write_word[3:0]);
+        tbl_data[PAGE_DELTA_W-1:0] = write_data[PAGE_DELTA_W-1:0];
+        tbl_data[NEIGHBOR_OFFSET_LSB+:READ_OFFSET_W] =
+            write_data[NEIGHBOR_OFFSET_LSB+:READ_OFFSET_W];
+        tbl_data[NEIGHBOR_NBIT] = write_data[NEIGHBOR_NBIT];
       end
       WINDOW_SCHED: begin
         tbl_id = TBL_SCHED;
