@@ -40,6 +40,7 @@ module tb_sched_retry;
   int          stress;
   int          fair;
   int          faults;
+  int          neighbor;
   int          injected_retry;
   int          injected_sched;
   int          events_retry;
@@ -265,6 +266,9 @@ module tb_sched_retry;
   // ===========================================================================
 
   lsh_stage_t  retry_table     [NUM_PAGE_TYPES] [MAX_STAGES];
+  logic signed [PAGE_DELTA_W-1:0] neighbor_delta [NUM_PAGE_TYPES] [NUM_PAGE_TYPES];
+  logic [READ_OFFSET_W-1:0] neighbor_offset [NUM_PAGE_TYPES] [NUM_PAGE_TYPES];
+  bit          neighbor_nbit   [NUM_PAGE_TYPES] [NUM_PAGE_TYPES];
   int          table_length    [NUM_PAGE_TYPES];
   lsh_desc_t   job_desc        [      MAX_JOBS];
   int          job_event       [      MAX_JOBS] [MAX_EVENTS];
@@ -331,6 +335,7 @@ module tb_sched_retry;
     desc.page        = 12'($urandom);
     desc.codeword    = 4'($urandom);
     desc.dest_addr   = {35'($urandom), 5'b0};
+    if (neighbor != 0) desc.no_aggressor = $urandom_range(3) == 0;
     job_desc[tag]    = desc;
 
     length           = table_length[desc.page_type];
@@ -509,8 +514,10 @@ module tb_sched_retry;
   packet_t                 packets    [        $];
   logic                    exp_valid  [NUM_SLOTS];
   logic    [  EPOCH_W-1:0] exp_epoch  [NUM_SLOTS];
-  logic    [MAX_STROBES:0] exp_mask   [NUM_SLOTS];
-  logic    [MAX_STROBES:0] exp_got    [NUM_SLOTS];
+  logic    [NUM_READ_KINDS-1:0] exp_mask   [NUM_SLOTS];
+  logic    [NUM_READ_KINDS-1:0] exp_got    [NUM_SLOTS];
+  int                      neighbor_reads;
+  int                      neighbor_skips;
   int                      exp_returns[NUM_SLOTS];
   int                      mislabels;
   int                      next_strobe[NUM_SLOTS];
@@ -520,6 +527,46 @@ module tb_sched_retry;
     if (value > 127) return 8'd127;
     if (value < -128) return 8'h80;
     return READ_OFFSET_W'(value);
+  endfunction
+
+  // Model of the stage reads: the aggressor page of a neighbor stage, and
+  // whether its neighbor read is issued.
+  function automatic int aggressor_page(input int tag);
+    lsh_stage_t entry;
+    entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
+    return int'(job_desc[tag].page)
+        + int'(neighbor_delta[job_desc[tag].page_type][entry.neighbor_page_type]);
+  endfunction
+
+  function automatic bit neighbor_read_due(input int tag);
+    lsh_stage_t entry;
+    entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
+    return entry.neighbor && !job_desc[tag].no_aggressor && aggressor_page(tag) >= 0
+        && aggressor_page(tag) <= 4095;
+  endfunction
+
+  function automatic logic [NUM_READ_KINDS-1:0] model_mask(input int tag);
+    lsh_stage_t entry;
+    logic [NUM_READ_KINDS-1:0] mask;
+    entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
+    mask  = '0;
+    for (int k = 0; k <= 2 * int'(entry.strobe_code); k++) mask[k] = 1'b1;
+    mask[NEIGHBOR_STROBE] = neighbor_read_due(tag);
+    return mask;
+  endfunction
+
+  function automatic bit model_preset(input int tag);
+    lsh_stage_t entry;
+    entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
+    return entry.neighbor && !neighbor_read_due(tag)
+        && neighbor_nbit[job_desc[tag].page_type][entry.neighbor_page_type];
+  endfunction
+
+  function automatic logic [LLR_TABLE_W-1:0] model_llr_table(input int tag);
+    lsh_stage_t entry;
+    entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
+    if (entry.table_select) return entry.llr_table;
+    return {job_desc[tag].page_type, entry.llr_class};
   endfunction
 
   task automatic check_command(input lsh_rcmd_t command);
@@ -532,6 +579,24 @@ module tb_sched_retry;
     tag   = slot_tag[slot];
     entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
     if (!slot_live[slot]) fail("read command for a free slot");
+    if (command.strobe == NEIGHBOR_STROBE) begin
+      if (!neighbor_read_due(tag)) fail($sformatf("neighbor read of job %0d", tag));
+      if (next_strobe[slot] != 2 * int'(entry.strobe_code) + 1) begin
+        fail($sformatf("neighbor read of job %0d before its victim reads", tag));
+      end
+      if (command.channel != job_desc[tag].channel || command.die != job_desc[tag].die
+          || command.block != job_desc[tag].block || int'(command.page) != aggressor_page(tag)
+          || command.codeword != job_desc[tag].codeword
+          || command.page_type != entry.neighbor_page_type || command.reserved != '0
+          || command.offset
+             != neighbor_offset[job_desc[tag].page_type][entry.neighbor_page_type]) begin
+        fail($sformatf("neighbor read fields of job %0d", tag));
+      end
+      if (exp_epoch[slot] != command.tag.epoch) fail("neighbor read before its expectation");
+      next_strobe[slot] = NEIGHBOR_STROBE + 1;
+      neighbor_reads++;
+      return;
+    end
     if (command.channel != job_desc[tag].channel || command.die != job_desc[tag].die
         || command.block != job_desc[tag].block || command.page != job_desc[tag].page
         || command.codeword != job_desc[tag].codeword
@@ -574,6 +639,16 @@ module tb_sched_retry;
       end else begin
         if (exp_valid[slot] && exp_returns[slot] != $countones(exp_mask[slot])) begin
           fail("expectation replaced early");
+        end
+        if (retry_assembler_expect.strobe_mask != model_mask(slot_tag[slot])
+            || retry_assembler_expect.neighbor_preset != model_preset(slot_tag[slot])) begin
+          fail($sformatf("expectation of job %0d: mask %b preset %0d", slot_tag[slot],
+                         retry_assembler_expect.strobe_mask,
+                         retry_assembler_expect.neighbor_preset));
+        end
+        if (retry_table[job_desc[slot_tag[slot]].page_type][job_stage[slot_tag[slot]]].neighbor
+            && !retry_assembler_expect.strobe_mask[NEIGHBOR_STROBE]) begin
+          neighbor_skips++;
         end
         exp_valid[slot]   = 1'b1;
         exp_epoch[slot]   = retry_assembler_expect.jid.epoch;
@@ -714,7 +789,7 @@ module tb_sched_retry;
     if (!slot_live[job.jid.slot]) fail("dispatch of a free slot");
     if (job.queue != job_desc[tag].queue || job.dest_addr != job_desc[tag].dest_addr
         || job.profile != job_desc[tag].profile || job.page_type != job_desc[tag].page_type
-        || job.llr_class != retry_table[job_desc[tag].page_type][job_stage[tag]].llr_class) begin
+        || job.llr_table != model_llr_table(tag)) begin
       fail($sformatf("dispatch context of job %0d", tag));
     end
     for (int other = 0; other < ENGINES; other++) begin
@@ -1380,6 +1455,9 @@ module tb_sched_retry;
     if (!$value$plusargs("fair=%d", fair)) fair = 0;
     if (!$value$plusargs("faults=%d", faults)) faults = 0;
     if (!$value$plusargs("phases=%d", phases)) phases = 0;
+    if (!$value$plusargs("neighbor=%d", neighbor)) neighbor = 0;
+    neighbor_reads = 0;
+    neighbor_skips = 0;
     kind_wanted  = 0;
     kind_since   = 0;
     upset_next   = 0;
@@ -1440,8 +1518,32 @@ module tb_sched_retry;
       table_length[p] = (p == 3) ? MAX_STAGES : int'($urandom_range(1, 5));
       table_write(TBL_RETRY_LEN, p, table_length[p]);
       for (int s = 0; s < MAX_STAGES; s++) begin
-        retry_table[p][s] = lsh_stage_t'($urandom);
+        retry_table[p][s] = lsh_stage_t'($urandom & 32'h0000_FFFF);
+        if (neighbor != 0) begin
+          retry_table[p][s].neighbor = $urandom_range(1) == 1;
+          retry_table[p][s].neighbor_page_type = PTYPE_W'($urandom);
+          retry_table[p][s].table_select = $urandom_range(1) == 1;
+          retry_table[p][s].llr_table = LLR_TABLE_W'($urandom);
+          if (retry_table[p][s].neighbor) retry_table[p][s].strobe_code[1] = 1'b0;
+        end
         table_write(TBL_RETRY, 16 * p + s, int'(retry_table[p][s]));
+      end
+    end
+
+    // neighbor pairs: deltas reach below page 0 and above page 4,095
+    for (int p = 0; p < NUM_PAGE_TYPES; p++) begin
+      for (int n = 0; n < NUM_PAGE_TYPES; n++) begin
+        neighbor_delta[p][n]  = '0;
+        neighbor_offset[p][n] = '0;
+        neighbor_nbit[p][n]   = 1'b0;
+        if (neighbor != 0) begin
+          neighbor_delta[p][n]  = PAGE_DELTA_W'($urandom);
+          neighbor_offset[p][n] = READ_OFFSET_W'($urandom);
+          neighbor_nbit[p][n]   = $urandom_range(1) == 1;
+          table_write(TBL_NEIGHBOR, 4 * p + n,
+                      {7'd0, neighbor_nbit[p][n], neighbor_offset[p][n], 3'd0,
+                       neighbor_delta[p][n]});
+        end
       end
     end
 
@@ -1553,6 +1655,11 @@ module tb_sched_retry;
       $display("upsets: retry %0d, scheduler %0d", injected_retry, injected_sched);
       if (status_count[ST_SENSE_ERROR] == 0) fail("no job ended with SENSE_ERROR");
       if (status_count[ST_CTRL_FAULT] == 0) fail("no job ended with CTRL_FAULT");
+    end
+    if (neighbor != 0) begin
+      $display("neighbor reads %0d, neighbor stages without a read %0d", neighbor_reads,
+               neighbor_skips);
+      if (neighbor_reads == 0 || neighbor_skips == 0) fail("too few neighbor stages");
     end
     $display("jobs %0d, slow reads %0d, mislabelled %0d, cycles %0d, stops %0d, drops %0d",
              num_jobs, slow_reads, mislabels, cycle, stops_seen, drops_seen);

@@ -22,6 +22,17 @@ sched_retry_fair_FILES := dv/sched_retry/sched_retry.f
 sched_retry_fair_TOP   := tb_sched_retry
 sched_retry_fair_ARGS  := +seed=1 +jobs=1200 +fair=1
 
+# neighbor stages with and without an aggressor, and their repeats
+TESTS += sched_retry_neighbor
+sched_retry_neighbor_FILES := dv/sched_retry/sched_retry.f
+sched_retry_neighbor_TOP   := tb_sched_retry
+sched_retry_neighbor_ARGS  := +seed=13 +jobs=600 +neighbor=1
+
+TESTS += sched_retry_neighbor_faults
+sched_retry_neighbor_faults_FILES := dv/sched_retry/sched_retry.f
+sched_retry_neighbor_faults_TOP   := tb_sched_retry
+sched_retry_neighbor_faults_ARGS  := +seed=17 +jobs=600 +neighbor=1 +faults=1
+
 TESTS += retry_hcache
 retry_hcache_FILES := dv/sched_retry/retry_hcache.f
 retry_hcache_TOP   := tb_retry_hcache

@@ -85,11 +85,12 @@ module lsh_retry
   typedef struct packed {
     logic [ADDR_W-1:0]  dest_addr;
     logic [3:0]         codeword;
-    logic [11:0]        page;
+    logic [PAGE_W-1:0]  page;
     logic [15:0]        block;
     logic [3:0]         die;
     logic [3:0]         channel;
     logic [PTYPE_W-1:0] page_type;
+    logic               no_aggressor;
   } job_word_t;
 
   localparam int JOB_WORD_W = $bits(job_word_t);
@@ -148,13 +149,14 @@ module lsh_retry
   job_word_t                  job_rdata;
   job_word_t                  job_wdata;
 
-  assign job_wdata.dest_addr = sched_retry_admit.desc.dest_addr;
-  assign job_wdata.codeword  = sched_retry_admit.desc.codeword;
-  assign job_wdata.page      = sched_retry_admit.desc.page;
-  assign job_wdata.block     = sched_retry_admit.desc.block;
-  assign job_wdata.die       = sched_retry_admit.desc.die;
-  assign job_wdata.channel   = sched_retry_admit.desc.channel;
-  assign job_wdata.page_type = sched_retry_admit.desc.page_type;
+  assign job_wdata.dest_addr    = sched_retry_admit.desc.dest_addr;
+  assign job_wdata.codeword     = sched_retry_admit.desc.codeword;
+  assign job_wdata.page         = sched_retry_admit.desc.page;
+  assign job_wdata.block        = sched_retry_admit.desc.block;
+  assign job_wdata.die          = sched_retry_admit.desc.die;
+  assign job_wdata.channel      = sched_retry_admit.desc.channel;
+  assign job_wdata.page_type    = sched_retry_admit.desc.page_type;
+  assign job_wdata.no_aggressor = sched_retry_admit.desc.no_aggressor;
 
   lsh_ram_1r1w #(
       .DEPTH(NUM_SLOTS),
@@ -191,8 +193,13 @@ module lsh_retry
   logic        [       SLOT_W-1:0]                    issue_stage_slot;
   logic        [      EPOCH_W-1:0]                    issue_stage_epoch;
   logic        [       MASK_W-1:0]                    issue_stage_mask;
-  logic        [     LLRCLS_W-1:0]                    issue_stage_llr_class;
+  logic        [  LLR_TABLE_W-1:0]                    issue_stage_llr_table;
   logic        [              1:0]                    issue_stage_strobe_code;
+  logic                                               issue_stage_neighbor;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the checker only
+  logic        [      PTYPE_W-1:0]                    issue_stage_neighbor_page_type;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [STROBE_STEP_W-1:0]                    issue_stage_step;
   logic                                               issue_fault_valid;
   logic        [       SLOT_W-1:0]                    issue_fault_slot;
@@ -226,38 +233,41 @@ module lsh_retry
   end
 
   lsh_retry_issue u_issue (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .regs_all_tbl_wr_valid  (regs_all_tbl_wr_valid),
-      .regs_all_tbl_wr        (regs_all_tbl_wr),
-      .slot_start_request     (start_request),
-      .slot_first_pass        (slot_first_pass),
-      .slot_bank              (slot_bank),
-      .slot_page_type         (slot_page_type),
-      .slot_stage             (slot_stage),
-      .slot_epoch             (slot_epoch),
-      .slot_tracked_offset    (slot_tracked_offset),
-      .desc_port_busy         (ready_pick_fire),
-      .desc_ren               (issue_desc_ren),
-      .desc_raddr             (issue_desc_raddr),
-      .desc_rdata             (issue_desc),
-      .issue_pick_valid       (issue_pick_valid),
-      .issue_pick_slot        (issue_pick_slot),
-      .issue_stage_valid      (issue_stage_valid),
-      .issue_stage_slot       (issue_stage_slot),
-      .issue_stage_epoch      (issue_stage_epoch),
-      .issue_stage_mask       (issue_stage_mask),
-      .issue_stage_llr_class  (issue_stage_llr_class),
-      .issue_stage_strobe_code(issue_stage_strobe_code),
-      .issue_stage_step       (issue_stage_step),
-      .issue_fault_valid      (issue_fault_valid),
-      .issue_fault_slot       (issue_fault_slot),
-      .issue_fault_unsent     (issue_fault_unsent),
-      .issue_expect_valid     (issue_expect_valid),
-      .issue_expect           (issue_expect),
-      .m_axis_rcmd_tdata      (m_axis_rcmd_tdata),
-      .m_axis_rcmd_tvalid     (m_axis_rcmd_tvalid),
-      .m_axis_rcmd_tready     (m_axis_rcmd_tready)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .regs_all_tbl_wr_valid         (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr               (regs_all_tbl_wr),
+      .slot_start_request            (start_request),
+      .slot_first_pass               (slot_first_pass),
+      .slot_bank                     (slot_bank),
+      .slot_page_type                (slot_page_type),
+      .slot_stage                    (slot_stage),
+      .slot_epoch                    (slot_epoch),
+      .slot_tracked_offset           (slot_tracked_offset),
+      .desc_port_busy                (ready_pick_fire),
+      .desc_ren                      (issue_desc_ren),
+      .desc_raddr                    (issue_desc_raddr),
+      .desc_rdata                    (issue_desc),
+      .desc_rdata_no_aggressor       (job_rdata.no_aggressor),
+      .issue_pick_valid              (issue_pick_valid),
+      .issue_pick_slot               (issue_pick_slot),
+      .issue_stage_valid             (issue_stage_valid),
+      .issue_stage_slot              (issue_stage_slot),
+      .issue_stage_epoch             (issue_stage_epoch),
+      .issue_stage_mask              (issue_stage_mask),
+      .issue_stage_llr_table         (issue_stage_llr_table),
+      .issue_stage_strobe_code       (issue_stage_strobe_code),
+      .issue_stage_neighbor          (issue_stage_neighbor),
+      .issue_stage_neighbor_page_type(issue_stage_neighbor_page_type),
+      .issue_stage_step              (issue_stage_step),
+      .issue_fault_valid             (issue_fault_valid),
+      .issue_fault_slot              (issue_fault_slot),
+      .issue_fault_unsent            (issue_fault_unsent),
+      .issue_expect_valid            (issue_expect_valid),
+      .issue_expect                  (issue_expect),
+      .m_axis_rcmd_tdata             (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tvalid            (m_axis_rcmd_tvalid),
+      .m_axis_rcmd_tready            (m_axis_rcmd_tready)
   );
 
   // ===========================================================================
@@ -423,6 +433,7 @@ module lsh_retry
       .issue_stage_slot       (issue_stage_slot),
       .issue_stage_strobe_code(issue_stage_strobe_code),
       .issue_stage_step       (issue_stage_step),
+      .issue_stage_neighbor   (issue_stage_neighbor),
       .result_taken_valid     (result_taken_valid),
       .result_taken_slot      (result.jid.slot),
       .result_taken_histogram (result.histogram),
@@ -482,7 +493,7 @@ module lsh_retry
         .issue_stage_slot           (issue_stage_slot),
         .issue_stage_epoch          (issue_stage_epoch),
         .issue_stage_mask           (issue_stage_mask),
-        .issue_stage_llr_class      (issue_stage_llr_class),
+        .issue_stage_llr_table      (issue_stage_llr_table),
         .issue_fault_valid          (issue_fault_valid),
         .issue_fault_slot           (issue_fault_slot),
         .issue_fault_unsent         (issue_fault_unsent),
@@ -532,7 +543,7 @@ module lsh_retry
         ready_ctx_q.queue_id   <= slot_q[ready_pick_slot].job_queue;
         ready_ctx_q.profile    <= slot_q[ready_pick_slot].profile;
         ready_ctx_q.page_type  <= slot_q[ready_pick_slot].page_type;
-        ready_ctx_q.llr_class  <= slot_q[ready_pick_slot].llr_class;
+        ready_ctx_q.llr_table  <= slot_q[ready_pick_slot].llr_table;
         ready_ctx_q.bank       <= slot_q[ready_pick_slot].bank;
       end
     end
@@ -544,7 +555,7 @@ module lsh_retry
     retry_sched_ready.queue      = ready_ctx_q.queue_id;
     retry_sched_ready.profile    = ready_ctx_q.profile;
     retry_sched_ready.page_type  = ready_ctx_q.page_type;
-    retry_sched_ready.llr_table  = {ready_ctx_q.page_type, ready_ctx_q.llr_class};
+    retry_sched_ready.llr_table  = ready_ctx_q.llr_table;
     retry_sched_ready.bank       = ready_ctx_q.bank;
     retry_sched_ready.dest_addr  = job_rdata.dest_addr;
   end
@@ -575,9 +586,10 @@ module lsh_retry
     if (issue_expect_valid) begin
       retry_assembler_expect = issue_expect;
     end else begin
-      retry_assembler_expect.jid.epoch   = slot_q[clear_pick_slot].epoch;
-      retry_assembler_expect.jid.slot    = clear_pick_slot;
-      retry_assembler_expect.strobe_mask = '0;
+      retry_assembler_expect.jid.epoch       = slot_q[clear_pick_slot].epoch;
+      retry_assembler_expect.jid.slot        = clear_pick_slot;
+      retry_assembler_expect.neighbor_preset = 1'b0;
+      retry_assembler_expect.strobe_mask     = '0;
     end
   end
 

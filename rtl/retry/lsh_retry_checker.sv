@@ -8,6 +8,8 @@ module lsh_retry_checker
 (
     input logic                                 clk,
     input logic                                 rst_n,
+    input logic                                 regs_all_tbl_wr_valid,
+    input lsh_tbl_wr_t                          regs_all_tbl_wr,
     input logic                                 sched_retry_admit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The slot is all the checker needs.
@@ -23,14 +25,19 @@ module lsh_retry_checker
     input lsh_job_end_t                         retry_output_end,
     input logic                                 output_retry_end_done_valid,
     input logic            [        SLOT_W-1:0] output_retry_end_done_slot,
-    input slot_state_t                          slot_q                     [NUM_SLOTS],
-    input slot_state_t                          slot_next                  [NUM_SLOTS],
+    input slot_state_t                          slot_q                        [NUM_SLOTS],
+    input slot_state_t                          slot_next                     [NUM_SLOTS],
     input logic                                 release_pick_valid,
     input logic            [        SLOT_W-1:0] release_pick_slot,
     input logic                                 end_pick_fire,
     input logic            [        SLOT_W-1:0] end_pick_slot,
     input logic                                 issue_pick_valid,
     input logic            [        SLOT_W-1:0] issue_pick_slot,
+    input logic                                 issue_stage_valid,
+    input logic            [        SLOT_W-1:0] issue_stage_slot,
+    input logic            [        MASK_W-1:0] issue_stage_mask,
+    input logic                                 issue_stage_neighbor,
+    input logic            [       PTYPE_W-1:0] issue_stage_neighbor_page_type,
     input logic                                 ready_pick_fire,
     input logic            [        SLOT_W-1:0] ready_pick_slot,
     input logic                                 result_valid,
@@ -156,7 +163,7 @@ module lsh_retry_checker
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the tag and strobe are checked here.
+  // The address fields other than the page are not checked here.
   lsh_rcmd_t command;
   /* verilator lint_on UNUSEDSIGNAL */
   assign command = lsh_rcmd_t'(m_axis_rcmd_tdata);
@@ -172,6 +179,158 @@ module lsh_retry_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_rcmd_tvalid |-> slot_q[command.tag.slot].epoch == command.tag.epoch
         && slot_q[command.tag.slot].outstanding != '0);
+
+  // ===========================================================================
+  // Neighbor reads
+  // ===========================================================================
+
+  localparam int NUM_BANKS = 2;
+  localparam int NEIGHBOR_DEPTH = NUM_PAGE_TYPES * NUM_PAGE_TYPES;
+  localparam int AGGRESSOR_W = PAGE_W + 2;
+  localparam int LAST_PAGE = (1 << PAGE_W) - 1;
+  localparam int VICTIM_COUNT_W = STROBE_W + 1;
+
+  // Ghost copies of the neighbor table and of each job's page
+  logic        [  PAGE_DELTA_W-1:0] ghost_delta_q       [NUM_BANKS] [NEIGHBOR_DEPTH];
+  logic        [        PAGE_W-1:0] ghost_page_q        [NUM_SLOTS];
+  logic        [       PTYPE_W-1:0] ghost_page_type_q   [NUM_SLOTS];
+  logic                             ghost_noagg_q       [NUM_SLOTS];
+  logic                             ghost_neighbor_q    [NUM_SLOTS];
+  logic                             ghost_read_due_q    [NUM_SLOTS];
+  logic                             ghost_read_sent_q   [NUM_SLOTS];
+  logic        [VICTIM_COUNT_W-1:0] ghost_victims_q     [NUM_SLOTS];
+  logic        [       STAGE_W-1:0] ghost_stage_q       [NUM_SLOTS];
+  logic                             command_fire;
+  logic                             command_is_neighbor;
+  logic signed [   AGGRESSOR_W-1:0] command_aggressor;
+  logic signed [   AGGRESSOR_W-1:0] stage_aggressor;
+
+  assign command_fire = m_axis_rcmd_tvalid && m_axis_rcmd_tready;
+  assign command_is_neighbor = command.strobe == NEIGHBOR_STROBE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int i = 0; i < NEIGHBOR_DEPTH; i++) begin
+          ghost_delta_q[b][i] <= '0;
+        end
+      end
+    end else if (regs_all_tbl_wr_valid && regs_all_tbl_wr.table_id == TBL_NEIGHBOR) begin
+      ghost_delta_q[regs_all_tbl_wr.bank][regs_all_tbl_wr.index[$clog2(NEIGHBOR_DEPTH)-1:0]] <=
+          regs_all_tbl_wr.data[PAGE_DELTA_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        ghost_page_q[s]      <= '0;
+        ghost_page_type_q[s] <= '0;
+        ghost_noagg_q[s]     <= 1'b0;
+        ghost_neighbor_q[s]  <= 1'b0;
+        ghost_read_due_q[s]  <= 1'b0;
+        ghost_read_sent_q[s] <= 1'b0;
+        ghost_victims_q[s]   <= '0;
+        ghost_stage_q[s]     <= '0;
+      end
+    end else begin
+      if (sched_retry_admit_valid) begin
+        ghost_page_q[sched_retry_admit.slot]      <= sched_retry_admit.desc.page;
+        ghost_page_type_q[sched_retry_admit.slot] <= sched_retry_admit.desc.page_type;
+        ghost_noagg_q[sched_retry_admit.slot]     <= sched_retry_admit.desc.no_aggressor;
+        ghost_neighbor_q[sched_retry_admit.slot]  <= 1'b0;
+      end
+      if (command_fire && command_is_neighbor) begin
+        ghost_read_sent_q[command.tag.slot] <= 1'b1;
+      end else if (command_fire) begin
+        ghost_victims_q[command.tag.slot] <= ghost_victims_q[command.tag.slot] + 1'b1;
+      end
+      if (issue_stage_valid) begin
+        ghost_neighbor_q[issue_stage_slot]  <= issue_stage_neighbor;
+        ghost_read_due_q[issue_stage_slot]  <= issue_stage_mask[NEIGHBOR_STROBE];
+        ghost_read_sent_q[issue_stage_slot] <= 1'b0;
+        ghost_victims_q[issue_stage_slot]   <= '0;
+        ghost_stage_q[issue_stage_slot]     <= slot_q[issue_stage_slot].stage;
+      end
+    end
+  end
+
+  // page + delta at full width, for the command's page type and the stage's
+  assign command_aggressor = AGGRESSOR_W'(ghost_page_q[command.tag.slot]) + AGGRESSOR_W'($signed(
+      ghost_delta_q[slot_q[command.tag.slot].bank][
+        {ghost_page_type_q[command.tag.slot], command.page_type}]
+  ));
+  assign stage_aggressor = AGGRESSOR_W'(ghost_page_q[issue_stage_slot]) + AGGRESSOR_W'($signed(
+      ghost_delta_q[slot_q[issue_stage_slot].bank][
+        {ghost_page_type_q[issue_stage_slot], issue_stage_neighbor_page_type}]
+  ));
+
+  a_neighbor_victim_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_stage_valid && issue_stage_neighbor
+      |-> $countones(
+      issue_stage_mask[NEIGHBOR_STROBE-1:0]
+  ) <= NEIGHBOR_MAX_VICTIM_READS);
+
+  a_neighbor_victim_commands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_fire && !command_is_neighbor && ghost_neighbor_q[command.tag.slot]
+      |-> ghost_victims_q[command.tag.slot] < VICTIM_COUNT_W'(NEIGHBOR_MAX_VICTIM_READS));
+
+  a_neighbor_read_of_neighbor_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_stage_valid && issue_stage_mask[NEIGHBOR_STROBE] |-> issue_stage_neighbor
+        && !slot_q[issue_stage_slot].first_pass && !ghost_noagg_q[issue_stage_slot]);
+
+  a_neighbor_read_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_fire && command_is_neighbor |-> ghost_read_due_q[command.tag.slot]
+        && !ghost_read_sent_q[command.tag.slot] && !ghost_noagg_q[command.tag.slot]);
+
+  a_neighbor_read_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_fire |-> !ghost_read_sent_q[command.tag.slot]);
+
+  a_neighbor_page_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_fire && command_is_neighbor |-> command_aggressor >= 0
+        && command_aggressor <= AGGRESSOR_W'(LAST_PAGE)
+        && command.page == command_aggressor[PAGE_W-1:0]);
+
+  // Reads that a neighbor stage skips
+  a_neighbor_read_when_aggressor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_stage_valid && issue_stage_neighbor && !ghost_noagg_q[issue_stage_slot]
+        && stage_aggressor >= 0 && stage_aggressor <= AGGRESSOR_W'(LAST_PAGE)
+      |-> issue_stage_mask[NEIGHBOR_STROBE]);
+
+  c_neighbor_read :
+  cover property (@(posedge clk) disable iff (!rst_n) command_fire && command_is_neighbor);
+
+  c_neighbor_noagg :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue_stage_valid && issue_stage_neighbor && ghost_noagg_q[issue_stage_slot]);
+
+  c_neighbor_below_page_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue_stage_valid && issue_stage_neighbor && !ghost_noagg_q[issue_stage_slot]
+        && stage_aggressor < 0);
+
+  c_neighbor_above_last_page :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue_stage_valid && issue_stage_neighbor && !ghost_noagg_q[issue_stage_slot]
+        && stage_aggressor > AGGRESSOR_W'(LAST_PAGE));
+
+  c_neighbor_hcache_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hcache_update_valid && hcache_update_write && ghost_neighbor_q[hcache_update_slot]);
+
+  // A stage issued again at once is a fault restart or a parity reissue.
+  c_neighbor_stage_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue_stage_valid && issue_stage_neighbor && ghost_neighbor_q[issue_stage_slot]
+        && ghost_stage_q[issue_stage_slot] == slot_q[issue_stage_slot].stage
+        && (slot_q[issue_stage_slot].fault_seen || slot_q[issue_stage_slot].parity_seen));
 
   // ===========================================================================
   // History cache

@@ -23,6 +23,7 @@ module lsh_retry_hcache
     input logic [       SLOT_W-1:0] issue_stage_slot,
     input logic [              1:0] issue_stage_strobe_code,
     input logic [STROBE_STEP_W-1:0] issue_stage_step,
+    input logic                     issue_stage_neighbor,
 
     // Converged decodes taken by their slot
     input logic                            result_taken_valid,
@@ -58,6 +59,9 @@ module lsh_retry_hcache
 
   localparam int ENTRY_W = $bits(hcache_entry_t);
   localparam int MOVE_W = READ_OFFSET_W + 2;
+  localparam int FOLD_W = HIST_W + 1;
+  localparam int BIN_INDEX_W = $clog2(NUM_BINS);
+  localparam int NEIGHBOR_BIN = NUM_BINS / 2;
 
   // ===========================================================================
   // Per-slot key, stage entry and offset direction
@@ -67,6 +71,7 @@ module lsh_retry_hcache
   hcache_tag_t                      slot_tag_q        [NUM_SLOTS];
   logic        [               1:0] slot_strobe_code_q[NUM_SLOTS];
   logic        [ STROBE_STEP_W-1:0] slot_step_q       [NUM_SLOTS];
+  logic                             slot_neighbor_q   [NUM_SLOTS];
   logic                             slot_raise_q      [NUM_SLOTS];
   logic                             slot_lower_q      [NUM_SLOTS];
   logic        [HCACHE_INDEX_W-1:0] admit_index;
@@ -87,6 +92,7 @@ module lsh_retry_hcache
         slot_tag_q[s]         <= '0;
         slot_strobe_code_q[s] <= '0;
         slot_step_q[s]        <= '0;
+        slot_neighbor_q[s]    <= 1'b0;
       end
     end else begin
       if (sched_retry_admit_valid) begin
@@ -96,6 +102,7 @@ module lsh_retry_hcache
       if (issue_stage_valid) begin
         slot_strobe_code_q[issue_stage_slot] <= issue_stage_strobe_code;
         slot_step_q[issue_stage_slot]        <= issue_stage_step;
+        slot_neighbor_q[issue_stage_slot]    <= issue_stage_neighbor;
       end
     end
   end
@@ -104,18 +111,25 @@ module lsh_retry_hcache
   // Offset direction of a converged decode
   // ===========================================================================
 
-  // The two bins either side of the hard-read level are picked in the cycle
-  // of the result and compared in the next one.
-  logic                        direction_valid_q;
-  logic [          SLOT_W-1:0] direction_slot_q;
-  logic                        direction_strobes_q;
-  logic [          HIST_W-1:0] direction_high_q;
-  logic [          HIST_W-1:0] direction_low_q;
-  logic [                 1:0] result_strobe_code;
-  logic [$clog2(NUM_BINS)-1:0] result_high_bin;
+  // The bins either side of the hard-read level are picked in the cycle of
+  // the result, and folded and compared in the next one. A neighbor stage
+  // adds the bins of neighbor bit 1 to those of neighbor bit 0.
+  logic                               direction_valid_q;
+  logic [     SLOT_W-1:0]             direction_slot_q;
+  logic                               direction_strobes_q;
+  logic [            1:0][HIST_W-1:0] direction_high_q;
+  logic [            1:0][HIST_W-1:0] direction_low_q;
+  logic [     FOLD_W-1:0]             direction_high_sum;
+  logic [     FOLD_W-1:0]             direction_low_sum;
+  logic [            1:0]             result_strobe_code;
+  logic [BIN_INDEX_W-1:0]             result_high_bin;
+  logic [BIN_INDEX_W-1:0]             result_low_bin;
+  logic                               result_neighbor;
 
   assign result_strobe_code = slot_strobe_code_q[result_taken_slot];
-  assign result_high_bin    = $bits(result_high_bin)'(result_strobe_code);
+  assign result_neighbor    = slot_neighbor_q[result_taken_slot];
+  assign result_high_bin    = BIN_INDEX_W'(result_strobe_code);
+  assign result_low_bin     = result_high_bin + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,13 +141,20 @@ module lsh_retry_hcache
     end else begin
       direction_valid_q <= result_taken_valid;
       if (result_taken_valid) begin
-        direction_slot_q    <= result_taken_slot;
+        direction_slot_q <= result_taken_slot;
         direction_strobes_q <= result_strobe_code != '0;
-        direction_high_q    <= result_taken_histogram[result_high_bin];
-        direction_low_q     <= result_taken_histogram[result_high_bin+1'b1];
+        direction_high_q[0] <= result_taken_histogram[result_high_bin];
+        direction_low_q[0] <= result_taken_histogram[result_low_bin];
+        direction_high_q[1] <= result_neighbor
+            ? result_taken_histogram[result_high_bin+BIN_INDEX_W'(NEIGHBOR_BIN)] : '0;
+        direction_low_q[1] <= result_neighbor
+            ? result_taken_histogram[result_low_bin+BIN_INDEX_W'(NEIGHBOR_BIN)] : '0;
       end
     end
   end
+
+  assign direction_high_sum = FOLD_W'(direction_high_q[0]) + FOLD_W'(direction_high_q[1]);
+  assign direction_low_sum  = FOLD_W'(direction_low_q[0]) + FOLD_W'(direction_low_q[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,8 +163,10 @@ module lsh_retry_hcache
         slot_lower_q[s] <= 1'b0;
       end
     end else if (direction_valid_q) begin
-      slot_raise_q[direction_slot_q] <= direction_strobes_q && direction_low_q > direction_high_q;
-      slot_lower_q[direction_slot_q] <= direction_strobes_q && direction_high_q > direction_low_q;
+      slot_raise_q[direction_slot_q] <= direction_strobes_q
+          && direction_low_sum > direction_high_sum;
+      slot_lower_q[direction_slot_q] <= direction_strobes_q
+          && direction_high_sum > direction_low_sum;
     end
   end
 

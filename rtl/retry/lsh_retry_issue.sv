@@ -30,6 +30,7 @@ module lsh_retry_issue
     output logic                    desc_ren,
     output logic       [SLOT_W-1:0] desc_raddr,
     input  rcmd_addr_t              desc_rdata,
+    input  logic                    desc_rdata_no_aggressor,
 
     // Slot updates
     output logic                            issue_pick_valid,
@@ -38,8 +39,10 @@ module lsh_retry_issue
     output logic        [       SLOT_W-1:0] issue_stage_slot,
     output logic        [      EPOCH_W-1:0] issue_stage_epoch,
     output logic        [       MASK_W-1:0] issue_stage_mask,
-    output logic        [     LLRCLS_W-1:0] issue_stage_llr_class,
+    output logic        [  LLR_TABLE_W-1:0] issue_stage_llr_table,
     output logic        [              1:0] issue_stage_strobe_code,
+    output logic                            issue_stage_neighbor,
+    output logic        [      PTYPE_W-1:0] issue_stage_neighbor_page_type,
     output logic        [STROBE_STEP_W-1:0] issue_stage_step,
     output logic                            issue_fault_valid,
     output logic        [       SLOT_W-1:0] issue_fault_slot,
@@ -62,6 +65,12 @@ module lsh_retry_issue
   localparam int TABLE_INDEX_W = PTYPE_W + STAGE_W;
   localparam int STAGE_ENTRY_W = $bits(lsh_stage_t);
   localparam int SUM_W = READ_OFFSET_W + 2;
+  localparam int NUM_BANKS = 2;
+  localparam int NEIGHBOR_DEPTH = NUM_PAGE_TYPES * NUM_PAGE_TYPES;
+  localparam int NEIGHBOR_INDEX_W = $clog2(NEIGHBOR_DEPTH);
+  localparam int AGGRESSOR_W = PAGE_DELTA_W + 1;
+  localparam int NEIGHBOR_NBIT_BIT = 24;
+  localparam int NEIGHBOR_OFFSET_LSB = 16;
 
   // one-hot issue states
   localparam int ISSUE_STATE_W = 4;
@@ -97,6 +106,32 @@ module lsh_retry_issue
   );
 
   // ===========================================================================
+  // Neighbor table, both banks
+  // ===========================================================================
+
+  lsh_neighbor_t neighbor_q     [NUM_BANKS][NEIGHBOR_DEPTH];
+  lsh_neighbor_t neighbor_wdata;
+  logic          neighbor_wen;
+
+  assign neighbor_wen = regs_all_tbl_wr_valid && regs_all_tbl_wr.table_id == TBL_NEIGHBOR;
+  assign neighbor_wdata.no_aggressor_bit = regs_all_tbl_wr.data[NEIGHBOR_NBIT_BIT];
+  assign neighbor_wdata.offset = regs_all_tbl_wr.data[NEIGHBOR_OFFSET_LSB+:READ_OFFSET_W];
+  assign neighbor_wdata.page_delta = regs_all_tbl_wr.data[PAGE_DELTA_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int i = 0; i < NEIGHBOR_DEPTH; i++) begin
+          neighbor_q[b][i] <= '0;
+        end
+      end
+    end else if (neighbor_wen) begin
+      neighbor_q[regs_all_tbl_wr.bank][regs_all_tbl_wr.index[NEIGHBOR_INDEX_W-1:0]] <=
+          neighbor_wdata;
+    end
+  end
+
+  // ===========================================================================
   // Issue sequence
   // ===========================================================================
 
@@ -112,6 +147,10 @@ module lsh_retry_issue
   logic        [     STROBE_W-1:0] issue_last_strobe_q;
   logic signed [        SUM_W-1:0] issue_base_q;
   logic        [STROBE_STEP_W-1:0] issue_step_q;
+  logic                            issue_neighbor_q;
+  logic        [       PAGE_W-1:0] issue_neighbor_page_q;
+  logic        [      PTYPE_W-1:0] issue_neighbor_page_type_q;
+  logic        [READ_OFFSET_W-1:0] issue_neighbor_offset_q;
   logic                            pick_grant_valid;
   logic        [       SLOT_W-1:0] pick_grant_slot;
   logic                            pick_fire;
@@ -121,6 +160,11 @@ module lsh_retry_issue
   logic        [              1:0] stage_strobe_code;
   logic        [     STROBE_W-1:0] stage_last_strobe;
   logic        [       MASK_W-1:0] stage_mask;
+  logic        [       MASK_W-1:0] stage_read_mask;
+  logic                            stage_neighbor;
+  logic                            stage_neighbor_read;
+  logic                            stage_neighbor_preset;
+  logic        [  LLR_TABLE_W-1:0] stage_llr_table;
 
   lsh_fsm_check #(
       .WIDTH(ISSUE_STATE_W)
@@ -152,6 +196,60 @@ module lsh_retry_issue
     for (int k = 0; k < MASK_W; k++) begin
       stage_mask[k] = k <= int'(stage_last_strobe);
     end
+  end
+
+  assign stage_llr_table = stage_entry.table_select ? stage_entry.llr_table
+      : {slot_page_type[issue_slot_q], stage_entry.llr_class};
+
+  // Aggressor pages
+  // The aggressor page of every nptype is added and range-checked while the
+  // retry table is read, so that the stage entry only selects one of four.
+  logic          [NUM_PAGE_TYPES-1:0]                    aggressor_valid_q;
+  logic          [NUM_PAGE_TYPES-1:0][       PAGE_W-1:0] aggressor_page_q;
+  logic          [NUM_PAGE_TYPES-1:0][READ_OFFSET_W-1:0] aggressor_offset_q;
+  logic          [NUM_PAGE_TYPES-1:0]                    aggressor_nbit_q;
+  logic          [NUM_PAGE_TYPES-1:0][  AGGRESSOR_W-1:0] aggressor_sum;
+  lsh_neighbor_t                                         aggressor_entry    [NUM_PAGE_TYPES];
+
+  always_comb begin
+    for (int n = 0; n < NUM_PAGE_TYPES; n++) begin
+      aggressor_entry[n] = neighbor_q[slot_bank[issue_slot_q]][{
+        slot_page_type[issue_slot_q], PTYPE_W'(n)
+      }];
+      aggressor_sum[n] = AGGRESSOR_W'(desc_rdata.page) +
+          AGGRESSOR_W'($signed(aggressor_entry[n].page_delta));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aggressor_valid_q  <= '0;
+      aggressor_page_q   <= '0;
+      aggressor_offset_q <= '0;
+      aggressor_nbit_q   <= '0;
+    end else if (issue_state_q == ISSUE_TABLE) begin
+      for (int n = 0; n < NUM_PAGE_TYPES; n++) begin
+        aggressor_valid_q[n] <= !desc_rdata_no_aggressor
+            && aggressor_sum[n][AGGRESSOR_W-1:PAGE_W] == '0;
+        aggressor_page_q[n] <= aggressor_sum[n][PAGE_W-1:0];
+        aggressor_offset_q[n] <= aggressor_entry[n].offset;
+        aggressor_nbit_q[n] <= aggressor_entry[n].no_aggressor_bit;
+      end
+    end
+  end
+
+  // Neighbor read of the stage
+  // Stage F never reads a neighbor. The neighbor read follows the last
+  // victim read in the issue order, and only its command carries strobe 7.
+  assign stage_neighbor = stage_entry.neighbor && !issue_first_pass_q;
+  assign stage_neighbor_read = stage_neighbor && aggressor_valid_q[stage_entry.neighbor_page_type];
+  assign stage_neighbor_preset = stage_neighbor
+      && !aggressor_valid_q[stage_entry.neighbor_page_type]
+      && aggressor_nbit_q[stage_entry.neighbor_page_type];
+
+  always_comb begin
+    stage_read_mask = stage_mask;
+    stage_read_mask[NEIGHBOR_STROBE] = stage_neighbor_read;
   end
 
   assign command_push = (issue_state_q == ISSUE_EMIT) && command_ready;
@@ -193,15 +291,19 @@ module lsh_retry_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_slot_q        <= '0;
-      issue_first_pass_q  <= 1'b0;
-      issue_epoch_q       <= '0;
-      issue_addr_q        <= '0;
-      issue_unsent_q      <= '0;
-      issue_strobe_q      <= '0;
-      issue_last_strobe_q <= '0;
-      issue_base_q        <= '0;
-      issue_step_q        <= '0;
+      issue_slot_q               <= '0;
+      issue_first_pass_q         <= 1'b0;
+      issue_epoch_q              <= '0;
+      issue_addr_q               <= '0;
+      issue_unsent_q             <= '0;
+      issue_strobe_q             <= '0;
+      issue_last_strobe_q        <= '0;
+      issue_base_q               <= '0;
+      issue_step_q               <= '0;
+      issue_neighbor_q           <= 1'b0;
+      issue_neighbor_page_q      <= '0;
+      issue_neighbor_page_type_q <= '0;
+      issue_neighbor_offset_q    <= '0;
     end else begin
       if (pick_fire) begin
         issue_slot_q       <= pick_grant_slot;
@@ -212,9 +314,13 @@ module lsh_retry_issue
         issue_addr_q <= desc_rdata;
       end
       if (issue_state_q == ISSUE_EXPECT) begin
-        issue_unsent_q <= stage_mask;
+        issue_unsent_q <= stage_neighbor_read ? {stage_mask[MASK_W-2:0], 1'b1} : stage_mask;
         issue_strobe_q <= '0;
-        issue_last_strobe_q <= stage_last_strobe;
+        issue_last_strobe_q <= stage_last_strobe + STROBE_W'(stage_neighbor_read);
+        issue_neighbor_q <= stage_neighbor_read;
+        issue_neighbor_page_q <= aggressor_page_q[stage_entry.neighbor_page_type];
+        issue_neighbor_page_type_q <= stage_entry.neighbor_page_type;
+        issue_neighbor_offset_q <= aggressor_offset_q[stage_entry.neighbor_page_type];
         issue_base_q <= SUM_W'($signed(
             stage_entry.offset
         )) + SUM_W'($signed(
@@ -249,18 +355,22 @@ module lsh_retry_issue
   assign issue_stage_valid = issue_state_q == ISSUE_EXPECT;
   assign issue_stage_slot = issue_slot_q;
   assign issue_stage_epoch = issue_epoch_q;
-  assign issue_stage_mask = stage_mask;
-  assign issue_stage_llr_class = stage_entry.llr_class;
+  assign issue_stage_mask = stage_read_mask;
+  assign issue_stage_llr_table = stage_llr_table;
   assign issue_stage_strobe_code = stage_strobe_code;
+  assign issue_stage_neighbor = stage_neighbor;
+  assign issue_stage_neighbor_page_type = stage_entry.neighbor_page_type;
   assign issue_stage_step = stage_entry.step;
 
   // The expectation leaves one cycle before the first command can.
   assign issue_expect_valid = issue_state_q == ISSUE_EXPECT;
   assign issue_expect.jid.epoch = issue_epoch_q;
   assign issue_expect.jid.slot = issue_slot_q;
-  assign issue_expect.strobe_mask = stage_mask;
+  assign issue_expect.neighbor_preset = stage_neighbor_preset;
+  assign issue_expect.strobe_mask = stage_read_mask;
 
-  // A dead issue state gives back the reads that never left.
+  // A dead issue state gives back the reads that never left. The unsent
+  // mask is kept in issue order, so only its count is passed on.
   assign issue_fault_valid = issue_state_illegal;
   assign issue_fault_slot = issue_slot_q;
   assign issue_fault_unsent = issue_unsent_q;
@@ -271,6 +381,7 @@ module lsh_retry_issue
 
   logic signed [SUM_W-1:0] strobe_delta;
   logic signed [SUM_W-1:0] command_sum;
+  logic                    command_neighbor;
   rcmd_body_t              command;
 
   // Strobes step out as -1, +1, -2, +2, -3 and +3 times the step.
@@ -287,13 +398,21 @@ module lsh_retry_issue
   end
 
   assign command_sum = issue_base_q + strobe_delta;
+  assign command_neighbor = issue_neighbor_q && issue_strobe_q == issue_last_strobe_q;
 
   always_comb begin
     command.addr      = issue_addr_q;
     command.strobe    = issue_strobe_q;
     command.tag.epoch = issue_epoch_q;
     command.tag.slot  = issue_slot_q;
-    if (command_sum > SUM_W'(127)) begin
+    if (command_neighbor) begin
+      command.addr.page      = issue_neighbor_page_q;
+      command.addr.page_type = issue_neighbor_page_type_q;
+      command.strobe         = NEIGHBOR_STROBE;
+    end
+    if (command_neighbor) begin
+      command.offset = issue_neighbor_offset_q;
+    end else if (command_sum > SUM_W'(127)) begin
       command.offset = 8'sd127;
     end else if (command_sum < -SUM_W'(128)) begin
       command.offset = -8'sd128;

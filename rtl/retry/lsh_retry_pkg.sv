@@ -6,7 +6,7 @@ package lsh_retry_pkg;
 
   import lsh_pkg::*;
 
-  localparam int MASK_W = MAX_STROBES + 1;
+  localparam int MASK_W = NUM_READ_KINDS;
   localparam int READS_W = $clog2(MASK_W + 1);
   localparam int WATCHDOG_W = 32;
 
@@ -37,13 +37,13 @@ package lsh_retry_pkg;
 
   // Ready job context without the destination, which the job table adds
   typedef struct packed {
-    logic                 first_pass;
-    lsh_jid_t             jid;
-    logic [QUEUE_W-1:0]   queue_id;
-    logic [PROFILE_W-1:0] profile;
-    logic [PTYPE_W-1:0]   page_type;
-    logic [LLRCLS_W-1:0]  llr_class;
-    logic                 bank;
+    logic                   first_pass;
+    lsh_jid_t               jid;
+    logic [QUEUE_W-1:0]     queue_id;
+    logic [PROFILE_W-1:0]   profile;
+    logic [PTYPE_W-1:0]     page_type;
+    logic [LLR_TABLE_W-1:0] llr_table;
+    logic                   bank;
   } ready_ctx_t;
 
   // Read command beat with its reserved bits zero
@@ -111,7 +111,7 @@ package lsh_retry_pkg;
     logic [STAGE_CNT_W-1:0]   stalls;
     logic [ITER_W-1:0]        iterations;
     logic [STAGE_W-1:0]       last_stage;
-    logic [LLRCLS_W-1:0]      llr_class;
+    logic [LLR_TABLE_W-1:0]   llr_table;
     logic [READ_OFFSET_W-1:0] tracked_offset;
     logic [TAG_W-1:0]         tag;
     logic [QUEUE_W-1:0]       job_queue;

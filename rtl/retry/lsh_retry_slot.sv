@@ -33,16 +33,16 @@ module lsh_retry_slot
     input logic [READ_OFFSET_W-1:0] hcache_lookup_offset,
 
     // Stage issue
-    input logic                issue_pick_valid,
-    input logic [  SLOT_W-1:0] issue_pick_slot,
-    input logic                issue_stage_valid,
-    input logic [  SLOT_W-1:0] issue_stage_slot,
-    input logic [ EPOCH_W-1:0] issue_stage_epoch,
-    input logic [  MASK_W-1:0] issue_stage_mask,
-    input logic [LLRCLS_W-1:0] issue_stage_llr_class,
-    input logic                issue_fault_valid,
-    input logic [  SLOT_W-1:0] issue_fault_slot,
-    input logic [  MASK_W-1:0] issue_fault_unsent,
+    input logic                   issue_pick_valid,
+    input logic [     SLOT_W-1:0] issue_pick_slot,
+    input logic                   issue_stage_valid,
+    input logic [     SLOT_W-1:0] issue_stage_slot,
+    input logic [    EPOCH_W-1:0] issue_stage_epoch,
+    input logic [     MASK_W-1:0] issue_stage_mask,
+    input logic [LLR_TABLE_W-1:0] issue_stage_llr_table,
+    input logic                   issue_fault_valid,
+    input logic [     SLOT_W-1:0] issue_fault_slot,
+    input logic [     MASK_W-1:0] issue_fault_unsent,
 
     // Sense, decode and verdict
     input logic                         assembler_retry_pkt_valid,
@@ -271,7 +271,7 @@ module lsh_retry_slot
       state.stalls         = '0;
       state.iterations     = '0;
       state.last_stage     = '0;
-      state.llr_class      = '0;
+      state.llr_table      = '0;
       state.tracked_offset = '0;
       state.tag            = sched_retry_admit.desc.tag;
       state.job_queue      = sched_retry_admit.desc.queue;
@@ -313,7 +313,7 @@ module lsh_retry_slot
     if (issue_stage_valid && issue_stage_slot == SLOT_ID) begin
       state.epoch       = issue_stage_epoch;
       state.outstanding = state.outstanding + READS_W'($countones(issue_stage_mask));
-      state.llr_class   = issue_stage_llr_class;
+      state.llr_table   = issue_stage_llr_table;
       if (state.phase == PH_ISSUE) begin
         state.phase = PH_SENSE;
       end else begin
