@@ -202,7 +202,7 @@ module tb_lsh_engine;
     ctx.queue     = word[12:8];
     ctx.profile   = word[15:13];
     ctx.page_type = word[17:16];
-    ctx.llr_class = word[19:18];
+    ctx.llr_table = {word[17:16], word[19:18]};
     ctx.bank      = word[20];
     word          = job_word(job, W_DEST_HI);
     ctx.dest_addr = {word[7:0], job_word(job, W_DEST_LO)};
