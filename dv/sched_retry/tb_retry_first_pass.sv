@@ -63,6 +63,9 @@ module tb_retry_first_pass;
   localparam int NUM_SEEN = 22;
 
   int unsigned seed;
+  int          neighbor;
+  int          fp_neighbor_starts;
+  int          neighbor_reads;
   int          num_jobs;
   int          errors = 0;
   int          cycle = 0;
@@ -532,7 +535,7 @@ module tb_retry_first_pass;
   logic    [  EPOCH_W-1:0] slot_epoch [NUM_SLOTS];
   bit                      epoch_known[NUM_SLOTS];
   logic    [  EPOCH_W-1:0] exp_epoch  [NUM_SLOTS];
-  logic    [MAX_STROBES:0] exp_mask   [NUM_SLOTS];
+  logic    [NUM_READ_KINDS-1:0] exp_mask   [NUM_SLOTS];
   bit                      exp_valid  [NUM_SLOTS];
   int                      exp_returns[NUM_SLOTS];
   int                      next_strobe[NUM_SLOTS];
@@ -541,7 +544,7 @@ module tb_retry_first_pass;
     int                         slot;
     int                         tag;
     lsh_stage_t                 entry;
-    logic       [MAX_STROBES:0] mask;
+    logic       [NUM_READ_KINDS-1:0] mask;
     slot = int'(expectation.jid.slot);
     tag  = slot_job[slot];
     if (expectation.strobe_mask == '0) begin
@@ -555,9 +558,13 @@ module tb_retry_first_pass;
       fail($sformatf("epoch of %s does not advance by one", tag_text(tag)));
     end
     entry = stage_entry(job_bank[tag], int'(job_desc[tag].page_type), ref_stage[tag]);
-    mask  = ref_first[tag] ? (MAX_STROBES + 1)'(1)
-                           : (MAX_STROBES + 1)'((1 << (2 * int'(entry.strobe_code) + 1)) - 1);
-    if (expectation.strobe_mask != mask) begin
+    mask  = ref_first[tag] ? NUM_READ_KINDS'(1)
+                           : NUM_READ_KINDS'((1 << (2 * int'(entry.strobe_code) + 1)) - 1);
+    // The neighbor table is left at zero, so every walk neighbor stage reads
+    // its own page as the aggressor. Stage F never reads a neighbor.
+    mask[NEIGHBOR_STROBE] = !ref_first[tag] && entry.neighbor;
+    if (ref_first[tag] && entry.neighbor) fp_neighbor_starts++;
+    if (expectation.strobe_mask != mask || expectation.neighbor_preset) begin
       fail($sformatf(
            "strobe mask %b of %s, expected %b", expectation.strobe_mask, tag_text(tag), mask));
     end
@@ -587,6 +594,21 @@ module tb_retry_first_pass;
         )) + ref_t[tag] + strobe_delta(
             int'(command.strobe), int'(entry.step))
     );
+    if (command.strobe == NEIGHBOR_STROBE) begin
+      if (ref_first[tag] || !entry.neighbor || next_strobe[slot] != 2 * int'(entry.strobe_code) + 1
+          || command.tag.epoch != exp_epoch[slot]) begin
+        fail($sformatf("neighbor read order of %s", tag_text(tag)));
+      end
+      if (command.block != job_desc[tag].block || command.channel != job_desc[tag].channel
+          || command.die != job_desc[tag].die || command.page_type != entry.neighbor_page_type
+          || command.page != job_desc[tag].page || command.codeword != job_desc[tag].codeword
+          || command.offset != '0) begin
+        fail($sformatf("neighbor read of %s", tag_text(tag)));
+      end
+      neighbor_reads++;
+      next_strobe[slot] = NEIGHBOR_STROBE + 1;
+      return;
+    end
     if (ref_first[tag] && int'($signed(entry.offset)) + ref_t[tag] > 127) seen[SEEN_SATURATE]++;
     if (command.block != job_desc[tag].block || command.channel != job_desc[tag].channel
         || command.die != job_desc[tag].die || command.page_type != job_desc[tag].page_type
@@ -761,6 +783,10 @@ module tb_retry_first_pass;
       code = int'(entry.strobe_code);
       for (int b = 0; b < NUM_BINS; b++) result.histogram[b] = HIST_W'($urandom_range(0, 3000));
       result.histogram[code+1] = result.histogram[code] + HIST_W'($urandom_range(1, 40));
+      // and stays so when a neighbor stage folds in the bins of neighbor bit 1
+      if (entry.neighbor) begin
+        result.histogram[code+5] = result.histogram[code+4] + HIST_W'($urandom_range(0, 40));
+      end
     end
     return result;
   endfunction
@@ -1234,6 +1260,9 @@ module tb_retry_first_pass;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 300;
+    if (!$value$plusargs("neighbor=%d", neighbor)) neighbor = 0;
+    fp_neighbor_starts = 0;
+    neighbor_reads     = 0;
     if (num_jobs > MAX_JOBS) fail($sformatf("at most %0d jobs", MAX_JOBS));
     if (!$value$plusargs("upsets=%d", upsets_wanted)) upsets_wanted = 0;
     upsets_on     = 1'b0;
@@ -1281,13 +1310,22 @@ module tb_retry_first_pass;
         endcase
         table_write(TBL_RETRY_LEN, b, p, table_length[b][p]);
         for (int s = 0; s < MAX_STAGES; s++) begin
-          retry_table[b][p][s] = lsh_stage_t'($urandom);
+          retry_table[b][p][s] = lsh_stage_t'($urandom & 32'h0000_FFFF);
           if (p == 1) begin
             retry_table[b][p][s].strobe_code = 2'($urandom_range(1, 3));
             retry_table[b][p][s].step        = 4'($urandom_range(12, 15));
             retry_table[b][p][s].offset      = 8'($urandom_range(118, 127));
           end
+          if (neighbor != 0 && $urandom_range(1) == 1) begin
+            retry_table[b][p][s].neighbor           = 1'b1;
+            retry_table[b][p][s].neighbor_page_type = PTYPE_W'($urandom);
+            retry_table[b][p][s].strobe_code[1]     = 1'b0;
+            if (p == 1) retry_table[b][p][s].strobe_code = 2'd1;
+          end
           table_write(TBL_RETRY, b, 16 * p + s, int'(retry_table[b][p][s]));
+        end
+        for (int n = 0; n < NUM_PAGE_TYPES && neighbor != 0; n++) begin
+          table_write(TBL_NEIGHBOR, b, 4 * p + n, 0);
         end
       end
     end
@@ -1495,6 +1533,11 @@ module tb_retry_first_pass;
     end
     if (records_seen != tag) fail($sformatf("%0d records for %0d jobs", records_seen, tag));
     if (retry_regs_bank_use[0] != '0 || retry_regs_bank_use[1] != '0) fail("bank still in use");
+    if (neighbor != 0) begin
+      $display("first passes at a neighbor stage %0d, neighbor reads %0d", fp_neighbor_starts,
+               neighbor_reads);
+      if (fp_neighbor_starts == 0 || neighbor_reads == 0) fail("too few neighbor stages");
+    end
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

@@ -30,6 +30,7 @@ module tb_retry_hcache;
 
   int unsigned seed;
   int          num_jobs;
+  int          neighbor;
   int          errors = 0;
   int          cycle = 0;
 
@@ -215,6 +216,14 @@ module tb_retry_hcache;
   int         seen_lower;
   int         seen_keep;
   int         seen_saturate;
+  int         seen_fold_turn;
+  int         seen_neighbor_read;
+  int         seen_neighbor_preset;
+
+  // neighbor pairs of both banks
+  logic signed [ PAGE_DELTA_W-1:0] neighbor_delta [2] [NUM_PAGE_TYPES] [NUM_PAGE_TYPES];
+  logic        [READ_OFFSET_W-1:0] neighbor_offset[2] [NUM_PAGE_TYPES] [NUM_PAGE_TYPES];
+  bit                              neighbor_nbit  [2] [NUM_PAGE_TYPES] [NUM_PAGE_TYPES];
 
   function automatic int sat8(input int value);
     if (value > 127) return 127;
@@ -273,9 +282,36 @@ module tb_retry_hcache;
 
   // histogram of a converged decode with the chosen shape at its hard level
   function automatic logic [NUM_BINS-1:0][HIST_W-1:0] make_histogram(input int strobe_code,
-                                                                     input int shape);
+                                                                     input int shape,
+                                                                     input bit neighbor_stage);
     logic [NUM_BINS-1:0][HIST_W-1:0] histogram;
+    int                              other;
     for (int b = 0; b < NUM_BINS; b++) histogram[b] = HIST_W'($urandom_range(0, 4000));
+    // A neighbor stage sets the shape on the sums of both neighbor bits,
+    // with the bin of neighbor bit 0 drawn freely so that it often points
+    // the other way.
+    if (neighbor_stage) begin
+      case (shape)
+        SHAPE_RAISE: begin
+          other = int'(histogram[strobe_code]) + int'(histogram[strobe_code+4]);
+          histogram[strobe_code+1] = HIST_W'($urandom_range(0, other));
+          histogram[strobe_code+5] = HIST_W'(other - int'(histogram[strobe_code+1])
+                                             + int'($urandom_range(1, 50)));
+        end
+        SHAPE_LOWER: begin
+          other = int'(histogram[strobe_code+1]) + int'(histogram[strobe_code+5]);
+          histogram[strobe_code] = HIST_W'($urandom_range(0, other));
+          histogram[strobe_code+4] = HIST_W'(other - int'(histogram[strobe_code])
+                                             + int'($urandom_range(1, 50)));
+        end
+        default: begin
+          other = int'(histogram[strobe_code]) + int'(histogram[strobe_code+4]);
+          histogram[strobe_code+1] = HIST_W'($urandom_range(0, other));
+          histogram[strobe_code+5] = HIST_W'(other - int'(histogram[strobe_code+1]));
+        end
+      endcase
+      return histogram;
+    end
     case (shape)
       SHAPE_RAISE:
       histogram[strobe_code+1] = histogram[strobe_code] + HIST_W'($urandom_range(1, 50));
@@ -303,6 +339,7 @@ module tb_retry_hcache;
     desc.queue     = QUEUE_W'($urandom_range(3));
     desc.profile   = PROFILE_W'($urandom);
     desc.dest_addr = {35'($urandom), 5'b0};
+    if (neighbor != 0) desc.no_aggressor = $urandom_range(3) == 0;
     job_desc[tag]  = desc;
     job_bank[tag]  = bank;
     index          = cache_index(desc);
@@ -338,7 +375,8 @@ module tb_retry_hcache;
       exp_stage[tag]        = stage;
       exp_iters[tag]        = job_iters[tag][run];
       if (job_outcome[tag][run] != OUT_FAIL) begin
-        exp_histogram[tag] = make_histogram(int'(entry.strobe_code), job_shape[tag][run]);
+        exp_histogram[tag] = make_histogram(int'(entry.strobe_code), job_shape[tag][run],
+                                            entry.neighbor);
       end
       case (job_outcome[tag][run])
         OUT_OK: begin
@@ -376,6 +414,18 @@ module tb_retry_hcache;
       if (strobes != 0) begin
         low  = int'(exp_histogram[tag][strobes/2+1]);
         high = int'(exp_histogram[tag][strobes/2]);
+        if (entry.neighbor) begin
+          int low_folded;
+          int high_folded;
+          low_folded  = low + int'(exp_histogram[tag][strobes/2+5]);
+          high_folded = high + int'(exp_histogram[tag][strobes/2+4]);
+          if ((low > high) != (low_folded > high_folded)
+              || (high > low) != (high_folded > low_folded)) begin
+            seen_fold_turn++;
+          end
+          low  = low_folded;
+          high = high_folded;
+        end
         if (low > high) begin
           offset = sat8(offset + int'(entry.step));
           seen_raise++;
@@ -414,13 +464,24 @@ module tb_retry_hcache;
 
   packet_t                 packets      [        $];
   logic    [  EPOCH_W-1:0] exp_epoch    [NUM_SLOTS];
-  logic    [MAX_STROBES:0] exp_mask     [NUM_SLOTS];
+  logic    [NUM_READ_KINDS-1:0] exp_mask     [NUM_SLOTS];
   bit                      exp_valid    [NUM_SLOTS];
   int                      exp_returns  [NUM_SLOTS];
   int                      next_strobe  [NUM_SLOTS];
   int                      hold_strobe;
   int                      hold_cycles;
   int                      held_packets;
+
+  // aggressor page of a job's stage, and whether its neighbor read is due
+  function automatic int aggressor_page(input int tag, input lsh_stage_t entry);
+    return int'(job_desc[tag].page)
+        + int'(neighbor_delta[job_bank[tag]][job_desc[tag].page_type][entry.neighbor_page_type]);
+  endfunction
+
+  function automatic bit neighbor_read_due(input int tag, input lsh_stage_t entry);
+    return entry.neighbor && !job_desc[tag].no_aggressor && aggressor_page(tag, entry) >= 0
+        && aggressor_page(tag, entry) <= 4095;
+  endfunction
 
   task automatic check_command(input lsh_rcmd_t command);
     int         slot;
@@ -433,6 +494,22 @@ module tb_retry_hcache;
     if (!slot_busy[slot]) fail("read command for a free slot");
     stage = (job_start[tag] + job_run[tag]) % table_length[job_bank[tag]][job_desc[tag].page_type];
     entry = retry_table[job_bank[tag]][job_desc[tag].page_type][stage];
+    if (command.strobe == NEIGHBOR_STROBE) begin
+      if (!neighbor_read_due(tag, entry) || next_strobe[slot] != 2 * int'(entry.strobe_code) + 1
+          || command.tag.epoch != exp_epoch[slot]) begin
+        fail($sformatf("neighbor read order of job %0d", tag));
+      end
+      if (command.block != job_desc[tag].block || command.channel != job_desc[tag].channel
+          || command.die != job_desc[tag].die || command.page_type != entry.neighbor_page_type
+          || int'(command.page) != aggressor_page(tag, entry)
+          || command.offset != neighbor_offset[job_bank[tag]][job_desc[tag].page_type][
+                entry.neighbor_page_type]) begin
+        fail($sformatf("neighbor read of job %0d", tag));
+      end
+      seen_neighbor_read++;
+      next_strobe[slot] = NEIGHBOR_STROBE + 1;
+      return;
+    end
     expected = sat8(
         int'($signed(
             entry.offset
@@ -484,11 +561,20 @@ module tb_retry_hcache;
         stage = (job_start[tag] + job_run[tag]) % table_length[job_bank[tag]][job_desc[tag].page_type];
         if (job_run[tag] >= exp_decodes[tag] && exp_status[tag] != ST_TIMEOUT)
           fail($sformatf("job %0d ran an extra stage", tag));
-        if (retry_assembler_expect.strobe_mask
-            != (MAX_STROBES + 1)'((1 << (2 * int'(
-                retry_table[job_bank[tag]][job_desc[tag].page_type][stage].strobe_code
-            ) + 1)) - 1)) begin
-          fail($sformatf("strobe mask of job %0d run %0d", tag, job_run[tag]));
+        begin
+          lsh_stage_t                entry;
+          logic [NUM_READ_KINDS-1:0] mask;
+          bit                        preset;
+          entry = retry_table[job_bank[tag]][job_desc[tag].page_type][stage];
+          mask = NUM_READ_KINDS'((1 << (2 * int'(entry.strobe_code) + 1)) - 1);
+          mask[NEIGHBOR_STROBE] = neighbor_read_due(tag, entry);
+          preset = entry.neighbor && !neighbor_read_due(tag, entry)
+              && neighbor_nbit[job_bank[tag]][job_desc[tag].page_type][entry.neighbor_page_type];
+          if (preset) seen_neighbor_preset++;
+          if (retry_assembler_expect.strobe_mask != mask
+              || retry_assembler_expect.neighbor_preset != preset) begin
+            fail($sformatf("strobe mask of job %0d run %0d", tag, job_run[tag]));
+          end
         end
         exp_valid[slot]   = 1'b1;
         exp_epoch[slot]   = retry_assembler_expect.jid.epoch;
@@ -817,6 +903,10 @@ module tb_retry_hcache;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 600;
+    if (!$value$plusargs("neighbor=%d", neighbor)) neighbor = 0;
+    seen_fold_turn       = 0;
+    seen_neighbor_read   = 0;
+    seen_neighbor_preset = 0;
     void'($urandom(seed));
 
     rst_n                   = 1'b0;
@@ -860,13 +950,37 @@ module tb_retry_hcache;
         endcase
         table_write(TBL_RETRY_LEN, b, p, table_length[b][p]);
         for (int s = 0; s < MAX_STAGES; s++) begin
-          retry_table[b][p][s] = lsh_stage_t'($urandom);
+          retry_table[b][p][s] = lsh_stage_t'($urandom & 32'h0000_FFFF);
           if (p == 1) begin
             retry_table[b][p][s].strobe_code = 2'($urandom_range(1, 3));
             retry_table[b][p][s].step        = 4'($urandom_range(12, 15));
             retry_table[b][p][s].offset      = 8'($urandom_range(0, 20));
           end
+          if (neighbor != 0 && $urandom_range(1) == 1) begin
+            retry_table[b][p][s].neighbor           = 1'b1;
+            retry_table[b][p][s].neighbor_page_type = PTYPE_W'($urandom);
+            retry_table[b][p][s].strobe_code[1]     = 1'b0;
+            if (p == 1) retry_table[b][p][s].strobe_code = 2'd1;
+          end
           table_write(TBL_RETRY, b, 16 * p + s, int'(retry_table[b][p][s]));
+        end
+      end
+    end
+    // neighbor pairs a few pages away, so that most jobs have an aggressor
+    for (int b = 0; b < 2; b++) begin
+      for (int p = 0; p < NUM_PAGE_TYPES; p++) begin
+        for (int n = 0; n < NUM_PAGE_TYPES; n++) begin
+          neighbor_delta[b][p][n]  = '0;
+          neighbor_offset[b][p][n] = '0;
+          neighbor_nbit[b][p][n]   = 1'b0;
+          if (neighbor != 0) begin
+            neighbor_delta[b][p][n]  = PAGE_DELTA_W'($signed($urandom_range(0, 6)) - 3);
+            neighbor_offset[b][p][n] = READ_OFFSET_W'($urandom);
+            neighbor_nbit[b][p][n]   = $urandom_range(1) == 1;
+            table_write(TBL_NEIGHBOR, b, 4 * p + n,
+                        {7'd0, neighbor_nbit[b][p][n], neighbor_offset[b][p][n], 3'd0,
+                         neighbor_delta[b][p][n]});
+          end
         end
       end
     end
@@ -964,6 +1078,13 @@ module tb_retry_hcache;
         || seen_clamp == 0 || seen_wrap == 0 || seen_invalidate == 0 || seen_raise == 0
         || seen_lower == 0 || seen_keep == 0 || seen_saturate < 2) begin
       fail("a cache case was not reached");
+    end
+    if (neighbor != 0) begin
+      $display("neighbor reads %0d, presets %0d, folds that turned the offset %0d",
+               seen_neighbor_read, seen_neighbor_preset, seen_fold_turn);
+      if (seen_neighbor_read == 0 || seen_neighbor_preset == 0 || seen_fold_turn == 0) begin
+        fail("a neighbor case was not reached");
+      end
     end
     if (records_seen != tag) fail($sformatf("%0d records for %0d jobs", records_seen, tag));
     if (errors == 0) $display("TEST PASSED");

@@ -38,6 +38,12 @@ retry_hcache_FILES := dv/sched_retry/retry_hcache.f
 retry_hcache_TOP   := tb_retry_hcache
 retry_hcache_ARGS  := +seed=7 +jobs=600
 
+# neighbor stages: folded histograms, neighbor reads beside the tracked offset
+TESTS += retry_hcache_neighbor
+retry_hcache_neighbor_FILES := dv/sched_retry/retry_hcache.f
+retry_hcache_neighbor_TOP   := tb_retry_hcache
+retry_hcache_neighbor_ARGS  := +seed=19 +jobs=600 +neighbor=1
+
 # every slot phase upset with both engines decoding, loaded jobs and revokes
 TESTS += sched_retry_phases
 sched_retry_phases_FILES := dv/sched_retry/sched_retry.f
@@ -54,3 +60,9 @@ TESTS += retry_first_pass_mixed
 retry_first_pass_mixed_FILES := dv/sched_retry/retry_first_pass.f
 retry_first_pass_mixed_TOP   := tb_retry_first_pass
 retry_first_pass_mixed_ARGS  := +seed=8 +jobs=1500 +upsets=1
+
+# first passes at neighbor stages, which read no neighbor
+TESTS += retry_first_pass_neighbor
+retry_first_pass_neighbor_FILES := dv/sched_retry/retry_first_pass.f
+retry_first_pass_neighbor_TOP   := tb_retry_first_pass
+retry_first_pass_neighbor_ARGS  := +seed=23 +jobs=400 +neighbor=1
