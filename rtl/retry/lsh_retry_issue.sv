@@ -409,9 +409,7 @@ module lsh_retry_issue
       command.addr.page      = issue_neighbor_page_q;
       command.addr.page_type = issue_neighbor_page_type_q;
       command.strobe         = NEIGHBOR_STROBE;
-    end
-    if (command_neighbor) begin
-      command.offset = issue_neighbor_offset_q;
+      command.offset         = issue_neighbor_offset_q;
     end else if (command_sum > SUM_W'(127)) begin
       command.offset = 8'sd127;
     end else if (command_sum < -SUM_W'(128)) begin
