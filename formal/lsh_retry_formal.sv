@@ -173,7 +173,7 @@ module lsh_retry_formal
   localparam int SLOT_BITS = $bits(slot_state_t);
   localparam int PHASE_LSB = phase_lsb();
   localparam int UPSET_WIDTH = 8;
-  localparam int UPSET_LSB[4] = '{536, 400, 264, 128};
+  localparam int UPSET_LSB[4] = '{548, 409, 270, 131};
 
   function automatic int phase_lsb();
     slot_state_t                 probe;

@@ -16,6 +16,7 @@ module lsh_retry_hcache
     input logic [SLOT_W-1:0] issue_stage_slot,
     input logic [1:0] issue_stage_strobe_code,
     input logic [STROBE_STEP_W-1:0] issue_stage_step,
+    input logic issue_stage_neighbor,
     input logic result_taken_valid,
     input logic [SLOT_W-1:0] result_taken_slot,
     input logic [NUM_BINS-1:0][HIST_W-1:0] result_taken_histogram,
