@@ -18,9 +18,14 @@ MACRO_NAMES  = $(basename $(notdir $(MACRO_MODELS)))
 # the cache folder, and every later run of the same file list, top and options
 # loads it and only simulates. It checks the sources' file data before it
 # loads an image. A run with --two-state compiles on its own and keeps nothing.
-MAIN_SIM_CACHE ?= $(BUILD)/main-cache
-MAIN_SIM_RUN = $(POPPY) sim --cache $(MAIN_SIM_CACHE) -f $(1) --top $(2) --seed $(SEED) $(3) \
-               $(if $(4),--two-state=random:$(SEED) --two-state-module $(4))
+# Each file list and top has a folder of its own, so that make ci can remove
+# an image once its last run is done. Poppy keeps nothing, and says nothing,
+# where the cache folder is missing, so the run makes the folder first.
+MAIN_SIM_CACHE     ?= $(BUILD)/main-cache
+MAIN_SIM_CACHE_DIR  = $(MAIN_SIM_CACHE)/$(2)@$(subst /,+,$(1))
+MAIN_SIM_RUN = mkdir -p $(call MAIN_SIM_CACHE_DIR,$(1),$(2)) \
+               && $(POPPY) sim --cache $(call MAIN_SIM_CACHE_DIR,$(1),$(2)) -f $(1) --top $(2) \
+                  --seed $(SEED) $(3) $(if $(4),--two-state=random:$(SEED) --two-state-module $(4))
 
 # The simulator's own name works as SIM= too
 $(RESULTS)/%.poppy: $(RESULTS)/%.main
