@@ -14,8 +14,8 @@ TESTS :=
 include tools/flow.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint lint-shipped test summary elab sim mutants mutant-checks model synth pnr gate accuracy formal \
-        ci clean FORCE
+.PHONY: all lint lint-shipped lint-layouts test summary elab sim mutants mutant-checks model synth pnr \
+        gate accuracy formal ci release clean FORCE
 .SECONDEXPANSION:
 
 all: lint elab test
@@ -28,13 +28,16 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --timescale 1ns/1ps
 LINT_FILES     := -f $(TOP_F) -f rtl/macros/macros_sim.f
 
-# The shipped top, then every build that a layout takes, as PNR_<run> gives
-# its top module, parameters and size branch. The layout builds add the
-# waivers of rtl/lint/layout_waivers.vlt, each with its reason. Each build is
-# a job of its own, so that make -j lints them side by side.
+# make lint checks the shipped top. Every build that a layout takes, as
+# PNR_<run> gives its top module, parameters and size branch, is linted by
+# make lint-layouts before a release, with the waivers of
+# rtl/lint/layout_waivers.vlt added, each with its reason. Each layout build
+# is a job of its own, so that make -j lints them side by side.
 LINT_RUNS = $(addprefix lint-layout-,$(PNR_RUNS))
 
-lint: lint-shipped $$(LINT_RUNS)
+lint: lint-shipped
+
+lint-layouts: $$(LINT_RUNS)
 
 lint-shipped:
 	$(VERILATOR_LINT) $(LINT_FILES) --top-module lsh_top
@@ -406,6 +409,15 @@ model:
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
 	  timeout 300 $(BUILD)/model/$$name || exit 1; \
 	done
+
+# =============================================================================
+# Release checks (outside CI)
+# =============================================================================
+
+# Checks that a release passes beside those of CI. make gate synthesizes the
+# block first where its netlist is older than the RTL. The long runs of make
+# test LONG=1 and the accuracy targets run on their own.
+release: lint-layouts model gate pnr
 
 # =============================================================================
 # Continuous integration
