@@ -67,7 +67,9 @@ lint-layout-%:
 # which took twice the compile time on the top-level testbench and gave no
 # faster runs. -O2 also doubled that compile time, and its runs of
 # top_read_lost were no more than 2% faster. -O0 made a unit run ten times
-# slower.
+# slower. Under make -j, Verilator leaves its -j out and its C++ compile
+# takes job slots from the make that runs it, so the two job counts below
+# count only in a make without -j.
 VERILATOR_COVERAGE  ?= --coverage-line --coverage-user
 VERILATOR_JOBS      ?= 4
 LONG_VERILATOR_JOBS ?= 8
@@ -117,6 +119,14 @@ UNIT_TESTS  := $(filter-out $(BLOCK_TESTS),$(TESTS))
 # top_read_lost took 670 s of CPU in Verilator, longer than any build.
 LONG_TESTS := top_read_lost
 
+# Tests that run longest, slowest first, by single runs and their job
+# counts. CI starts their runs ahead of the other tests.
+SLOW_TESTS := top_fairness top_fairness_stall top_fp_fairness top_e2e_wear topupset_bf top_fp_wear \
+              topupset_engine topupset_retry top_soak_mixed_s58 top_soak_mixed topupset_regs \
+              topupset_front top_throughput top_fp_mixed_throughput top_fp_throughput
+
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+
 # Builds and Verilator runs of the long tests
 LONG_RUN_TESTS := $(filter $(LONG_TESTS),$(TESTS))
 LONG_VBUILDS   := $(if $(filter verilator,$(SIMS)),$(sort $(foreach t,$(LONG_RUN_TESTS),$(call VBIN,$(t))/sim)))
@@ -152,12 +162,16 @@ $(RESULTS)/models.python: FORCE
 
 # In a test run, the first test of each file list and top compiles the image of
 # the main simulator, and the other tests of that list wait for it, so that the
-# image is compiled once
-MAIN_KEY    = $($(1)_TOP)@$($(1)_FILES)
-MAIN_LEADER = $(firstword $(foreach t,$(TESTS),$(if $($(t)_RANDOM_INIT),,$(if $(filter \
-              $(call MAIN_KEY,$(t)),$(call MAIN_KEY,$(1))),$(t)))))
-MAIN_WAIT   = $(if $(filter test ci ci-runs,$(MAKECMDGOALS)),$(if $($(1)_RANDOM_INIT),,$(filter-out \
-              $(RESULTS)/$(1).main,$(patsubst %,$(RESULTS)/%.main,$(call MAIN_LEADER,$(1))))))
+# image is compiled once. A slow test leads only a list that has no other, so
+# that the wait is short. CI runs the leaders in a phase of their own.
+MAIN_KEY     = $($(1)_TOP)@$($(1)_FILES)
+LEADER_ORDER := $(filter-out $(SLOW_TESTS),$(TESTS)) $(call reverse,$(filter $(TESTS),$(SLOW_TESTS)))
+$(foreach t,$(LEADER_ORDER),$(if $($(t)_RANDOM_INIT)$(LEADER_OF_$(call MAIN_KEY,$(t))),,$(eval \
+  LEADER_OF_$(call MAIN_KEY,$(t)) := $(t))))
+MAIN_LEADER  = $(LEADER_OF_$(call MAIN_KEY,$(1)))
+MAIN_WAIT    = $(if $(filter test,$(MAKECMDGOALS)),$(if $($(1)_RANDOM_INIT),,$(filter-out \
+               $(RESULTS)/$(1).main,$(patsubst %,$(RESULTS)/%.main,$(call MAIN_LEADER,$(1))))))
+MAIN_LEADERS := $(sort $(foreach t,$(TESTS),$(if $($(t)_RANDOM_INIT),,$(call MAIN_LEADER,$(t)))))
 
 # The main simulator is named in tools/flow.mk
 $(RESULTS)/%.main: FORCE $$($$*_DEPS) | $$(call MAIN_WAIT,$$*)
@@ -249,6 +263,12 @@ MUTANT_RUNS   := $(foreach t,$(MUTANT_TESTS),$(BUILD)/mutants/$(t).done)
 MUTANT_PROOFS := $(foreach i,$(MUTANT_PROVED),$(BUILD)/equiv/$(i).status)
 EQUIV_JOBS    ?= 1
 
+# Mutant runs and proofs made by an earlier make of the same CI run
+MUTANTS_DONE ?=
+ifneq ($(strip $(MUTANTS_DONE)),)
+$(MUTANTS_DONE): ;
+endif
+
 mutants:
 	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) mutant-checks
 
@@ -257,7 +277,8 @@ mutant-checks: $(MUTANT_PROOFS) $(MUTANT_RUNS)
 	@cat $(MUTANT_PROOFS:.status=.log)
 	@$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants --report-only \
 	  --known dv/known_issues.txt --proved $(MUTANT_PROVED); \
-	sims=$$?; ! grep -q -v -x 0 $(MUTANT_PROOFS) && [ $$sims -eq 0 ]
+	status=$$?; for proof in $(MUTANT_PROOFS); do [ "$$(cat $$proof 2> /dev/null)" = 0 ] || status=1; done; \
+	$(call STAGE_END,mutant-checks,$$status); exit $$status
 
 # The copies of the RTL and their builds go once the outcomes are written,
 # and their logs and results stay
@@ -269,10 +290,13 @@ $(BUILD)/mutants/%.done: FORCE
 	  --run-only > $(@D)/$*.log 2>&1; echo "mutants of $*: exit $$?" | tee $@
 	@rm -rf $(foreach c,shared_$* $(call MUTANT_IDS,$*),$(addprefix $(@D)/$(c)/,rtl build/vbin build/vectors))
 
+# The work folder of a proof that passes goes (about 400 MB), and its logs
+# stay. That of a failed proof is kept for a look.
 $(BUILD)/equiv/%.status: FORCE
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/mutants/equiv.py --ids $* --work-dir $(BUILD)/equiv --jobs $(EQUIV_JOBS) \
 	  > $(@D)/$*.log 2>&1; echo $$? > $@; echo "proof of mutant $*: exit $$(cat $@)"
+	@if [ "$$(cat $@)" = 0 ]; then rm -rf $(@D)/$*/eqy $(@D)/$*/mutant; fi
 
 # =============================================================================
 # Elaboration and synthesis
@@ -423,69 +447,119 @@ release: lint-layouts model gate pnr
 # Continuous integration
 # =============================================================================
 
-# The builds of the long tests run first, at normal priority and with more
-# C++ jobs, and their Verilator runs then get a make of their own, because
-# make -j starts a job only when its turn in the list comes, however long
-# ago its build ended. Every other job runs under nice and takes the cores
-# that the long chain leaves.
+# make ci runs two lanes and two phases, each a make of its own, and they
+# share the job slots. The long lane builds the Verilator testbench of
+# top_read_lost at normal priority and runs the test as soon as that build
+# ends, and the proof lane runs the proof of mutant 007 beside it. Phase
+# one makes every other Verilator build, the vectors of every test and the
+# first run of each main-simulator image. Phase two holds every other job
+# and starts once phase one and the long build are done. make -j starts a
+# job only when its turn in the list comes round, however long ago its
+# inputs were made, so a run listed behind a build still in progress would
+# wait for the whole list. In phase two nothing waits on another make, and
+# the jobs start in list order: the other mutant proofs and the mutant runs,
+# the formal proofs, the slow tests, lint, elaboration, then the other
+# tests. Both phases run under nice, so that the two lanes keep their cores.
 CI_NICE  ?= nice -n 10
 CI_START ?=
 STAGES   := $(BUILD)/stages
 
-CI_RUNS := $(filter-out $(LONG_RUNS),$(call RUNS,$(BLOCK_TESTS)) $(call RUNS,$(UNIT_TESTS)) \
-           $(RESULTS)/models.python)
+# The proof of mutant 007 splits into 4,873 partitions and took about 20
+# minutes on a loaded machine, so it gets a lane of its own from the start.
+# The other proofs and the mutant runs, those with the most runs first, lead
+# phase two.
+LONG_PROOFS  := $(filter $(BUILD)/equiv/007.status,$(MUTANT_PROOFS))
+MUTANT_ORDER := sched_retry stall_random engine_hard engine_soft
+CI_MUTANTS   := $(filter-out $(LONG_PROOFS),$(MUTANT_PROOFS)) $(foreach t,$(filter $(MUTANT_TESTS), \
+                $(MUTANT_ORDER)) $(filter-out $(MUTANT_ORDER),$(MUTANT_TESTS)),$(BUILD)/mutants/$(t).done)
+
+# Phase one
+CI_BUILDS  := $(if $(filter verilator,$(SIMS)),$(filter-out $(LONG_VBUILDS),$(VBUILDS)))
+CI_TESTS   := $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(BLOCK_TESTS) $(UNIT_TESTS))
+CI_LEADS   := $(if $(filter main,$(SIMS)),$(foreach t,$(CI_TESTS),$(if $(filter $(t),$(MAIN_LEADERS)), \
+              $(RESULTS)/$(t).main)))
+CI_VECTORS := $(filter-out $(LONG_DEPS),$(foreach t,$(MAIN_LEADERS),$($(t)_DEPS)) \
+              $(sort $(foreach t,$(TESTS),$($(t)_DEPS))))
+
+# Phase two, by test, each test in both simulators
+CI_TEST_RUNS   = $(filter-out $(LONG_RUNS) $(CI_LEADS),$(foreach t,$(1),$(foreach s,$(SIMS), \
+                 $(RESULTS)/$(t).$(s))))
+CI_SLOW_RUNS  := $(call CI_TEST_RUNS,$(filter $(TESTS),$(SLOW_TESTS)))
+CI_OTHER_RUNS := $(call CI_TEST_RUNS,$(filter-out $(SLOW_TESTS),$(CI_TESTS))) $(RESULTS)/models.python
+
+# Each image of the main simulator goes once every run of its file list and
+# top is done, which keeps the peak disk use down
+define MAIN_DROP
+ci-drop-main-$(1): $(filter-out $(CI_LEADS),$(foreach t,$(TESTS),$(if $($(t)_RANDOM_INIT),,$(if \
+                   $(filter $(call MAIN_KEY,$(1)),$(call MAIN_KEY,$(t))),$(RESULTS)/$(t).main))))
+	@rm -rf $(call MAIN_SIM_CACHE_DIR,$($(1)_FILES),$($(1)_TOP))
+endef
+$(foreach t,$(MAIN_LEADERS),$(eval $(call MAIN_DROP,$(t))))
+CI_DROPS := $(if $(filter main,$(SIMS)),$(MAIN_LEADERS:%=ci-drop-main-%))
 
 # End of a stage of CI: $(1) stage, $(2) exit status. A dry run writes none.
 CI_STAGES ?=
 STAGE_END  = $(if $(and $(CI_STAGES),$(if $(findstring n,$(firstword -$(MAKEFLAGS))),,yes)), \
              echo "$$(date +%s) $(2)" > $(CI_STAGES)/$(1),true)
 
-.PHONY: ci-start ci-checks ci-tests ci-long ci-rest ci-runs block-builds drop-main-cache \
-        test-report coverage-report
+# Stages whose status decides the run
+CI_STAGE_NAMES := long-build long-runs long-proofs build-phase block-builds run-phase lint elab \
+                  formal mutant-checks test-report coverage-report
 
-ci: ci-checks ci-tests
+.PHONY: ci-start ci-long-build ci-long ci-long-proofs ci-build ci-build-jobs ci-run ci-run-jobs \
+        block-builds drop-main-cache test-report coverage-report
 
-# Stage times count from CI_START, where .ci/run gives it
-ci-start:
+ci ci-start ci-long-build ci-long ci-long-proofs ci-build ci-run: CI_STAGES = $(STAGES)
+
+# The verdict of the mutants waits for the long proofs, so it comes last
+ci: ci-long ci-long-proofs ci-run
+	@$(MAKE) --no-print-directory -k mutant-checks drop-main-cache test-report coverage-report \
+	  MUTANTS_DONE='$(MUTANT_PROOFS) $(MUTANT_RUNS)' CI_STAGES=$(STAGES)
+	@status=0; for stage in $(CI_STAGE_NAMES); do \
+	  [ "$$(cut -d ' ' -f 2 $(STAGES)/$$stage 2> /dev/null)" = 0 ] || status=1; done; exit $$status
+
+# Stage times count from CI_START, where .ci/run gives it. The union lists
+# of the shared builds are written before the lanes and phases start, so
+# that no two makes write one list at once.
+ci-start: $(SHARED_LIST_FILES)
 	@rm -rf $(STAGES) && mkdir -p $(STAGES)
 	@echo $(or $(CI_START),$$(date +%s)) > $(STAGES)/start
 
-ci-checks: | ci-start
-	@$(CI_NICE) $(MAKE) --no-print-directory -k $(addprefix ci-stage-,mutant-checks formal elab lint) \
-	  CI_STAGES=$(STAGES) VERILATOR_TIDY=1
+# Each make of CI writes its end and status, and ci fails on any that failed
+# or did not end
+ci-long-build: ci-start
+	@$(if $(strip $(LONG_DEPS) $(LONG_VBUILDS)),$(MAKE) --no-print-directory $(LONG_DEPS) $(LONG_VBUILDS) \
+	  VERILATOR_TIDY=1,true); status=$$?; \
+	for build in $(LONG_VBUILDS); do [ -x $$build ] || status=1; done; \
+	$(call STAGE_END,long-build,$$status)
 
-# The inputs and builds of the long tests are made one at a time, each by a
-# make of its own on the one job slot that this make holds, because the
-# checks may hold every other slot for minutes. The union lists of the
-# shared builds are written here too, because a build that waited on its
-# list in the parallel make started only after every other build. A phase that fails leaves
-# failed or missing results, which the reports count, so every phase runs.
-# The image cache of the main simulator, about 5 GB, goes once every run is
-# done.
-ci-tests: | ci-start
-	@status=0; \
-	for target in $(SHARED_LIST_FILES) $(LONG_DEPS) $(LONG_VBUILDS); do \
-	  $(MAKE) --no-print-directory $$target VERILATOR_TIDY=1 || status=1; \
-	done; \
-	$(MAKE) --no-print-directory -k ci-long ci-rest VERILATOR_BUILT='$(LONG_VBUILDS)' \
-	  VERILATOR_TIDY=1 CI_STAGES=$(STAGES) || status=1; \
-	$(MAKE) --no-print-directory -k drop-main-cache test-report coverage-report \
-	  CI_STAGES=$(STAGES) || status=1; \
-	exit $$status
+ci-long: ci-long-build
+	@$(if $(LONG_RUNS),$(MAKE) --no-print-directory $(LONG_RUNS) VERILATOR_BUILT='$(LONG_VBUILDS)',true); \
+	$(call STAGE_END,long-runs,$$?)
 
-ci-long:
-	@$(if $(LONG_RUNS),$(MAKE) --no-print-directory $(LONG_RUNS),true)
+ci-long-proofs: ci-start
+	@$(if $(LONG_PROOFS),$(MAKE) --no-print-directory $(LONG_PROOFS),true); \
+	$(call STAGE_END,long-proofs,$$?)
 
-ci-rest:
-	@$(CI_NICE) $(MAKE) --no-print-directory -k ci-runs
+ci-build: ci-start
+	@$(CI_NICE) $(MAKE) --no-print-directory -k ci-build-jobs VERILATOR_BUILT='$(LONG_VBUILDS)' \
+	  VERILATOR_TIDY=1 CI_STAGES=$(STAGES); $(call STAGE_END,build-phase,$$?)
 
-ci-runs: $(if $(filter verilator,$(SIMS)),block-builds $(VBUILDS)) $(CI_RUNS)
+ci-build-jobs: block-builds $(CI_VECTORS) $(CI_LEADS) $(CI_BUILDS)
+
+ci-run: ci-build ci-long-build
+	@$(CI_NICE) $(MAKE) --no-print-directory -k ci-run-jobs VERILATOR_BUILT='$(VBUILDS)' \
+	  VERILATOR_TIDY=1 CI_STAGES=$(STAGES); $(call STAGE_END,run-phase,$$?)
+
+ci-run-jobs: $(CI_MUTANTS) ci-stage-formal $(CI_SLOW_RUNS) ci-stage-lint ci-stage-elab $(CI_OTHER_RUNS) \
+             $(CI_DROPS)
 
 # A check in a make of its own, which keeps its end time
 ci-stage-%:
 	@$(MAKE) --no-print-directory $*; status=$$?; $(call STAGE_END,$*,$$status); exit $$status
 
-block-builds: $(BLOCK_VBUILDS)
+# The block builds that this make makes, and the end of the last
+block-builds: $(if $(filter verilator,$(SIMS)),$(filter-out $(VERILATOR_BUILT),$(BLOCK_VBUILDS)))
 	@status=0; for build in $^; do [ -x $$build ] || status=1; done; \
 	$(call STAGE_END,block-builds,$$status); exit $$status
 

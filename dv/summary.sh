@@ -36,8 +36,9 @@ echo "test: $passed passed, $failed failed"
 if [ -n "$stages" ] && [ -f "$stages/start" ]; then
   start=$(cat "$stages/start")
   printf '  %-14s %11s\n' "stage" "ended at"
-  for entry in lint:lint elab:elaboration block-builds:"block builds" test-report:tests \
-    coverage-report:coverage formal:formal mutant-checks:mutants; do
+  for entry in elab:elaboration lint:lint formal:formal long-build:"long build" \
+    block-builds:"block builds" build-phase:"build phase" long-runs:"long test" \
+    long-proofs:"long proof" mutant-checks:mutants test-report:tests coverage-report:coverage; do
     file=${entry%%:*}
     label=${entry#*:}
     if [ -f "$stages/$file" ]; then
