@@ -449,17 +449,18 @@ release: lint-layouts model gate pnr
 
 # make ci runs two lanes and two phases, each a make of its own, and they
 # share the job slots. The long lane builds the Verilator testbench of
-# top_read_lost at normal priority and runs the test as soon as that build
-# ends, and the proof lane runs the proof of mutant 007 beside it. Phase
-# one makes every other Verilator build, the vectors of every test and the
-# first run of each main-simulator image. Phase two holds every other job
-# and starts once phase one and the long build are done. make -j starts a
-# job only when its turn in the list comes round, however long ago its
-# inputs were made, so a run listed behind a build still in progress would
-# wait for the whole list. In phase two nothing waits on another make, and
-# the jobs start in list order: the other mutant proofs and the mutant runs,
-# the formal proofs, the slow tests, lint, elaboration, then the other
-# tests. Both phases run under nice, so that the two lanes keep their cores.
+# top_read_lost at normal priority and runs the test at the first free job
+# slot after that build, and the proof lane runs the proof of mutant 007
+# beside it. Phase one makes every other Verilator build, the vectors of
+# every test and the first run of each main-simulator image. Phase two holds
+# every other job and starts once phase one and the long build are done.
+# make -j starts a job only when its turn in the list comes round, however
+# long ago its inputs were made, so a run listed behind a build still in
+# progress would wait for the whole list. In phase two nothing waits on
+# another make, and the jobs start in list order: the other mutant proofs
+# and the mutant runs, the formal proofs, the slow tests, lint, elaboration,
+# then the other tests. Both phases run under nice, so that the two lanes
+# keep their cores.
 CI_NICE  ?= nice -n 10
 CI_START ?=
 STAGES   := $(BUILD)/stages
