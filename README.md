@@ -153,7 +153,7 @@ workload, which is a 3-bit soft-read mix.
 | Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole (WC setup 768.2 ps, BC hold 16.9 ps, first attempt), cwbuf on the release 1.1 RTL with the port timing of this release (WC setup 77.6 ps) and lsh_engine whole at 64 lanes; the buffer with its first-pass lane does not route after two attempts (listed) | `make pnr` |
 | Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 274.5 ps and BC hold 12.7 ps spare; no equivalence proof after two attempts (packed stages unread), so failed | `make pnr PNR_UNITS=top` |
 | Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist of this release's RTL, before the engines' generate scope was flattened, which changes no logic) | `make gate` |
-| Lint, Verilator -Wall and slang on the shipped top and every layout build | no warning unwaived | pass | `make lint` |
+| Lint, Verilator -Wall and slang on the shipped top and every layout build | no warning unwaived | pass | `make lint`, `make lint-layouts` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 
@@ -188,15 +188,38 @@ The test command is `make test`. It runs every unit and top-level test in
 both simulators and the Python model self-tests, and fails on any failure
 not listed in dv/known_issues.txt. Every Verilator run also writes its line,
 branch and cover-point data for `make coverage`. CI runs `.ci/run`, which
-installs the packages it needs and runs `make -j$(nproc) -k ci`: lint,
-elaboration, the tests of `make test`, coverage of their Verilator runs, the
-proofs and the mutants. The Verilator build of top_read_lost, the longest
-test, is made first at normal priority, and the test starts as soon as that
-build is done. Every other job runs beside it at a lower priority. CI keeps
-only the binary and log of each Verilator build and the logs and outcomes
-of the mutants, and removes the main simulator's image cache once the tests
-are done. The run ends with the test count and the time from its start at
-which each stage ended, which `make summary` prints again.
+installs the Python packages it needs and runs `make -j$(nproc) -k ci`:
+lint, elaboration, the tests of `make test`, coverage of their Verilator
+runs, the proofs and the mutants. The checks that only a release needs run
+in `make release` (lint of the layout builds, the protocol model, the
+gate-level runs and place and route), which `.ci/release` runs after
+installing rumur.
+
+`make ci` runs two lanes and two phases, each a make of its own, and they
+share the cores. The shared Verilator build of the top-level testbench is
+made first at normal priority, and top_read_lost, the longest test, starts
+on it at the first free job slot after that. The equivalence proof of mutant
+007, which splits into 4,873 partitions and ran for about 20 minutes on a
+loaded machine, starts beside that build. A build phase makes the other
+Verilator builds, the vectors of every test and the first run of each
+main-simulator image, which compiles the image. A run phase then starts
+every other job, longest first: the other mutant proofs and the mutant runs,
+the formal proofs, the slowest tests, lint, elaboration and the other tests.
+The verdict of the mutants comes at the end, with the test count and
+coverage. Both phases run at a lower priority than top_read_lost and the
+proof of 007. Because no job of the run phase waits on another make, each
+starts as soon as a core is free. CI keeps only the binary and log of each
+Verilator build, and removes the copies of the mutants, the work folder of
+each mutant proof that passes (about 400 MB for that of 007) and each
+main-simulator image once the last run of its file list and top is done. The
+run ends with the test count and the time from its start at which each stage
+ended, which `make summary` prints again.
+
+This schedule replaces that of the rehearsal below, where the checks started
+beside the tests and the top-level Verilator builds ended only at 2,313 s,
+so their tests closed the run. The new schedule has not been measured,
+because no whole `.ci/run` has run on it yet. A whole run will be made later,
+and its stage times will replace the table below.
 
 One rehearsal of `.ci/run` on this release (fresh clone, empty HOME,
 CI=true, 8 cores, with long runs and a gate-level run of the block on the
@@ -224,14 +247,16 @@ gives the time from the start of the run at which each stage had ended.
 
 | Target | Does |
 | --- | --- |
-| `make lint` | Verilator -Wall and slang on the shipped top and on each build that a layout takes, waivers in rtl/lint/waivers.vlt and rtl/lint/layout_waivers.vlt |
+| `make lint` | Verilator -Wall and slang on the shipped top, waivers in rtl/lint/waivers.vlt |
+| `make lint-layouts` | the same on each build that a layout takes, with the waivers of rtl/lint/layout_waivers.vlt added (outside CI) |
 | `make elab` | synthesis front end under chip rules: no latch, loop, undriven or multiply driven net |
 | `make test` | all tests, both simulators |
 | `make sim T=name SIM=main` | one test in one simulator (main or verilator) |
 | `make coverage` | line, branch and cover-point figures of the last `make test` |
 | `make formal` | the SymbiYosys proofs of formal/ at reduced sizes |
 | `make mutants` | the deliberate one-line faults of dv/mutants/mutants.csv, each on a copy of the RTL |
-| `make ci` | every check of CI in one make graph, for `make -j` |
+| `make ci` | every check of CI, for `make -j` |
+| `make release` | the checks of a release outside CI: `make lint-layouts`, `make model`, `make gate` and `make pnr` |
 | `make test LONG=1` | adds the long runs: the three 700-job wear sets, the 712-job stall-profile set, the 400-job throughput run, the long fairness run and the long first-pass runs |
 | `make accuracy` | use-case accuracy of the float model, the bit-exact model and the engine RTL, and the stall sets (outside CI) |
 | `make fp-accuracy` | first-pass success rate of the model and the first-pass RTL at several raw bit error rates (outside CI) |
