@@ -23,6 +23,9 @@ NUM_PROFILES = 8
 MAX_STAGES = 16
 READ_LOST_CYCLES = 1 << 20
 STROBES_OF_CODE = (0, 2, 4, 6)
+NEIGHBOR_STROBE = 7
+NEIGHBOR_MAX_STROBE_CODE = 1
+NUM_PAGES = 4096
 RECORD_BYTES = 32
 RESULT_BYTES = lsh_code.INFO_BYTES
 
@@ -84,13 +87,14 @@ WIN_LLR = 0x1000
 WIN_PROFILE = 0x1400
 WIN_RETRY = 0x1800
 WIN_RETRY_LEN = 0x1900
+WIN_NEIGHBOR = 0x1A00
 WIN_SCHED = 0x2000
 WIN_FP_PROFILE = 0x1500
 WIN_CODE_PAIR = 0x4000
 WIN_CODE_LAYER = 0x4800
 
 ID_VALUE = 0x4C534831
-VERSION_VALUE = 0x00010200
+VERSION_VALUE = 0x00010300
 STATUS_FP_UNUSABLE = 0x8
 OP_RECOVER = 1
 OP_FIRST_PASS = 2
@@ -132,6 +136,10 @@ class Stage:
     strobe_code: int
     step: int
     llr_class: int
+    nbr: int = 0
+    nptype: int = 0
+    tsel: int = 0
+    llr_table: int = 0
 
     def word(self):
         return (
@@ -139,7 +147,18 @@ class Stage:
             | (self.strobe_code << 8)
             | (self.step << 10)
             | (self.llr_class << 14)
+            | (self.nbr << 16)
+            | (self.nptype << 17)
+            | (self.tsel << 19)
+            | (self.llr_table << 20)
         )
+
+    def legal(self):
+        """A neighbor stage has at most three victim reads."""
+        return not self.nbr or self.strobe_code <= NEIGHBOR_MAX_STROBE_CODE
+
+    def table_index(self, ptype):
+        return self.llr_table if self.tsel else 4 * ptype + self.llr_class
 
     def strobe_offsets(self, tracked):
         """Offsets of the hard read and the strobes, in issue order."""
@@ -149,6 +168,24 @@ class Stage:
             size = (j + 1) // 2
             deltas.append(-size * self.step if j % 2 else size * self.step)
         return [sat8(base + d) for d in deltas]
+
+
+@dataclass
+class NeighborPair:
+    """NEIGHBOR entry of one victim and neighbor page-type pair."""
+
+    delta: int
+    offset: int = 0
+    nbit: int = 0
+
+    def word(self):
+        return (self.delta & 0x1FFF) | ((self.offset & 0xFF) << 16) | (self.nbit << 24)
+
+    def page_delta(self):
+        return ((self.delta & 0x1FFF) ^ 0x1000) - 0x1000
+
+    def read_offset(self):
+        return ((self.offset & 0xFF) ^ 0x80) - 0x80
 
 
 def soft_llr(reads, scale, bias=0):
@@ -206,6 +243,7 @@ class Tables:
     profiles: list
     retry: list
     fp_profiles: list = None
+    neighbor: list = None
 
     def copy(self):
         return Tables(
@@ -217,7 +255,20 @@ class Tables:
             ],
             [list(r) for r in self.retry],
             None if self.fp_profiles is None else [lsh_bf.Profile(p.cap, list(p.thetas)) for p in self.fp_profiles],
+            None if self.neighbor is None else [[NeighborPair(**vars(e)) for e in row] for row in self.neighbor],
         )
+
+    def pair(self, ptype, nptype):
+        if self.neighbor is None:
+            raise ValueError("a neighbor stage runs with no NEIGHBOR table")
+        return self.neighbor[ptype][nptype]
+
+    def neighbor_writes(self):
+        writes = []
+        for ptype, row in enumerate(self.neighbor or []):
+            for nptype, pair in enumerate(row):
+                writes.append((WIN_NEIGHBOR + 4 * (4 * ptype + nptype), pair.word()))
+        return writes
 
     def column_view(self):
         return lsh_bf.column_view(self.code)
@@ -253,6 +304,7 @@ class Tables:
             for s, stage in enumerate(stages):
                 writes.append((WIN_RETRY + 4 * (16 * ptype + s), stage.word()))
             writes.append((WIN_RETRY_LEN + 4 * ptype, len(stages)))
+        writes += self.neighbor_writes()
         for p, profile in enumerate(self.profiles):
             for i in range(1, 33):
                 for band in range(4):
@@ -281,12 +333,15 @@ class CellSetting:
     mean: float = 30.0
     sigma: float = 9.0
 
-    def sample(self, rng, bits):
+    def sample(self, rng, bits, shift=None):
+        """Cell volts of bits, raised by a coupling shift per cell when given."""
         sigma1 = self.sigma * (1.0 + self.wear)
         sigma0 = self.sigma * (1.0 + 1.3 * self.wear + 0.02 * self.retention)
         low = rng.normal(-self.mean, sigma1, bits.size)
         high = rng.normal(self.mean - self.retention, sigma0, bits.size)
         volts = np.where(bits == 1, low, high)
+        if shift is not None:
+            volts = volts + shift
         return np.clip(np.rint(volts), -127, 127).astype(np.int8)
 
 
@@ -315,13 +370,15 @@ class Descriptor:
     opcode: int = 1
     reserved_lo: int = 0
     reserved_hi: int = 0
+    noagg: int = 0
 
     def pack(self):
         value = self.opcode & 0xF
         value |= (self.queue & 0x1F) << 4
         value |= (self.profile & 0x7) << 9
         value |= (self.ptype & 0x3) << 12
-        value |= (self.reserved_lo & 0x3) << 14
+        value |= (self.noagg & 0x1) << 14
+        value |= (self.reserved_lo & 0x1) << 15
         value |= (self.tag & 0xFFFF) << 16
         value |= (self.channel & 0xF) << 32
         value |= (self.die & 0xF) << 36
@@ -337,6 +394,13 @@ class Descriptor:
 
     def address_key(self):
         return (self.channel, self.die, self.block, self.page, self.cw, self.ptype)
+
+    def aggressor_page(self, pair):
+        """Page of the neighbor read, or None when the job has no aggressor."""
+        page = self.page + pair.page_delta()
+        if self.noagg or not 0 <= page < NUM_PAGES:
+            return None
+        return page
 
     def cache_index(self):
         return (self.block & 0xFFF) ^ (self.channel << 8) ^ (self.die << 4)
@@ -359,6 +423,7 @@ class Job:
     dma_error: bool = False
     record_error: bool = False
     decerr: bool = False
+    nand: object = None
     dup: tuple = None
     malformed: tuple = None
     copy: tuple = None
@@ -504,8 +569,12 @@ def sense_events(job):
     return [e for e in events if e is not None]
 
 
-def stage_bins(job, run, offsets):
-    """Bins of one stage run, with the sense injections of the job applied."""
+def stage_bins(job, run, offsets, neighbor=None):
+    """Bins of one stage run, with the sense injections of the job applied.
+
+    neighbor is the stage's neighbor read, or its nbit as an int when the job
+    has no aggressor, or None for a plain stage.
+    """
     bins = np.zeros(lsh_code.N_BITS, dtype=np.int64)
     skipped = None
     if job.dup is not None and job.dup[0] == run:
@@ -514,7 +583,65 @@ def stage_bins(job, run, offsets):
         if strobe == skipped:
             continue
         bins += read_cells(job.volts, offset)
+    if isinstance(neighbor, NeighborRead):
+        if skipped != NEIGHBOR_STROBE:
+            bins += 4 * read_cells(job.nand.volts(neighbor.key(job.desc)), neighbor[2])
+    elif neighbor is not None:
+        bins += 4 * int(neighbor)
     return bins
+
+
+# =============================================================================
+# Neighbor reads
+# =============================================================================
+
+
+class NeighborRead(tuple):
+    """A read of job.reads that also names the aggressor page and page type.
+
+    It unpacks as (run, strobe, offset) like every other read.
+    """
+
+    def __new__(cls, run, offset, page, ptype):
+        read = super().__new__(cls, (run, NEIGHBOR_STROBE, offset))
+        read.page = page
+        read.ptype = ptype
+        return read
+
+    def __getnewargs__(self):
+        return (self[0], self[2], self.page, self.ptype)
+
+    def key(self, desc):
+        return (desc.channel, desc.die, desc.block, self.page, desc.cw, self.ptype)
+
+    def moved(self, run):
+        return NeighborRead(run, self[2], self.page, self.ptype)
+
+
+def moved_read(read, run):
+    """The same read in another run, keeping the page of a neighbor read."""
+    if isinstance(read, NeighborRead):
+        return read.moved(run)
+    return (run, read[1], read[2])
+
+
+def stage_reads(job, tables, stage, run, tracked):
+    """Reads of one stage in issue order, and what its bins take as neighbor bit."""
+    desc = job.desc
+    if not stage.legal():
+        raise ValueError("a neighbor stage with more than three victim reads")
+    offsets = stage.strobe_offsets(tracked)
+    reads = [(run, strobe, offset) for strobe, offset in enumerate(offsets)]
+    neighbor = None
+    if stage.nbr:
+        pair = tables.pair(desc.ptype, stage.nptype)
+        page = desc.aggressor_page(pair)
+        if page is None:
+            neighbor = pair.nbit
+        else:
+            neighbor = NeighborRead(run, pair.read_offset(), page, stage.nptype)
+            reads.append(neighbor)
+    return offsets, reads, neighbor
 
 
 def tracked_update(tracked, stage, histogram):
@@ -523,6 +650,9 @@ def tracked_update(tracked, stage, histogram):
         return tracked
     low = histogram[strobes // 2 + 1]
     high = histogram[strobes // 2]
+    if stage.nbr:
+        low += histogram[strobes // 2 + 5]
+        high += histogram[strobes // 2 + 4]
     if low > high:
         return sat8(tracked + stage.step)
     if high > low:
@@ -596,14 +726,13 @@ def run_job(job, tables, cache):
         run = first + step
         index = (start + step) % len(stages)
         stage = stages[index]
-        offsets = stage.strobe_offsets(tracked)
-        for strobe, offset in enumerate(offsets):
-            job.reads.append((run, strobe, offset))
+        offsets, reads, neighbor = stage_reads(job, tables, stage, run, tracked)
+        job.reads += reads
         if job.malformed is not None and job.malformed[0] == run:
             job.status = SENSE_ERROR
             return job
-        bins = stage_bins(job, run, offsets)
-        llr = tables.llr_table(desc.ptype, stage.llr_class)
+        bins = stage_bins(job, run, offsets, neighbor)
+        llr = tables.llr[stage.table_index(desc.ptype)]
         result = lsh_decoder.decode(tables.code, llr, bins, profile)
         job.decodes += 1
         job.stalls += int(result.stalled)
@@ -650,7 +779,7 @@ def end_waiting(job, tables, cache, status):
     stages = tables.retry[desc.ptype]
     hit = cache.lookup(desc)
     start, tracked = (min(hit[0], len(stages) - 1), hit[1]) if hit else (0, 0)
-    job.reads = [(0, strobe, offset) for strobe, offset in enumerate(stages[start].strobe_offsets(tracked))]
+    job.reads = stage_reads(job, tables, stages[start], 0, tracked)[1]
     if job.desc.opcode == OP_FIRST_PASS:
         job.reads = [(0, 0, sat8(stages[start].offset + tracked))]
     job.fp_ran = job.fp_decoded = False
@@ -693,8 +822,8 @@ def parity_on_first_load(job, tables, cache, errors):
     decode is counted.
     """
     run_job(job, tables, cache)
-    first = [(1, strobe, offset) for run, strobe, offset in job.reads if run == 0]
-    later = [(run + 1, strobe, offset) for run, strobe, offset in job.reads if run > 0]
+    first = [moved_read(read, 1) for read in job.reads if read[0] == 0]
+    later = [moved_read(read, read[0] + 1) for read in job.reads if read[0] > 0]
     job.reads = [r for r in job.reads if r[0] == 0] + first + later
     if errors == 2:
         job.status = BUF_PARITY
@@ -719,7 +848,7 @@ def parity_on_stage_f(job, tables, cache, errors):
         cache = trial
     run_job(job, tables, cache)
     stage_f = job.reads[0]
-    later = [(run + 1, strobe, offset) for run, strobe, offset in job.reads]
+    later = [moved_read(read, read[0] + 1) for read in job.reads]
     job.reads = [stage_f] + later
     if errors == 2:
         job.status = BUF_PARITY
@@ -832,18 +961,65 @@ class Program:
         self.add("#", text)
 
 
+MAX_CODEWORDS = 1536
+
+
+def page_rows(codewords):
+    """(key, wordline, cells row, volts) of every page of the jobs' coupled blocks.
+
+    A job's own page keeps the row of the job, and the other pages follow
+    the jobs in block order.
+    """
+    own = {}
+    for n, job in enumerate(codewords):
+        own.setdefault(job.desc.address_key(), n)
+    blocks = []
+    for job in codewords:
+        if job.nand is not None and all(job.nand is not b for b in blocks):
+            blocks.append(job.nand)
+    rows = []
+    next_row = len(codewords)
+    for block in blocks:
+        for key, wordline, volts in block.pages():
+            if key in own:
+                rows.append((key, wordline, own[key], volts))
+            else:
+                rows.append((key, wordline, next_row, volts))
+                next_row += 1
+    return rows
+
+
 def write_vectors(out_dir, jobs, program, note=""):
     import os
 
     os.makedirs(out_dir, exist_ok=True)
     codewords = [j for j in jobs if j.volts is not None]
     cw_index = {id(j): n for n, j in enumerate(codewords)}
+    pages = page_rows(codewords)
+    extra = [volts for _, _, row, volts in pages if row >= len(codewords)]
+    if len(codewords) + len(extra) > MAX_CODEWORDS:
+        raise ValueError(f"{len(codewords) + len(extra)} pages of cells, the testbench holds {MAX_CODEWORDS}")
 
     with open(os.path.join(out_dir, "cells.hex"), "w") as handle:
-        for job in codewords:
-            rows = job.volts.reshape(lsh_code.BASE_COLS, lsh_code.Z)
+        for volts in [job.volts for job in codewords] + extra:
+            rows = volts.reshape(lsh_code.BASE_COLS, lsh_code.Z)
             for row in rows:
                 handle.write(volts_hex(row) + "\n")
+
+    with open(os.path.join(out_dir, "pages.txt"), "w") as handle:
+        for key, wordline, row, _ in pages:
+            handle.write(" ".join(str(v) for v in key) + f" {wordline} {row}\n")
+        handle.write("-1 0 0 0 0 0 0 0\n")
+
+    with open(os.path.join(out_dir, "neighbor.txt"), "w") as handle:
+        for n, job in enumerate(jobs):
+            for read in job.reads:
+                if read[1] != NEIGHBOR_STROBE:
+                    continue
+                if not isinstance(read, NeighborRead):
+                    raise ValueError(f"job {n} has a neighbor read without its page")
+                handle.write(f"{n} {read[0]} {read.page} {read.ptype}\n")
+        handle.write("-1 0 0 0\n")
 
     zero_column = "0" * 64
     with open(os.path.join(out_dir, "data.hex"), "w") as data_file, open(

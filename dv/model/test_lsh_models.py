@@ -17,6 +17,7 @@ import gen_engine_vectors as vectors  # noqa: E402
 import lsh_bf  # noqa: E402
 import gen_stall_vectors  # noqa: E402
 import lsh_code  # noqa: E402
+import lsh_coupling  # noqa: E402
 import lsh_decoder  # noqa: E402
 import lsh_float  # noqa: E402
 import lsh_system  # noqa: E402
@@ -668,6 +669,196 @@ def test_sense_events_of_a_walk():
     job.copy = None
     job.dup = (1, 2, 7)
     assert lsh_system.sense_events(job) == [STALE]
+
+
+# =============================================================================
+# Coupled channel
+# =============================================================================
+
+COUPLED = lsh_coupling.Coupling("worn_coupled", lsh_system.CellSetting("worn", 0.3, 0), 24)
+PAGE_MAP = lsh_coupling.PageMap()
+
+
+def coupled_block(rng, first_wordline=10, wordlines=2, job_pages=()):
+    block = lsh_coupling.CoupledBlock(1, 2, 0x1234, COUPLED, PAGE_MAP, first_wordline, wordlines)
+    block.program(rng, table(), job_pages, cws=(3,))
+    return block
+
+
+def test_gray_levels_erased_and_adjacent():
+    levels = lsh_coupling.gray_level(np.arange(8))
+    assert sorted(levels.tolist()) == list(range(8)) and levels[0] == 0
+    codes = np.zeros(8, dtype=np.int64)
+    codes[levels] = np.arange(8)
+    assert all(bin(int(codes[k]) ^ int(codes[k + 1])).count("1") == 1 for k in range(7))
+    ones = [np.ones(4, dtype=np.uint8)] * 3
+    assert PAGE_MAP.levels_of(ones).tolist() == [0] * 4
+
+
+def test_page_map_delta_reaches_the_next_wordline():
+    for v in range(3):
+        for n in range(3):
+            page = PAGE_MAP.page(7, v)
+            aggressor = page + PAGE_MAP.delta(v, n)
+            assert PAGE_MAP.wordline(aggressor) == 8 and PAGE_MAP.ptype(aggressor) == n
+    pair = PAGE_MAP.pairs()[3][0]
+    assert lsh_system.Descriptor(0, 0, 3, 0, 0, 0, 0, 4095, 0, 0).aggressor_page(pair) is None
+
+
+def test_coupling_shift_follows_the_aggressor_level():
+    rng = np.random.default_rng(3)
+    block = coupled_block(rng, wordlines=2)
+    victim = block.volts(block.key(PAGE_MAP.page(10, 0), 3)).astype(float)
+    bits = block.bits[(PAGE_MAP.page(10, 0), 3)]
+    levels = PAGE_MAP.levels_of([block.bits[(PAGE_MAP.page(11, k), 3)] for k in range(3)])
+    low = victim[(bits == 1) & (levels == 0)].mean()
+    high = victim[(bits == 1) & (levels == 7)].mean()
+    assert abs((high - low) - COUPLED.strength) < 1.5
+    # the last programmed wordline has no aggressor, so its cells sit as uncoupled ones
+    top = block.volts(block.key(PAGE_MAP.page(11, 0), 3)).astype(float)
+    top_bits = block.bits[(PAGE_MAP.page(11, 0), 3)]
+    assert abs(top[top_bits == 1].mean() + COUPLED.setting.mean) < 0.5
+
+
+def test_shared_aggressor_and_victim_pages_are_one_store():
+    rng = np.random.default_rng(4)
+    block = coupled_block(rng, wordlines=3, job_pages=[PAGE_MAP.page(10, 0), PAGE_MAP.page(11, 2)])
+    pages = list(block.pages())
+    assert len(pages) == 9 and len({k for k, _, _ in pages}) == 9
+    first = block.job(0, 0, PAGE_MAP.page(10, 0), 3, 0, 0)
+    second = block.job(0, 0, PAGE_MAP.page(11, 2), 3, 1, 0)
+    pair = PAGE_MAP.pairs()[0][2]
+    aggressor = first.desc.aggressor_page(pair)
+    assert aggressor == second.desc.page
+    key = (1, 2, 0x1234, aggressor, 3, 2)
+    assert block.volts(key) is second.volts
+    rows = lsh_system.page_rows([first, second])
+    assert {row for key, _, row, _ in rows if key == second.desc.address_key()} == {1}
+    assert sorted(row for _, _, row, _ in rows) == list(range(9))
+
+
+def test_stage_tables_use_the_neighbor_bit():
+    stage = lsh_system.Stage(8, 1, 8, 0, nbr=1, nptype=2, tsel=1, llr_table=12)
+    neighbor, plain = lsh_coupling.stage_tables(COUPLED, stage, 2, 0, samples=1 << 16)
+    assert all(-16 <= v <= 15 for v in neighbor + plain)
+    assert plain[4:] == [0] * 4
+    assert neighbor[0] > 0 and neighbor[3] < 0 and neighbor[4] > 0 and neighbor[7] < 0
+    assert neighbor[1] != neighbor[5] or neighbor[2] != neighbor[6]
+    zeros, ones = lsh_coupling.stage_statistics(COUPLED, stage, 2, 0, samples=1 << 16)
+    err_neighbor = sum(min(zeros[b], ones[b]) for b in range(8))
+    err_plain = sum(min(zeros[b] + zeros[b + 4], ones[b] + ones[b + 4]) for b in range(4))
+    assert err_neighbor < err_plain
+    weak = lsh_coupling.stage_statistics(COUPLED, stage, 0, 0, samples=1 << 16)
+    assert sum(min(weak[0][b], weak[1][b]) for b in range(8)) > err_neighbor
+
+
+# =============================================================================
+# Neighbor stages
+# =============================================================================
+
+
+def test_stage_word_fields():
+    old = lsh_system.Stage(-6, 2, 5, 2)
+    assert old.word() == (0xFA | (2 << 8) | (5 << 10) | (2 << 14))
+    assert old.table_index(3) == 14
+    stage = lsh_system.Stage(4, 1, 3, 1, nbr=1, nptype=2, tsel=1, llr_table=9)
+    assert stage.word() >> 16 == 1 | (2 << 1) | (1 << 3) | (9 << 4)
+    assert stage.table_index(0) == 9 and stage.legal()
+    assert not lsh_system.Stage(0, 2, 1, 0, nbr=1).legal()
+    pair = lsh_system.NeighborPair(-3, -2, 1)
+    assert pair.word() == 0x1FFD | (0xFE << 16) | (1 << 24)
+
+
+def test_descriptor_noagg_bit():
+    desc = lsh_system.Descriptor(0, 0, 0, 0, 0, 0, 0, 5, 0, 0, noagg=1)
+    assert desc.pack() == (1 | (1 << 14) | (5 << 56)) and desc.legal()
+    assert desc.aggressor_page(lsh_system.NeighborPair(3)) is None
+    bad = lsh_system.Descriptor(0, 0, 0, 0, 0, 0, 0, 5, 0, 0, reserved_lo=1)
+    assert bad.pack() == (1 | (1 << 15) | (5 << 56)) and not bad.legal()
+    desc.noagg = 0
+    assert desc.aggressor_page(lsh_system.NeighborPair(3)) == 8
+    assert desc.aggressor_page(lsh_system.NeighborPair(-6)) is None
+    desc.page = 4093
+    assert desc.aggressor_page(lsh_system.NeighborPair(2)) == 4095
+    assert desc.aggressor_page(lsh_system.NeighborPair(3)) is None
+
+
+def neighbor_job(rng, noagg=0):
+    block = coupled_block(rng, job_pages=[PAGE_MAP.page(10, 1)])
+    job = block.job(0, 0, PAGE_MAP.page(10, 1), 3, 0, 0, noagg=noagg)
+    tables = lsh_system.Tables(table(), lsh_system.default_llr_tables(), [flat_profile(4)], [[]] * 4)
+    tables.neighbor = PAGE_MAP.pairs({(1, 2): -5}, {(1, 2): 1})
+    stage = lsh_system.Stage(6, 1, 4, 0, nbr=1, nptype=2, tsel=1, llr_table=12)
+    tables.retry = [[], [stage], [], []]
+    return job, tables, stage
+
+
+def test_neighbor_stage_reads_and_bins():
+    rng = np.random.default_rng(5)
+    job, tables, stage = neighbor_job(rng)
+    offsets, reads, neighbor = lsh_system.stage_reads(job, tables, stage, 0, 9)
+    assert [r[1] for r in reads] == [0, 1, 2, 7]
+    assert [r[2] for r in reads[:3]] == [15, 11, 19] and reads[3][2] == -5
+    assert (neighbor.page, neighbor.ptype) == (PAGE_MAP.page(10, 1) + 4, 2)
+    bins = lsh_system.stage_bins(job, 0, offsets, neighbor)
+    count = sum(lsh_system.read_cells(job.volts, o).astype(np.int64) for o in offsets)
+    top = lsh_system.read_cells(job.nand.volts(neighbor.key(job.desc)), -5)
+    assert np.array_equal(bins, count + 4 * top)
+    assert lsh_system.moved_read(neighbor, 3).page == neighbor.page
+
+    job.desc.noagg = 1
+    offsets, reads, neighbor = lsh_system.stage_reads(job, tables, stage, 0, 9)
+    assert [r[1] for r in reads] == [0, 1, 2] and neighbor == 1
+    assert np.array_equal(lsh_system.stage_bins(job, 0, offsets, neighbor), count + 4)
+
+
+def test_neighbor_tracked_offset_folds_bins():
+    stage = lsh_system.Stage(0, 1, 3, 0, nbr=1)
+    histogram = [0, 10, 4, 0, 0, 1, 8, 0]
+    assert lsh_system.tracked_update(5, stage, histogram) == 8
+    plain = lsh_system.Stage(0, 1, 3, 0)
+    assert lsh_system.tracked_update(5, plain, histogram) == 2
+    assert lsh_system.tracked_update(5, lsh_system.Stage(0, 0, 3, 0, nbr=1), histogram) == 5
+    histogram = [0, 6, 4, 0, 0, 0, 2, 0]
+    assert lsh_system.tracked_update(-128, stage, histogram) == -128
+
+
+def test_neighbor_read_is_one_of_the_stage_reads():
+    job = lsh_system.Job(desc=None)
+    job.reads = [(0, 0, 0), (0, 1, -4), (0, 2, 4), lsh_system.NeighborRead(0, 0, 30, 2), (1, 0, 0)]
+    assert lsh_system.sense_events(job) == []
+    job.dup = (0, 7, 3)
+    assert lsh_system.sense_events(job) == [STALE]
+    slot = lsh_system.SenseSlot()
+    slot.start_stage([0])
+    assert slot.packet(slot.epoch, 7) == (True, False, STALE)
+    assert slot.packet(slot.epoch, 0) == (False, False, STALE)
+    slot = lsh_system.SenseSlot()
+    slot.start_stage([0, 1])
+    assert slot.packet(slot.epoch, 7) == (True, False, STALE)
+    assert slot.packet(slot.epoch, 0) == (True, True, None)
+    assert slot.returned()
+
+
+def test_neighbor_walk_and_parity_reissue():
+    rng = np.random.default_rng(6)
+    job, tables, stage = neighbor_job(rng)
+    tables.llr[12] = [8, 3, -3, -8, 6, 2, -4, -9]
+    m = lsh_system
+    m.run_job(job, tables, m.HistoryCache())
+    assert [r[1] for r in job.reads] == [0, 1, 2, 7] and job.decodes == 1
+    m.parity_on_first_load(job, tables, m.HistoryCache(), 1)
+    assert [(r[0], r[1]) for r in job.reads] == [(0, 0), (0, 1), (0, 2), (0, 7), (1, 0), (1, 1), (1, 2), (1, 7)]
+    assert job.reads[7].page == job.reads[3].page
+    waiting = m.end_waiting(job, tables, m.HistoryCache(), m.ABORTED)
+    assert [r[1] for r in waiting.reads] == [0, 1, 2, 7]
+
+
+def test_release_tables_write_no_neighbor_window():
+    tables = lsh_system.Tables(table(), lsh_system.default_llr_tables(), [flat_profile(4)], [[lsh_system.Stage(0, 0, 0, 0)]] * 4)
+    assert all(not (0x1A00 <= a < 0x1A40) for a, _ in tables.banked_writes())
+    tables.neighbor = PAGE_MAP.pairs()
+    assert sum(1 for a, _ in tables.banked_writes() if 0x1A00 <= a < 0x1A40) == 16
 
 
 # =============================================================================
