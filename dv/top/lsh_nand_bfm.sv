@@ -90,6 +90,41 @@ module lsh_nand_bfm
   endfunction
 
   // ===========================================================================
+  // Page map
+  // ===========================================================================
+
+  function automatic int last_strobe(int job, int run);
+    int last;
+    last = -1;
+    for (int s = 0; s < MAX_READS; s++) if (read_offset[job][run][s] != NO_OFFSET) last = s;
+    return last;
+  endfunction
+
+  function automatic int last_victim_strobe(int job, int run);
+    int last;
+    last = -1;
+    for (int s = 0; s < NEIGHBOR_STROBE; s++) if (read_offset[job][run][s] != NO_OFFSET) last = s;
+    return last;
+  endfunction
+
+  // Cells row of a page, from the page map or the page of a job, -1 for none
+  function automatic int page_cells(longint unsigned key);
+    if (page_row.exists(key)) return page_row[key];
+    if (key_job.exists(key)) return job_codeword[key_job[key]];
+    return -1;
+  endfunction
+
+  // Cells row that the model expects a neighbor read of a job's run to sense
+  function automatic int neighbor_cells(int job, int run);
+    logic [127:0] desc;
+    if (run < 0 || run >= MAX_RUNS || neighbor_page[job][run] < 0) return -1;
+    desc = job_desc[job];
+    return page_cells(page_key(int'(desc[35:32]), int'(desc[39:36]), int'(desc[55:40]),
+                               neighbor_page[job][run], int'(desc[71:68]),
+                               neighbor_ptype[job][run]));
+  endfunction
+
+  // ===========================================================================
   // Read commands
   // ===========================================================================
 
@@ -120,16 +155,34 @@ module lsh_nand_bfm
       $error("read command with reserved bits set: %h", command);
       errors++;
     end
-    if (!key_job.exists(key)) begin
-      $error("read command for an address no job holds: %h", command);
-      errors++;
-      return;
+    // a neighbor read names its aggressor page, so it is matched by its slot
+    if (strobe == NEIGHBOR_STROBE) begin
+      job = slot_owner[slot];
+      if (job < 0 || job_slot[job] != slot) begin
+        $error("neighbor read in slot %0d, which no job holds: %h", slot, command);
+        errors++;
+        return;
+      end
+    end else begin
+      if (!key_job.exists(key)) begin
+        $error("read command for an address no job holds: %h", command);
+        errors++;
+        return;
+      end
+      job = key_job[key];
     end
-    job = key_job[key];
     reads_seen[job]++;
 
-    // stage order: hard read first, strobes in index order
-    if (strobe == 0) begin
+    // stage order: hard read first, strobes in index order, the neighbor read last
+    if (strobe == NEIGHBOR_STROBE) begin
+      if (job_run[job] < 0 || job_run[job] >= MAX_RUNS ||
+          job_last_strobe[job] != last_victim_strobe(job, job_run[job]) ||
+          job_last_strobe[job] < 0 || epoch != job_epoch[job]) begin
+        $error("job %0d neighbor read with epoch %0d after strobe %0d epoch %0d", job, epoch,
+               job_last_strobe[job], job_epoch[job]);
+        errors++;
+      end
+    end else if (strobe == 0) begin
       // a stage restarted after a control fault reads the same offsets again
       if (job_restart[job]) job_restart[job] = 1'b0;
       else job_run[job]++;
@@ -145,6 +198,30 @@ module lsh_nand_bfm
       errors++;
     end
     job_last_strobe[job] = strobe;
+
+    // neighbor read fields against the model's page and page type
+    if (strobe == NEIGHBOR_STROBE && job_run[job] >= 0 && job_run[job] < MAX_RUNS) begin
+      if (command[3:0] != job_desc[job][35:32] || command[7:4] != job_desc[job][39:36] ||
+          command[23:8] != job_desc[job][55:40] || command[39:36] != job_desc[job][71:68]) begin
+        $error("job %0d neighbor read leaves its channel, die, block or codeword: %h", job,
+               command);
+        errors++;
+      end else if (neighbor_page[job][job_run[job]] < 0) begin
+        $error("job %0d run %0d neighbor read of page %0d type %0d, the model expects none", job,
+               job_run[job], command[35:24], command[41:40]);
+        errors++;
+      end else if (int'(command[35:24]) != neighbor_page[job][job_run[job]] ||
+                   int'(command[41:40]) != neighbor_ptype[job][job_run[job]]) begin
+        $error("job %0d run %0d neighbor read of page %0d type %0d, expected page %0d type %0d",
+               job, job_run[job], command[35:24], command[41:40],
+               neighbor_page[job][job_run[job]], neighbor_ptype[job][job_run[job]]);
+        errors++;
+      end else if (page_cells(key) < 0) begin
+        $error("job %0d neighbor read of page %0d type %0d, which the NAND model does not hold",
+               job, command[35:24], command[41:40]);
+        errors++;
+      end
+    end
 
     // slot ownership
     if (job_slot[job] < 0) begin
@@ -185,6 +262,7 @@ module lsh_nand_bfm
     read.strobe = strobe;
     read.offset = offset;
     read.codeword = job_codeword[job];
+    if (strobe == NEIGHBOR_STROBE && page_cells(key) >= 0) read.codeword = page_cells(key);
     read.tag = command[60:53];
     read.ready_cycle = cycle +
         longint'(random_range(random_state, nand_latency_min, nand_latency_max));
@@ -207,6 +285,9 @@ module lsh_nand_bfm
     if (job_run[job] == dup_run[job] && strobe == dup_strobe[job]) begin
       read.strobe = dup_copy[job];
       read.offset = read_offset[job][job_run[job]][dup_copy[job]];
+      read.codeword = job_codeword[job];
+      if (dup_copy[job] == NEIGHBOR_STROBE && neighbor_cells(job, job_run[job]) >= 0)
+        read.codeword = neighbor_cells(job, job_run[job]);
     end
     pending[pending_count] = read;
     pending_count++;
@@ -266,10 +347,7 @@ module lsh_nand_bfm
   endfunction
 
   function automatic bit stage_issued(int job, int run);
-    int reads;
-    reads = 0;
-    for (int s = 0; s < MAX_READS; s++) if (read_offset[job][run][s] != NO_OFFSET) reads++;
-    return job_run[job] > run || (job_run[job] == run && job_last_strobe[job] + 1 == reads);
+    return job_run[job] > run || (job_run[job] == run && job_last_strobe[job] == last_strobe(job, run));
   endfunction
 
   function automatic bit copy_due(read_t read);

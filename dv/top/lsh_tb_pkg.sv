@@ -11,11 +11,12 @@ package lsh_tb_pkg;
   // ===========================================================================
 
   localparam int MAX_JOBS = 2560;
-  localparam int MAX_CODEWORDS = 768;
+  localparam int MAX_CODEWORDS = 1536;
   localparam int COLUMNS = 148;
   localparam int INFO_COLUMNS = 132;
   localparam int MAX_RUNS = 16;
-  localparam int MAX_READS = 7;
+  localparam int MAX_READS = 8;
+  localparam int NEIGHBOR_STROBE = 7;
   localparam int RESULT_BYTES = 4224;
   localparam int CRC_BYTES = 4220;
   localparam longint unsigned DATA_BASE = 64'h80_0000_0000;
@@ -70,9 +71,15 @@ package lsh_tb_pkg;
   int late_strobe[MAX_JOBS];
   int late_delay[MAX_JOBS];
   int read_offset[MAX_JOBS][MAX_RUNS][MAX_READS];
+  int neighbor_page[MAX_JOBS][MAX_RUNS];
+  int neighbor_ptype[MAX_JOBS][MAX_RUNS];
   logic [2047:0] cells[MAX_CODEWORDS*COLUMNS];
   logic [255:0] expected_data[MAX_JOBS*INFO_COLUMNS];
   logic [255:0] original_data[MAX_JOBS*INFO_COLUMNS];
+
+  // page map: cells row and wordline of every page the NAND model holds
+  int page_row[longint unsigned];
+  int page_wordline[longint unsigned];
 
   // ===========================================================================
   // Shared state
@@ -183,6 +190,11 @@ package lsh_tb_pkg;
     return {22'd0, desc[35:32], desc[39:36], desc[55:40], desc[67:56], desc[71:68], desc[13:12]};
   endfunction
 
+  function automatic longint unsigned page_key(int channel, int die, int block, int page, int cw,
+                                               int ptype);
+    return {22'd0, 4'(channel), 4'(die), 16'(block), 12'(page), 4'(cw), 2'(ptype)};
+  endfunction
+
   function automatic int desc_queue_of(int job);
     return int'(job_desc[job][8:4]);
   endfunction
@@ -203,6 +215,8 @@ package lsh_tb_pkg;
     for (int j = 0; j < MAX_JOBS; j++) begin
       for (int r = 0; r < MAX_RUNS; r++) begin
         for (int s = 0; s < MAX_READS; s++) read_offset[j][r][s] = NO_OFFSET;
+        neighbor_page[j][r] = -1;
+        neighbor_ptype[j][r] = -1;
       end
       job_hold[j] = 1'b0;
       job_fp_ran[j] = 0;
@@ -264,6 +278,41 @@ package lsh_tb_pkg;
       count = $fscanf(file, "%d %d %d %d", job, run, strobe, offset);
       if (count != 4 || job < 0) break;
       read_offset[job][run][strobe] = offset;
+    end
+    $fclose(file);
+
+    path = {dir, "/neighbor.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      int page;
+      int ptype;
+      count = $fscanf(file, "%d %d %d %d", job, run, page, ptype);
+      if (count != 4) $fatal(1, "bad line in %s", path);
+      if (job < 0) break;
+      if (job >= num_jobs || run >= MAX_RUNS)
+        $fatal(1, "neighbor read of job %0d run %0d out of range in %s", job, run, path);
+      neighbor_page[job][run]  = page;
+      neighbor_ptype[job][run] = ptype;
+    end
+    $fclose(file);
+
+    page_row.delete();
+    page_wordline.delete();
+    path = {dir, "/pages.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      int fields[8];
+      count = $fscanf(file, "%d %d %d %d %d %d %d %d", fields[0], fields[1], fields[2], fields[3],
+                      fields[4], fields[5], fields[6], fields[7]);
+      if (count != 8) $fatal(1, "bad line in %s", path);
+      if (fields[0] < 0) break;
+      if (fields[7] >= MAX_CODEWORDS) $fatal(1, "cells row %0d out of range in %s", fields[7], path);
+      page_row[page_key(fields[0], fields[1], fields[2], fields[3], fields[4], fields[5])] =
+          fields[7];
+      page_wordline[page_key(fields[0], fields[1], fields[2], fields[3], fields[4], fields[5])] =
+          fields[6];
     end
     $fclose(file);
 
