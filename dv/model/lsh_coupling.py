@@ -23,8 +23,14 @@ job_pages hold random bits, because they are read only as aggressors.
 
 Jobs of one block share a history-cache index, so a test that runs several
 jobs of one block must order them (WAIT_IDLE between phases) for the model's
-cache walk to hold. lsh_top_tests imports NBR_TESTS from lsh_nbr_tests when
-that module exists, a dict of test name to (builder, seed) as in TESTS.
+cache walk to hold.
+
+Neighbor reads are lsh_system.NeighborRead entries of job.reads: they unpack
+as (run, 7, offset) and carry .page and .ptype. A helper that moves reads to
+another run must use lsh_system.moved_read to keep them. lsh_top_tests.main
+also runs the tests of NBR_TESTS in lsh_nbr_tests (a dict of test name to
+(builder, seed) as in TESTS), importing that module at run time when it
+exists.
 """
 
 from dataclasses import dataclass
