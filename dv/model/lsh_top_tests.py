@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import lsh_bf  # noqa: E402
 import lsh_code  # noqa: E402
+import lsh_coupling  # noqa: E402
 import lsh_decoder  # noqa: E402
 import lsh_system as m  # noqa: E402
 
@@ -118,6 +119,15 @@ class TopTest:
 
     def run(self, job):
         m.run_job(job, self.tables, self.cache)
+        return job
+
+    def coupled_job(self, block, queue, profile, page, noagg=0, opcode=m.OP_RECOVER):
+        """A job on a page of a coupled block, tagged and placed like new_job."""
+        n = len(self.jobs)
+        dest = DATA_BASE + n * JOB_STRIDE + 32 * int(self.rng.integers(0, 125))
+        cw = min(block.cws)
+        job = block.job(queue, profile, page, cw, n, dest, noagg=noagg, opcode=opcode)
+        self.jobs.append(job)
         return job
 
     def job_where(self, queue, profile, ptype, settings, accept, tries=60, **extra):
@@ -1981,6 +1991,186 @@ def test_fp_counters(test):
     test.note = f"{fp_note(test.jobs)}; QFPFAIL {sorted(failed.items())}"
 
 
+# =============================================================================
+# Neighbor stages
+# =============================================================================
+
+COUPLING_STRENGTH = 24
+NBR_MIX = [(FRESH, 3), (WORN, 4), (RETAINED, 3), (WORN_RETAINED, 2), (LONG_RETAINED, 1)]
+NBR_TABLE_SETTING = WORN
+NBR_PAGE_MAP = lsh_coupling.PageMap()
+NBR_FIRST_BLOCK = 0x200
+
+# neighbor offsets and no-aggressor bits of the pairs, the rest 0 and 1
+NBR_PAIR_OFFSETS = {(0, 2): -2, (1, 2): 0, (2, 2): 2, (1, 0): -4, (2, 1): 3}
+NBR_PAIR_NBITS = {(1, 0): 0}
+
+# tables 12 to 15 are free, because the page map has no page of type 3
+TABLE_NBR_LSB = 12
+TABLE_PLAIN_LSB = 13
+TABLE_NBR_CSB = 14
+TABLE_NBR_WEAK = 15
+
+
+def coupling_of(setting):
+    return lsh_coupling.Coupling(setting.name + "_coupled", setting, COUPLING_STRENGTH)
+
+
+def nbr_tables(test):
+    """Retry tables that mix neighbor and plain stages, with tables from the channel."""
+    tables = test.tables
+    tables.neighbor = NBR_PAGE_MAP.pairs(
+        NBR_PAIR_OFFSETS,
+        {pair: NBR_PAIR_NBITS.get(pair, 1) for pair in [(v, n) for v in range(4) for n in range(4)]},
+    )
+    lsb = m.Stage(8, 1, 8, 0, nbr=1, nptype=2, tsel=1, llr_table=TABLE_NBR_LSB)
+    lsb_plain = m.Stage(8, 1, 8, 0, tsel=1, llr_table=TABLE_PLAIN_LSB)
+    csb = m.Stage(6, 1, 7, 0, nbr=1, nptype=2, tsel=1, llr_table=TABLE_NBR_CSB)
+    weak = m.Stage(8, 0, 0, 0, nbr=1, nptype=0, tsel=1, llr_table=TABLE_NBR_WEAK)
+    tables.retry = [
+        [m.Stage(0, 0, 0, 0), lsb, m.Stage(0, 3, 4, 3), lsb_plain],
+        [csb, m.Stage(0, 3, 4, 3), weak],
+        [m.Stage(0, 0, 0, 0), m.Stage(-6, 1, 5, 1), lsb, m.Stage(8, 0, 0, 0, nbr=1, nptype=1)],
+        [m.Stage(0, 1, 4, 1), m.Stage(-8, 3, 4, 3)],
+    ]
+    coupling = coupling_of(NBR_TABLE_SETTING)
+    pair = tables.neighbor
+    neighbor, plain = lsh_coupling.stage_tables(coupling, lsb, 2, pair[0][2].offset, NBR_PAGE_MAP)
+    tables.llr[TABLE_NBR_LSB] = neighbor
+    tables.llr[TABLE_PLAIN_LSB] = plain
+    tables.llr[TABLE_NBR_CSB] = lsh_coupling.stage_tables(coupling, csb, 2, pair[1][2].offset, NBR_PAGE_MAP)[0]
+    tables.llr[TABLE_NBR_WEAK] = lsh_coupling.stage_tables(coupling, weak, 0, pair[1][0].offset, NBR_PAGE_MAP)[0]
+
+
+def nbr_block(test, setting, first_wordline, job_pages):
+    """A coupled block of two programmed wordlines with its own history-cache index."""
+    b = NBR_FIRST_BLOCK + test.nbr_block_count
+    test.nbr_block_count += 1
+    channel = b % 16
+    die = (b // 16) % 16
+    number = ((int(test.rng.integers(0, 16)) << 12) | (b ^ (channel << 8) ^ (die << 4))) & 0xFFFF
+    block = lsh_coupling.CoupledBlock(channel, die, number, coupling_of(setting), NBR_PAGE_MAP, first_wordline, 2)
+    block.program(test.rng, test.tables.code, job_pages, cws=(int(test.rng.integers(0, 16)),))
+    return block
+
+
+def nbr_kind(job, tables):
+    """How the last decode of a job took its neighbor bits."""
+    if not job.runs:
+        return "none"
+    stage = tables.retry[job.desc.ptype][job.stage]
+    if not stage.nbr:
+        return "plain"
+    if job.desc.noagg:
+        return "noagg"
+    if job.desc.aggressor_page(tables.pair(job.desc.ptype, stage.nptype)) is None:
+        return "out_of_range"
+    return "neighbor"
+
+
+def nbr_note(test):
+    kinds = {}
+    for job in test.jobs:
+        key = f"{nbr_kind(job, test.tables)}_{m.STATUS_NAMES[job.status]}"
+        kinds[key] = kinds.get(key, 0) + 1
+    reads = sum(1 for job in test.jobs for r in job.reads if r[1] == m.NEIGHBOR_STROBE)
+    return "last stage " + " ".join(f"{k}={v}" for k, v in sorted(kinds.items())) + f"; neighbor reads {reads}"
+
+
+def nbr_wear(test, count=60):
+    """Coupled jobs over the wear sets of use case 1, in three ordered phases.
+
+    A regular block has wordlines w and w + 1 programmed. Phase A decodes a
+    page of w, phase B another page of w (the same aggressor wordline) and
+    phase C a page of w + 1, the block's last programmed wordline, with noagg
+    set. An end block has wordlines 1364 and 1365, whose only page is 4095,
+    so its victims on 1364 have no aggressor page beyond 4095 for some page
+    types. The phases wait for each other because the jobs of a block share
+    a history-cache index.
+    """
+    queues = list(range(8))
+    test.nbr_block_count = 0
+    nbr_tables(test)
+    fp_setup(test, queues, ring_log2=4)
+    test.program.add("BP", 1)
+    test.program.add("NAND", 40, 1500)
+    test.program.add("LIMIT", m.QUEUE_DEPTH)
+    ending = count * 3 // 20
+    regular = (count - 2 * ending) // 3
+    weights = np.array([w for _, w in NBR_MIX], dtype=float)
+    weights /= weights.sum()
+    plan = []
+    for n in range(regular + ending):
+        setting = NBR_MIX[int(test.rng.choice(len(NBR_MIX), p=weights))][0]
+        first, second = (int(k) for k in test.rng.permutation(3)[:2])
+        if n < regular:
+            wordline = int(test.rng.integers(0, 1300))
+            pages = [NBR_PAGE_MAP.page(wordline, first), NBR_PAGE_MAP.page(wordline, second)]
+            pages.append(NBR_PAGE_MAP.page(wordline + 1, int(test.rng.integers(0, 3))))
+        else:
+            wordline = 1364
+            pages = [NBR_PAGE_MAP.page(wordline, first), NBR_PAGE_MAP.page(wordline, second)]
+        plan.append((nbr_block(test, setting, wordline, pages), pages))
+    for phase in range(3):
+        jobs = []
+        for block, pages in plan:
+            if phase >= len(pages):
+                continue
+            opcode = m.OP_FIRST_PASS if test.rng.random() < 0.4 else m.OP_RECOVER
+            queue = int(test.rng.choice(queues))
+            profile = int(test.rng.integers(0, 8))
+            noagg = int(phase == 2)
+            jobs.append(test.run(test.coupled_job(block, queue, profile, pages[phase], noagg=noagg, opcode=opcode)))
+        test.send(jobs)
+        test.program.add("WAIT_IDLE")
+    kinds = {nbr_kind(job, test.tables) for job in test.jobs if job.status == m.OK}
+    for kind in ("plain", "neighbor", "noagg", "out_of_range"):
+        if kind not in kinds:
+            raise RuntimeError(f"no job ended OK on a stage of kind {kind}")
+    test.finish()
+    test.note = nbr_note(test) + "; " + fp_note(test.jobs)
+
+
+def test_nbr_wear(test):
+    nbr_wear(test, 60)
+
+
+def rescue_block(test, setting, tries=200):
+    """A coupled page whose plain stage fails and whose neighbor stage converges."""
+    for _ in range(tries):
+        wordline = int(test.rng.integers(0, 1300))
+        page = NBR_PAGE_MAP.page(wordline, 0)
+        block = nbr_block(test, setting, wordline, [page])
+        job = test.coupled_job(block, 0, 2, page)
+        trial = m.HistoryCache()
+        m.run_job(job, test.tables, trial)
+        test.jobs.pop()
+        if job.status == m.OK and [(r[0], r[1]) for r in job.runs] == [(0, False), (1, True)]:
+            return block, page
+    raise RuntimeError("no coupled page is rescued by the neighbor stage")
+
+
+def test_nbr_rescue(test):
+    """The same victim reads fail with the plain stage's best table and pass with the neighbor bit."""
+    nbr_tables(test)
+    test.nbr_block_count = 0
+    lsb = test.tables.retry[0][1]
+    plain = test.tables.retry[0][3]
+    test.tables.retry[0] = [plain, lsb]
+    fp_setup(test, [0, 1], ring_log2=3)
+    p = test.program
+    rescued = [rescue_block(test, WORN) for _ in range(2)]
+    p.comment("opcode 1, then opcode 2 on another rescued page")
+    for (block, page), opcode in zip(rescued, (m.OP_RECOVER, m.OP_FIRST_PASS)):
+        job = test.run(test.coupled_job(block, opcode - 1, 2, page, opcode=opcode))
+        if job.stage != 1 or job.status != m.OK or job.decodes != 2:
+            raise RuntimeError(f"the rescue walks {job.runs} with {m.STATUS_NAMES[job.status]}")
+        test.send([job])
+    p.add("WAIT_IDLE")
+    test.finish()
+    test.note = nbr_note(test)
+
+
 TESTS = {
     "top_smoke": (test_smoke, 11),
     "top_e2e_wear": (test_e2e_wear, 12),
@@ -2024,7 +2214,30 @@ TESTS = {
     "top_fp_counters": (test_fp_counters, 65),
     "top_fp_history": (test_fp_history, 67),
     "top_fp_long": (lambda t: test_fp_wear(t, 600), 66),
+    "top_nbr_wear": (test_nbr_wear, 71),
+    "top_nbr_rescue": (test_nbr_rescue, 72),
+    "top_nbr_wear_long": (lambda t: nbr_wear(t, 600), 73),
 }
+
+
+def all_tests():
+    """TESTS with the directed neighbor tests of lsh_nbr_tests, when that module exists.
+
+    The import is left to run time because lsh_nbr_tests builds on this module.
+    """
+    sys.modules.setdefault("lsh_top_tests", sys.modules[__name__])
+    tests = dict(TESTS)
+    try:
+        import lsh_nbr_tests
+    except ImportError as error:
+        if error.name != "lsh_nbr_tests":
+            raise
+        return tests
+    for name in lsh_nbr_tests.NBR_TESTS:
+        if name in tests:
+            raise ValueError(f"test {name} is defined twice")
+    tests.update(lsh_nbr_tests.NBR_TESTS)
+    return tests
 
 
 def main(argv=None):
@@ -2035,10 +2248,11 @@ def main(argv=None):
         print("# found " + " ".join(f"{k}={v}" for k, v in sorted(found.items())))
         return 0
     parser = argparse.ArgumentParser(description="write the vectors of one top-level test")
-    parser.add_argument("test", choices=sorted(TESTS))
+    tests = all_tests()
+    parser.add_argument("test", choices=sorted(tests))
     parser.add_argument("out", help="output folder")
     args = parser.parse_args(argv)
-    build, seed = TESTS[args.test]
+    build, seed = tests[args.test]
     test = TopTest(args.test, seed)
     build(test)
     test.write(args.out)

@@ -5,7 +5,8 @@
 TOP_VECTORS := $(BUILD)/vectors/top
 TOP_MODEL   := dv/model/lsh_top_tests.py dv/model/lsh_system.py dv/model/lsh_code.py \
                dv/model/lsh_decoder.py dv/model/lsh_bf.py dv/tests/cases/code_table.hex \
-               dv/tests/cases/stall_codewords.txt
+               dv/tests/cases/stall_codewords.txt dv/model/lsh_coupling.py \
+               $(wildcard dv/model/lsh_nbr_tests.py)
 
 $(TOP_VECTORS)/%/program.txt: $(TOP_MODEL)
 	$(PYTHON) dv/model/lsh_top_tests.py $* $(@D)
@@ -197,6 +198,13 @@ top_fp_long_FILES := dv/top/tb_lsh_top.f
 top_fp_long_TOP   := tb_lsh_top
 top_fp_long_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_long +seed=17 +watchdog=20000000
 top_fp_long_DEPS  := $(TOP_VECTORS)/top_fp_long/program.txt
+
+# use case 1 with coupling and neighbor stages
+TESTS += top_nbr_wear_long
+top_nbr_wear_long_FILES := dv/top/tb_lsh_top.f
+top_nbr_wear_long_TOP   := tb_lsh_top
+top_nbr_wear_long_ARGS  := +vectors=$(TOP_VECTORS)/top_nbr_wear_long +seed=18 +watchdog=20000000
+top_nbr_wear_long_DEPS  := $(TOP_VECTORS)/top_nbr_wear_long/program.txt
 endif
 
 # =============================================================================
@@ -311,3 +319,21 @@ top_fp_history_FILES := dv/top/tb_lsh_top.f
 top_fp_history_TOP   := tb_lsh_top
 top_fp_history_ARGS  := +vectors=$(TOP_VECTORS)/top_fp_history +seed=67
 top_fp_history_DEPS  := $(TOP_VECTORS)/top_fp_history/program.txt
+
+# =============================================================================
+# Neighbor stages
+# =============================================================================
+
+# coupled jobs over the wear sets of use case 1, neighbor and plain stages
+TESTS += top_nbr_wear
+top_nbr_wear_FILES := dv/top/tb_lsh_top.f
+top_nbr_wear_TOP   := tb_lsh_top
+top_nbr_wear_ARGS  := +vectors=$(TOP_VECTORS)/top_nbr_wear +seed=71
+top_nbr_wear_DEPS  := $(TOP_VECTORS)/top_nbr_wear/program.txt
+
+# victim reads that fail with the plain table and pass with the neighbor bit
+TESTS += top_nbr_rescue
+top_nbr_rescue_FILES := dv/top/tb_lsh_top.f
+top_nbr_rescue_TOP   := tb_lsh_top
+top_nbr_rescue_ARGS  := +vectors=$(TOP_VECTORS)/top_nbr_rescue +seed=72
+top_nbr_rescue_DEPS  := $(TOP_VECTORS)/top_nbr_rescue/program.txt
