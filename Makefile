@@ -232,6 +232,15 @@ fp-accuracy: $(FP_ACCURACY_SIM)
 	$(PYTHON) dv/model/fp_accuracy.py --count 2000 --jobs $(FP_ACCURACY_JOBS) --sim $(FP_ACCURACY_SIM) \
 	  --work $(BUILD)/fp_accuracy
 
+# Neighbor stage against the plain stage with the same victim reads, on
+# coupled cells, in the bit-exact model and the engine RTL
+.PHONY: nbr-accuracy
+NBR_ACCURACY_JOBS ?= 3
+
+nbr-accuracy: $(ACCURACY_SIM)
+	$(PYTHON) dv/model/nbr_accuracy.py --count 2000 --jobs $(NBR_ACCURACY_JOBS) --sim $(ACCURACY_SIM) \
+	  --work $(BUILD)/nbr_accuracy
+
 # =============================================================================
 # Mutants: deliberate one-line faults, each applied to a copy of the RTL
 # =============================================================================
