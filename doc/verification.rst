@@ -710,6 +710,37 @@ gave its reset an edge. Each of them was run again at seed 1 and matched
 the model, which the figures above include. The testbench now starts with
 a reset edge, and make fp-accuracy was not run again.
 
+5.7 Neighbor stage on coupled cells
+-----------------------------------
+
+make nbr-accuracy compares a neighbor stage with the plain stage that makes
+the same victim reads, on 2,000 codewords written to coupled cells, in the
+bit-exact model and in the engine unit testbench. Each victim page has a
+programmed aggressor wordline of random data above it, whose cells raise
+the victim's threshold voltages by up to 24 read-offset steps in proportion
+to their programmed level (dv/model/lsh_coupling.py, cell setting of wear
+0.05 and no retention). Both stages read the victim at offsets 0, -8 and +8.
+The neighbor stage also reads the aggressor's page type 2 at offset 0 and
+maps {neighbor bit, count}, while the plain stage maps the count alone.
+Each stage uses its own table, derived from 2^18 cells of the same channel
+by lsh_coupling.stage_tables (neighbor 7, -16, -16, -16, 14, -2, -11, -16,
+plain 8, -7, -14, -16). The decode has cap 8 and k = 13/16 in every
+iteration. The run fails when the RTL differs from the model on any
+codeword or when the neighbor stage does not succeed on more codewords than
+the plain stage. Its last run (2,212 s on three processes) gave the
+figures below.
+
+=============== ============ ========== ======================
+Stage           Bit-exact    RTL        RTL equal to the model
+=============== ============ ========== ======================
+neighbor        100.00%      100.00%    2,000 of 2,000
+plain           62.05%       62.05%     2,000 of 2,000
+=============== ============ ========== ======================
+
+The engine sees only bins and a table, so this run checks the gain of the
+neighbor bins and the engine's decode of them. The reads, the bin merge and
+the table choice of a neighbor stage are checked by the top-level tests.
+
 6 Mutants
 =========
 
