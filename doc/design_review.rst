@@ -146,4 +146,46 @@ F4   A table of release 1.1 with a column in    low      A status bit reports th
      on a system that sends only opcode 1.               it.
 ==== ========================================== ======== ============================================ ==========================
 
+
+5 Neighbor-stage review
+=======================
+
+Neighbor-wordline correction was added after release 1.2, and the plan's
+section on it was reviewed by a reviewer who had no part in it, with the
+requirements, the plan and the specification's descriptor, read command,
+sense, retry, history-cache and table-window rules. The sense path (reads in
+any order, duplicates, late and stale neighbor packets, stages left or
+restarted, abort, watchdog, malformed packets, parity reissue, stage F, the
+histogram fold and commits under traffic) was traced and held. Each case
+below is settled in the specification.
+
+==== ========================================== ======== ============================================ ==========================
+Ref  Failing case                               Severity Fix                                          Covered by
+==== ========================================== ======== ============================================ ==========================
+N1   With pages 3w, 3w + 1 and 3w + 2 on        high     The page delta is held per pair of victim    top_nbr_pages,
+     wordline w, one delta per page type                 and neighbor page type in the banked         top_nbr_wear
+     sent a second neighbor stage of another             NEIGHBOR window, with the neighbor read
+     neighbor page type to a page of the                 offset beside it.
+     wrong type.
+N2   A victim on the last wordline of a closed  high     The descriptor's noagg bit means no          top_nbr_pages,
+     block wrapped page + delta to an                    aggressor for any reason, and page + delta   sched_retry_neighbor
+     unrelated wordline or named a page the              outside 0 to 4,095 is no aggressor (no
+     channel never answers, so the job timed             read, fixed neighbor bit), never a wrap.
+     out and quarantined its slot.
+N3   The neighbor flag written with strobe      high     Flag and strobe code share one RETRY word,   regs_map,
+     code 0 and the code raised to 3 by a                the write is refused with SLVERR on the      top_nbr_tables
+     later write gave eight reads, so the bin            resulting entry, and the retry sequencer
+     wrapped and a 3-bit read count wrapped              asserts at most three victim reads for a
+     to 0.                                               neighbor stage.
+N4   A page type whose plain stages use 0, 2,   medium   A stage can name any of the 16 LLR tables,   top_nbr_wear,
+     4 and 6 strobes had no LLR table left               and an entry written as in release 1.2       sched_retry
+     for a neighbor stage.                               selects the table it selected then.
+N5   A descriptor with the new bit set was      low      The claim of compatibility covers            top_nbr_pages,
+     illegal in release 1.2, and a forced                descriptors legal in release 1.2, and the    intake
+     neighbor bit mapped an uncoupled                    neighbor bit used without an aggressor is
+     wordline through entries set for                    programmable per page-type pair. The
+     programmed aggressors.                              history-cache offset learned on such a
+                                                         wordline is kept as for any success.
+==== ========================================== ======== ============================================ ==========================
+
 The test names in the last column are those of the make target test.
