@@ -220,6 +220,18 @@ fault marks with the walk. A fault result sends the ready message again
 with the same epoch, and every start of stage F has a new epoch, so the
 scheduler can tell a re-queue from a new hand-out.
 
+A neighbor stage keeps its victim reads as they are and adds one read of
+the aggressor page at strobe 7. The NEIGHBOR table of both banks sits in
+flops beside the stage issue. While the retry table is read, the aggressor
+page of every neighbor page type is added and range-checked at 14 bits, so
+the stage entry then only selects one of four registered results and the
+issue keeps one command a cycle. A stage without an aggressor sends no
+strobe 7 and passes the pair's neighbor bit to the assembler as
+neighbor_preset. The LLR table of the stage is resolved at issue and kept
+in the slot, so the job context carries a table index and the engines take
+it as it is. After a neighbor-stage success the tracked offset compares the
+folded bins one cycle after the result arrives.
+
 The port table of the retry sequencer is given below.
 
 ============================== ===== ============================== =====================================
@@ -250,7 +262,10 @@ output_retry_end_done_slot     in    [SLOT_W-1:0]
 ---------------------------------
 
 lsh_assembler checks each packet against the expectation of its slot and
-accumulates the bins. A merge needs a read and a write for every sense beat,
+accumulates the bins. A strobe-7 packet adds 4 for each bit read as 1 and a
+victim packet adds 1, and the first packet of a stage starts from 4 x
+neighbor_preset, so the bins of a neighbor stage come out the same in any
+packet order. A merge needs a read and a write for every sense beat,
 so the assembler has a read lane and a write lane. lsh_cwbuf serves the
 assembler and each engine's load in request order on each port. A read on
 the assembler lane accepted in cycle t returns in cycle t + 3. Each engine
