@@ -807,8 +807,8 @@ def test_history(test):
 # =============================================================================
 
 USE_CASE_ITERATIONS = 8.0
-SOFT_NEIGHBOR_LIGHT = cp.Coupling("soft_neighbor_light", m.CellSetting("soft_light", 0.30, 3), 8.0)
-SOFT_NEIGHBOR_HEAVY = cp.Coupling("soft_neighbor_heavy", m.CellSetting("soft_heavy", 0.32, 3), 8.0)
+SOFT_NEIGHBOR_LIGHT = cp.Coupling("soft_neighbor_light", m.CellSetting("soft_light", 0.21, 3), 8.0)
+SOFT_NEIGHBOR_HEAVY = cp.Coupling("soft_neighbor_heavy", m.CellSetting("soft_heavy", 0.23, 3), 8.0)
 
 
 def test_throughput(test, count=48):
