@@ -2,18 +2,12 @@
 # tests.mk : neighbor-stage tests of the top level
 # =============================================================================
 
-NBR_MODEL := dv/model/lsh_nbr_tests.py dv/model/lsh_coupling.py
-
-# The shared top-level builds run these, and lsh_top_tests.py writes their
-# vectors, so they only add the neighbor files to the vectors' inputs
-NBR_TOP_TESTS := top_nbr_packets top_nbr_pages top_nbr_events top_nbr_upsets top_nbr_tables \
-                 top_nbr_history top_nbr_throughput
-
-$(foreach t,$(NBR_TOP_TESTS),$(TOP_VECTORS)/$(t)/program.txt): $(NBR_MODEL)
-
+# The top_nbr tests run on the shared top-level builds, and lsh_top_tests.py
+# writes their vectors. The upset test writes its own, for the upset build.
 NBR_UPSET_VECTORS := $(BUILD)/vectors/topnbr
 
-$(NBR_UPSET_VECTORS)/%/program.txt: $(NBR_MODEL) dv/model/lsh_upset_tests.py dv/model/lsh_top_tests.py \
+$(NBR_UPSET_VECTORS)/%/program.txt: dv/model/lsh_nbr_tests.py dv/model/lsh_coupling.py \
+                                     dv/model/lsh_upset_tests.py dv/model/lsh_top_tests.py \
                                      dv/model/lsh_system.py dv/model/lsh_code.py dv/model/lsh_decoder.py \
                                      dv/model/lsh_bf.py dv/tests/cases/code_table.hex rtl/retry/lsh_retry_pkg.sv
 	$(PYTHON) dv/model/lsh_nbr_tests.py $* $(@D)
