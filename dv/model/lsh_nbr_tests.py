@@ -32,7 +32,6 @@ WALKING = cp.Coupling("coupled_walking", m.CellSetting("worn", 0.3, 0), 11.0)
 
 # tables 12 to 15 belong to page type 3, which a TLC page map never names
 NEIGHBOR_TABLE = {0: 12, 1: 13, 2: 14}
-SPARE_TABLE = 15
 
 # first cache index of the coupled blocks, above every index of new_job
 BLOCK_INDEX_BASE = 0x800
@@ -65,15 +64,14 @@ def program_neighbor_table(tables, stage, ptype, coupling):
     tables.llr[stage.llr_table] = values[:4] + [int(v / 2) for v in values[:4]]
 
 
-def neighbor_tables(test, coupling=STRONG, retry=None, offsets=None, nbits=None):
+def neighbor_tables(test, coupling=STRONG, retry=None, nbits=None):
     """Stage 0 of page types 0 to 2 reads a neighbor, page type 3 keeps plain stages.
 
     Page types 0 and 1 read the page type 0 of the wordline above, so a
     victim of each on one wordline shares its aggressor page.
     """
     tables = test.tables
-    tables.neighbor = PAGE_MAP.pairs(NEIGHBOR_OFFSETS if offsets is None else offsets,
-                                     NEIGHBOR_BITS if nbits is None else nbits)
+    tables.neighbor = PAGE_MAP.pairs(NEIGHBOR_OFFSETS, NEIGHBOR_BITS if nbits is None else nbits)
     if retry is None:
         retry = [
             [neighbor_stage(0, 1, 4, 0, 0), plain_stage(0, 3, 4, 3), plain_stage(-8, 3, 5, 3)],
