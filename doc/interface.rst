@@ -674,6 +674,15 @@ Both also end a job in stage F, on a first-pass ready list or in the
 first-pass engine, which drops a loaded job and stops a decode within a few
 cycles.
 
+The stop of an abort or a watchdog expiry reaches a min-sum job wherever it
+is. A job on a ready list is dropped from it, a loaded job is dropped by its
+engine, and a decode stops at the next layer boundary. A job that the stop
+meets between its pop from the ready list and its hand-over to an engine is
+revoked as soon as the engine holds it, before its decode can start, and then
+leaves as a drop. This also holds for a job that an engine fault has sent
+back to its ready list, so such a job ends ABORTED or TIMEOUT without a
+counted decode.
+
 6 Status codes
 ==============
 

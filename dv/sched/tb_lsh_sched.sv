@@ -48,6 +48,7 @@ module tb_lsh_sched;
   localparam int MODE_FP_ABORT = 6;
   localparam int MODE_FP_MIX = 7;
   localparam int MODE_FP_S1 = 8;
+  localparam int MODE_STOP_DISPATCH = 9;
 
   // ===========================================================================
   // Clock, reset and failure
@@ -239,6 +240,7 @@ module tb_lsh_sched;
   int job_done      [  MAX_JOBS];
   int job_revoked   [  MAX_JOBS];
   bit job_stopped   [  MAX_JOBS];
+  int job_stop_at   [  MAX_JOBS];
   int slot_tag      [ NUM_SLOTS];
   bit slot_live     [ NUM_SLOTS];
   int intake_fifo   [NUM_QUEUES] [$];
@@ -376,6 +378,9 @@ module tb_lsh_sched;
   int release_list[$];
   int release_due [$];
   int stop_request[$];
+  int stop_timed_tag[$];
+  int stop_timed_due[$];
+  int stops_on_the_way;
 
   task automatic job_complete(input int tag);
     if (job_done[tag] != 0) fail($sformatf("job %0d completed twice", tag));
@@ -482,6 +487,11 @@ module tb_lsh_sched;
             job_ready_at[tag] = cycle + 1;
             queue_waiting[job_queue[tag]]++;
           end
+          // stops around the pop and the hand-over to an engine
+          if (mode == MODE_STOP_DISPATCH && draw(STREAM_RETRY, 0, 2) == 0) begin
+            stop_timed_tag.push_back(tag);
+            stop_timed_due.push_back(cycle + draw(STREAM_RETRY, 1, 6));
+          end
           ready_list.delete(k);
           ready_due.delete(k);
           break;
@@ -498,12 +508,28 @@ module tb_lsh_sched;
         slot_live[job_slot[tag]] = 1'b0;
       end
 
+      // and stops aimed at the cycles after a pop
+      if (mode == MODE_STOP_DISPATCH && u_sched.dispatch_fire && draw(STREAM_RETRY, 0, 3) == 0) begin
+        stop_timed_tag.push_back(slot_tag[u_sched.pop_slot]);
+        stop_timed_due.push_back(cycle + draw(STREAM_RETRY, 0, 1));
+      end
+
+      for (int k = 0; k < stop_timed_tag.size(); k++) begin
+        if (stop_timed_due[k] <= cycle) begin
+          stop_request.push_back(stop_timed_tag[k]);
+          stop_timed_tag.delete(k);
+          stop_timed_due.delete(k);
+          break;
+        end
+      end
+
       // stop pulse, seen by the scheduler and the engines
       if (stop_request.size() != 0) begin
         int tag;
         tag = stop_request.pop_front();
         if (!job_stopped[tag] && job_done[tag] == 0) begin
           job_stopped[tag] = 1'b1;
+          job_stop_at[tag] = cycle;
           retry_sched_stop_valid <= 1'b1;
           retry_sched_stop_slot  <= SLOT_W'(job_slot[tag]);
           // a job between its result and its next ready message ends here
@@ -655,6 +681,11 @@ module tb_lsh_sched;
         // decode start
         if (start_now) begin
           if (job_decodes[loaded_tag] != 0) fail($sformatf("job %0d decoded twice", loaded_tag));
+          if (mode == MODE_STOP_DISPATCH && job_stopped[loaded_tag]
+              && job_stop_at[loaded_tag] + 1 < cycle) begin
+            fail($sformatf("job %0d decodes after its stop at cycle %0d", loaded_tag,
+                           job_stop_at[loaded_tag]));
+          end
           active_valid <= 1'b1;
           active_tag   <= loaded_tag;
           active_start <= cycle;
@@ -698,6 +729,7 @@ module tb_lsh_sched;
           end
           if (job_done[tag] != 0) fail($sformatf("dispatch of finished job %0d", tag));
           queue_waiting[job_queue[tag]]--;
+          if (job_stopped[tag]) stops_on_the_way++;
           loaded_valid    <= 1'b1;
           loaded_report   <= 1'b0;
           loaded_tag      <= tag;
@@ -1271,6 +1303,7 @@ module tb_lsh_sched;
     model_heads     = 0;
     for (int p = 0; p < NUM_PROFILES; p++) model_fp_cap[p] = 32;
     idle_wait_engine = 0;
+    stops_on_the_way = 0;
     for (int q = 0; q < NUM_QUEUES; q++) queue_waiting[q] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 600;
@@ -1279,8 +1312,9 @@ module tb_lsh_sched;
     mode = mode_name == "s1" ? MODE_S1 : mode_name == "fair" ? MODE_FAIR :
         mode_name == "idle" ? MODE_IDLE : mode_name == "fp_order" ? MODE_FP_ORDER :
         mode_name == "fp_fair" ? MODE_FP_FAIR : mode_name == "fp_abort" ? MODE_FP_ABORT :
-        mode_name == "fp_mix" ? MODE_FP_MIX : mode_name == "fp_s1" ? MODE_FP_S1 : MODE_RACE;
-    fp_mode = mode >= MODE_FP_ORDER;
+        mode_name == "fp_mix" ? MODE_FP_MIX : mode_name == "fp_s1" ? MODE_FP_S1 :
+        mode_name == "stop_dispatch" ? MODE_STOP_DISPATCH : MODE_RACE;
+    fp_mode = mode >= MODE_FP_ORDER && mode <= MODE_FP_S1;
     model_on = 1'b0;
     void'($urandom(seed));
 
@@ -1313,7 +1347,8 @@ module tb_lsh_sched;
 
     // jobs: queue 0 runs to the cap, the others converge within three iterations
     for (int tag = 0; tag < num_jobs; tag++) begin
-      if (mode == MODE_RACE || mode == MODE_FP_ABORT || mode == MODE_FP_MIX) begin
+      if (mode == MODE_RACE || mode == MODE_FP_ABORT || mode == MODE_FP_MIX
+          || mode == MODE_STOP_DISPATCH) begin
         job_queue[tag] = int'($urandom_range(0, 3));
       end else if (mode == MODE_FP_ORDER) begin
         job_queue[tag] = int'($urandom_range(0, 2));
@@ -1342,6 +1377,7 @@ module tb_lsh_sched;
       job_done[tag] = 0;
       job_revoked[tag] = 0;
       job_stopped[tag] = 1'b0;
+      job_stop_at[tag] = 0;
       job_start_at[tag] = 0;
       job_ready_at[tag] = 0;
       if ((mode == MODE_S1 || mode == MODE_FP_S1) && job_queue[tag] == 1) begin
@@ -1428,6 +1464,10 @@ module tb_lsh_sched;
     end
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();
+    if (mode == MODE_STOP_DISPATCH) begin
+      $display("stop dispatch: %0d jobs handed to an engine after their stop", stops_on_the_way);
+      if (stops_on_the_way == 0) fail("no stop met a job on its way to an engine");
+    end
     if (mode == MODE_RACE && (revoke_hits == 0 || revokes == revoke_hits)) begin
       fail("revoke races not reached");
     end

@@ -57,3 +57,9 @@ TESTS += sched_fp_mix
 sched_fp_mix_FILES := dv/sched/sched.f
 sched_fp_mix_TOP   := tb_lsh_sched
 sched_fp_mix_ARGS  := +mode=fp_mix +engines=2 +jobs=900 +seed=10
+
+# stops that meet a job between its pop and its hand-over to an engine
+TESTS += sched_stop_dispatch
+sched_stop_dispatch_FILES := dv/sched/sched.f
+sched_stop_dispatch_TOP   := tb_lsh_sched
+sched_stop_dispatch_ARGS  := +mode=stop_dispatch +engines=2 +jobs=800 +seed=11

@@ -558,6 +558,15 @@ module lsh_sched
   logic         [             1:0] fp_held_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            revoke_hit_valid        [NUM_ENGINES];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the checker
+  logic                            revoke_for_stop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            fetch_stop_q;
+  logic         [      SLOT_W-1:0] fetch_slot_q;
+  logic                            fetch_stop;
+  logic                            dispatch_stop_q         [NUM_ENGINES];
+  logic                            stop_revoke_q           [NUM_ENGINES];
   logic                            engine_active_valid     [NUM_ENGINES];
   logic         [     QUEUE_W-1:0] engine_active_queue     [NUM_ENGINES];
   logic                            engine_loaded_valid     [NUM_ENGINES];
@@ -651,6 +660,7 @@ module lsh_sched
       .start_valid                  (engine_start_valid),
       .start_queue                  (engine_start_queue),
       .dispatch_fire                (dispatch_fire),
+      .stop_revoke_request          (stop_revoke_q),
       .engine_sched_end_valid       (engine_sched_end_valid),
       .engine_sched_end_cycles      (engine_sched_end_cycles),
       .sched_engine_revoke_valid    (sched_engine_revoke_valid),
@@ -659,6 +669,7 @@ module lsh_sched
       .retry_sched_stop_valid       (retry_sched_stop_valid),
       .retry_sched_stop_slot        (retry_sched_stop_slot),
       .revoke_wait                  (revoke_wait),
+      .revoke_for_stop              (revoke_for_stop),
       .revoke_hit_valid             (revoke_hit_valid),
       .revoke_restore_valid         (revoke_restore_valid),
       .revoke_restore_queue         (revoke_restore_queue),
@@ -697,10 +708,54 @@ module lsh_sched
     end
   end
 
+  // Stops on the way to an engine
+  // A stop that names a job from its pop up to its handshake reaches neither
+  // the lists nor the engine. It is kept with the job, which is revoked once
+  // the engine holds it and then leaves the list again as a drop.
+  assign fetch_stop = fetch_stop_q
+      || (retry_sched_stop_valid && retry_sched_stop_slot == fetch_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_stop_q <= 1'b0;
+      fetch_slot_q <= '0;
+    end else begin
+      fetch_stop_q <= dispatch_fire && retry_sched_stop_valid && retry_sched_stop_slot == pop_slot;
+      if (dispatch_fire) begin
+        fetch_slot_q <= pop_slot;
+      end
+    end
+  end
+
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     logic handshake;
+    logic fetch_here;
+    logic offer_stop;
 
     assign handshake = dispatch_valid_q[e] && engine_sched_dispatch_ready[e];
+    assign fetch_here = fetch_valid_q && fetch_engine_q == ENGINE_IDX_W'(e);
+    assign offer_stop = dispatch_stop_q[e] || (retry_sched_stop_valid
+        && retry_sched_stop_slot == dispatch_ctx_q[e].jid.slot);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dispatch_stop_q[e] <= 1'b0;
+        stop_revoke_q[e]   <= 1'b0;
+      end else begin
+        if (fetch_here) begin
+          dispatch_stop_q[e] <= fetch_stop;
+        end else if (dispatch_valid_q[e]) begin
+          dispatch_stop_q[e] <= offer_stop;
+        end
+
+        // The engine takes a stop again from the cycle after the handshake.
+        if (handshake && offer_stop) begin
+          stop_revoke_q[e] <= 1'b1;
+        end else if (sched_engine_revoke_valid[e] || !engine_loaded_valid[e]) begin
+          stop_revoke_q[e] <= 1'b0;
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -35,6 +35,7 @@ module lsh_sched_checker
     input logic                          engine_sched_revoke_ack_hit  [NUM_ENGINES],
     input logic                          revoke_hit_valid             [NUM_ENGINES],
     input logic                          revoke_wait,
+    input logic                          revoke_for_stop,
     input logic                          revoke_restore_valid,
     input logic         [   QUEUE_W-1:0] revoke_restore_queue,
     input logic         [    SLOT_W-1:0] revoke_restore_slot,
@@ -155,10 +156,18 @@ module lsh_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       revoke_hit_valid[e] |-> revoke_restore_valid);
 
-    // Own-queue revokes only
+    // Own-queue revokes only, unless a stop met the job on its way
     a_revoke_back_to_back :
     assert property (@(posedge clk) disable iff (!rst_n)
-      revoke_pulse[e] |-> engine_active_queue[e] == engine_loaded_queue[e]);
+      revoke_pulse[e] && !revoke_for_stop |-> engine_active_queue[e] == engine_loaded_queue[e]);
+
+    // A job stopped on its way leaves the engine before its decode.
+    a_stop_revoke_hits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      revoke_pulse[e] && revoke_for_stop |=> engine_sched_revoke_ack_hit[e]);
+
+    c_stop_revoke :
+    cover property (@(posedge clk) disable iff (!rst_n) revoke_pulse[e] && revoke_for_stop);
 
     c_revoke_hit :
     cover property (@(posedge clk) disable iff (!rst_n) revoke_hit_valid[e]);

@@ -26,6 +26,9 @@ module lsh_sched_revoke
     input logic [   QUEUE_W-1:0] start_queue      [NUM_ENGINES],
     input logic                  dispatch_fire,
 
+    // Loaded jobs that a stop met on their way to the engine
+    input logic stop_revoke_request[NUM_ENGINES],
+
     // Engines
     input  logic               engine_sched_end_valid       [NUM_ENGINES],
     input  logic [CYCLE_W-1:0] engine_sched_end_cycles      [NUM_ENGINES],
@@ -39,6 +42,7 @@ module lsh_sched_revoke
 
     // Outcome
     output logic               revoke_wait,
+    output logic               revoke_for_stop,
     output logic               revoke_hit_valid     [NUM_ENGINES],
     output logic               revoke_restore_valid,
     output logic [QUEUE_W-1:0] revoke_restore_queue,
@@ -153,7 +157,10 @@ module lsh_sched_revoke
   logic [ NUM_ENGINES-1:0] revoke_fire;
   logic                    revoke_any;
   logic [ENGINE_IDX_W-1:0] revoke_engine;
+  logic                    end_revoke_any;
 
+  // A revoke at a decode end has to reach the engine in the end cycle, so a
+  // revoke for a stop waits for a cycle that none of them uses.
   always_comb begin
     revoke_any    = 1'b0;
     revoke_engine = '0;
@@ -165,7 +172,17 @@ module lsh_sched_revoke
         revoke_engine = ENGINE_IDX_W'(e);
       end
     end
+    end_revoke_any = revoke_any;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (!revoke_any && !revoke_wait && stop_revoke_request[e] && loaded_valid[e]) begin
+        revoke_fire[e] = 1'b1;
+        revoke_any     = 1'b1;
+        revoke_engine  = ENGINE_IDX_W'(e);
+      end
+    end
   end
+
+  assign revoke_for_stop = revoke_any && !end_revoke_any;
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_pulse
     assign sched_engine_revoke_valid[e] = revoke_fire[e];
@@ -180,6 +197,7 @@ module lsh_sched_revoke
   logic [     SLOT_W-1:0] held_slot_q;
   logic [    QUEUE_W-1:0] held_target_q;
   logic                   held_stop_q;
+  logic                   held_force_q;
   logic                   hit_any;
 
   // A stop that meets the revoke is dropped by the engine, so it is kept
@@ -191,14 +209,16 @@ module lsh_sched_revoke
       held_slot_q   <= '0;
       held_target_q <= '0;
       held_stop_q   <= 1'b0;
+      held_force_q  <= 1'b0;
     end else begin
       wait_q <= revoke_fire;
       if (revoke_any) begin
         held_queue_q <= loaded_queue[revoke_engine];
         held_slot_q <= loaded_slot[revoke_engine];
         held_target_q <= target_q[revoke_engine];
-        held_stop_q   <= retry_sched_stop_valid
-            && retry_sched_stop_slot == loaded_slot[revoke_engine];
+        held_stop_q   <= stop_revoke_request[revoke_engine] || (retry_sched_stop_valid
+            && retry_sched_stop_slot == loaded_slot[revoke_engine]);
+        held_force_q  <= end_revoke_any;
       end
     end
   end
@@ -232,7 +252,7 @@ module lsh_sched_revoke
       force_valid_q <= 1'b0;
       force_queue_q <= '0;
     end else begin
-      if (hit_any) begin
+      if (hit_any && held_force_q) begin
         force_valid_q <= 1'b1;
         force_queue_q <= held_target_q;
       end else if (dispatch_fire || !eligible[force_queue_q]) begin
