@@ -640,21 +640,45 @@ before the last decode of the loaded job's queue. A refund that lands in the
 cycle of the check counts toward eligibility. A ready job therefore
 waits behind at most one decode it did not choose.
 
+A light queue that becomes ready in debt while a heavy queue keeps jobs
+ready waits behind the decode in progress and at most one more decode. A
+top-up ends at the first queue that becomes eligible, so top-ups leave a
+queue less than weight x QUANTUM of credit, and a dispatch charges C, more
+than the real capped decode that its refund leaves charged. With weight x
+QUANTUM below the cycles of a real capped decode, the heavy queue's next
+dispatch leaves it in debt, and the top-up that follows lifts a light queue
+that owes less than weight x QUANTUM before the decode in progress ends. The
+loaded heavy job is then revoked for the light queue at that end.
+
 First-pass jobs are dispatched to the first-pass engine by a deficit round
 robin of their own, charged in first-pass engine cycles, with the weights
 and QUANTUM of the queues and a signed first-pass deficit per queue. A
 queue is eligible when it has a first-pass job ready and a first-pass
-deficit of zero or more. A dispatch charges C_F, one capped first-pass
-decode of the job's profile (section 4.6), and the unused part is refunded
-when the decode ends. When no queue with a first-pass job ready is
-eligible, each such queue gains weight x QUANTUM, but a top-up never raises
-a first-pass deficit above C_F of the profile with the highest first-pass
-cap. A queue whose first-pass jobs run out keeps a negative first-pass
-deficit and loses a positive one. The first-pass engine holds one decoding
-and one loaded job and revokes neither, so a ready first-pass job waits
-behind at most two capped first-pass decodes that it did not choose. A job
-that a first-pass engine fault returns goes to the head of its queue's
-first-pass ready list.
+deficit above zero. A dispatch charges C_F, one capped first-pass decode of
+the job's profile (section 4.6), and the unused part is refunded when the
+decode ends. When the first-pass engine has a free bank and no queue with a
+first-pass job ready is eligible, each such queue gains weight x QUANTUM,
+but a top-up never raises a first-pass deficit above C_Fmax, the C_F of the
+profile with the highest first-pass cap. A queue whose first-pass jobs run
+out keeps a negative first-pass deficit and loses a positive one. The
+first-pass engine holds one decoding and one loaded job and revokes
+neither. A job that a first-pass engine fault returns goes to the head of
+its queue's first-pass ready list.
+
+A ready first-pass job waits behind at most two first-pass decodes of other
+queues when one other queue has first-pass jobs, each of them runs to the
+cap of the longest profile, and the waiting queue owes less than its weight
+x QUANTUM. A top-up leaves at most C_Fmax, so a dispatch at the longest cap
+leaves its queue at zero or below, and that queue is eligible again only
+after another top-up. A top-up raises every queue with a job ready, so the
+waiting queue is eligible from the first top-up after its job is ready, no
+later than the other queue, and the round robin then takes it unless its own
+job was granted last. A top-up waits for a free bank because a queue topped
+up while both banks are full keeps its credit until the next free bank and
+would take that bank ahead of a queue that became ready in debt. A queue
+returns with a debt of at most the cycles of its own last first pass, so
+the bound covers a light queue whose first passes are shorter than weight x
+QUANTUM (at most 460 cycles against 1,024 in sched_fp_s1).
 
 5.8 Abort and watchdog
 ----------------------

@@ -167,18 +167,30 @@ module lsh_sched_fp_wdrr_formal
       end
       assert (!u_wdrr.held_valid_q[1] || u_wdrr.held_valid_q[0]);
 
-      // a queue is charged only from a deficit of zero or more
+      // a queue is charged only from a deficit above zero
       if (u_wdrr.charge_valid_q) begin
-        assert (!u_wdrr.deficit_q[u_wdrr.charge_queue_q][DEFICIT_W-1]);
+        assert (int'(u_wdrr.deficit_q[u_wdrr.charge_queue_q]) > 0);
       end
       if (fetch_valid_q) begin
-        assert (!u_wdrr.deficit_q[fetch_queue_q][DEFICIT_W-1]);
+        assert (int'(u_wdrr.deficit_q[fetch_queue_q]) > 0);
         assert (u_wdrr.picked_q[fetch_queue_q]);
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (u_wdrr.picked_q[q]) begin
-          assert (!u_wdrr.deficit_q[q][DEFICIT_W-1]);
+          assert (int'(u_wdrr.deficit_q[q]) > 0);
         end
+      end
+
+      // a top-up only with a free bank
+      if (u_wdrr.replenish) begin
+        assert (pick_enable);
+      end
+
+      // a charge at the longest cap spends all the credit a top-up gives
+      if (u_wdrr.charge_valid_q && u_wdrr.charge_q == u_wdrr.charge_max_q
+          && int'(u_wdrr.deficit_q[u_wdrr.charge_queue_q]) <= int'(u_wdrr.charge_max_q)
+          && !(u_wdrr.refund_valid_q && u_wdrr.refund_queue_q == u_wdrr.charge_queue_q)) begin
+        assert (int'(u_wdrr.deficit_next[u_wdrr.charge_queue_q]) <= 0);
       end
     end
   end

@@ -226,6 +226,7 @@ module tb_lsh_sched;
   // ===========================================================================
 
   int mode;
+  bit heavy_backlog;
   int num_jobs;
   int engines_used;
   int seed;
@@ -419,7 +420,7 @@ module tb_lsh_sched;
         end else begin
           ready_list.push_back(tag);
           // S1 holds the heavy job back so that the idle bank is often free
-          if (mode == MODE_S1 && job_queue[tag] == 0) begin
+          if (mode == MODE_S1 && job_queue[tag] == 0 && !heavy_backlog) begin
             ready_due.push_back(cycle + draw(STREAM_RETRY, 300, 600));
           end else begin
             ready_due.push_back(cycle + draw(STREAM_RETRY, 4, 24));
@@ -949,7 +950,8 @@ module tb_lsh_sched;
 
   // The model takes the charge with the dispatch, the refund one cycle after
   // the end, and holds the pick and the top-up while a refund lands on a
-  // backlogged queue in debt. Its deficits are compared with the arbiter's in
+  // backlogged queue without credit. A queue needs credit above zero, and a
+  // top-up needs a free bank. Its deficits are compared with the arbiter's in
   // every cycle and its picks with every dispatch.
   bit     model_on;
   int     model_list          [  NUM_QUEUES] [$];
@@ -1041,19 +1043,19 @@ module tb_lsh_sched;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         backlog[q]  = model_list[q].size() != 0;
         pending[q]  = model_pick[0] == q || model_pick[1] == q;
-        eligible[q] = backlog[q] && model_deficit[q] >= 0 && !pending[q];
+        eligible[q] = backlog[q] && model_deficit[q] > 0 && !pending[q];
         landing[q]  = model_refund_valid && model_refund_queue == q;
         any_backlog |= backlog[q];
         any_eligible |= eligible[q];
         any_pending |= pending[q];
-        if (landing[q] && backlog[q] && model_deficit[q] < 0 && !pending[q]) any_waiting = 1'b1;
+        if (landing[q] && backlog[q] && model_deficit[q] <= 0 && !pending[q]) any_waiting = 1'b1;
       end
-      replenish = any_backlog && !any_eligible && !any_pending && !any_waiting;
-      if (replenish) model_topups++;
 
-      // pick after the last queue granted
+      // top-up only while a bank is free, then a pick after the last queue granted
       free_bank = bf_sched_dispatch_ready && !sched_bf_dispatch_valid && !model_handshake_q
           && model_pick[0] < 0;
+      replenish = any_backlog && !any_eligible && !any_pending && !any_waiting && free_bank;
+      if (replenish) model_topups++;
       picked = -1;
       if (free_bank && !any_waiting && any_eligible) begin
         for (int k = 1; k <= NUM_QUEUES; k++) begin
@@ -1332,7 +1334,12 @@ module tb_lsh_sched;
       regs_sched_qcfg[q].cap         = SLOT_CNT_W'(16);
     end
     regs_sched_qcfg[1].reservation = SLOT_CNT_W'(8);
-    if (mode == MODE_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(2 * engines_used);
+    // With +heavy_backlog the heavy queue keeps jobs ready beyond those the
+    // engines hold, and the light queue comes back in debt to each job.
+    heavy_backlog = $test$plusargs("heavy_backlog");
+    if (mode == MODE_S1) begin
+      regs_sched_qcfg[0].cap = SLOT_CNT_W'((heavy_backlog ? 4 : 2) * engines_used);
+    end
     if (mode == MODE_FP_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(4);
     if (mode == MODE_IDLE) regs_sched_qcfg[1].weight = 8'd4;
     if (mode == MODE_FP_ORDER) begin

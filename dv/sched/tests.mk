@@ -63,3 +63,14 @@ TESTS += sched_stop_dispatch
 sched_stop_dispatch_FILES := dv/sched/sched.f
 sched_stop_dispatch_TOP   := tb_lsh_sched
 sched_stop_dispatch_ARGS  := +mode=stop_dispatch +engines=2 +jobs=800 +seed=11
+
+# light jobs that come back in debt while the heavy queue keeps a backlog
+TESTS += sched_s1_debt
+sched_s1_debt_FILES := dv/sched/sched.f
+sched_s1_debt_TOP   := tb_lsh_sched
+sched_s1_debt_ARGS  := +mode=s1 +heavy_backlog +engines=1 +jobs=400 +seed=12
+
+TESTS += sched_s1_debt_dual
+sched_s1_debt_dual_FILES := dv/sched/sched.f
+sched_s1_debt_dual_TOP   := tb_lsh_sched
+sched_s1_debt_dual_ARGS  := +mode=s1 +heavy_backlog +engines=2 +jobs=600 +seed=13

@@ -328,9 +328,12 @@ module lsh_sched_fp_wdrr
   logic        [NUM_QUEUES-1:0] refund_waiting;
   logic        [NUM_QUEUES-1:0] queue_empty_q;
 
+  // A queue needs credit above zero, so a capped first pass of the longest
+  // profile, charged from a full top-up, leaves its queue waiting for the
+  // next top-up.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      eligible[q] = queue_backlog[q] && !deficit_q[q][DEFICIT_W-1] && !charge_pending[q];
+      eligible[q] = queue_backlog[q] && deficit_q[q] > 0 && !charge_pending[q];
     end
   end
 
@@ -342,17 +345,20 @@ module lsh_sched_fp_wdrr
     end
   end
 
-  // A backlogged queue in debt may turn eligible when its refund lands. The
-  // top-up and the pick wait for that cycle.
+  // A backlogged queue without credit may turn eligible when its refund
+  // lands. The top-up and the pick wait for that cycle.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      refund_waiting[q] = refund_pending[q] && queue_backlog[q] && deficit_q[q][DEFICIT_W-1]
+      refund_waiting[q] = refund_pending[q] && queue_backlog[q] && deficit_q[q] <= 0
           && !charge_pending[q];
     end
   end
 
-  // Top-up when none may go
-  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending) && !(|refund_waiting);
+  // Top-up when none may go and a bank is free. A queue topped up while both
+  // banks are full would keep its credit for the next free bank and take it
+  // ahead of a queue that became ready in debt.
+  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending) && !(|refund_waiting)
+      && pick_enable;
 
   // Empty queues, kept for the refunds that land one cycle later
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,7 +6,8 @@ module lsh_sched_fp_wdrr_checker
   import lsh_pkg::*;
 #(
     parameter int DEFICIT_W = 26,
-    parameter int HELD_MAX  = 2
+    parameter int HELD_MAX  = 2,
+    parameter int CREDIT_W  = 8 + 16
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -29,7 +30,15 @@ module lsh_sched_fp_wdrr_checker
     input logic                         replenish,
     input logic        [NUM_QUEUES-1:0] queue_backlog,
     input logic        [NUM_QUEUES-1:0] queue_listed,
-    input logic        [NUM_QUEUES-1:0] charge_pending
+    input logic        [NUM_QUEUES-1:0] charge_pending,
+    input logic        [NUM_QUEUES-1:0] eligible,
+    input logic                         pick_enable,
+    input logic                         grant_valid,
+    input logic        [   QUEUE_W-1:0] grant_queue,
+    input logic                         fetch_valid,
+    input lsh_job_ctx_t                 fetch_ctx,
+    input logic        [   CYCLE_W-1:0] charge_max_q,
+    input logic        [ CREDIT_W-1:0]  queue_credit        [NUM_QUEUES]
 );
 
   localparam longint FpCappedMax = longint'(fp_capped_decode(ITER_W'(MAX_ITER)));
@@ -83,8 +92,7 @@ module lsh_sched_fp_wdrr_checker
 
   a_fp_charge_from_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    charge_valid_q |-> !deficit_q[charge_queue_q][DEFICIT_W-1]
-        && longint'(charge_q) <= FpCappedMax);
+    charge_valid_q |-> deficit_q[charge_queue_q] > 0 && longint'(charge_q) <= FpCappedMax);
 
   a_fp_no_third_job :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,5 +117,115 @@ module lsh_sched_fp_wdrr_checker
 
   a_fp_held_compact :
   assert property (@(posedge clk) disable iff (!rst_n) held_valid_q[1] |-> held_valid_q[0]);
+
+  // ===========================================================================
+  // Wait of a ready queue
+  // ===========================================================================
+
+  a_fp_topup_with_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) replenish |-> pick_enable);
+
+  a_fp_capped_charge_spends_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    charge_valid_q && charge_q == charge_max_q
+        && longint'(deficit_q[charge_queue_q]) <= longint'(charge_max_q)
+        && !(refund_valid_q && refund_queue_q == charge_queue_q)
+        |=> deficit_q[$past(charge_queue_q)] <= 0);
+
+  a_fp_pick_from_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_valid && pick_enable |-> deficit_q[grant_queue] > 0);
+
+  // A wait starts when a queue has a first-pass job ready and no pick of its
+  // own in flight. Every job of another queue that the engine holds or that
+  // is picked before the wait ends counts as ahead of it. With one other
+  // queue, whose first passes are all capped at the longest profile and earn
+  // no refund, and a waiting queue whose debt is less than its weight x
+  // QUANTUM, at most two jobs are ahead.
+  logic [NUM_QUEUES-1:0] waiting_q;
+  logic [NUM_QUEUES-1:0] premise_q;
+  int                    ahead_q       [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] other_seen_q  [NUM_QUEUES];
+
+  function automatic int held_others(input int q);
+    int count;
+    count = 0;
+    for (int i = 0; i < HELD_MAX; i++) begin
+      if (held_valid_q[i] && held_queue_q[i] != QUEUE_W'(q)) count++;
+    end
+    if (charge_valid_q && charge_queue_q != QUEUE_W'(q)) count++;
+    if (fetch_valid && fetch_ctx.queue != QUEUE_W'(q)) count++;
+    return count;
+  endfunction
+
+  // other queues that hold or wait for the engine
+  function automatic logic [NUM_QUEUES-1:0] others_present(input int q);
+    logic [NUM_QUEUES-1:0] present;
+    present = queue_backlog;
+    for (int i = 0; i < HELD_MAX; i++) begin
+      if (held_valid_q[i]) present[held_queue_q[i]] = 1'b1;
+    end
+    if (charge_valid_q) present[charge_queue_q] = 1'b1;
+    if (fetch_valid) present[fetch_ctx.queue] = 1'b1;
+    present[q] = 1'b0;
+    return present;
+  endfunction
+
+  // capped charges, no refunds and no credit above one capped first pass
+  function automatic logic others_capped(input int q);
+    logic capped;
+    capped = 1'b1;
+    for (int i = 0; i < HELD_MAX; i++) begin
+      if (held_valid_q[i] && held_queue_q[i] != QUEUE_W'(q) && held_charge_q[i] != charge_max_q)
+        capped = 1'b0;
+    end
+    if (charge_valid_q && charge_queue_q != QUEUE_W'(q) && charge_q != charge_max_q)
+      capped = 1'b0;
+    if (refund_valid_q && refund_queue_q != QUEUE_W'(q) && refund_q != '0) capped = 1'b0;
+    for (int other = 0; other < NUM_QUEUES; other++) begin
+      if (other != q && longint'(deficit_q[other]) > longint'(charge_max_q)) capped = 1'b0;
+    end
+    return capped;
+  endfunction
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait
+    logic                  start;
+    logic                  picked;
+    logic                  other_picked;
+    logic [NUM_QUEUES-1:0] seen;
+
+    assign start = queue_backlog[q] && !charge_pending[q] && !waiting_q[q];
+    assign picked = grant_valid && pick_enable && grant_queue == QUEUE_W'(q);
+    assign other_picked = grant_valid && pick_enable && grant_queue != QUEUE_W'(q);
+    assign seen = (start ? '0 : other_seen_q[q]) | others_present(q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q[q]    <= 1'b0;
+        premise_q[q]    <= 1'b0;
+        ahead_q[q]      <= 0;
+        other_seen_q[q] <= '0;
+      end else if (start) begin
+        waiting_q[q]    <= !picked;
+        premise_q[q]    <= longint'(deficit_q[q]) > -longint'(queue_credit[q])
+            && $countones(seen) <= 1 && others_capped(q);
+        ahead_q[q]      <= held_others(q) + int'(other_picked);
+        other_seen_q[q] <= seen;
+      end else if (waiting_q[q]) begin
+        waiting_q[q]    <= queue_backlog[q] && !picked;
+        premise_q[q]    <= premise_q[q] && $countones(seen) <= 1 && others_capped(q);
+        ahead_q[q]      <= ahead_q[q] + int'(other_picked);
+        other_seen_q[q] <= seen;
+      end
+    end
+
+    a_fp_wait_two_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waiting_q[q] && premise_q[q] |-> ahead_q[q] <= HELD_MAX);
+
+    c_fp_wait_two_ahead :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      waiting_q[q] && premise_q[q] && ahead_q[q] == HELD_MAX);
+  end
 
 endmodule
