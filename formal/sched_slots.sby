@@ -11,7 +11,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_sched_formal lsh_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_sched_wdrr.sv lsh_sched_revoke.sv lsh_sched_fp_wdrr.sv lsh_sched_fp.sv lsh_sched.sv lsh_sched_formal.sv
+read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_sched_formal lsh_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_sched_wdrr.sv lsh_sched_revoke.sv lsh_sched_fp_wdrr.sv lsh_sched_fp.sv lsh_sched_lists.sv lsh_sched_engines.sv lsh_sched.sv lsh_sched_formal.sv
 prep -top lsh_sched_formal
 
 [files]
@@ -23,5 +23,7 @@ rtl/sched/lsh_sched_wdrr.sv
 rtl/sched/lsh_sched_revoke.sv
 rtl/sched/lsh_sched_fp_wdrr.sv
 rtl/sched/lsh_sched_fp.sv
+rtl/sched/lsh_sched_lists.sv
+rtl/sched/lsh_sched_engines.sv
 rtl/sched/lsh_sched.sv
 formal/lsh_sched_formal.sv

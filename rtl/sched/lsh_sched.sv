@@ -80,8 +80,6 @@ module lsh_sched
   // Sizes and states
   // ===========================================================================
 
-  localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
-  localparam int CTX_W = $bits(lsh_job_ctx_t);
   localparam int UNUSED_W = SLOT_CNT_W + QUEUE_W;
   localparam int CREDIT_W = 8 + 16;
 
@@ -387,193 +385,71 @@ module lsh_sched
   // Ready lists
   // ===========================================================================
 
-  logic [    SLOT_W-1:0] list_next_q           [ NUM_SLOTS];
-  logic [    SLOT_W-1:0] list_head_q           [NUM_QUEUES];
-  logic [    SLOT_W-1:0] list_tail_q           [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] list_valid_q;
-  logic [ NUM_SLOTS-1:0] on_list_q;
-  logic [ NUM_SLOTS-1:0] cancelled_q;
+  logic         [    SLOT_W-1:0] list_head_q          [NUM_QUEUES];
+  logic         [NUM_QUEUES-1:0] list_valid_q;
+  logic         [ NUM_SLOTS-1:0] cancelled_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the checker
+  logic         [    SLOT_W-1:0] list_tail_q          [NUM_QUEUES];
+  logic         [ NUM_SLOTS-1:0] on_list_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          pop_valid;
+  logic         [   QUEUE_W-1:0] pop_queue;
+  logic         [    SLOT_W-1:0] pop_slot;
+  logic                          pop_is_drop;
+  lsh_job_ctx_t                  ctx_rdata;
+  logic                          revoke_wait;
+  logic                          revoke_restore_valid;
+  logic         [   QUEUE_W-1:0] revoke_restore_queue;
+  logic         [    SLOT_W-1:0] revoke_restore_slot;
+  logic                          revoke_restore_cancel;
 
-  logic                  push_valid;
-  logic [   QUEUE_W-1:0] push_queue;
-  logic [    SLOT_W-1:0] push_slot;
-  logic                  pop_valid;
-  logic [   QUEUE_W-1:0] pop_queue;
-  logic [    SLOT_W-1:0] pop_slot;
-  logic                  pop_is_drop;
-  logic [NUM_QUEUES-1:0] pop_here;
-  logic [NUM_QUEUES-1:0] push_here;
-  logic [NUM_QUEUES-1:0] last_entry;
-  logic [NUM_QUEUES-1:0] restore_here;
-
-  // Revoked job restore
-  logic                  revoke_wait;
-  logic                  revoke_restore_valid;
-  logic [   QUEUE_W-1:0] revoke_restore_queue;
-  logic [    SLOT_W-1:0] revoke_restore_slot;
-  logic                  revoke_restore_cancel;
-
-  assign push_valid = retry_sched_ready_valid && !retry_sched_ready.first_pass;
-  assign push_queue = retry_sched_ready.queue;
-  assign push_slot  = retry_sched_ready.jid.slot;
-  assign pop_slot   = list_head_q[pop_queue];
-
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      pop_here[q] = pop_valid && pop_queue == QUEUE_W'(q);
-      push_here[q] = push_valid && push_queue == QUEUE_W'(q);
-      restore_here[q] = revoke_restore_valid && revoke_restore_queue == QUEUE_W'(q);
-      last_entry[q] = list_head_q[q] == list_tail_q[q];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_valid_q <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        list_head_q[q] <= '0;
-        list_tail_q[q] <= '0;
-      end
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        list_next_q[s] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        // A restore never meets a pop at the head.
-        if (restore_here[q]) begin
-          list_head_q[q] <= revoke_restore_slot;
-        end else if (push_here[q] && (!list_valid_q[q] || (pop_here[q] && last_entry[q]))) begin
-          list_head_q[q] <= push_slot;
-        end else if (pop_here[q]) begin
-          list_head_q[q] <= list_next_q[list_head_q[q]];
-        end
-
-        // tail
-        if (push_here[q]) begin
-          list_tail_q[q] <= push_slot;
-        end else if (restore_here[q] && !list_valid_q[q]) begin
-          list_tail_q[q] <= revoke_restore_slot;
-        end
-
-        // occupancy
-        if (push_here[q] || restore_here[q]) begin
-          list_valid_q[q] <= 1'b1;
-        end else if (pop_here[q] && last_entry[q]) begin
-          list_valid_q[q] <= 1'b0;
-        end
-      end
-
-      // link from the old tail
-      if (push_valid && list_valid_q[push_queue]
-          && !(pop_valid && pop_queue == push_queue
-               && list_head_q[push_queue] == list_tail_q[push_queue])) begin
-        list_next_q[list_tail_q[push_queue]] <= push_slot;
-      end
-
-      // link from the restored head
-      if (revoke_restore_valid) begin
-        if (list_valid_q[revoke_restore_queue]) begin
-          list_next_q[revoke_restore_slot] <= list_head_q[revoke_restore_queue];
-        end else begin
-          list_next_q[revoke_restore_slot] <= push_slot;
-        end
-      end
-    end
-  end
-
-  // list membership and stop marks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      on_list_q   <= '0;
-      cancelled_q <= '0;
-    end else begin
-      if (retry_sched_stop_valid && on_list_q[retry_sched_stop_slot]
-          && !(pop_valid && pop_slot == retry_sched_stop_slot)) begin
-        cancelled_q[retry_sched_stop_slot] <= 1'b1;
-      end
-      if (pop_valid) begin
-        on_list_q[pop_slot]   <= 1'b0;
-        cancelled_q[pop_slot] <= 1'b0;
-      end
-      if (push_valid) begin
-        on_list_q[push_slot] <= 1'b1;
-      end
-      if (revoke_restore_valid) begin
-        on_list_q[revoke_restore_slot]   <= 1'b1;
-        cancelled_q[revoke_restore_slot] <= revoke_restore_cancel;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Job contexts
-  // ===========================================================================
-
-  logic [CTX_W-1:0] ctx_rdata;
-
-  lsh_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH(CTX_W)
-  ) u_ctx_ram (
-      .clk  (clk),
-      .ren  (pop_valid && !pop_is_drop),
-      .raddr(pop_slot),
-      .rdata(ctx_rdata),
-      .wen  (push_valid),
-      .waddr(push_slot),
-      .wdata(retry_sched_ready)
+  lsh_sched_lists u_lists (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .retry_sched_ready_valid(retry_sched_ready_valid),
+      .retry_sched_ready      (retry_sched_ready),
+      .retry_sched_stop_valid (retry_sched_stop_valid),
+      .retry_sched_stop_slot  (retry_sched_stop_slot),
+      .pop_valid              (pop_valid),
+      .pop_queue              (pop_queue),
+      .pop_is_drop            (pop_is_drop),
+      .pop_slot               (pop_slot),
+      .ctx_rdata              (ctx_rdata),
+      .revoke_restore_valid   (revoke_restore_valid),
+      .revoke_restore_queue   (revoke_restore_queue),
+      .revoke_restore_slot    (revoke_restore_slot),
+      .revoke_restore_cancel  (revoke_restore_cancel),
+      .list_valid             (list_valid_q),
+      .list_head              (list_head_q),
+      .list_tail              (list_tail_q),
+      .on_list                (on_list_q),
+      .cancelled              (cancelled_q)
   );
 
   // ===========================================================================
   // Dispatch
   // ===========================================================================
 
-  logic         [  NUM_QUEUES-1:0] dispatch_request;
-  logic         [  NUM_QUEUES-1:0] drop_request;
-  logic                            dispatch_grant_valid;
-  logic         [     QUEUE_W-1:0] dispatch_grant_queue;
-  logic                            drop_any;
-  logic         [     QUEUE_W-1:0] drop_queue;
-  logic         [ NUM_ENGINES-1:0] engine_free;
-  logic                            engine_any;
-  logic         [ENGINE_IDX_W-1:0] engine_pick;
-  logic                            dispatch_fire;
-  logic                            fetch_valid_q;
-  logic         [ENGINE_IDX_W-1:0] fetch_engine_q;
-  logic         [ NUM_ENGINES-1:0] dispatch_valid_q;
-  logic         [ NUM_ENGINES-1:0] handshake_recent_q;
-  lsh_job_ctx_t                    dispatch_ctx_q          [NUM_ENGINES];
-  logic                            pick_enable;
-  logic                            force_valid;
-  logic         [     QUEUE_W-1:0] force_queue;
-  logic         [  NUM_QUEUES-1:0] queue_eligible;
-  logic         [  NUM_QUEUES-1:0] queue_refunded_eligible;
-  logic         [    CREDIT_W-1:0] queue_credit            [ NUM_QUEUES];
-  logic                            fp_push_valid;
-  logic                            fp_drop_valid;
-  logic         [      SLOT_W-1:0] fp_drop_slot;
+  logic         [NUM_QUEUES-1:0] dispatch_request;
+  logic         [NUM_QUEUES-1:0] drop_request;
+  logic         [   QUEUE_W-1:0] dispatch_grant_queue;
+  logic                          drop_any;
+  logic         [   QUEUE_W-1:0] drop_queue;
+  logic                          dispatch_fire;
+  logic         [  CREDIT_W-1:0] queue_credit        [NUM_QUEUES];
+  logic                          fp_push_valid;
+  logic                          fp_drop_valid;
+  logic         [    SLOT_W-1:0] fp_drop_slot;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker
-  logic         [  NUM_QUEUES-1:0] fp_listed;
-  logic         [             1:0] fp_held_count;
+  logic         [NUM_QUEUES-1:0] fp_listed;
+  logic         [           1:0] fp_held_count;
+  logic                          revoke_hit_valid    [NUM_ENGINES];
+  logic                          revoke_for_stop;
+  logic         [   QUEUE_W-1:0] engine_active_queue [NUM_ENGINES];
+  logic         [   QUEUE_W-1:0] engine_loaded_queue [NUM_ENGINES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            revoke_hit_valid        [NUM_ENGINES];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the checker
-  logic                            revoke_for_stop;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                            fetch_stop_q;
-  logic         [      SLOT_W-1:0] fetch_slot_q;
-  logic                            fetch_stop;
-  logic                            dispatch_stop_q         [NUM_ENGINES];
-  logic                            stop_revoke_q           [NUM_ENGINES];
-  logic                            engine_active_valid     [NUM_ENGINES];
-  logic         [     QUEUE_W-1:0] engine_active_queue     [NUM_ENGINES];
-  logic                            engine_loaded_valid     [NUM_ENGINES];
-  logic         [     QUEUE_W-1:0] engine_loaded_queue     [NUM_ENGINES];
-  logic         [      SLOT_W-1:0] engine_loaded_slot      [NUM_ENGINES];
-  logic                            engine_start_valid      [NUM_ENGINES];
-  logic         [     QUEUE_W-1:0] engine_start_queue      [NUM_ENGINES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -594,94 +470,49 @@ module lsh_sched
   // Pops wait out the cycle of a revoke answer, which may restore a head.
   assign drop_any = |drop_request && !revoke_wait;
 
-  // Free engines
-  always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      engine_free[e] = engine_sched_dispatch_ready[e] && !dispatch_valid_q[e]
-          && !handshake_recent_q[e]
-          && !(fetch_valid_q && fetch_engine_q == ENGINE_IDX_W'(e));
-    end
-  end
-
-  assign engine_any = |engine_free;
-
-  lsh_sched_wdrr #(
+  lsh_sched_engines #(
       .NUM_ENGINES(NUM_ENGINES),
       .ITER_CYCLES(ITER_CYCLES),
       .FILL_CYCLES(FILL_CYCLES)
-  ) u_wdrr (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .regs_all_tbl_wr_valid   (regs_all_tbl_wr_valid),
-      .regs_all_tbl_wr         (regs_all_tbl_wr),
-      .regs_all_active_bank    (regs_all_active_bank),
-      .regs_sched_qcfg         (regs_sched_qcfg),
-      .regs_sched_quantum      (regs_sched_quantum),
-      .queue_backlog           (dispatch_request),
-      .queue_listed            (list_valid_q),
-      .pick_enable             (pick_enable),
-      .engine_free             (engine_free),
-      .pick_engine             (engine_pick),
-      .force_valid             (force_valid),
-      .force_queue             (force_queue),
-      .grant_valid             (dispatch_grant_valid),
-      .grant_queue             (dispatch_grant_queue),
-      .eligible                (queue_eligible),
-      .refunded_eligible       (queue_refunded_eligible),
-      .queue_credit            (queue_credit),
-      .fetch_valid             (fetch_valid_q),
-      .fetch_engine            (fetch_engine_q),
-      .fetch_ctx               (ctx_rdata),
-      .engine_sched_start_valid(engine_sched_start_valid),
-      .engine_sched_end_valid  (engine_sched_end_valid),
-      .engine_sched_end_cycles (engine_sched_end_cycles),
-      .revoke_hit_valid        (revoke_hit_valid),
-      .active_valid            (engine_active_valid),
-      .active_queue            (engine_active_queue),
-      .loaded_valid            (engine_loaded_valid),
-      .loaded_queue            (engine_loaded_queue),
-      .loaded_slot             (engine_loaded_slot),
-      .start_valid             (engine_start_valid),
-      .start_queue             (engine_start_queue)
-  );
-
-  lsh_sched_revoke #(
-      .NUM_ENGINES(NUM_ENGINES)
-  ) u_revoke (
+  ) u_engines (
       .clk                          (clk),
       .rst_n                        (rst_n),
-      .eligible                     (queue_eligible),
-      .refunded_eligible            (queue_refunded_eligible),
-      .active_valid                 (engine_active_valid),
-      .active_queue                 (engine_active_queue),
-      .loaded_valid                 (engine_loaded_valid),
-      .loaded_queue                 (engine_loaded_queue),
-      .loaded_slot                  (engine_loaded_slot),
-      .start_valid                  (engine_start_valid),
-      .start_queue                  (engine_start_queue),
+      .regs_all_active_bank         (regs_all_active_bank),
+      .regs_all_tbl_wr_valid        (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr              (regs_all_tbl_wr),
+      .regs_sched_qcfg              (regs_sched_qcfg),
+      .regs_sched_quantum           (regs_sched_quantum),
+      .queue_backlog                (dispatch_request),
+      .queue_listed                 (list_valid_q),
+      .drop_any                     (drop_any),
+      .pop_slot                     (pop_slot),
+      .ctx_rdata                    (ctx_rdata),
       .dispatch_fire                (dispatch_fire),
-      .stop_revoke_request          (stop_revoke_q),
-      .engine_sched_end_valid       (engine_sched_end_valid),
-      .engine_sched_end_cycles      (engine_sched_end_cycles),
-      .sched_engine_revoke_valid    (sched_engine_revoke_valid),
-      .engine_sched_revoke_ack_valid(engine_sched_revoke_ack_valid),
-      .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
-      .retry_sched_stop_valid       (retry_sched_stop_valid),
-      .retry_sched_stop_slot        (retry_sched_stop_slot),
+      .dispatch_grant_queue         (dispatch_grant_queue),
       .revoke_wait                  (revoke_wait),
-      .revoke_for_stop              (revoke_for_stop),
-      .revoke_hit_valid             (revoke_hit_valid),
       .revoke_restore_valid         (revoke_restore_valid),
       .revoke_restore_queue         (revoke_restore_queue),
       .revoke_restore_slot          (revoke_restore_slot),
       .revoke_restore_cancel        (revoke_restore_cancel),
-      .force_valid                  (force_valid),
-      .force_queue                  (force_queue)
+      .queue_credit                 (queue_credit),
+      .retry_sched_stop_valid       (retry_sched_stop_valid),
+      .retry_sched_stop_slot        (retry_sched_stop_slot),
+      .sched_engine_dispatch_valid  (sched_engine_dispatch_valid),
+      .engine_sched_dispatch_ready  (engine_sched_dispatch_ready),
+      .sched_engine_dispatch        (sched_engine_dispatch),
+      .sched_engine_revoke_valid    (sched_engine_revoke_valid),
+      .engine_sched_revoke_ack_valid(engine_sched_revoke_ack_valid),
+      .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
+      .engine_sched_start_valid     (engine_sched_start_valid),
+      .engine_sched_end_valid       (engine_sched_end_valid),
+      .engine_sched_end_cycles      (engine_sched_end_cycles),
+      .revoke_hit_valid             (revoke_hit_valid),
+      .revoke_for_stop              (revoke_for_stop),
+      .engine_active_queue          (engine_active_queue),
+      .engine_loaded_queue          (engine_loaded_queue)
   );
 
   // Ready-list pop
-  assign pick_enable = !drop_any && engine_any && !revoke_wait;
-  assign dispatch_fire = pick_enable && dispatch_grant_valid;
   assign pop_is_drop = drop_any;
   assign pop_valid = drop_any || dispatch_fire;
   assign pop_queue = drop_any ? drop_queue : dispatch_grant_queue;
@@ -690,91 +521,16 @@ module lsh_sched
   // when they leave it free.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_valid_q          <= 1'b0;
-      fetch_engine_q         <= '0;
       sched_retry_drop_valid <= 1'b0;
       sched_retry_drop_slot  <= '0;
     end else begin
-      fetch_valid_q          <= dispatch_fire;
       sched_retry_drop_valid <= drop_any || fp_drop_valid;
-      if (dispatch_fire) begin
-        fetch_engine_q <= engine_pick;
-      end
       if (drop_any) begin
         sched_retry_drop_slot <= pop_slot;
       end else if (fp_drop_valid) begin
         sched_retry_drop_slot <= fp_drop_slot;
       end
     end
-  end
-
-  // Stops on the way to an engine
-  // A stop that names a job from its pop up to its handshake reaches neither
-  // the lists nor the engine. It is kept with the job, which is revoked once
-  // the engine holds it and then leaves the list again as a drop.
-  assign fetch_stop = fetch_stop_q
-      || (retry_sched_stop_valid && retry_sched_stop_slot == fetch_slot_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_stop_q <= 1'b0;
-      fetch_slot_q <= '0;
-    end else begin
-      fetch_stop_q <= dispatch_fire && retry_sched_stop_valid && retry_sched_stop_slot == pop_slot;
-      if (dispatch_fire) begin
-        fetch_slot_q <= pop_slot;
-      end
-    end
-  end
-
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    logic handshake;
-    logic fetch_here;
-    logic offer_stop;
-
-    assign handshake = dispatch_valid_q[e] && engine_sched_dispatch_ready[e];
-    assign fetch_here = fetch_valid_q && fetch_engine_q == ENGINE_IDX_W'(e);
-    assign offer_stop = dispatch_stop_q[e] || (retry_sched_stop_valid
-        && retry_sched_stop_slot == dispatch_ctx_q[e].jid.slot);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dispatch_stop_q[e] <= 1'b0;
-        stop_revoke_q[e]   <= 1'b0;
-      end else begin
-        if (fetch_here) begin
-          dispatch_stop_q[e] <= fetch_stop;
-        end else if (dispatch_valid_q[e]) begin
-          dispatch_stop_q[e] <= offer_stop;
-        end
-
-        // The engine takes a stop again from the cycle after the handshake.
-        if (handshake && offer_stop) begin
-          stop_revoke_q[e] <= 1'b1;
-        end else if (sched_engine_revoke_valid[e] || !engine_loaded_valid[e]) begin
-          stop_revoke_q[e] <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dispatch_valid_q[e]   <= 1'b0;
-        handshake_recent_q[e] <= 1'b0;
-        dispatch_ctx_q[e]     <= '0;
-      end else begin
-        handshake_recent_q[e] <= handshake;
-        if (fetch_valid_q && fetch_engine_q == ENGINE_IDX_W'(e)) begin
-          dispatch_valid_q[e] <= 1'b1;
-          dispatch_ctx_q[e]   <= ctx_rdata;
-        end else if (handshake) begin
-          dispatch_valid_q[e] <= 1'b0;
-        end
-      end
-    end
-
-    assign sched_engine_dispatch_valid[e] = dispatch_valid_q[e];
-    assign sched_engine_dispatch[e]       = dispatch_ctx_q[e];
   end
 
   // ===========================================================================
