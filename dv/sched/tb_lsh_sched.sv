@@ -510,7 +510,9 @@ module tb_lsh_sched;
       end
 
       // and stops aimed at the cycles after a pop
-      if (mode == MODE_STOP_DISPATCH && u_sched.dispatch_fire && draw(STREAM_RETRY, 0, 3) == 0) begin
+      if (mode == MODE_STOP_DISPATCH && u_sched.dispatch_fire && draw(
+              STREAM_RETRY, 0, 3
+          ) == 0) begin
         stop_timed_tag.push_back(slot_tag[u_sched.pop_slot]);
         stop_timed_due.push_back(cycle + draw(STREAM_RETRY, 0, 1));
       end
@@ -684,8 +686,9 @@ module tb_lsh_sched;
           if (job_decodes[loaded_tag] != 0) fail($sformatf("job %0d decoded twice", loaded_tag));
           if (mode == MODE_STOP_DISPATCH && job_stopped[loaded_tag]
               && job_stop_at[loaded_tag] + 1 < cycle) begin
-            fail($sformatf("job %0d decodes after its stop at cycle %0d", loaded_tag,
-                           job_stop_at[loaded_tag]));
+            fail($sformatf(
+                 "job %0d decodes after its stop at cycle %0d", loaded_tag, job_stop_at[loaded_tag]
+                 ));
           end
           active_valid <= 1'b1;
           active_tag   <= loaded_tag;

@@ -385,12 +385,12 @@ module lsh_sched
   // Ready lists
   // ===========================================================================
 
-  logic         [    SLOT_W-1:0] list_head_q          [NUM_QUEUES];
+  logic         [    SLOT_W-1:0] list_head_q           [NUM_QUEUES];
   logic         [NUM_QUEUES-1:0] list_valid_q;
   logic         [ NUM_SLOTS-1:0] cancelled_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker
-  logic         [    SLOT_W-1:0] list_tail_q          [NUM_QUEUES];
+  logic         [    SLOT_W-1:0] list_tail_q           [NUM_QUEUES];
   logic         [ NUM_SLOTS-1:0] on_list_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          pop_valid;
@@ -431,24 +431,24 @@ module lsh_sched
   // Dispatch
   // ===========================================================================
 
-  logic         [NUM_QUEUES-1:0] dispatch_request;
-  logic         [NUM_QUEUES-1:0] drop_request;
-  logic         [   QUEUE_W-1:0] dispatch_grant_queue;
-  logic                          drop_any;
-  logic         [   QUEUE_W-1:0] drop_queue;
-  logic                          dispatch_fire;
-  logic         [  CREDIT_W-1:0] queue_credit        [NUM_QUEUES];
-  logic                          fp_push_valid;
-  logic                          fp_drop_valid;
-  logic         [    SLOT_W-1:0] fp_drop_slot;
+  logic [NUM_QUEUES-1:0] dispatch_request;
+  logic [NUM_QUEUES-1:0] drop_request;
+  logic [   QUEUE_W-1:0] dispatch_grant_queue;
+  logic                  drop_any;
+  logic [   QUEUE_W-1:0] drop_queue;
+  logic                  dispatch_fire;
+  logic [  CREDIT_W-1:0] queue_credit         [ NUM_QUEUES];
+  logic                  fp_push_valid;
+  logic                  fp_drop_valid;
+  logic [    SLOT_W-1:0] fp_drop_slot;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the checker
-  logic         [NUM_QUEUES-1:0] fp_listed;
-  logic         [           1:0] fp_held_count;
-  logic                          revoke_hit_valid    [NUM_ENGINES];
-  logic                          revoke_for_stop;
-  logic         [   QUEUE_W-1:0] engine_active_queue [NUM_ENGINES];
-  logic         [   QUEUE_W-1:0] engine_loaded_queue [NUM_ENGINES];
+  logic [NUM_QUEUES-1:0] fp_listed;
+  logic [           1:0] fp_held_count;
+  logic                  revoke_hit_valid     [NUM_ENGINES];
+  logic                  revoke_for_stop;
+  logic [   QUEUE_W-1:0] engine_active_queue  [NUM_ENGINES];
+  logic [   QUEUE_W-1:0] engine_loaded_queue  [NUM_ENGINES];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -514,8 +514,8 @@ module lsh_sched
 
   // Ready-list pop
   assign pop_is_drop = drop_any;
-  assign pop_valid = drop_any || dispatch_fire;
-  assign pop_queue = drop_any ? drop_queue : dispatch_grant_queue;
+  assign pop_valid   = drop_any || dispatch_fire;
+  assign pop_queue   = drop_any ? drop_queue : dispatch_grant_queue;
 
   // The min-sum lists drop first, and a first-pass drop takes the port
   // when they leave it free.

@@ -18,11 +18,11 @@ module lsh_sched_engines
     input logic rst_n,
 
     // Registers
-    input logic                        regs_all_active_bank,
-    input logic                        regs_all_tbl_wr_valid,
-    input lsh_tbl_wr_t                 regs_all_tbl_wr,
-    input lsh_qcfg_t                   regs_sched_qcfg      [NUM_QUEUES],
-    input logic        [         15:0] regs_sched_quantum,
+    input logic               regs_all_active_bank,
+    input logic               regs_all_tbl_wr_valid,
+    input lsh_tbl_wr_t        regs_all_tbl_wr,
+    input lsh_qcfg_t          regs_sched_qcfg      [NUM_QUEUES],
+    input logic        [15:0] regs_sched_quantum,
 
     // Ready lists
     input  logic         [NUM_QUEUES-1:0] queue_backlog,
@@ -60,6 +60,10 @@ module lsh_sched_engines
     output logic [QUEUE_W-1:0] engine_active_queue[NUM_ENGINES],
     output logic [QUEUE_W-1:0] engine_loaded_queue[NUM_ENGINES]
 );
+
+  // ===========================================================================
+  // Arbiter and revoke check
+  // ===========================================================================
 
   logic                            dispatch_grant_valid;
   logic         [ NUM_ENGINES-1:0] engine_free;
@@ -172,8 +176,12 @@ module lsh_sched_engines
   );
 
   // Pick, after the drops
-  assign pick_enable = !drop_any && engine_any && !revoke_wait;
+  assign pick_enable   = !drop_any && engine_any && !revoke_wait;
   assign dispatch_fire = pick_enable && dispatch_grant_valid;
+
+  // ===========================================================================
+  // Hand-over to the engines
+  // ===========================================================================
 
   // Context fetch
   always_ff @(posedge clk or negedge rst_n) begin

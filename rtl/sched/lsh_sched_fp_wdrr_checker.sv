@@ -9,36 +9,36 @@ module lsh_sched_fp_wdrr_checker
     parameter int HELD_MAX  = 2,
     parameter int CREDIT_W  = 8 + 16
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic signed [ DEFICIT_W-1:0] deficit_q           [NUM_QUEUES],
-    input logic                         held_valid_q        [  HELD_MAX],
-    input logic                         held_started_q      [  HELD_MAX],
-    input logic        [   QUEUE_W-1:0] held_queue_q        [  HELD_MAX],
-    input logic        [   CYCLE_W-1:0] held_charge_q       [  HELD_MAX],
-    input logic                         charge_valid_q,
-    input logic        [   QUEUE_W-1:0] charge_queue_q,
-    input logic        [   CYCLE_W-1:0] charge_q,
-    input logic                         refund_valid_q,
-    input logic        [   QUEUE_W-1:0] refund_queue_q,
-    input logic        [   CYCLE_W-1:0] refund_q,
-    input logic                         end_any,
-    input logic        [   CYCLE_W-1:0] end_charge,
-    input logic                         bf_sched_start_valid,
-    input logic                         bf_sched_end_valid,
-    input logic        [   CYCLE_W-1:0] bf_sched_end_cycles,
-    input logic                         replenish,
-    input logic        [NUM_QUEUES-1:0] queue_backlog,
-    input logic        [NUM_QUEUES-1:0] queue_listed,
-    input logic        [NUM_QUEUES-1:0] charge_pending,
-    input logic        [NUM_QUEUES-1:0] eligible,
-    input logic                         pick_enable,
-    input logic                         grant_valid,
-    input logic        [   QUEUE_W-1:0] grant_queue,
-    input logic                         fetch_valid,
-    input lsh_job_ctx_t                 fetch_ctx,
-    input logic        [   CYCLE_W-1:0] charge_max_q,
-    input logic        [ CREDIT_W-1:0]  queue_credit        [NUM_QUEUES]
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic signed  [ DEFICIT_W-1:0] deficit_q           [NUM_QUEUES],
+    input logic                          held_valid_q        [  HELD_MAX],
+    input logic                          held_started_q      [  HELD_MAX],
+    input logic         [   QUEUE_W-1:0] held_queue_q        [  HELD_MAX],
+    input logic         [   CYCLE_W-1:0] held_charge_q       [  HELD_MAX],
+    input logic                          charge_valid_q,
+    input logic         [   QUEUE_W-1:0] charge_queue_q,
+    input logic         [   CYCLE_W-1:0] charge_q,
+    input logic                          refund_valid_q,
+    input logic         [   QUEUE_W-1:0] refund_queue_q,
+    input logic         [   CYCLE_W-1:0] refund_q,
+    input logic                          end_any,
+    input logic         [   CYCLE_W-1:0] end_charge,
+    input logic                          bf_sched_start_valid,
+    input logic                          bf_sched_end_valid,
+    input logic         [   CYCLE_W-1:0] bf_sched_end_cycles,
+    input logic                          replenish,
+    input logic         [NUM_QUEUES-1:0] queue_backlog,
+    input logic         [NUM_QUEUES-1:0] queue_listed,
+    input logic         [NUM_QUEUES-1:0] charge_pending,
+    input logic         [NUM_QUEUES-1:0] eligible,
+    input logic                          pick_enable,
+    input logic                          grant_valid,
+    input logic         [   QUEUE_W-1:0] grant_queue,
+    input logic                          fetch_valid,
+    input lsh_job_ctx_t                  fetch_ctx,
+    input logic         [   CYCLE_W-1:0] charge_max_q,
+    input logic         [  CREDIT_W-1:0] queue_credit        [NUM_QUEUES]
 );
 
   localparam longint FpCappedMax = longint'(fp_capped_decode(ITER_W'(MAX_ITER)));
@@ -130,7 +130,9 @@ module lsh_sched_fp_wdrr_checker
     charge_valid_q && charge_q == charge_max_q
         && longint'(deficit_q[charge_queue_q]) <= longint'(charge_max_q)
         && !(refund_valid_q && refund_queue_q == charge_queue_q)
-        |=> deficit_q[$past(charge_queue_q)] <= 0);
+        |=> deficit_q[$past(
+      charge_queue_q
+  )] <= 0);
 
   a_fp_pick_from_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,8 +146,8 @@ module lsh_sched_fp_wdrr_checker
   // QUANTUM, at most two jobs are ahead.
   logic [NUM_QUEUES-1:0] waiting_q;
   logic [NUM_QUEUES-1:0] premise_q;
-  int                    ahead_q       [NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] other_seen_q  [NUM_QUEUES];
+  int                    ahead_q     [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] other_seen_q[NUM_QUEUES];
 
   function automatic int held_others(input int q);
     int count;
@@ -179,8 +181,7 @@ module lsh_sched_fp_wdrr_checker
       if (held_valid_q[i] && held_queue_q[i] != QUEUE_W'(q) && held_charge_q[i] != charge_max_q)
         capped = 1'b0;
     end
-    if (charge_valid_q && charge_queue_q != QUEUE_W'(q) && charge_q != charge_max_q)
-      capped = 1'b0;
+    if (charge_valid_q && charge_queue_q != QUEUE_W'(q) && charge_q != charge_max_q) capped = 1'b0;
     if (refund_valid_q && refund_queue_q != QUEUE_W'(q) && refund_q != '0) capped = 1'b0;
     for (int other = 0; other < NUM_QUEUES; other++) begin
       if (other != q && longint'(deficit_q[other]) > longint'(charge_max_q)) capped = 1'b0;
@@ -206,10 +207,13 @@ module lsh_sched_fp_wdrr_checker
         ahead_q[q]      <= 0;
         other_seen_q[q] <= '0;
       end else if (start) begin
-        waiting_q[q]    <= !picked;
-        premise_q[q]    <= longint'(deficit_q[q]) > -longint'(queue_credit[q])
-            && $countones(seen) <= 1 && others_capped(q);
-        ahead_q[q]      <= held_others(q) + int'(other_picked);
+        waiting_q[q] <= !picked;
+        premise_q[q] <= longint'(deficit_q[q]) > -longint'(queue_credit[q]) && $countones(
+            seen
+        ) <= 1 && others_capped(
+            q
+        );
+        ahead_q[q] <= held_others(q) + int'(other_picked);
         other_seen_q[q] <= seen;
       end else if (waiting_q[q]) begin
         waiting_q[q]    <= queue_backlog[q] && !picked;

@@ -9,10 +9,10 @@ module lsh_sched_lists
     input logic rst_n,
 
     // Ready messages and stops
-    input logic                       retry_sched_ready_valid,
-    input lsh_job_ctx_t               retry_sched_ready,
-    input logic                       retry_sched_stop_valid,
-    input logic         [ SLOT_W-1:0] retry_sched_stop_slot,
+    input logic                      retry_sched_ready_valid,
+    input lsh_job_ctx_t              retry_sched_ready,
+    input logic                      retry_sched_stop_valid,
+    input logic         [SLOT_W-1:0] retry_sched_stop_slot,
 
     // Pop and revoke restore
     input  logic                       pop_valid,
@@ -39,9 +39,9 @@ module lsh_sched_lists
   // Lists
   // ===========================================================================
 
-  logic [    SLOT_W-1:0] list_next_q [ NUM_SLOTS];
-  logic [    SLOT_W-1:0] list_head_q [NUM_QUEUES];
-  logic [    SLOT_W-1:0] list_tail_q [NUM_QUEUES];
+  logic [    SLOT_W-1:0] list_next_q  [ NUM_SLOTS];
+  logic [    SLOT_W-1:0] list_head_q  [NUM_QUEUES];
+  logic [    SLOT_W-1:0] list_tail_q  [NUM_QUEUES];
   logic [NUM_QUEUES-1:0] list_valid_q;
   logic [ NUM_SLOTS-1:0] on_list_q;
   logic [ NUM_SLOTS-1:0] cancelled_q;
@@ -165,11 +165,11 @@ module lsh_sched_lists
       .wdata(retry_sched_ready)
   );
 
-  assign ctx_rdata    = lsh_job_ctx_t'(ctx_word);
-  assign list_valid   = list_valid_q;
-  assign list_head    = list_head_q;
-  assign list_tail    = list_tail_q;
-  assign on_list      = on_list_q;
-  assign cancelled    = cancelled_q;
+  assign ctx_rdata  = lsh_job_ctx_t'(ctx_word);
+  assign list_valid = list_valid_q;
+  assign list_head  = list_head_q;
+  assign list_tail  = list_tail_q;
+  assign on_list    = on_list_q;
+  assign cancelled  = cancelled_q;
 
 endmodule

@@ -218,7 +218,7 @@ module lsh_sched_revoke
         held_target_q <= target_q[revoke_engine];
         held_stop_q   <= stop_revoke_request[revoke_engine] || (retry_sched_stop_valid
             && retry_sched_stop_slot == loaded_slot[revoke_engine]);
-        held_force_q  <= end_revoke_any;
+        held_force_q <= end_revoke_any;
       end
     end
   end
