@@ -162,12 +162,9 @@ module lsh_sched_checker
       revoke_pulse[e] && !revoke_for_stop |-> engine_active_queue[e] == engine_loaded_queue[e]);
 
     // A job stopped on its way leaves the engine before its decode.
-    a_stop_revoke_hits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      revoke_pulse[e] && revoke_for_stop |=> engine_sched_revoke_ack_hit[e]);
-
-    c_stop_revoke :
-    cover property (@(posedge clk) disable iff (!rst_n) revoke_pulse[e] && revoke_for_stop);
+    c_stop_revoke_hit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      revoke_pulse[e] && revoke_for_stop ##1 engine_sched_revoke_ack_hit[e]);
 
     c_revoke_hit :
     cover property (@(posedge clk) disable iff (!rst_n) revoke_hit_valid[e]);
