@@ -297,8 +297,10 @@ No. Property                                         Unit            Size       
     with the charges of the two held jobs and the
     refund register never exceeds 3 C
 13  a queue is charged only from a first-pass        lsh_sched_fp\_  as above         as above       12 cycles    pass
-    deficit of zero or more, every charge is at      wdrr                                            from reset
-    most C, and no third job is held
+    deficit above zero, every charge is at most C,   wdrr                                            from reset
+    no third job is held, a top-up comes only with
+    a free bank, and a charge of C from a deficit
+    of at most C leaves no credit
 14  a slot is released only while held, once per     lsh_retry       4 slots, three   smtbmc yices   unbounded    pass    108 s
     job, after its end was taken by the output and                   result ports                    (k = 4)
     its record written, with no read outstanding
@@ -359,6 +361,11 @@ pass and the walk apart and for the whole job. Because the parity and fault
 marks belong to the job, a parity error and a fault can both fall in the
 first pass, so the first pass can be handed out three times (a parity
 error on its load, then a fault on the repeat).
+
+After the first-pass sharing rule changed and lsh_sched was split, the
+proofs of sched_slots.sby (properties 4 to 6) and sched_fp_wdrr.sby
+(properties 12 and 13) were run again on their own and passed, in 35 s and
+86 s. The other rows are from the last run of ``make formal``.
 
 3.4 Bound on the decodes of a job
 ---------------------------------
@@ -510,7 +517,7 @@ Test             Main simulator   Verilator        Jobs, upsets and CTRL_FAULT r
 ================ ================ ================ ==============================================
 topupset_retry   pass             pass             100 jobs, 20 upsets, 2 CTRL_FAULT
 topupset_engine  pass             pass             165 jobs (55 aborted at their load), 26 upsets,
-                                                   1 CTRL_FAULT
+                                                   2 CTRL_FAULT
 topupset_front   pass             pass             90 jobs, 28 upsets, no CTRL_FAULT
 topupset_output  pass             pass             100 jobs, 26 upsets, no CTRL_FAULT
 topupset_regs    pass             pass             90 jobs, 16 register upsets and 3 idle upsets
@@ -526,10 +533,13 @@ topupset_bf_walk pass             pass             70 jobs (44 of opcode 2), 6 u
 
 In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of
 its queued slot and the recovery upset that follows it. In topupset_engine
-job 13 was in hand of the run and drain upsets of engine 0's decode and
-ended with CTRL_FAULT, as specified. In the same run the load of engine 0
-drained 20 times and that of engine 1 41 times, and each of the 55 aborts
-reached its engine while the load was reading rows. No job ended with
+job 13 was in hand of the run and drain upsets of engine 0's decode, and job
+26 of the same two upsets of engine 1's decode, and both ended with
+CTRL_FAULT, as specified. In the same run the load of engine 0 drained 38
+times and that of engine 1 22 times, and 54 of the 55 aborts reached their
+engine while the load was reading rows. Job 116, whose load fault sent it
+back to its ready list as its queue was aborted, ended ABORTED at its load
+with no counted decode, as the model gives. No job ended with
 CTRL_FAULT in topupset_front or topupset_output, so every job of those runs
 matched the model.
 
@@ -908,7 +918,7 @@ traffic, 48 + 48 jobs                         engine, with 1 GB/s of   MB/s per 
                                                                        pass
 light share of first-pass engine cycles, 257  45% to 55%               48.8% to 51.3%
 windows of 256 decodes (top_fp_fairness)
-light worst latency, NAND time excluded       6,149 cycles             5,780 cycles
+light worst latency, NAND time excluded       6,149 cycles             5,613 cycles
 (top_fp_fairness)
 ============================================= ======================== ===================
 
@@ -916,7 +926,13 @@ The mixed run counts every OK record in one window and has equal job
 counts of each kind, so each kind's figure is half the block rate, a lower
 bound for each. In top_fp_fairness both queues held a ready job at all 511
 dispatches, and the latency bound is the isolated worst of 1,095 cycles
-plus two capped first-pass decodes of 2,527 cycles. The scheduler unit test
-sched_fp_s1 shows a case where the bound is missed, and it is listed in
-dv/known_issues.txt.
+plus two capped first-pass decodes of 2,527 cycles. The top_fp_fairness
+figures are those of its run after the first-pass sharing rule of section
+5.7 of doc/interface.rst changed, which gave the same shares as before and
+a worst latency of 5,613 cycles where the earlier rule gave 5,780. In the
+scheduler unit test sched_fp_s1, where the light queue comes back in debt to each of its
+jobs, the worst wait of a light job beside its own decode is 9,921 cycles
+against two capped first passes plus its load (10,014), and in sched_fp_fair
+the capped queue's worst share of a 128-decode window is 54.7%, as under
+the earlier rule.
 

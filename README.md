@@ -128,8 +128,8 @@ workload, which is a 3-bit soft-read mix.
 | Same, 760 jobs, mean 3.00 | 2 GB/s | 2,908.6 MB/s | `make sim T=top_fp_throughput_long SIM=main LONG=1` |
 | Soft min-sum throughput beside first-pass traffic, 48 + 48 jobs | 1 GB/s (500 MB/s per engine), with 1 GB/s or more of first pass | 1,105.1 MB/s (552.6 per engine) beside 1,105.1 MB/s of first pass | `make sim T=top_fp_mixed_throughput SIM=main` |
 | Light-queue share of first-pass engine cycles, every 256-decode window | 45% to 55% | 48.8% to 51.3% | `make sim T=top_fp_fairness SIM=main` |
-| Light-queue worst latency on the first pass, NAND time excluded | isolated worst plus two capped first-pass decodes (6,149 cycles) | 5,780 cycles | `make sim T=top_fp_fairness SIM=main` |
-| Light first-pass job's wait behind capped first passes, scheduler unit test | two capped first-pass decodes plus its own turn (10,014 cycles) | 14,687 cycles, missed (listed) | `make sim T=sched_fp_s1 SIM=main` |
+| Light-queue worst latency on the first pass, NAND time excluded | isolated worst plus two capped first-pass decodes (6,149 cycles) | 5,613 cycles | `make sim T=top_fp_fairness SIM=main` |
+| Light first-pass job's wait behind capped first passes, scheduler unit test | two capped first-pass decodes plus its own turn (10,014 cycles) | 9,921 cycles | `make sim T=sched_fp_s1 SIM=main` |
 | First-pass success at several raw bit error rates, 2,000 codewords each | reported, RTL equal to the model | 90% succeed at 0.00246; equal on every codeword (section 5.6 of doc/verification.rst) | `make fp-accuracy` |
 | First-pass jobs of both opcodes over the wear sets matching the model | all | 141 of 141, among them 33 first-pass successes, 56 recovered in the walk and a miscorrection | `make sim T=top_fp_wear SIM=main` |
 | Long first-pass run of both opcodes matching the model | all | 701 of 701 (main simulator) | `make test LONG=1` (top_fp_long) |
@@ -206,7 +206,7 @@ of every upset run (topupset_retry and topupset_engine failed on it),
 mutant row 021 had lost its line, which takes it out of the table, and the
 proof of mutant 007 had lost the names of the intake's event registers.
 It also showed topupset_engine failing on the scheduler of this release,
-which is now listed. Its tests gave 281 passes and 6 failures, and it
+which was fixed later. Its tests gave 281 passes and 6 failures, and it
 left 4.5 GB in the build folder. The fixed runs were checked one by one
 (topupset_retry and topupset_bf in the main simulator, the proof of 007),
 and .ci/run was not run again. The stages overlap, so the table below
