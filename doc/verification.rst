@@ -929,7 +929,8 @@ dispatches, and the latency bound is the isolated worst of 1,095 cycles
 plus two capped first-pass decodes of 2,527 cycles. The top_fp_fairness
 figures are those of its run after the first-pass sharing rule of section
 5.7 of doc/interface.rst changed, which gave the same shares as before and
-a worst latency of 5,613 cycles where the earlier rule gave 5,780. In the
+a worst latency of 5,613 cycles where the earlier rule gave 5,780, equal in
+both simulators. In the
 scheduler unit test sched_fp_s1, where the light queue comes back in debt to each of its
 jobs, the worst wait of a light job beside its own decode is 9,921 cycles
 against two capped first passes plus its load (10,014), and in sched_fp_fair
