@@ -270,7 +270,11 @@ written back poisoned, so the engine load reports the error.
 
 The first-pass engine reads through a third lane (bf_cwbuf_req_valid and
 the signals beside it) with the same queue of two entries and the same
-response timing as an engine lane. The lane is granted a bank only when no
+response timing as an engine lane. Its response (lsh_buf_hard_rsp_t) holds
+the hard read of the row, one bit a bin that is 1 where the bin is not zero,
+and the parity flag. Each bank forms these 256 bits from its read beside the
+parity check, so the lane's multiplexer and response register are a third of
+a row wide. The lane is granted a bank only when no
 other lane asks for that bank in the cycle, and it never sets a hold, so
 the assembler and the engines see the buffer exactly as they would with
 the lane idle. A merge stream uses two bank accesses a column and two
@@ -338,8 +342,8 @@ cwbuf_engine_rsp               out   lsh_buf_rsp_t [NUM_ENGINES]
 bf_cwbuf_req_valid             in    logic                       first-pass read of one row, default 0
 cwbuf_bf_req_ready             out   logic                       low only while the lane's queue is full
 bf_cwbuf_req                   in    lsh_buf_req_t               write is 0 on this lane
-cwbuf_bf_rsp_valid             out   logic                       row data in request order
-cwbuf_bf_rsp                   out   lsh_buf_rsp_t
+cwbuf_bf_rsp_valid             out   logic                       hard read in request order
+cwbuf_bf_rsp                   out   lsh_buf_hard_rsp_t
 ============================== ===== =========================== =====================================
 
 3.6 Engine
@@ -472,7 +476,7 @@ Module              Function
 =================== ==================================================================
 lsh_bf              bank state, dispatch, stop, result, scheduler pulses, events
 lsh_bf_walk         code-table copy from the table bus and the column view walk
-lsh_bf_load         the slot's rows through the buffer's third lane, y = bin != 0
+lsh_bf_load         the hard read y of the slot's rows through the buffer's third lane
 lsh_bf_decode       syndrome pass, iteration and column sequencing, stop and cap
 lsh_bf_datapath     the four-stage update loop and the pipelined zero detect
 lsh_bf_unload       the 132 information columns of x to the output

@@ -39,7 +39,7 @@ module tb_lsh_bf;
   logic                          cwbuf_bf_req_ready;
   lsh_buf_req_t                  bf_cwbuf_req;
   logic                          cwbuf_bf_rsp_valid;
-  lsh_buf_rsp_t                  cwbuf_bf_rsp;
+  lsh_buf_hard_rsp_t             cwbuf_bf_rsp;
   logic                          bf_retry_result_valid;
   logic                          retry_bf_result_ready;
   lsh_dec_result_t               bf_retry_result;
@@ -154,6 +154,16 @@ module tb_lsh_bf;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The buffer's first-pass lane returns the hard read, 1 for a bin that is
+  // not zero
+  function automatic logic [Z-1:0] hard_read(logic [RowHexW-1:0] row);
+    logic [Z-1:0] hard;
+    for (int z = 0; z < Z; z++) begin
+      hard[z] = (row[z*BIN_W+:BIN_W] != '0);
+    end
+    return hard;
+  endfunction
 
   // reads program.txt into the command, job and event lists
   task automatic read_program();
@@ -450,7 +460,7 @@ module tb_lsh_bf;
       if (read_due.size() > 0 && read_due[0] <= cycle) begin
         j = read_job.pop_front();
         cwbuf_bf_rsp_valid <= 1'b1;
-        cwbuf_bf_rsp.data <= row_mem[j*BASE_COLS+read_row[0]];
+        cwbuf_bf_rsp.hard <= hard_read(row_mem[j*BASE_COLS+read_row[0]]);
         cwbuf_bf_rsp.parity_error <= row_parity[j*BASE_COLS+read_row[0]];
         void'(read_row.pop_front());
         void'(read_due.pop_front());

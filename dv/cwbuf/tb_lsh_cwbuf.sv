@@ -101,8 +101,8 @@ module tb_lsh_cwbuf;
   logic         bf_cwbuf_req_valid;
   logic         cwbuf_bf_req_ready;
   lsh_buf_req_t bf_cwbuf_req;
-  logic         cwbuf_bf_rsp_valid;
-  lsh_buf_rsp_t cwbuf_bf_rsp;
+  logic              cwbuf_bf_rsp_valid;
+  lsh_buf_hard_rsp_t cwbuf_bf_rsp;
   logic         cwbuf_regs_event_valid;
   lsh_event_t   cwbuf_regs_event;
 
@@ -263,10 +263,39 @@ module tb_lsh_cwbuf;
     end
   endfunction
 
+  // The first-pass lane returns the hard read of the row, 1 for a bin that
+  // is not zero
+  function automatic logic [Z-1:0] hard_decisions(input logic [SENSE_ROW_W-1:0] data);
+    logic [Z-1:0] hard;
+    for (int z = 0; z < Z; z++) begin
+      hard[z] = (data[z*BIN_W+:BIN_W] != '0);
+    end
+    return hard;
+  endfunction
+
   task automatic check_response(input int port, input lsh_buf_rsp_t rsp);
-    read_t read;
     logic [SENSE_ROW_W-1:0] data;
     bit parity;
+    take_response(port, rsp.parity_error, data, parity);
+    if (!parity && (rsp.data !== data)) begin
+      fail($sformatf("port %0d returned wrong row data", port));
+    end
+  endtask
+
+  task automatic check_first_response(input lsh_buf_hard_rsp_t rsp);
+    logic [SENSE_ROW_W-1:0] data;
+    bit parity;
+    take_response(FIRST_PORT, rsp.parity_error, data, parity);
+    if (!parity && (rsp.hard !== hard_decisions(data))) begin
+      fail("first-pass lane returned wrong hard decisions");
+    end
+  endtask
+
+  // Oldest read of the port, its latency and parity flag checked, and the
+  // row it expects
+  task automatic take_response(input int port, input logic parity_error,
+                               output logic [SENSE_ROW_W-1:0] data, output bit parity);
+    read_t read;
     int latency;
     if (expect_reads[port].size() == 0) begin
       fail($sformatf("port %0d returned data with no read outstanding", port));
@@ -285,11 +314,8 @@ module tb_lsh_cwbuf;
     if (port == FIRST_PORT && (latency < RSP_LATENCY || latency > FIRST_RSP_TIMEOUT)) begin
       fail($sformatf("first-pass read returned after %0d cycles", latency));
     end
-    if (rsp.parity_error !== parity) begin
-      fail($sformatf("port %0d parity flag %b, expected %b", port, rsp.parity_error, parity));
-    end
-    if (!parity && (rsp.data !== data)) begin
-      fail($sformatf("port %0d returned wrong row data", port));
+    if (parity_error !== parity) begin
+      fail($sformatf("port %0d parity flag %b, expected %b", port, parity_error, parity));
     end
     responses++;
     if (port == FIRST_PORT) begin
@@ -384,7 +410,7 @@ module tb_lsh_cwbuf;
         end
       end
       if (cwbuf_bf_rsp_valid) begin
-        check_response(FIRST_PORT, cwbuf_bf_rsp);
+        check_first_response(cwbuf_bf_rsp);
       end
       if (cwbuf_regs_event_valid && cwbuf_regs_event.code == EV_FSM_ILLEGAL) begin
         check_upset_event();

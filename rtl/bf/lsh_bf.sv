@@ -26,11 +26,11 @@ module lsh_bf
     input logic     retry_engine_stop_valid,
     input lsh_jid_t retry_engine_stop_jid,
 
-    output logic         bf_cwbuf_req_valid,
-    input  logic         cwbuf_bf_req_ready,
-    output lsh_buf_req_t bf_cwbuf_req,
-    input  logic         cwbuf_bf_rsp_valid,
-    input  lsh_buf_rsp_t cwbuf_bf_rsp,
+    output logic              bf_cwbuf_req_valid,
+    input  logic              cwbuf_bf_req_ready,
+    output lsh_buf_req_t      bf_cwbuf_req,
+    input  logic              cwbuf_bf_rsp_valid,
+    input  lsh_buf_hard_rsp_t cwbuf_bf_rsp,
 
     output logic            bf_retry_result_valid,
     input  logic            retry_bf_result_ready,

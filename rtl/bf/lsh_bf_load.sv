@@ -21,11 +21,11 @@ module lsh_bf_load
     output logic              load_ctrl_done_aborted,
     output logic              load_ctrl_illegal,
 
-    output logic         bf_cwbuf_req_valid,
-    input  logic         cwbuf_bf_req_ready,
-    output lsh_buf_req_t bf_cwbuf_req,
-    input  logic         cwbuf_bf_rsp_valid,
-    input  lsh_buf_rsp_t cwbuf_bf_rsp,
+    output logic              bf_cwbuf_req_valid,
+    input  logic              cwbuf_bf_req_ready,
+    output lsh_buf_req_t      bf_cwbuf_req,
+    input  logic              cwbuf_bf_rsp_valid,
+    input  lsh_buf_hard_rsp_t cwbuf_bf_rsp,
 
     output logic             load_bank_wr_valid,
     output logic [COL_W-1:0] load_bank_wr_column,
@@ -159,14 +159,6 @@ module lsh_bf_load
   // Hard decisions
   // ===========================================================================
 
-  logic [Z-1:0] hard;
-
-  always_comb begin
-    for (int z = 0; z < Z; z++) begin
-      hard[z] = (cwbuf_bf_rsp.data[z*BIN_W+:BIN_W] != '0);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_bank_wr_valid <= 1'b0;
@@ -178,7 +170,7 @@ module lsh_bf_load
   always_ff @(posedge clk) begin
     if (rsp_take) begin
       load_bank_wr_column <= COL_W'(rsp_row_q);
-      load_bank_wr_data   <= hard;
+      load_bank_wr_data   <= cwbuf_bf_rsp.hard;
     end
   end
 

@@ -396,6 +396,12 @@ package lsh_pkg;
     logic                   parity_error;
   } lsh_buf_rsp_t;
 
+  // First-pass lane response, one hard decision a bin
+  typedef struct packed {
+    logic [Z-1:0] hard;
+    logic         parity_error;
+  } lsh_buf_hard_rsp_t;
+
   // Decode result
   typedef struct packed {
     lsh_jid_t                        jid;

@@ -37,11 +37,11 @@ module lsh_cwbuf
     output lsh_buf_rsp_t cwbuf_engine_rsp      [NUM_ENGINES],
 
     // The first-pass lane is idle until the block drives it.
-    input  logic         bf_cwbuf_req_valid = 1'b0,
-    output logic         cwbuf_bf_req_ready,
-    input  lsh_buf_req_t bf_cwbuf_req = '0,
-    output logic         cwbuf_bf_rsp_valid,
-    output lsh_buf_rsp_t cwbuf_bf_rsp,
+    input  logic              bf_cwbuf_req_valid = 1'b0,
+    output logic              cwbuf_bf_req_ready,
+    input  lsh_buf_req_t      bf_cwbuf_req = '0,
+    output logic              cwbuf_bf_rsp_valid,
+    output lsh_buf_hard_rsp_t cwbuf_bf_rsp,
 
     output logic       cwbuf_regs_event_valid,
     output lsh_event_t cwbuf_regs_event
@@ -60,9 +60,11 @@ module lsh_cwbuf
   localparam int PARITY_SPAN = SENSE_ROW_W / PARITY_W;
 
   // Port 0 is the assembler read lane, port 1 + e is engine e and the last
-  // port is the first-pass lane.
+  // port is the first-pass lane. Only the ports below FIRST_PORT return whole
+  // rows.
   localparam int NUM_PORTS = NUM_ENGINES + 2;
   localparam int FIRST_PORT = NUM_ENGINES + 1;
+  localparam int NUM_ROW_PORTS = FIRST_PORT;
   localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
 
   typedef logic [BANK_W-1:0] bank_t;
@@ -436,18 +438,38 @@ module lsh_cwbuf
     end
   end
 
-  lsh_buf_rsp_t port_rsp_s2[NUM_PORTS];
+  // The first-pass lane takes the hard decision of each bin (any strobe bit
+  // set), formed at every bank, so its multiplexer and response register are
+  // 256 bits wide and not 768.
+  logic [Z-1:0] bank_hard_s2[NUM_BANKS];
 
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      port_rsp_s2[port].data = bank_rdata_s2[port_bank_s2[port]];
-      port_rsp_s2[port].parity_error = bank_parity_error_s2[port_bank_s2[port]];
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int z = 0; z < Z; z++) begin
+        bank_hard_s2[bank][z] = |bank_rdata_s2[bank][z*BIN_W+:BIN_W];
+      end
     end
   end
 
-  logic                      port_rsp_valid_s3[NUM_PORTS];
-  lsh_buf_rsp_t              port_rsp_s3      [NUM_PORTS];
-  logic         [SLOT_W-1:0] port_slot_s3     [NUM_PORTS];
+  logic [SENSE_ROW_W-1:0] port_data_s2        [NUM_ROW_PORTS];
+  logic                   port_parity_error_s2[NUM_PORTS];
+  logic [          Z-1:0] first_hard_s2;
+
+  always_comb begin
+    for (int port = 0; port < NUM_ROW_PORTS; port++) begin
+      port_data_s2[port] = bank_rdata_s2[port_bank_s2[port]];
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_parity_error_s2[port] = bank_parity_error_s2[port_bank_s2[port]];
+    end
+    first_hard_s2 = bank_hard_s2[port_bank_s2[FIRST_PORT]];
+  end
+
+  logic                   port_rsp_valid_s3   [NUM_PORTS];
+  logic                   port_parity_error_s3[NUM_PORTS];
+  logic [   SLOT_W-1:0]   port_slot_s3        [NUM_PORTS];
+  logic [SENSE_ROW_W-1:0] port_data_s3        [NUM_ROW_PORTS];
+  logic [          Z-1:0] first_hard_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,24 +486,35 @@ module lsh_cwbuf
   always_ff @(posedge clk) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (port_valid_s2[port]) begin
-        port_rsp_s3[port]  <= port_rsp_s2[port];
-        port_slot_s3[port] <= port_slot_s2[port];
+        port_parity_error_s3[port] <= port_parity_error_s2[port];
+        port_slot_s3[port]         <= port_slot_s2[port];
       end
+    end
+    for (int port = 0; port < NUM_ROW_PORTS; port++) begin
+      if (port_valid_s2[port]) begin
+        port_data_s3[port] <= port_data_s2[port];
+      end
+    end
+    if (port_valid_s2[FIRST_PORT]) begin
+      first_hard_s3 <= first_hard_s2;
     end
   end
 
   assign cwbuf_assembler_rsp_valid = port_rsp_valid_s3[0];
-  assign cwbuf_assembler_rsp       = port_rsp_s3[0];
+  assign cwbuf_assembler_rsp       = '{data: port_data_s3[0], parity_error: port_parity_error_s3[0]};
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       cwbuf_engine_rsp_valid[engine] = port_rsp_valid_s3[engine+1];
-      cwbuf_engine_rsp[engine]       = port_rsp_s3[engine+1];
+      cwbuf_engine_rsp[engine] = '{
+          data: port_data_s3[engine+1],
+          parity_error: port_parity_error_s3[engine+1]
+      };
     end
   end
 
   assign cwbuf_bf_rsp_valid = port_rsp_valid_s3[FIRST_PORT];
-  assign cwbuf_bf_rsp       = port_rsp_s3[FIRST_PORT];
+  assign cwbuf_bf_rsp       = '{hard: first_hard_s3, parity_error: port_parity_error_s3[FIRST_PORT]};
 
   // ===========================================================================
   // Events
@@ -511,7 +544,7 @@ module lsh_cwbuf
       event_raise_code[engine] = EV_FSM_ILLEGAL;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      event_raise_s0[NUM_ENGINES+port] = port_rsp_valid_s3[port] && port_rsp_s3[port].parity_error;
+      event_raise_s0[NUM_ENGINES+port] = port_rsp_valid_s3[port] && port_parity_error_s3[port];
       event_raise_slot[NUM_ENGINES+port] = port_slot_s3[port];
       event_raise_code[NUM_ENGINES+port] = EV_BUF_PARITY;
     end

@@ -34,11 +34,11 @@ module lsh_cwbuf_checker
     input logic         cwbuf_engine_rsp_valid[NUM_ENGINES],
     input lsh_buf_rsp_t cwbuf_engine_rsp      [NUM_ENGINES],
 
-    input logic         bf_cwbuf_req_valid,
-    input logic         cwbuf_bf_req_ready,
-    input lsh_buf_req_t bf_cwbuf_req,
-    input logic         cwbuf_bf_rsp_valid,
-    input lsh_buf_rsp_t cwbuf_bf_rsp,
+    input logic              bf_cwbuf_req_valid,
+    input logic              cwbuf_bf_req_ready,
+    input lsh_buf_req_t      bf_cwbuf_req,
+    input logic              cwbuf_bf_rsp_valid,
+    input lsh_buf_hard_rsp_t cwbuf_bf_rsp,
 
     input logic       cwbuf_regs_event_valid,
     input lsh_event_t cwbuf_regs_event,

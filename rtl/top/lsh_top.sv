@@ -217,7 +217,7 @@ module lsh_top
   logic                             cwbuf_bf_req_ready;
   lsh_buf_req_t                     bf_cwbuf_req;
   logic                             cwbuf_bf_rsp_valid;
-  lsh_buf_rsp_t                     cwbuf_bf_rsp;
+  lsh_buf_hard_rsp_t                cwbuf_bf_rsp;
   logic                             bf_retry_result_valid;
   logic                             retry_bf_result_ready;
   lsh_dec_result_t                  bf_retry_result;
