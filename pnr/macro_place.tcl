@@ -90,21 +90,19 @@ proc place_at {inst x y orient} {
   $inst setPlacementStatus FIRM
 }
 
-set sides {}
-foreach inst $macros {
-  lappend sides [macro_pin_side [$inst getMaster]]
+# Bank index in a macro's instance name, or empty
+proc macro_bank {inst} {
+  if {[regexp {g_bank\\?\[([0-9]+)\\?\]} [$inst getName] -> bank]} {
+    return $bank
+  }
+  return ""
 }
 
-set most_pins 0
-foreach inst $macros {
-  set most_pins [expr {max($most_pins, [macro_pin_count [$inst getMaster]])}]
-}
-
-if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
-  puts "macro_place.tcl: pins not on one vertical edge, left to the macro placer"
-} elseif {$most_pins > $wide_pins} {
-  set core [$block getCoreArea]
-  set channel [ord::microns_to_dbu [expr {$pin_channel * $most_pins / double($wide_pins)}]]
+# Pairs of insts in rows over the region from (x0, y0) to (x1, y1), the
+# spare width and height shared out. Returns the count of rows.
+proc place_spread {insts x0 y0 x1 y1 channel halo_x halo_y} {
+  set region_dx [expr {$x1 - $x0}]
+  set region_dy [expr {$y1 - $y0}]
   set gap [ord::microns_to_dbu [expr {2 * $halo_x}]]
   set row_gap [ord::microns_to_dbu [expr {2 * $halo_y}]]
   set site [ord::microns_to_dbu 0.054]
@@ -121,7 +119,7 @@ if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
       return $slice
     }
     return [string compare -nocase [$a getName] [$b getName]]
-  }}} $macros]
+  }}} $insts]
 
   # Pairs into rows, each row with its width and height
   set rows {}
@@ -139,7 +137,7 @@ if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
     if {[llength $pair] == 2} {
       set width [expr {$width + $gap}]
     }
-    if {[llength $row] > 0 && $row_width + $width + $channel > [$core dx]} {
+    if {[llength $row] > 0 && $row_width + $width + $channel > $region_dx} {
       lappend rows [list $row $row_width $row_height]
       set row {}
       set row_width $channel
@@ -156,33 +154,33 @@ if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
   foreach entry $rows {
     set rows_height [expr {$rows_height + [lindex $entry 2]}]
   }
-  set spare_height [expr {[$core dy] - $rows_height - 2 * [ord::microns_to_dbu $halo_y]}]
+  set spare_height [expr {$region_dy - $rows_height - 2 * [ord::microns_to_dbu $halo_y]}]
   set row_space [expr {$spare_height / ([llength $rows] + 1)}]
   if {$row_space < $row_gap} {
     error "macro_place.tcl: the macros do not fit the core in pairs"
   }
 
-  set y [expr {[$core yMin] + [ord::microns_to_dbu $halo_y] + $row_space}]
+  set y [expr {$y0 + [ord::microns_to_dbu $halo_y] + $row_space}]
   foreach entry $rows {
     lassign $entry row row_width row_height
-    if {$row_width > [$core dx]} {
+    if {$row_width > $region_dx} {
       error "macro_place.tcl: a macro pair does not fit the core width"
     }
     set y [snap $y 0 $track]
 
     # Spare width shared between the channels of the row
-    set row_channel [expr {$channel + ([$core dx] - $row_width) / ([llength $row] + 1)}]
-    set x [expr {[$core xMin] + $row_channel}]
+    set row_channel [expr {$channel + ($region_dx - $row_width) / ([llength $row] + 1)}]
+    set x [expr {$x0 + $row_channel}]
     foreach pair $row {
       lassign $pair first second
-      set x [snap $x [$core xMin] $site]
+      set x [snap $x $x0 $site]
 
       # Pins of the first macro face left, of the second right
       set first_side [macro_pin_side [$first getMaster]]
       place_at $first $x $y [expr {$first_side eq "left" ? "R0" : "MY"}]
       set x [expr {$x + [[$first getMaster] getWidth]}]
       if {$second ne ""} {
-        set second_x [snap [expr {$x + $gap}] [$core xMin] $site]
+        set second_x [snap [expr {$x + $gap}] $x0 $site]
         set second_side [macro_pin_side [$second getMaster]]
         place_at $second $second_x $y [expr {$second_side eq "left" ? "MY" : "R0"}]
         set x [expr {$second_x + [[$second getMaster] getWidth]}]
@@ -191,8 +189,61 @@ if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
     }
     set y [expr {$y + $row_height + $row_space}]
   }
-  puts "macro_place.tcl: [llength $macros] macros placed in pairs, [llength $rows] rows,\
-    channels of [ord::dbu_to_microns $channel] um or more"
+  return [llength $rows]
+}
+
+set sides {}
+foreach inst $macros {
+  lappend sides [macro_pin_side [$inst getMaster]]
+}
+
+set most_pins 0
+foreach inst $macros {
+  set most_pins [expr {max($most_pins, [macro_pin_count [$inst getMaster]])}]
+}
+
+if {[llength $macros] == 0 || [lsearch -exact $sides mixed] >= 0} {
+  puts "macro_place.tcl: pins not on one vertical edge, left to the macro placer"
+} elseif {$most_pins > $wide_pins} {
+  set core [$block getCoreArea]
+  set channel [ord::microns_to_dbu [expr {$pin_channel * $most_pins / double($wide_pins)}]]
+
+  # Where every macro sits in a numbered bank (g_bank[N] in its name), each
+  # bank gets a region of its own in a grid over the core. The tile rows of
+  # a bank share their read multiplexers and parity tree, which cross the
+  # core when the tiles are spread, and miss the clock by far.
+  set banks {}
+  foreach inst $macros {
+    set bank [macro_bank $inst]
+    if {$bank eq ""} {
+      set banks {}
+      break
+    }
+    dict lappend banks $bank $inst
+  }
+
+  if {[dict size $banks] > 1} {
+    set names [lsort -integer [dict keys $banks]]
+    set columns [expr {int(ceil(sqrt([llength $names])))}]
+    set grid_rows [expr {int(ceil([llength $names] / double($columns)))}]
+    set region_width [expr {[$core dx] / $columns}]
+    set region_height [expr {[$core dy] / $grid_rows}]
+    set rows_placed 0
+    foreach bank $names {
+      set index [lsearch -exact $names $bank]
+      set x0 [expr {[$core xMin] + ($index % $columns) * $region_width}]
+      set y0 [expr {[$core yMin] + ($index / $columns) * $region_height}]
+      incr rows_placed [place_spread [dict get $banks $bank] $x0 $y0 \
+        [expr {$x0 + $region_width}] [expr {$y0 + $region_height}] $channel $halo_x $halo_y]
+    }
+    puts "macro_place.tcl: [llength $macros] macros placed in pairs, [llength $names] bank\
+      regions, $rows_placed rows, channels of [ord::dbu_to_microns $channel] um or more"
+  } else {
+    set rows_placed [place_spread $macros [$core xMin] [$core yMin] [$core xMax] [$core yMax] \
+      $channel $halo_x $halo_y]
+    puts "macro_place.tcl: [llength $macros] macros placed in pairs, $rows_placed rows,\
+      channels of [ord::dbu_to_microns $channel] um or more"
+  }
 } else {
   set core [$block getCoreArea]
   set channel [ord::microns_to_dbu $pin_channel]
