@@ -349,6 +349,21 @@ PNR_bf              := lsh_bf
 PNR_top             := lsh_top LSH_REDUCED_TOP LANES=16
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
+
+# The equivalence checker gives no answer on lsh_top at reduced sizes
+# (tools/README.rst), so that run is proved instead by sequential
+# equivalence of AIGER models of the RTL and the routed netlist, written by
+# Yosys and compared by ABC's dsec (pnr/aig_equiv.py).
+# $(1) file list, $(2) top, $(3) top parameters and defines, $(4) routed
+# netlist, $(5) working folder
+PNR_AIG_EQUIV  := top
+AIG_EQUIV_TIME ?= 3600
+AIG_EQUIV_RUN   = rm -rf $(5) && mkdir -p $(5) \
+                  && $(PYTHON) pnr/aig_equiv.py --top $(2) --list $(1) --macros rtl/macros/macros_sim.f \
+                     $(foreach p,$(3),--param $(p)) --netlist $(4) \
+                     $(foreach l,$(SLOW_LIBS),--cell-lib $(l)) $(foreach l,$(MACRO_LIBS),--macro-lib $(l)) \
+                     --work $(5) --timeout $(AIG_EQUIV_TIME) > $(5)/equiv.log 2>&1; \
+                  status=$$?; echo "equivalence exit $$status" > $(5)/result; exit $$status
 PNR_TOP   = $(firstword $(PNR_$(1)))
 PNR_PARAM = $(wordlist 2,9,$(PNR_$(1)))
 
@@ -364,7 +379,9 @@ $(BUILD)/pnr/%/done: FORCE
 	  echo $$? > $(call PNR_DIR,$*)/layout.status
 	@echo $$(( $$(date +%s) - $$(cat $(call PNR_DIR,$*)/start) )) > $(call PNR_DIR,$*)/layout.seconds
 	-if [ "$$(cat $(call PNR_DIR,$*)/layout.status)" = 0 ]; then \
-	  $(call EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/synth/stages,$(call PNR_DIR,$*)/equiv); \
+	  $(if $(filter $*,$(PNR_AIG_EQUIV)), \
+	    $(call AIG_EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/equiv), \
+	    $(call EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/synth/stages,$(call PNR_DIR,$*)/equiv)); \
 	else mkdir -p $(call PNR_DIR,$*)/equiv && echo "not run, the layout failed" > $(call PNR_DIR,$*)/equiv/result; fi
 	-$(PYTHON) pnr/check_reports.py $(call PNR_DIR,$*)
 	@touch $@
