@@ -115,7 +115,11 @@ folder with the M4 obstruction closed up to the pin edge, as the fakeram7
 abstracts have it, and the flow reads these copies. pnr/macro_place.tcl
 then places the macros in rows of pairs, back to back at twice the halo,
 so that every pin edge faces a channel of 12 um. The macro placer of the
-flow finds them fixed and leaves them.
+flow finds them fixed and leaves them. Where every macro of a run sits in a
+numbered bank (g_bank[N] in its instance name, as in lsh_cwbuf), each bank
+is placed in a region of its own, one cell of a grid over the core. The
+tiles of a bank share their read multiplexers and the bank's parity check,
+and spread over the whole core these paths missed setup by far.
 
 pnr/corner_report.tcl runs at the end of the flow on the extracted
 parasitics and writes the setup and hold slack of each corner, the routing
@@ -151,7 +155,10 @@ queue to the output s_axis_desc_tready.
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
-footprint of each macro.
+footprint of each macro. These figures were measured before the first-pass
+lane of the codeword buffer was cut to the hard read of a row, which took
+the buffer from 4,157 to 3,645 flops in the unit synthesis of make pnr.
+make synth was not run again on that RTL.
 
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
@@ -241,7 +248,9 @@ release 1.0. Of those units, the retry sequencer, the output and the
 register block have changed since, to carry the count of stalled decodes,
 and the scheduler, whose refund is now registered. The runs of cwbuf,
 engine_update, top and bf take the port timing of section 1.1, and the others
-were made when the ports were timed from the ideal clock edge. The
+were made when the ports were timed from the ideal clock edge. The runs of
+bf and top were made before the buffer's first-pass lane was cut to the
+hard read, so only the cwbuf run is of the final RTL. The
 synthesized cell counts of the runs are given below.
 
 ================ ================= =========== ========== ==================================
@@ -251,7 +260,7 @@ intake           lsh_intake        10,345      10,345     whole
 sched            lsh_sched         53,737      30,082     16 queues (LSH_16_QUEUES)
 retry            lsh_retry         73,683      38,671     8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     10,542      10,542     whole
-cwbuf            lsh_cwbuf         26,917      26,917     whole
+cwbuf            lsh_cwbuf         27,178      27,178     whole
 output           lsh_output        17,121      17,121     whole
 regs             lsh_regs          21,751      21,751     whole
 engine_ctrl      lsh_dec_ctrl      4,444       4,444      whole
@@ -289,7 +298,7 @@ intake          13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        6
 sched           43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
 retry           66,027  2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
 assembler       20,038  0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
-cwbuf           77,662  80     595,641    77.6 / 0.0         55.3 / 0.0        494.0 / 0.0        15.9 / 0.0        0   pass        22      pass
+cwbuf           76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
 output          36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
 regs            37,258  0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
 engine_ctrl     5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
@@ -353,14 +362,14 @@ cwbuf            3        RTL with the write parity formed from the registered r
                           setup -69.8 ps (TNS -1,508.9 ps) on input paths through the
                           bank-address adders and the write-data enable, each with 40
                           to 55 hold buffers against a clock tree of 497 to 738 ps;
-                          29,276 hold buffers; this is the best run
+                          29,276 hold buffers
 cwbuf            4        RTL with slot, row and write data registered ahead of the
                           adders: stopped in detailed routing after a clock tree of
                           651 to 1,004 ps; a rerun with the clock pin placed at the
                           middle of an edge gave a balanced tree (625 to 644 ps) but
                           stopped over capacity in global routing, and its read-parity
                           path missed by 845 ps after clock-tree repair
-cwbuf            5        the present RTL, which also lets an engine read bypass its
+cwbuf            5        the release 1.1 RTL, which also lets an engine read bypass its
                           empty queue, with the settings of run 3: routed with DRC 0,
                           hold met and equivalent, WC setup -189.0 ps (TNS -5,167.1
                           ps) from the engine request inputs into the queue entries
@@ -377,11 +386,24 @@ cwbuf            6        the buffer's next revision (read parity checked per ba
                           edge of 4,608 tracks), so the flow stopped; the clock tree
                           step had added 6 hold buffers against a tree of 834 to
                           857 ps at the flops
-cwbuf            7        the present RTL with the port delays of section 1.1:
+cwbuf            7        the release 1.1 RTL with the port delays of section 1.1:
                           routed with DRC 0, every slack positive and equivalent,
                           WC setup 77.6 ps spare on the read path from a data-RAM
                           row register to port_rsp_s3; 90 hold buffers in 77,662
                           cells against a tree of 807 to 834 ps at the flops
+cwbuf            8        the present RTL, whose first-pass lane returns the hard
+                          read of a row (27,178 cells, 3,645 flops), with the
+                          settings of run 7: WC setup -168.2 ps after the clock
+                          tree on the parity check of bank 0 (read-row register
+                          to port_parity_error_s3), as the tiles of each bank lay
+                          in all five macro rows; stopped in global routing at
+                          2,603 tracks over capacity after 23 of 30 extra passes,
+                          to leave time for run 9
+cwbuf            9        the present RTL with each bank in a region of its own:
+                          routed with DRC 0, every slack positive and equivalent,
+                          WC setup 396.9 ps spare from assembler_cwbuf_wr to the
+                          output cwbuf_assembler_req_ready; 116 hold buffers in
+                          76,754 cells against a tree of 790 to 818 ps at the flops
 top              2        8 queues, 16 slots and 16 lanes: routed with DRC 0, every
                           slack positive; equivalence exit 2 (no answer)
 top              3        same size on this RTL, with a virtual port clock of 600 ps
@@ -394,15 +416,23 @@ top              4        same size and RTL with the port delays of section 1.1:
 ================ ======== ===========================================================
 
 Runs 3 and 4 were the two attempts under the earlier port timing, which
-referred every port to the ideal clock edge. Run 7 lays out the present RTL
-under the port timing of section 1.1, passes, and is the cwbuf row of the
-results table. Run 6 laid out the buffer's next revision, which is not part
-of this release, and it needs its own layout settings before it routes.
+referred every port to the ideal clock edge. Run 7 laid out the release 1.1
+RTL under the port timing of section 1.1 and passed. Run 6 laid out the
+buffer with its first-pass lane, whose 768-bit response added a fourth row
+multiplexer, and global routing failed. The lane now takes the hard read of
+each bin (1 where the bin is not zero), formed at every bank beside its
+parity check, so its multiplexer and response register are 256 bits wide.
+Runs 8 and 9 were the two attempts on that RTL. Run 8 kept the macro
+placement, and each bank's parity check gathered its row from across the
+core. Run 9 places each bank in one quarter of the core. It needed 51
+minutes on a shared machine, passes, and is the cwbuf row of the results
+table.
 
 The layout settings that apply to every unit are the paired macro
 placement with 12 um pin channels (pnr/macro_place.tcl), widened in
 proportion to the pin count and spread over the core for macros with more
-than 256 signal pins (only fakeram7_256x256, in cwbuf), the abstract
+than 256 signal pins (only fakeram7_256x256, in cwbuf, with each bank in a
+region of its own), the abstract
 copies with the M4 pin strip closed (pnr/macro_lefs.py), a hold margin of
 20 ps, and a second hold repair after the clock tree that may add up to
 the instance count in buffers (pnr/hold_repair.tcl). Units whose ports
@@ -432,8 +462,9 @@ recorded at the time are given, and the other runs show none.
 =============== =========== ========================================================
 Run             Hold bufs   Run and port timing
 =============== =========== ========================================================
-cwbuf           90          run 7, present RTL, port delays from a flop of the run
-cwbuf           40,675      run 5, present RTL, ideal edge (earlier report)
+cwbuf           116         run 9, present RTL, port delays from a flop of the run
+cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
+cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
 engine_update   2,145       128 lanes, port delays from a flop of the run
 top             916         run 4, port delays from a flop of the run
@@ -506,6 +537,18 @@ with 916 hold buffers. Its equivalence check, on the same packed stages,
 had not ended when this was written, and it is counted as failed. The
 paths between units in the table above are those of run 2.
 
+make pnr now proves the run top with open tools in place of the
+equivalence checker (tools/README.rst, section 5.1). Yosys writes AIGER
+models of the RTL and of the routed netlist, with the macros cut out at
+their pins, and ABC's dsec proves them sequentially equivalent. On
+lsh_intake this step proved the synthesized netlist equal to its RTL, and
+it found a copy of that netlist not equivalent in which the gate driving
+s_axis_desc_tready had been changed from OA21 to AO21. The reduced block
+was not laid out again on the final RTL, because the cwbuf runs took the
+time and the machine was shared, and a layout of the block takes 40
+minutes alone. Its routed netlist therefore has not been through the new
+step, and the run still counts as failed.
+
 4 Gate level
 ============
 
@@ -539,11 +582,12 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* Only cwbuf, engine_update and top were laid out again under the port
+* Only cwbuf, engine_update, bf and top were laid out under the port
   timing of section 1.1. The other unit runs were made with the ports timed
   from the ideal clock edge, and their figures are those of that timing.
-* The buffer's next revision (run 6 of cwbuf) stopped in global routing,
-  and no layout setting was changed for it.
+* The runs of bf and top were made before the first-pass lane of the
+  buffer was cut to the hard read, and were not repeated on the final RTL.
+  make synth was not run again either (section 2).
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.

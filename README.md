@@ -18,8 +18,7 @@ decode goes on to the retry walk in the same job. Descriptors of opcode 1
 behave as in release 1.1. The other three items of the later work are not
 started. No data corruption or hang is known. The misses of this release
 are listed in dv/known_issues.txt: the whole-block layout at reduced sizes
-has no equivalence proof, the codeword buffer with its first-pass lane does
-not route in its unit layout, and a light first-pass job can wait behind
+has no equivalence proof, and a light first-pass job can wait behind
 three capped first-pass decodes where the plan bounds the wait at two.
 
 ## Block diagram
@@ -150,8 +149,9 @@ workload, which is a 3-bit soft-read mix.
 | Macros, whole block, each array at half its tile depth or more | none set | 671 macros, 340,631 um² of footprint | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole (WC setup 768.2 ps, BC hold 16.9 ps, first attempt), cwbuf on the release 1.1 RTL with the port timing of this release (WC setup 77.6 ps) and lsh_engine whole at 64 lanes; the buffer with its first-pass lane does not route after two attempts (listed) | `make pnr` |
-| Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 274.5 ps and BC hold 12.7 ps spare; no equivalence proof after two attempts (packed stages unread), so failed | `make pnr PNR_UNITS=top` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole (WC setup 768.2 ps, BC hold 16.9 ps, first attempt) and lsh_engine whole at 64 lanes; the runs of bf and top precede the buffer's change to the final RTL, and ten units last ran on the release 1.0 RTL (doc/physical.rst) | `make pnr` |
+| Place and route of the codeword buffer with its first-pass lane, WC and BC | routed, no DRC, no negative slack, equivalent | pass at the second attempt, with each bank's macros in a quarter of the core: DRC 0, WC setup 396.9 ps, WC hold 59.0 ps, BC setup 612.3 ps, BC hold 11.3 ps, 116 hold buffers, equivalent; the first attempt missed WC setup by 168.2 ps after the clock tree and was stopped in global routing | `make pnr PNR_UNITS=cwbuf` |
+| Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 274.5 ps and BC hold 12.7 ps spare, on the RTL before the buffer's first-pass lane was cut to the hard read; no equivalence proof after two attempts (packed stages unread), so failed; the open-tool proof that now serves this run was not run, as the block was not laid out again | `make pnr PNR_UNITS=top` |
 | Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist of this release's RTL, before the engines' generate scope was flattened, which changes no logic) | `make gate` |
 | Lint, Verilator -Wall and slang on the shipped top and every layout build | no warning unwaived | pass | `make lint` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
