@@ -85,26 +85,26 @@ module tb_lsh_cwbuf;
 
   always #1 clk = ~clk;
 
-  logic         assembler_cwbuf_req_valid;
-  logic         cwbuf_assembler_req_ready;
-  lsh_buf_req_t assembler_cwbuf_req;
-  logic         assembler_cwbuf_wr_valid;
-  lsh_buf_req_t assembler_cwbuf_wr;
-  logic         assembler_cwbuf_wr_poison;
-  logic         cwbuf_assembler_rsp_valid;
-  lsh_buf_rsp_t cwbuf_assembler_rsp;
-  logic         engine_cwbuf_req_valid    [ENGINES];
-  logic         cwbuf_engine_req_ready    [ENGINES];
-  lsh_buf_req_t engine_cwbuf_req          [ENGINES];
-  logic         cwbuf_engine_rsp_valid    [ENGINES];
-  lsh_buf_rsp_t cwbuf_engine_rsp          [ENGINES];
-  logic         bf_cwbuf_req_valid;
-  logic         cwbuf_bf_req_ready;
-  lsh_buf_req_t bf_cwbuf_req;
+  logic              assembler_cwbuf_req_valid;
+  logic              cwbuf_assembler_req_ready;
+  lsh_buf_req_t      assembler_cwbuf_req;
+  logic              assembler_cwbuf_wr_valid;
+  lsh_buf_req_t      assembler_cwbuf_wr;
+  logic              assembler_cwbuf_wr_poison;
+  logic              cwbuf_assembler_rsp_valid;
+  lsh_buf_rsp_t      cwbuf_assembler_rsp;
+  logic              engine_cwbuf_req_valid    [ENGINES];
+  logic              cwbuf_engine_req_ready    [ENGINES];
+  lsh_buf_req_t      engine_cwbuf_req          [ENGINES];
+  logic              cwbuf_engine_rsp_valid    [ENGINES];
+  lsh_buf_rsp_t      cwbuf_engine_rsp          [ENGINES];
+  logic              bf_cwbuf_req_valid;
+  logic              cwbuf_bf_req_ready;
+  lsh_buf_req_t      bf_cwbuf_req;
   logic              cwbuf_bf_rsp_valid;
   lsh_buf_hard_rsp_t cwbuf_bf_rsp;
-  logic         cwbuf_regs_event_valid;
-  lsh_event_t   cwbuf_regs_event;
+  logic              cwbuf_regs_event_valid;
+  lsh_event_t        cwbuf_regs_event;
 
   lsh_cwbuf #(
       .NUM_ENGINES(ENGINES)

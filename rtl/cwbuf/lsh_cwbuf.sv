@@ -452,7 +452,7 @@ module lsh_cwbuf
   end
 
   logic [SENSE_ROW_W-1:0] port_data_s2        [NUM_ROW_PORTS];
-  logic                   port_parity_error_s2[NUM_PORTS];
+  logic                   port_parity_error_s2[    NUM_PORTS];
   logic [          Z-1:0] first_hard_s2;
 
   always_comb begin
@@ -465,9 +465,9 @@ module lsh_cwbuf
     first_hard_s2 = bank_hard_s2[port_bank_s2[FIRST_PORT]];
   end
 
-  logic                   port_rsp_valid_s3   [NUM_PORTS];
-  logic                   port_parity_error_s3[NUM_PORTS];
-  logic [   SLOT_W-1:0]   port_slot_s3        [NUM_PORTS];
+  logic                   port_rsp_valid_s3   [    NUM_PORTS];
+  logic                   port_parity_error_s3[    NUM_PORTS];
+  logic [     SLOT_W-1:0] port_slot_s3        [    NUM_PORTS];
   logic [SENSE_ROW_W-1:0] port_data_s3        [NUM_ROW_PORTS];
   logic [          Z-1:0] first_hard_s3;
 
@@ -501,7 +501,7 @@ module lsh_cwbuf
   end
 
   assign cwbuf_assembler_rsp_valid = port_rsp_valid_s3[0];
-  assign cwbuf_assembler_rsp       = '{data: port_data_s3[0], parity_error: port_parity_error_s3[0]};
+  assign cwbuf_assembler_rsp = '{data: port_data_s3[0], parity_error: port_parity_error_s3[0]};
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -514,7 +514,7 @@ module lsh_cwbuf
   end
 
   assign cwbuf_bf_rsp_valid = port_rsp_valid_s3[FIRST_PORT];
-  assign cwbuf_bf_rsp       = '{hard: first_hard_s3, parity_error: port_parity_error_s3[FIRST_PORT]};
+  assign cwbuf_bf_rsp = '{hard: first_hard_s3, parity_error: port_parity_error_s3[FIRST_PORT]};
 
   // ===========================================================================
   // Events
@@ -544,7 +544,7 @@ module lsh_cwbuf
       event_raise_code[engine] = EV_FSM_ILLEGAL;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      event_raise_s0[NUM_ENGINES+port] = port_rsp_valid_s3[port] && port_parity_error_s3[port];
+      event_raise_s0[NUM_ENGINES+port]   = port_rsp_valid_s3[port] && port_parity_error_s3[port];
       event_raise_slot[NUM_ENGINES+port] = port_slot_s3[port];
       event_raise_code[NUM_ENGINES+port] = EV_BUF_PARITY;
     end
