@@ -14,7 +14,7 @@ import sys
 PACKAGE_SUFFIX = "_pkg.sv"
 
 # Cells of the kit without logic, left out of the gate model
-PHYSICAL_CELLS = ("TAPCELL", "FILLER", "DECAP", "FILLERxp5")
+PHYSICAL_CELLS = ("TAPCELL", "FILLER", "DECAP")
 
 
 def read_list(path, seen=None):
@@ -196,10 +196,9 @@ def main():
         with open(script, "w", encoding="utf-8") as handle:
             handle.write("\n".join(line for line in lines if line) + "\n")
         log = os.path.join(args.work, f"{side}.log")
-        with open(log, "w", encoding="utf-8") as handle:
-            status = subprocess.call(["yosys", "-q", "-l", log, "-s", script],
-                                     stdout=handle, stderr=subprocess.STDOUT,
-                                     env=dict(os.environ, TMPDIR="/tmp"))
+        status = subprocess.call(["yosys", "-q", "-l", log, "-s", script],
+                                 stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                 env=dict(os.environ, TMPDIR="/tmp"))
         if status != 0:
             print(f"aig_equiv.py: the {side} model failed, see {log}")
             return 1
