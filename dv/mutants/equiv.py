@@ -93,7 +93,14 @@ SETUPS = {
         "pack": True,
         "package": {"Z": 32},
         "qualify": {},
-        "nomatch": ["*port_bank_s2*", "*port_slot_s2*", "*port_valid_s2*", "*port_rsp_s2*"],
+        "nomatch": [
+            "*port_bank_s2*",
+            "*port_slot_s2*",
+            "*port_valid_s2*",
+            "*port_data_s2*",
+            "*port_parity_error_s2*",
+            "*first_hard_s2*",
+        ],
         "script": ["memory_map", "opt_clean"],
     },
     "028": {
