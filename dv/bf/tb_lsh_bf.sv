@@ -23,34 +23,34 @@ module tb_lsh_bf;
 
   always #5 clk = !clk;
 
-  logic                          regs_all_tbl_wr_valid;
-  lsh_tbl_wr_t                   regs_all_tbl_wr;
-  logic                          regs_all_enable;
-  logic                          bf_regs_fp_unusable;
-  logic                          sched_bf_dispatch_valid;
-  logic                          bf_sched_dispatch_ready;
-  lsh_job_ctx_t                  sched_bf_dispatch;
-  logic                          bf_sched_start_valid;
-  logic                          bf_sched_end_valid;
-  logic            [CYCLE_W-1:0] bf_sched_end_cycles;
-  logic                          retry_engine_stop_valid;
-  lsh_jid_t                      retry_engine_stop_jid;
-  logic                          bf_cwbuf_req_valid;
-  logic                          cwbuf_bf_req_ready;
-  lsh_buf_req_t                  bf_cwbuf_req;
-  logic                          cwbuf_bf_rsp_valid;
-  lsh_buf_rsp_t                  cwbuf_bf_rsp;
-  logic                          bf_retry_result_valid;
-  logic                          retry_bf_result_ready;
-  lsh_dec_result_t               bf_retry_result;
-  logic                          bf_output_unload_valid;
-  logic                          output_bf_unload_ready;
-  logic            [ DATA_W-1:0] bf_output_unload_data;
-  logic                          bf_output_unload_last;
-  lsh_unload_hdr_t               bf_output_unload_hdr;
-  logic                          bf_output_unload_discard;
-  logic                          bf_regs_event_valid;
-  lsh_event_t                    bf_regs_event;
+  logic                            regs_all_tbl_wr_valid;
+  lsh_tbl_wr_t                     regs_all_tbl_wr;
+  logic                            regs_all_enable;
+  logic                            bf_regs_fp_unusable;
+  logic                            sched_bf_dispatch_valid;
+  logic                            bf_sched_dispatch_ready;
+  lsh_job_ctx_t                    sched_bf_dispatch;
+  logic                            bf_sched_start_valid;
+  logic                            bf_sched_end_valid;
+  logic              [CYCLE_W-1:0] bf_sched_end_cycles;
+  logic                            retry_engine_stop_valid;
+  lsh_jid_t                        retry_engine_stop_jid;
+  logic                            bf_cwbuf_req_valid;
+  logic                            cwbuf_bf_req_ready;
+  lsh_buf_req_t                    bf_cwbuf_req;
+  logic                            cwbuf_bf_rsp_valid;
+  lsh_buf_hard_rsp_t               cwbuf_bf_rsp;
+  logic                            bf_retry_result_valid;
+  logic                            retry_bf_result_ready;
+  lsh_dec_result_t                 bf_retry_result;
+  logic                            bf_output_unload_valid;
+  logic                            output_bf_unload_ready;
+  logic              [ DATA_W-1:0] bf_output_unload_data;
+  logic                            bf_output_unload_last;
+  lsh_unload_hdr_t                 bf_output_unload_hdr;
+  logic                            bf_output_unload_discard;
+  logic                            bf_regs_event_valid;
+  lsh_event_t                      bf_regs_event;
 
   lsh_bf u_dut (
       .clk                     (clk),
@@ -154,6 +154,16 @@ module tb_lsh_bf;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // The buffer's first-pass lane returns the hard read, 1 for a bin that is
+  // not zero
+  function automatic logic [Z-1:0] hard_read(logic [RowHexW-1:0] row);
+    logic [Z-1:0] hard;
+    for (int z = 0; z < Z; z++) begin
+      hard[z] = (row[z*BIN_W+:BIN_W] != '0);
+    end
+    return hard;
+  endfunction
 
   // reads program.txt into the command, job and event lists
   task automatic read_program();
@@ -450,7 +460,7 @@ module tb_lsh_bf;
       if (read_due.size() > 0 && read_due[0] <= cycle) begin
         j = read_job.pop_front();
         cwbuf_bf_rsp_valid <= 1'b1;
-        cwbuf_bf_rsp.data <= row_mem[j*BASE_COLS+read_row[0]];
+        cwbuf_bf_rsp.hard <= hard_read(row_mem[j*BASE_COLS+read_row[0]]);
         cwbuf_bf_rsp.parity_error <= row_parity[j*BASE_COLS+read_row[0]];
         void'(read_row.pop_front());
         void'(read_due.pop_front());
