@@ -10,16 +10,15 @@ writes corrected data and completion records to DRAM. It serves 32 job
 queues (16 NVM sets with a host-read and a relocation class each) and runs
 on one 425 MHz clock in ASAP7.
 
-This is release 1.2 of the block, and its VERSION register reads
-0x00010200. It is release 1.1 with the bit-flipping first pass, the second
-item of the specification's later work: a descriptor of opcode 2 is read
-once and decoded by the first-pass engine, and a codeword that it cannot
-decode goes on to the retry walk in the same job. Descriptors of opcode 1
-behave as in release 1.1. The other three items of the later work are not
-started. No data corruption or hang is known. The misses of this release
-are listed in dv/known_issues.txt: the whole-block layout at reduced sizes
-has no equivalence proof, and a light first-pass job can wait behind
-three capped first-pass decodes where the plan bounds the wait at two.
+This is release 1.3 of the block, and its VERSION register reads
+0x00010300. It is release 1.2 with neighbor-wordline LLR correction, the
+third item of the specification's later work: a retry stage can read the
+aggressor page on the next wordline beside its victim reads, and map each
+bit through an LLR table indexed by the aggressor bit and the victim count.
+With no neighbor stage in any retry table, descriptors of release 1.2
+behave as in release 1.2. The cross-die XOR rebuild and the selectable
+16 KiB code are not started. No data corruption or hang is known. The
+misses and weaknesses of this release are listed in dv/known_issues.txt.
 
 ## Block diagram
 
@@ -94,6 +93,14 @@ three capped first-pass decodes where the plan bounds the wait at two.
   completion record says whether a first pass ran and decoded the job, and
   QFPFAIL counts failed first passes per queue.
 
+- Neighbor stages: a RETRY entry with its neighbor flag reads the
+  aggressor page (page + delta of the pair of victim and neighbor page type
+  in the banked NEIGHBOR window) at strobe 7 after one or three victim
+  reads, and the bins become {neighbor bit, count}. A descriptor's noagg
+  bit or an aggressor page outside the block gives the pair's fixed
+  neighbor bit and no read. Any stage can name any of the 16 LLR tables,
+  and the tracked offset folds the two neighbor halves of the histogram.
+
 What is not built, what fails and which targets are missed is listed in
 dv/known_issues.txt.
 
@@ -134,6 +141,9 @@ workload, which is a 3-bit soft-read mix.
 | Long first-pass run of both opcodes matching the model | all | 701 of 701 (main simulator) | `make test LONG=1` (top_fp_long) |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 on the release 1.1 RTL; on this RTL top_e2e_long (700 jobs) passes in the main simulator, _2 and _3 were not run again | `make test LONG=1` (top_e2e_long, _2, _3) |
 | Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 on the release 1.1 RTL, not run again on this RTL | `make test LONG=1` (top_e2e_stall_long) |
+| Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords | the neighbor stage succeeds on more, both on the RTL equal to the model | neighbor 100.00%, plain 62.05% (its own best table), RTL equal to the bit-exact model on 2,000 of 2,000 in each | `make nbr-accuracy` |
+| Block throughput, soft workload with a quarter of its decodes on neighbor stages, mean 7.96 iterations | 1 GB/s | 1,114.7 MB/s | `make sim T=top_nbr_throughput SIM=main` |
+| Per-engine throughput, same run | 500 MB/s | 557.4 MB/s | `make sim T=top_nbr_throughput SIM=main` |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
 | Line coverage of the shipped RTL | 90% | 98.4% (4,848 of 4,928), from the rehearsal of CI below without the data of topupset_retry and topupset_engine | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.0% (2,017 of 2,080), same data | `make coverage` |
