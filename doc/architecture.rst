@@ -216,7 +216,9 @@ CRC verdict or a result that did not converge starts the walk at s0 with a
 new epoch and all the reads of s0. The first pass uses the phases of a
 stage and a first_pass flag of the slot, so parity errors, faults, stops
 and phase recovery act on it as on a stage and share the job's parity and
-fault marks with the walk. A fault result sends the ready message again
+fault marks with the walk. The flag is held with two copies and read by
+majority. A disagreement among the three is a dead phase, recovered as one
+with the majority kept. A fault result sends the ready message again
 with the same epoch, and every start of stage F has a new epoch, so the
 scheduler can tell a re-queue from a new hand-out.
 

@@ -872,6 +872,9 @@ _abort, _mix, _s1        testbench, shares, drops, dispatch beside the min-sum o
                          light job's wait
 retry_first_pass,        every first-pass outcome against a model in the testbench, and
 retry_first_pass_mixed   1,500 jobs of both opcodes with phase upsets
+retry_first_pass_flag    the first-pass flag and each of its copies inverted while sensing,
+                         listed, decoding and waiting for the verdict, and the flag set
+                         on a walk decode
 cwbuf_first_alone,       the third lane alone, starved beside a merge stream and two engine
 _starved, _parity        loads, and with parity errors
 output_unit,             the third unload source, and unloads restarted behind a discard

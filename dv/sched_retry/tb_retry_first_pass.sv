@@ -1115,6 +1115,17 @@ module tb_retry_first_pass;
                                           phase[lsh_retry_pkg::PHASE_W-1]};
   endtask
 
+  // One copy of the first-pass flag inverted, the flag itself for copy -1
+  task automatic upset_first_pass(input int tag, input int copy);
+    int slot;
+    slot = job_slot[tag];
+    if (copy < 0) begin
+      u_retry.slot_q[slot].first_pass = !u_retry.slot_q[slot].first_pass;
+    end else begin
+      u_retry.slot_q[slot].first_pass_copy[copy] = !u_retry.slot_q[slot].first_pass_copy[copy];
+    end
+  endtask
+
   task automatic wait_phase(input int tag, input logic [lsh_retry_pkg::PHASE_W-1:0] phase);
     int limit;
     limit = cycle + 20000;
@@ -1155,6 +1166,7 @@ module tb_retry_first_pass;
   int random_first_upsets[3];
   int upsets_wanted;
   bit upsets_on;
+  bit flag_upsets;
 
   function automatic bit reads_far(input int slot);
     bit found;
@@ -1236,6 +1248,7 @@ module tb_retry_first_pass;
     if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 300;
     if (num_jobs > MAX_JOBS) fail($sformatf("at most %0d jobs", MAX_JOBS));
     if (!$value$plusargs("upsets=%d", upsets_wanted)) upsets_wanted = 0;
+    flag_upsets = $test$plusargs("flag_upsets");
     upsets_on     = 1'b0;
     random_upsets = 0;
     for (int k = 0; k < 3; k++) random_first_upsets[k] = 0;
@@ -1451,6 +1464,64 @@ module tb_retry_first_pass;
     seen[SEEN_UPSET_TWICE]++;
     if (fsm_events != upsets)
       fail($sformatf("%0d FSM_ILLEGAL events for %0d upsets", fsm_events, upsets));
+
+    // -------------------------------------------------------------------------
+    // Upsets of the first-pass flag and its copies
+    // -------------------------------------------------------------------------
+
+    if (flag_upsets) begin
+      // stage F sensing, flag cleared
+      job_hold_read[tag] = 300;
+      admit(tag, 0, FIRST, '{OUT_OK});
+      wait_phase(tag, lsh_retry_pkg::PH_SENSE);
+      repeat (10) @(negedge clk);
+      upset_first_pass(tag, -1);
+      ref_upset(tag, 1'b0, 1'b0);
+      tag++;
+      drain();
+
+      // listed with the scheduler, one copy inverted
+      first_park = 1'b1;
+      admit(tag, 0, FIRST, '{OUT_OK});
+      wait_phase(tag, lsh_retry_pkg::PH_QUEUED);
+      repeat (10) @(negedge clk);
+      if (!u_retry.slot_q[job_slot[tag]].engine_held) fail("listed job not held");
+      upset_first_pass(tag, 0);
+      ref_upset(tag, 1'b1, 1'b0);
+      repeat (20) @(negedge clk);
+      first_park = 1'b0;
+      tag++;
+      drain();
+
+      // decoding in the first-pass engine, flag cleared
+      admit(tag, 0, FIRST, '{OUT_HOLD, OUT_OK});
+      wait_held(tag, 1);
+      upset_first_pass(tag, -1);
+      ref_upset(tag, 1'b1, 1'b0);
+      tag++;
+      drain();
+
+      // waiting for the first pass's verdict, the other copy inverted
+      job_hold_verdict[tag] = 1'b1;
+      admit(tag, 0, FIRST, '{OUT_OK});
+      wait_phase(tag, lsh_retry_pkg::PH_VERDICT);
+      repeat (10) @(negedge clk);
+      upset_first_pass(tag, 1);
+      ref_upset(tag, 1'b0, 1'b1);
+      tag++;
+      drain();
+
+      // walk decode in a min-sum engine, flag set
+      admit(tag, 0, WALK, '{OUT_HOLD, OUT_OK});
+      wait_held(tag, 1);
+      upset_first_pass(tag, -1);
+      ref_upset(tag, 1'b1, 1'b0);
+      tag++;
+      drain();
+
+      if (fsm_events != upsets)
+        fail($sformatf("%0d FSM_ILLEGAL events for %0d upsets", fsm_events, upsets));
+    end
 
     // -------------------------------------------------------------------------
     // Mixed traffic of both opcodes

@@ -39,6 +39,12 @@ retry_first_pass_FILES := dv/sched_retry/retry_first_pass.f
 retry_first_pass_TOP   := tb_retry_first_pass
 retry_first_pass_ARGS  := +seed=3 +jobs=400
 
+# upsets of the first-pass flag and of each of its copies
+TESTS += retry_first_pass_flag
+retry_first_pass_flag_FILES := dv/sched_retry/retry_first_pass.f
+retry_first_pass_flag_TOP   := tb_retry_first_pass
+retry_first_pass_flag_ARGS  := +seed=3 +jobs=120 +flag_upsets
+
 TESTS += retry_first_pass_mixed
 retry_first_pass_mixed_FILES := dv/sched_retry/retry_first_pass.f
 retry_first_pass_mixed_TOP   := tb_retry_first_pass

@@ -207,7 +207,7 @@ module lsh_retry
     for (int s = 0; s < NUM_SLOTS; s++) begin
       start_request[s] = slot_q[s].phase == PH_START && slot_q[s].outstanding == '0
           && !slot_q[s].clear_pending && !slot_q[s].stop_pending && !slot_q[s].lookup_pending;
-      slot_first_pass[s] = slot_q[s].first_pass;
+      slot_first_pass[s] = first_pass_of(slot_q[s]);
       slot_bank[s] = slot_q[s].bank;
       slot_page_type[s] = slot_q[s].page_type;
       slot_stage[s] = slot_q[s].stage;
@@ -390,7 +390,7 @@ module lsh_retry
   end
 
   // Converged min-sum decode for the verdict and the offset direction
-  assign result_taken_valid = result_valid && !slot_q[result.jid.slot].first_pass
+  assign result_taken_valid = result_valid && !first_pass_of(slot_q[result.jid.slot])
       && result.converged && !result.stalled
       && !result.aborted && !result.fault && !result.parity_error
       && slot_q[result.jid.slot].engine_held && slot_q[result.jid.slot].epoch == result.jid.epoch;
@@ -526,7 +526,7 @@ module lsh_retry
     end else begin
       ready_send_q <= ready_pick_fire;
       if (ready_pick_fire) begin
-        ready_ctx_q.first_pass <= slot_q[ready_pick_slot].first_pass;
+        ready_ctx_q.first_pass <= first_pass_of(slot_q[ready_pick_slot]);
         ready_ctx_q.jid.epoch  <= slot_q[ready_pick_slot].epoch;
         ready_ctx_q.jid.slot   <= ready_pick_slot;
         ready_ctx_q.queue_id   <= slot_q[ready_pick_slot].job_queue;

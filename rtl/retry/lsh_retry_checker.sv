@@ -337,11 +337,11 @@ module lsh_retry_checker
   // Each engine kind decodes only its own jobs.
   a_bf_result_first_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bf_result_here |-> slot_q[bf_retry_result.jid.slot].first_pass);
+    bf_result_here |-> first_pass_of(slot_q[bf_retry_result.jid.slot]));
 
   a_engine_result_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_result_here |-> !slot_q[result.jid.slot].first_pass);
+    engine_result_here |-> !first_pass_of(slot_q[result.jid.slot]));
 
   a_bf_result_lowest :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -350,7 +350,7 @@ module lsh_retry_checker
   a_ready_first_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
     retry_sched_ready_valid |-> retry_sched_ready.first_pass
-        == slot_q[retry_sched_ready.jid.slot].first_pass);
+        == first_pass_of(slot_q[retry_sched_ready.jid.slot]));
 
   a_record_first_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,7 +390,7 @@ module lsh_retry_checker
   c_first_pass_crc :
   cover property (@(posedge clk) disable iff (!rst_n)
     output_retry_verdict_valid && output_retry_verdict.verdict == VERDICT_CRC
-        && slot_q[output_retry_verdict.jid.slot].first_pass
+        && first_pass_of(slot_q[output_retry_verdict.jid.slot])
         && slot_q[output_retry_verdict.jid.slot].phase == PH_VERDICT);
 
   c_first_pass_parity_once :
@@ -419,22 +419,22 @@ module lsh_retry_checker
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_first_pass
     c_first_pass_upset :
     cover property (@(posedge clk) disable iff (!rst_n)
-      slot_q[s].owned && slot_q[s].first_pass && !$onehot(
+      slot_q[s].owned && first_pass_of(slot_q[s]) && !$onehot(
         slot_q[s].phase
     ));
 
     a_first_pass_of_opcode :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !first_pass_job_q[s] && slot_q[s].owned |-> !slot_q[s].first_pass && !slot_q[s].fp_ran);
+      !first_pass_job_q[s] && slot_q[s].owned |-> !first_pass_of(slot_q[s]) && !slot_q[s].fp_ran);
 
     a_first_pass_no_decodes :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slot_q[s].owned && slot_q[s].first_pass |-> slot_q[s].decodes == '0);
+      slot_q[s].owned && first_pass_of(slot_q[s]) |-> slot_q[s].decodes == '0);
 
     // The counted first-pass result leaves the job with the output or walking.
     a_first_pass_ran_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slot_q[s].owned && slot_q[s].first_pass && !slot_q[s].ended
+      slot_q[s].owned && first_pass_of(slot_q[s]) && !slot_q[s].ended
         |-> slot_q[s].fp_ran == slot_q[s].output_held);
 
     a_fp_decoded_ended :
@@ -534,7 +534,7 @@ module lsh_retry_checker
     logic                      in_first;
 
     assign stage_limit = (slot_q[s].length == '0) ? STAGE_CNT_W'(1) : slot_q[s].length;
-    assign in_first = slot_q[s].first_pass;
+    assign in_first = first_pass_of(slot_q[s]);
 
     // hand-outs to the engines and stage starts of the job in the slot
     always_ff @(posedge clk or negedge rst_n) begin

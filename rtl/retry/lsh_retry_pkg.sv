@@ -99,6 +99,7 @@ package lsh_retry_pkg;
     logic                     lost_armed;
     logic                     quarantined;
     logic                     first_pass;
+    logic [1:0]               first_pass_copy;
     logic                     fp_ran;
     logic                     fp_decoded;
     lsh_status_e              stop_status;
@@ -120,6 +121,13 @@ package lsh_retry_pkg;
     logic                     bank;
     logic [WATCHDOG_W-1:0]    deadline;
   } slot_state_t;
+
+  // First-pass flag by majority of the flag and its two copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic first_pass_of(input slot_state_t state);
+    return (state.first_pass && (state.first_pass_copy != '0)) || (state.first_pass_copy == '1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // History cache entry

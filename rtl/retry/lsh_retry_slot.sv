@@ -203,14 +203,23 @@ module lsh_retry_slot
   // Phase check
   // ===========================================================================
 
+  logic phase_dead;
+  logic first_pass_split;
+  logic first_pass_vote;
   logic phase_illegal;
 
   lsh_fsm_check #(
       .WIDTH(PHASE_W)
   ) u_phase_check (
       .state  (state_q.phase),
-      .illegal(phase_illegal)
+      .illegal(phase_dead)
   );
+
+  // The first-pass flag is held three times and counts as part of the
+  // phase. A disagreement is handled as a dead phase, with the majority kept.
+  assign first_pass_split = (state_q.first_pass_copy != {2{state_q.first_pass}});
+  assign first_pass_vote = first_pass_of(state_q);
+  assign phase_illegal = phase_dead || first_pass_split;
 
   // ===========================================================================
   // Decisions, in the order the events apply
@@ -233,6 +242,7 @@ module lsh_retry_slot
     // dead phase
     // A dead phase of a free slot goes back to idle. In an owned slot the
     // expectation is cleared as well, because the phase it left is unknown.
+    state.first_pass = first_pass_vote;
     if (phase_illegal && !state.owned) begin
       state.phase = PH_IDLE;
     end else if (phase_illegal) begin
@@ -474,6 +484,7 @@ module lsh_retry_slot
       state.lost_armed = 1'b0;
     end
 
+    state.first_pass_copy = {2{state.first_pass}};
     state_next = state;
   end
 
