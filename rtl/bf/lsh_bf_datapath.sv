@@ -62,7 +62,7 @@ module lsh_bf_datapath
     for (int k = 0; k < FP_COL_WEIGHT; k++) begin
       weight1 = weight1 + WEIGHT_W'(walk_dp_view[k].valid);
     end
-    limit1 = (FLIP_LIMIT_W'(weight1) + FLIP_LIMIT_W'(theta1_q) + FLIP_LIMIT_W'(2)) >> 1;
+    limit1 = FLIP_LIMIT_W'((FLIP_SUM_W'(weight1) + FLIP_SUM_W'(theta1_q) + FLIP_SUM_W'(2)) >> 1);
   end
 
   always_ff @(posedge clk) begin

@@ -12,7 +12,9 @@ package lsh_bf_pkg;
 
   localparam int WEIGHT_W = $clog2(FP_COL_WEIGHT + 1);
   localparam int UNSAT_TERM_W = $clog2(FP_COL_WEIGHT + 2);
-  localparam int FLIP_LIMIT_W = UNSAT_TERM_W + 1;
+  localparam int FLIP_LIMIT_MAX = (FP_COL_WEIGHT + (1 << THETA_W) + 1) / 2;
+  localparam int FLIP_LIMIT_W = $clog2(FLIP_LIMIT_MAX + 1);
+  localparam int FLIP_SUM_W = $clog2(2 * FLIP_LIMIT_MAX + 2);
   localparam int ZERO_CHUNKS = 64;
   localparam int ZERO_CHUNK_W = (BASE_ROWS * Z) / ZERO_CHUNKS;
   localparam int CAP_FIELD_W = 6;
