@@ -148,9 +148,11 @@ sched_retry_drop_slot          out   [SLOT_W-1:0]
 sched_bf_dispatch_valid        out   logic                       first-pass job into a free bank of lsh_bf
 bf_sched_dispatch_ready        in    logic
 sched_bf_dispatch              out   lsh_job_ctx_t
+sched_bf_dispatch_stop         out   logic                       with the dispatch: the job was stopped on its way
 bf_sched_start_valid           in    logic                       pulse: first-pass decode started
 bf_sched_end_valid             in    logic                       pulse: job left lsh_bf
 bf_sched_end_cycles            in    [CYCLE_W-1:0]               cycles from decode start to end, 0 if none
+bf_sched_end_jid               in    lsh_jid_t                   {epoch, slot} of the job that left
 ============================== ===== =========================== =======================================
 
 Dispatch is weighted deficit round robin. A dispatch charges the queue
@@ -186,11 +188,14 @@ from a register one cycle after bf_sched_end, and the top-up stops at the
 charge of the longest first-pass profile of the active bank. There is no
 revoke. A job that was sent to lsh_bf since its admission comes back only
 after an engine fault or a parity error of its load, and returns to the head
-of its list. The end pulse names no job, so the scheduler keeps the two jobs
-that lsh_bf holds in dispatch order and gives an end with cycles to the
-older one started and an end with zero cycles to the older one not started.
+of its list. The end pulse names its job, and the scheduler refunds the
+charge of the held job with that {epoch, slot}, whichever of the two it is.
 Stops mark first-pass entries as they do min-sum entries, and a first-pass
-drop takes the drop message in a cycle that no min-sum drop uses. The
+drop takes the drop message in a cycle that no min-sum drop uses. A stop
+that names a first-pass job after its pop and up to its handshake with
+lsh_bf is held with the dispatch and goes out as sched_bf_dispatch_stop.
+lsh_bf then takes the job without loading it and hands it back as an
+aborted result with zero cycles, as it does a stopped loaded job. The
 first-pass pick has the depth of the min-sum pick without the engine choice.
 
 3.4 Retry sequencer

@@ -46,7 +46,8 @@ module lsh_sched_formal
     input logic               bf_sched_dispatch_ready,
     input logic               bf_sched_start_valid,
     input logic               bf_sched_end_valid,
-    input logic [CYCLE_W-1:0] bf_sched_end_cycles
+    input logic [CYCLE_W-1:0] bf_sched_end_cycles,
+    input lsh_jid_t           bf_sched_end_jid
 );
 
   // ===========================================================================
@@ -78,6 +79,7 @@ module lsh_sched_formal
   logic                          sched_engine_revoke_valid    [   ENGINES];
   logic                          sched_bf_dispatch_valid;
   lsh_job_ctx_t                  sched_bf_dispatch;
+  logic                          sched_bf_dispatch_stop;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_in
     assign regs_sched_qcfg[q] = regs_sched_qcfg_in[q];
@@ -140,9 +142,11 @@ module lsh_sched_formal
       .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
       .bf_sched_dispatch_ready      (bf_sched_dispatch_ready),
       .sched_bf_dispatch            (sched_bf_dispatch),
+      .sched_bf_dispatch_stop       (sched_bf_dispatch_stop),
       .bf_sched_start_valid         (bf_sched_start_valid),
       .bf_sched_end_valid           (bf_sched_end_valid),
-      .bf_sched_end_cycles          (bf_sched_end_cycles)
+      .bf_sched_end_cycles          (bf_sched_end_cycles),
+      .bf_sched_end_jid             (bf_sched_end_jid)
   );
 
   // ===========================================================================

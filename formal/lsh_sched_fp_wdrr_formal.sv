@@ -19,13 +19,12 @@ module lsh_sched_fp_wdrr_formal
     input logic         [NUM_QUEUES-1:0] queue_listed,
     input logic                          pick_enable,
     input lsh_job_ctx_t                  fetch_ctx,
-    input logic                          retry_sched_stop_valid,
-    input logic         [    SLOT_W-1:0] retry_sched_stop_slot,
 
     // First-pass engine
     input logic               bf_sched_start_valid,
     input logic               bf_sched_end_valid,
-    input logic [CYCLE_W-1:0] bf_sched_end_cycles
+    input logic [CYCLE_W-1:0] bf_sched_end_cycles,
+    input lsh_jid_t           bf_sched_end_jid
 );
 
   localparam int DEFICIT_W = 26;
@@ -65,8 +64,7 @@ module lsh_sched_fp_wdrr_formal
       .bf_sched_start_valid  (bf_sched_start_valid),
       .bf_sched_end_valid    (bf_sched_end_valid),
       .bf_sched_end_cycles   (bf_sched_end_cycles),
-      .retry_sched_stop_valid(retry_sched_stop_valid),
-      .retry_sched_stop_slot (retry_sched_stop_slot),
+      .bf_sched_end_jid      (bf_sched_end_jid),
       .held_count            (held_count)
   );
 

@@ -30,9 +30,11 @@ module tb_lsh_bf;
   logic                          sched_bf_dispatch_valid;
   logic                          bf_sched_dispatch_ready;
   lsh_job_ctx_t                  sched_bf_dispatch;
+  logic                          sched_bf_dispatch_stop;
   logic                          bf_sched_start_valid;
   logic                          bf_sched_end_valid;
   logic            [CYCLE_W-1:0] bf_sched_end_cycles;
+  lsh_jid_t                      bf_sched_end_jid;
   logic                          retry_engine_stop_valid;
   lsh_jid_t                      retry_engine_stop_jid;
   logic                          bf_cwbuf_req_valid;
@@ -62,9 +64,11 @@ module tb_lsh_bf;
       .sched_bf_dispatch_valid (sched_bf_dispatch_valid),
       .bf_sched_dispatch_ready (bf_sched_dispatch_ready),
       .sched_bf_dispatch       (sched_bf_dispatch),
+      .sched_bf_dispatch_stop  (sched_bf_dispatch_stop),
       .bf_sched_start_valid    (bf_sched_start_valid),
       .bf_sched_end_valid      (bf_sched_end_valid),
       .bf_sched_end_cycles     (bf_sched_end_cycles),
+      .bf_sched_end_jid        (bf_sched_end_jid),
       .retry_engine_stop_valid (retry_engine_stop_valid),
       .retry_engine_stop_jid   (retry_engine_stop_jid),
       .bf_cwbuf_req_valid      (bf_cwbuf_req_valid),
@@ -533,6 +537,11 @@ module tb_lsh_bf;
           j = ends_seen;
           charge = int'(fp_capped_decode(ITER_W'(job_cap(j))));
           result_cycles[j] = int'(bf_sched_end_cycles);
+          if (bf_sched_end_jid !== lsh_jid_t'({EPOCH_W'(jobs[j].epoch), SLOT_W'(jobs[j].slot)}))
+          begin
+            fail($sformatf("job %0d: end names slot %0d epoch %0d", j, bf_sched_end_jid.slot,
+                           bf_sched_end_jid.epoch));
+          end
           if (int'(bf_sched_end_cycles) > charge) begin
             fail($sformatf(
                  "job %0d: %0d engine cycles over the charge of %0d", j, bf_sched_end_cycles, charge
@@ -816,6 +825,7 @@ module tb_lsh_bf;
     regs_all_enable         = 1'b0;
     sched_bf_dispatch_valid = 1'b0;
     sched_bf_dispatch       = '0;
+    sched_bf_dispatch_stop  = 1'b0;
     retry_engine_stop_valid = 1'b0;
     retry_engine_stop_jid   = '0;
     for (int s = 0; s < NUM_SLOTS; s++) slot_job[s] = -1;

@@ -48,6 +48,8 @@ module tb_lsh_sched;
   localparam int MODE_FP_ABORT = 6;
   localparam int MODE_FP_MIX = 7;
   localparam int MODE_FP_S1 = 8;
+  localparam int MODE_FP_WINDOW = 9;
+  localparam int MODE_FP_END_ORDER = 10;
 
   // ===========================================================================
   // Clock, reset and failure
@@ -161,9 +163,11 @@ module tb_lsh_sched;
   logic                          sched_bf_dispatch_valid;
   logic                          bf_sched_dispatch_ready;
   lsh_job_ctx_t                  sched_bf_dispatch;
+  logic                          sched_bf_dispatch_stop;
   logic                          bf_sched_start_valid;
   logic                          bf_sched_end_valid;
   logic         [   CYCLE_W-1:0] bf_sched_end_cycles;
+  lsh_jid_t                      bf_sched_end_jid;
 
   lsh_sched #(
       .NUM_ENGINES(ENGINES),
@@ -215,9 +219,11 @@ module tb_lsh_sched;
       .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
       .bf_sched_dispatch_ready      (bf_sched_dispatch_ready),
       .sched_bf_dispatch            (sched_bf_dispatch),
+      .sched_bf_dispatch_stop       (sched_bf_dispatch_stop),
       .bf_sched_start_valid         (bf_sched_start_valid),
       .bf_sched_end_valid           (bf_sched_end_valid),
-      .bf_sched_end_cycles          (bf_sched_end_cycles)
+      .bf_sched_end_cycles          (bf_sched_end_cycles),
+      .bf_sched_end_jid             (bf_sched_end_jid)
   );
 
   // ===========================================================================
@@ -727,6 +733,8 @@ module tb_lsh_sched;
   bit fp_bank_valid     [         2];
   int fp_bank_ready_at  [         2];
   int fp_bank_order     [         2];
+  bit fp_bank_stop      [         2];
+  lsh_jid_t fp_bank_jid [         2];
   int fp_active_bank;
   int fp_active_start;
   int fp_active_end_at;
@@ -739,6 +747,8 @@ module tb_lsh_sched;
   bit fp_end_backlogged [         $];
   int fp_side_by_side;
   int fp_stop_second;
+  int fp_younger_starts;
+  int fp_last_end;
 
 
   function automatic int fp_charge(input int cap);
@@ -753,11 +763,13 @@ module tb_lsh_sched;
       fp_bank_valid[1] = 1'b0;
       fp_active_bank   = -1;
       fp_order_next    = 0;
+      fp_last_end      = 0;
       fp_end_tag              <= -1;
       bf_sched_dispatch_ready <= 1'b0;
       bf_sched_start_valid    <= 1'b0;
       bf_sched_end_valid      <= 1'b0;
       bf_sched_end_cycles     <= '0;
+      bf_sched_end_jid        <= '0;
     end else begin
       bit ended;
       int bank;
@@ -782,10 +794,25 @@ module tb_lsh_sched;
               fp_end_tag          <= fp_bank_tag[b];
               bf_sched_end_valid  <= 1'b1;
               bf_sched_end_cycles <= '0;
+              bf_sched_end_jid    <= fp_bank_jid[b];
               fp_result_tag.push_back(fp_bank_tag[b]);
               fp_result_kind.push_back(FP_RESULT_ABORTED);
             end
           end
+        end
+      end
+
+      // a job dispatched with its stop leaves as a loaded job does
+      for (int b = 0; b < 2; b++) begin
+        if (!ended && fp_bank_valid[b] && fp_bank_stop[b] && b != fp_active_bank) begin
+          ended = 1'b1;
+          fp_bank_valid[b]    = 1'b0;
+          fp_end_tag          <= fp_bank_tag[b];
+          bf_sched_end_valid  <= 1'b1;
+          bf_sched_end_cycles <= '0;
+          bf_sched_end_jid    <= fp_bank_jid[b];
+          fp_result_tag.push_back(fp_bank_tag[b]);
+          fp_result_kind.push_back(FP_RESULT_ABORTED);
         end
       end
 
@@ -796,6 +823,8 @@ module tb_lsh_sched;
         tag = fp_bank_tag[fp_active_bank];
         used = cycle - fp_active_start;
         ended = 1'b1;
+        fp_last_end = cycle;
+        bf_sched_end_jid    <= fp_bank_jid[fp_active_bank];
         fp_bank_valid[fp_active_bank] = 1'b0;
         fp_active_bank = -1;
         fp_end_tag          <= tag;
@@ -819,18 +848,29 @@ module tb_lsh_sched;
         end
       end
 
-      // decode start, the older loaded job first
-      if (fp_active_bank < 0) begin
+      // decode start, the older loaded job first, or either in the end-order
+      // mode, where a younger job may decode and end first
+      // The end-order mode waits for a second job after each end, so that
+      // both banks are often loaded when a decode starts.
+      if (fp_active_bank < 0 && (mode != MODE_FP_END_ORDER || cycle >= fp_last_end + 400
+          || (fp_bank_valid[0] && fp_bank_valid[1] && cycle >= fp_bank_ready_at[0]
+              && cycle >= fp_bank_ready_at[1]))) begin
+        bit younger;
+        younger = mode == MODE_FP_END_ORDER && draw(STREAM_RETRY, 0, 1) == 0;
         bank = -1;
         for (int b = 0; b < 2; b++) begin
-          if (fp_bank_valid[b] && cycle >= fp_bank_ready_at[b]
-              && (bank < 0 || fp_bank_order[b] < fp_bank_order[bank])) begin
+          if (fp_bank_valid[b] && !fp_bank_stop[b] && cycle >= fp_bank_ready_at[b]
+              && (bank < 0 || ((fp_bank_order[b] < fp_bank_order[bank]) != younger))) begin
             bank = b;
           end
         end
         if (bank >= 0) begin
           int tag;
           tag = fp_bank_tag[bank];
+          if (job_stopped[tag]) fail($sformatf("first-pass decode of job %0d after its stop", tag));
+          if (fp_bank_valid[1-bank] && fp_bank_order[1-bank] < fp_bank_order[bank]) begin
+            fp_younger_starts++;
+          end
           fp_active_bank = bank;
           fp_active_start = cycle;
           fp_active_end_at = cycle + (job_fp_fault[tag] ? job_fp_cycles[tag] / 2 + 1 :
@@ -854,7 +894,12 @@ module tb_lsh_sched;
         fp_bank_tag[bank]      = tag;
         fp_bank_ready_at[bank] = cycle + FP_LOAD_CYCLES;
         fp_bank_order[bank]    = fp_order_next++;
+        fp_bank_stop[bank]     = sched_bf_dispatch_stop;
+        fp_bank_jid[bank]      = sched_bf_dispatch.jid;
         job_fp_sent[tag]       = 1'b1;
+        if (sched_bf_dispatch_stop && !job_stopped[tag]) begin
+          fail($sformatf("first-pass dispatch of job %0d with a stop it never had", tag));
+        end
         // a stop of a job loaded behind another job that has not started
         if (mode == MODE_FP_ABORT && fp_bank_valid[1-bank] && 1 - bank != fp_active_bank && draw(
                 STREAM_RETRY, 0, 1
@@ -866,7 +911,62 @@ module tb_lsh_sched;
         end
       end
       bf_sched_dispatch_ready <= (!fp_bank_valid[0] || !fp_bank_valid[1])
-          && (mode != MODE_FP_MIX || cycle % MIX_PERIOD == MIX_PERIOD - 1);
+          && ((mode != MODE_FP_MIX && mode != MODE_FP_WINDOW)
+              || cycle % MIX_PERIOD == MIX_PERIOD - 1);
+    end
+  end
+
+  // ===========================================================================
+  // Stops between the first-pass pick and the handshake
+  // ===========================================================================
+
+  // In the window mode a stop is placed in the cycle of the pop, the cycle
+  // of the context read, a cycle in which the dispatch waits for the engine,
+  // or the cycle of the handshake. It is driven between clock edges, so that
+  // the scheduler sees it in the same cycle as the step it aims at.
+  localparam int WINDOW_POP = 0;
+  localparam int WINDOW_FETCH = 1;
+  localparam int WINDOW_WAIT = 2;
+  localparam int WINDOW_HANDSHAKE = 3;
+
+  int window_hits[4];
+  bit window_fetch_next;
+  int window_fetch_slot;
+  int window_target;
+
+  always @(negedge clk) begin
+    if (!rst_n || mode != MODE_FP_WINDOW) begin
+      window_fetch_next = 1'b0;
+    end else begin
+      int kind;
+      int slot;
+      kind = -1;
+      slot = 0;
+      if (u_sched.u_fp.dispatch_fire) begin
+        kind = WINDOW_POP;
+        slot = int'(u_sched.u_fp.pop_slot);
+      end else if (window_fetch_next) begin
+        kind = WINDOW_FETCH;
+        slot = window_fetch_slot;
+      end else if (sched_bf_dispatch_valid) begin
+        kind = bf_sched_dispatch_ready ? WINDOW_HANDSHAKE : WINDOW_WAIT;
+        slot = int'(sched_bf_dispatch.jid.slot);
+      end
+      window_fetch_next = u_sched.u_fp.dispatch_fire;
+      window_fetch_slot = int'(u_sched.u_fp.pop_slot);
+
+      // one job in three is aimed at, at one step drawn at its pop
+      if (kind == WINDOW_POP) begin
+        window_target = $urandom_range(0, 2) == 0 ? int'($urandom_range(0, 3)) : -1;
+      end
+      if (kind >= 0 && kind == window_target && !retry_sched_stop_valid
+          && !job_stopped[slot_tag[slot]] && (kind != WINDOW_WAIT || $urandom_range(0, 3) == 0))
+      begin
+        job_stopped[slot_tag[slot]] = 1'b1;
+        retry_sched_stop_valid = 1'b1;
+        retry_sched_stop_slot  = SLOT_W'(slot);
+        window_hits[kind]++;
+      end
     end
   end
 
@@ -1266,6 +1366,8 @@ module tb_lsh_sched;
     fp_decodes      = 0;
     fp_side_by_side = 0;
     fp_stop_second  = 0;
+    fp_younger_starts = 0;
+    for (int k = 0; k < 4; k++) window_hits[k] = 0;
     model_picks     = 0;
     model_topups    = 0;
     model_heads     = 0;
@@ -1279,7 +1381,9 @@ module tb_lsh_sched;
     mode = mode_name == "s1" ? MODE_S1 : mode_name == "fair" ? MODE_FAIR :
         mode_name == "idle" ? MODE_IDLE : mode_name == "fp_order" ? MODE_FP_ORDER :
         mode_name == "fp_fair" ? MODE_FP_FAIR : mode_name == "fp_abort" ? MODE_FP_ABORT :
-        mode_name == "fp_mix" ? MODE_FP_MIX : mode_name == "fp_s1" ? MODE_FP_S1 : MODE_RACE;
+        mode_name == "fp_mix" ? MODE_FP_MIX : mode_name == "fp_s1" ? MODE_FP_S1 :
+        mode_name == "fp_window" ? MODE_FP_WINDOW :
+        mode_name == "fp_end_order" ? MODE_FP_END_ORDER : MODE_RACE;
     fp_mode = mode >= MODE_FP_ORDER;
     model_on = 1'b0;
     void'($urandom(seed));
@@ -1313,7 +1417,8 @@ module tb_lsh_sched;
 
     // jobs: queue 0 runs to the cap, the others converge within three iterations
     for (int tag = 0; tag < num_jobs; tag++) begin
-      if (mode == MODE_RACE || mode == MODE_FP_ABORT || mode == MODE_FP_MIX) begin
+      if (mode == MODE_RACE || mode == MODE_FP_ABORT || mode == MODE_FP_MIX
+          || mode == MODE_FP_WINDOW || mode == MODE_FP_END_ORDER) begin
         job_queue[tag] = int'($urandom_range(0, 3));
       end else if (mode == MODE_FP_ORDER) begin
         job_queue[tag] = int'($urandom_range(0, 2));
@@ -1358,7 +1463,7 @@ module tb_lsh_sched;
     if (fp_mode) begin
       for (int p = 2; p < NUM_PROFILES; p++) table_write(4 * p, LIGHT_CAP);
       for (int p = 0; p < NUM_PROFILES; p++) fp_cap_write(p, fp_profile_cap(p));
-      model_on = mode != MODE_FP_ABORT;
+      model_on = mode != MODE_FP_ABORT && mode != MODE_FP_WINDOW;
     end
     @(posedge clk);
     regs_all_enable         <= 1'b1;
@@ -1425,6 +1530,19 @@ module tb_lsh_sched;
     if (mode == MODE_FP_ABORT) begin
       $display("fp abort: queue 2 aborted with first-pass lists %b", fp_abort_listed[3:0]);
       if (!fp_abort_sent || fp_drops == 0) fail("no abort or stop of a first-pass ready job");
+    end
+    if (mode == MODE_FP_WINDOW) begin
+      $display("fp window: stops at the pop %0d, the read %0d, a wait %0d, the handshake %0d",
+               window_hits[WINDOW_POP], window_hits[WINDOW_FETCH], window_hits[WINDOW_WAIT],
+               window_hits[WINDOW_HANDSHAKE]);
+      for (int k = 0; k < 4; k++) begin
+        if (window_hits[k] == 0) fail($sformatf("no stop in window step %0d", k));
+      end
+    end
+    if (mode == MODE_FP_END_ORDER) begin
+      $display("fp end order: %0d decodes started ahead of an older loaded job",
+               fp_younger_starts);
+      if (fp_younger_starts == 0) fail("no younger first-pass job decoded first");
     end
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();

@@ -57,3 +57,15 @@ TESTS += sched_fp_mix
 sched_fp_mix_FILES := dv/sched/sched.f
 sched_fp_mix_TOP   := tb_lsh_sched
 sched_fp_mix_ARGS  := +mode=fp_mix +engines=2 +jobs=900 +seed=10
+
+# stops in each cycle from the first-pass pop to the engine handshake
+TESTS += sched_fp_stop_window
+sched_fp_stop_window_FILES := dv/sched/sched.f
+sched_fp_stop_window_TOP   := tb_lsh_sched
+sched_fp_stop_window_ARGS  := +mode=fp_window +engines=2 +jobs=600 +seed=11
+
+# first-pass ends out of dispatch order, each refund checked against its job
+TESTS += sched_fp_end_order
+sched_fp_end_order_FILES := dv/sched/sched.f
+sched_fp_end_order_TOP   := tb_lsh_sched
+sched_fp_end_order_ARGS  := +mode=fp_end_order +engines=2 +jobs=600 +seed=12

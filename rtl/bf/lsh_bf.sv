@@ -18,10 +18,12 @@ module lsh_bf
     input  logic         sched_bf_dispatch_valid,
     output logic         bf_sched_dispatch_ready,
     input  lsh_job_ctx_t sched_bf_dispatch,
+    input  logic         sched_bf_dispatch_stop,
 
     output logic               bf_sched_start_valid,
     output logic               bf_sched_end_valid,
     output logic [CYCLE_W-1:0] bf_sched_end_cycles,
+    output lsh_jid_t           bf_sched_end_jid,
 
     input logic     retry_engine_stop_valid,
     input lsh_jid_t retry_engine_stop_jid,
@@ -307,11 +309,13 @@ module lsh_bf
       head_q           <= 1'b0;
       tail_q           <= 1'b0;
     end else begin
+      // A job stopped on its way here is handed back at once, as a
+      // loaded job would be.
       if (dispatch_fire) begin
         tail_q                 <= !tail_q;
         busy_q[tail_q]         <= 1'b1;
-        load_pending_q[tail_q] <= !bf_regs_fp_unusable;
-        result_valid_q[tail_q] <= bf_regs_fp_unusable;
+        load_pending_q[tail_q] <= !bf_regs_fp_unusable && !sched_bf_dispatch_stop;
+        result_valid_q[tail_q] <= bf_regs_fp_unusable || sched_bf_dispatch_stop;
       end
 
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -377,8 +381,9 @@ module lsh_bf
   // result fields, each bank written by one step at a time
   always_ff @(posedge clk) begin
     if (dispatch_fire) begin
-      ctx_q[tail_q]    <= sched_bf_dispatch;
-      result_q[tail_q] <= '0;
+      ctx_q[tail_q]            <= sched_bf_dispatch;
+      result_q[tail_q]         <= '0;
+      result_q[tail_q].aborted <= sched_bf_dispatch_stop;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (stop_hit[b] && (load_pending_q[b] || loaded_q[b])) begin
@@ -421,11 +426,13 @@ module lsh_bf
       bf_sched_start_valid <= 1'b0;
       bf_sched_end_valid   <= 1'b0;
       bf_sched_end_cycles  <= '0;
+      bf_sched_end_jid     <= '0;
     end else begin
       bf_sched_start_valid <= decode_start;
       bf_sched_end_valid   <= result_fire;
       if (result_fire) begin
         bf_sched_end_cycles <= result_q[head_q].cycles;
+        bf_sched_end_jid    <= ctx_q[head_q].jid;
       end
     end
   end

@@ -17,9 +17,11 @@ module lsh_bf_checker
     input logic                       sched_bf_dispatch_valid,
     input logic                       bf_sched_dispatch_ready,
     input lsh_job_ctx_t               sched_bf_dispatch,
+    input logic                       sched_bf_dispatch_stop,
     input logic                       bf_sched_start_valid,
     input logic                       bf_sched_end_valid,
     input logic         [CYCLE_W-1:0] bf_sched_end_cycles,
+    input lsh_jid_t                   bf_sched_end_jid,
 
     input logic         bf_cwbuf_req_valid,
     input logic         cwbuf_bf_req_ready,
@@ -140,6 +142,33 @@ module lsh_bf_checker
       bf_sched_end_valid |-> bf_sched_end_cycles == $past(
       bf_retry_result.cycles
   ));
+
+  a_end_jid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_sched_end_valid |-> bf_sched_end_jid == $past(
+      bf_retry_result.jid
+  ));
+
+  // A job stopped on its way in leaves with no load and no decode.
+  logic [1:0] stopped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= '0;
+    end else begin
+      if (result_fire) begin
+        stopped_q <= {1'b0, stopped_q[1]};
+      end
+      if (dispatch_fire && sched_bf_dispatch_stop) begin
+        stopped_q[1'(in_engine_q-2'(result_fire))] <= 1'b1;
+      end
+    end
+  end
+
+  a_stopped_dispatch_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_retry_result_valid && stopped_q[0] |-> bf_retry_result.aborted
+          && bf_retry_result.cycles == '0 && !bf_retry_result.converged);
 
   a_walk_idle_engine :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -71,9 +71,11 @@ module lsh_sched
     output logic                       sched_bf_dispatch_valid,
     input  logic                       bf_sched_dispatch_ready,
     output lsh_job_ctx_t               sched_bf_dispatch,
+    output logic                       sched_bf_dispatch_stop,
     input  logic                       bf_sched_start_valid,
     input  logic                       bf_sched_end_valid,
-    input  logic         [CYCLE_W-1:0] bf_sched_end_cycles
+    input  logic         [CYCLE_W-1:0] bf_sched_end_cycles,
+    input  lsh_jid_t                   bf_sched_end_jid
 );
 
   // ===========================================================================
@@ -747,9 +749,11 @@ module lsh_sched
       .sched_bf_dispatch_valid  (sched_bf_dispatch_valid),
       .bf_sched_dispatch_ready  (bf_sched_dispatch_ready),
       .sched_bf_dispatch        (sched_bf_dispatch),
+      .sched_bf_dispatch_stop   (sched_bf_dispatch_stop),
       .bf_sched_start_valid     (bf_sched_start_valid),
       .bf_sched_end_valid       (bf_sched_end_valid),
       .bf_sched_end_cycles      (bf_sched_end_cycles),
+      .bf_sched_end_jid         (bf_sched_end_jid),
       .fp_listed                (fp_listed),
       .fp_held_count            (fp_held_count)
   );

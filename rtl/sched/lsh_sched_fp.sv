@@ -34,9 +34,11 @@ module lsh_sched_fp
     output logic                       sched_bf_dispatch_valid,
     input  logic                       bf_sched_dispatch_ready,
     output lsh_job_ctx_t               sched_bf_dispatch,
+    output logic                       sched_bf_dispatch_stop,
     input  logic                       bf_sched_start_valid,
     input  logic                       bf_sched_end_valid,
     input  logic         [CYCLE_W-1:0] bf_sched_end_cycles,
+    input  lsh_jid_t                   bf_sched_end_jid,
 
     // Lists, for the checkers
     output logic [NUM_QUEUES-1:0] fp_listed,
@@ -246,8 +248,7 @@ module lsh_sched_fp
       .bf_sched_start_valid  (bf_sched_start_valid),
       .bf_sched_end_valid    (bf_sched_end_valid),
       .bf_sched_end_cycles   (bf_sched_end_cycles),
-      .retry_sched_stop_valid(retry_sched_stop_valid),
-      .retry_sched_stop_slot (retry_sched_stop_slot),
+      .bf_sched_end_jid      (bf_sched_end_jid),
       .held_count            (fp_held_count)
   );
 
@@ -285,5 +286,47 @@ module lsh_sched_fp
 
   assign sched_bf_dispatch_valid = dispatch_valid_q;
   assign sched_bf_dispatch       = dispatch_ctx_q;
+
+  // ===========================================================================
+  // Stops on the way to the engine
+  // ===========================================================================
+
+  // A job that has left its list is not yet in lsh_bf until the handshake.
+  // A stop in that window is kept with the dispatch and goes out with it,
+  // and one in the handshake cycle goes out at once.
+  logic [SLOT_W-1:0] fetch_slot_q;
+  logic              fetch_stopped_q;
+  logic              dispatch_stopped_q;
+  logic              stop_at_pop;
+  logic              stop_at_fetch;
+  logic              stop_at_dispatch;
+
+  assign stop_at_pop = retry_sched_stop_valid && dispatch_fire && retry_sched_stop_slot == pop_slot;
+  assign stop_at_fetch = retry_sched_stop_valid && fetch_valid_q
+      && retry_sched_stop_slot == fetch_slot_q;
+  assign stop_at_dispatch = retry_sched_stop_valid && dispatch_valid_q
+      && retry_sched_stop_slot == dispatch_ctx_q.jid.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_slot_q       <= '0;
+      fetch_stopped_q    <= 1'b0;
+      dispatch_stopped_q <= 1'b0;
+    end else begin
+      if (dispatch_fire) begin
+        fetch_slot_q <= pop_slot;
+      end
+      fetch_stopped_q <= stop_at_pop;
+      if (fetch_valid_q) begin
+        dispatch_stopped_q <= fetch_stopped_q || stop_at_fetch;
+      end else if (handshake) begin
+        dispatch_stopped_q <= 1'b0;
+      end else if (stop_at_dispatch) begin
+        dispatch_stopped_q <= 1'b1;
+      end
+    end
+  end
+
+  assign sched_bf_dispatch_stop = dispatch_valid_q && (dispatch_stopped_q || stop_at_dispatch);
 
 endmodule

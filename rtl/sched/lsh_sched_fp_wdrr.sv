@@ -30,14 +30,13 @@ module lsh_sched_fp_wdrr
     // Charge and refund
     input logic                       fetch_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The charge needs only the queue, slot, bank and profile.
+    // The charge needs only the queue, job, bank and profile.
     input lsh_job_ctx_t               fetch_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       bf_sched_start_valid,
     input logic                       bf_sched_end_valid,
     input logic         [CYCLE_W-1:0] bf_sched_end_cycles,
-    input logic                       retry_sched_stop_valid,
-    input logic         [ SLOT_W-1:0] retry_sched_stop_slot,
+    input lsh_jid_t                   bf_sched_end_jid,
 
     // Jobs held by the first-pass engine
     output logic [HELD_W-1:0] held_count
@@ -118,7 +117,7 @@ module lsh_sched_fp_wdrr
 
   logic                  charge_valid_q;
   logic [   QUEUE_W-1:0] charge_queue_q;
-  logic [    SLOT_W-1:0] charge_slot_q;
+  lsh_jid_t              charge_jid_q;
   logic [  CHARGE_W-1:0] charge_q;
   logic [NUM_QUEUES-1:0] charge_pending;
   logic [NUM_QUEUES-1:0] picked_q;
@@ -127,13 +126,13 @@ module lsh_sched_fp_wdrr
     if (!rst_n) begin
       charge_valid_q <= 1'b0;
       charge_queue_q <= '0;
-      charge_slot_q  <= '0;
+      charge_jid_q   <= '0;
       charge_q       <= '0;
     end else begin
       charge_valid_q <= fetch_valid;
       if (fetch_valid) begin
         charge_queue_q <= fetch_ctx.queue;
-        charge_slot_q  <= fetch_ctx.jid.slot;
+        charge_jid_q   <= fetch_ctx.jid;
         charge_q       <= capped_first_pass(profile_cap_q[fetch_ctx.bank][fetch_ctx.profile]);
       end
     end
@@ -166,20 +165,14 @@ module lsh_sched_fp_wdrr
   // Jobs held by the engine, oldest dispatch first
   // ===========================================================================
 
-  // The end pulse names no job. A job that decoded ends with its cycles and
-  // is the oldest one started. A job that leaves before its decode ends with
-  // zero cycles, and is the oldest one not started that a stop has named, or
-  // else the oldest one not started.
+  // The end pulse names its job, which may leave before an older one. The
+  // started flags are kept for the checker.
   logic                held_valid_q   [HELD_MAX];
   logic                held_started_q [HELD_MAX];
-  logic                held_stopped_q [HELD_MAX];
   logic [ QUEUE_W-1:0] held_queue_q   [HELD_MAX];
-  logic [  SLOT_W-1:0] held_slot_q    [HELD_MAX];
+  lsh_jid_t            held_jid_q     [HELD_MAX];
   logic [CHARGE_W-1:0] held_charge_q  [HELD_MAX];
 
-  logic [HELD_MAX-1:0] stop_mark;
-  logic [HELD_MAX-1:0] stopped_now;
-  logic                charge_stopped;
   logic [HELD_MAX-1:0] start_mark;
   logic [HELD_MAX-1:0] end_mark;
   logic [HELD_MAX-1:0] started_now;
@@ -201,39 +194,13 @@ module lsh_sched_fp_wdrr
     end
   end
 
-  // stops of held jobs not yet decoding
   always_comb begin
-    for (int i = 0; i < HELD_MAX; i++) begin
-      stop_mark[i] = retry_sched_stop_valid && held_valid_q[i] && !held_started_q[i]
-          && held_slot_q[i] == retry_sched_stop_slot;
-      stopped_now[i] = held_stopped_q[i] || stop_mark[i];
-    end
-  end
-
-  assign charge_stopped = retry_sched_stop_valid && charge_slot_q == retry_sched_stop_slot;
-
-  always_comb begin
-    end_mark = '0;
-    if (bf_sched_end_valid) begin
-      if (bf_sched_end_cycles == '0 && held_valid_q[0] && !held_started_q[0]
-          && held_stopped_q[0]) begin
-        end_mark[0] = 1'b1;
-      end else if (bf_sched_end_cycles == '0 && held_valid_q[1] && !held_started_q[1]
-          && held_stopped_q[1]) begin
-        end_mark[1] = 1'b1;
-      end else if (bf_sched_end_cycles == '0 && held_valid_q[0] && !held_started_q[0]) begin
-        end_mark[0] = 1'b1;
-      end else if (bf_sched_end_cycles == '0 && held_valid_q[1] && !held_started_q[1]) begin
-        end_mark[1] = 1'b1;
-      end else if (held_valid_q[0] && held_started_q[0]) begin
-        end_mark[0] = 1'b1;
-      end else if (held_valid_q[1] && held_started_q[1]) begin
-        end_mark[1] = 1'b1;
-      end
-    end
-    end_any    = end_mark != '0;
-    end_queue  = end_mark[1] ? held_queue_q[1] : held_queue_q[0];
-    end_charge = end_mark[1] ? held_charge_q[1] : held_charge_q[0];
+    end_mark[0] = bf_sched_end_valid && held_valid_q[0] && held_jid_q[0] == bf_sched_end_jid;
+    end_mark[1] = bf_sched_end_valid && held_valid_q[1] && held_jid_q[1] == bf_sched_end_jid
+        && !end_mark[0];
+    end_any     = end_mark != '0;
+    end_queue   = end_mark[1] ? held_queue_q[1] : held_queue_q[0];
+    end_charge  = end_mark[1] ? held_charge_q[1] : held_charge_q[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,9 +208,8 @@ module lsh_sched_fp_wdrr
       for (int i = 0; i < HELD_MAX; i++) begin
         held_valid_q[i]   <= 1'b0;
         held_started_q[i] <= 1'b0;
-        held_stopped_q[i] <= 1'b0;
         held_queue_q[i]   <= '0;
-        held_slot_q[i]    <= '0;
+        held_jid_q[i]     <= '0;
         held_charge_q[i]  <= '0;
       end
     end else begin
@@ -251,23 +217,18 @@ module lsh_sched_fp_wdrr
       if (end_mark[0]) begin
         held_valid_q[0]   <= held_valid_q[1];
         held_started_q[0] <= started_now[1];
-        held_stopped_q[0] <= stopped_now[1];
         held_queue_q[0]   <= held_queue_q[1];
-        held_slot_q[0]    <= held_slot_q[1];
+        held_jid_q[0]     <= held_jid_q[1];
         held_charge_q[0]  <= held_charge_q[1];
         held_valid_q[1]   <= 1'b0;
         held_started_q[1] <= 1'b0;
-        held_stopped_q[1] <= 1'b0;
       end else begin
         held_started_q[0] <= started_now[0];
-        held_stopped_q[0] <= stopped_now[0];
         if (end_mark[1]) begin
           held_valid_q[1]   <= 1'b0;
           held_started_q[1] <= 1'b0;
-          held_stopped_q[1] <= 1'b0;
         end else begin
           held_started_q[1] <= started_now[1];
-          held_stopped_q[1] <= stopped_now[1];
         end
       end
 
@@ -276,16 +237,14 @@ module lsh_sched_fp_wdrr
         if (!held_valid_q[0] || (end_mark[0] && !held_valid_q[1])) begin
           held_valid_q[0]   <= 1'b1;
           held_started_q[0] <= 1'b0;
-          held_stopped_q[0] <= charge_stopped;
           held_queue_q[0]   <= charge_queue_q;
-          held_slot_q[0]    <= charge_slot_q;
+          held_jid_q[0]     <= charge_jid_q;
           held_charge_q[0]  <= charge_q;
         end else begin
           held_valid_q[1]   <= 1'b1;
           held_started_q[1] <= 1'b0;
-          held_stopped_q[1] <= charge_stopped;
           held_queue_q[1]   <= charge_queue_q;
-          held_slot_q[1]    <= charge_slot_q;
+          held_jid_q[1]     <= charge_jid_q;
           held_charge_q[1]  <= charge_q;
         end
       end

@@ -210,9 +210,11 @@ module lsh_top
   logic                             sched_bf_dispatch_valid;
   logic                             bf_sched_dispatch_ready;
   lsh_job_ctx_t                     sched_bf_dispatch;
+  logic                             sched_bf_dispatch_stop;
   logic                             bf_sched_start_valid;
   logic                             bf_sched_end_valid;
   logic            [   CYCLE_W-1:0] bf_sched_end_cycles;
+  lsh_jid_t                         bf_sched_end_jid;
   logic                             bf_cwbuf_req_valid;
   logic                             cwbuf_bf_req_ready;
   lsh_buf_req_t                     bf_cwbuf_req;
@@ -401,9 +403,11 @@ module lsh_top
       .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
       .bf_sched_dispatch_ready      (bf_sched_dispatch_ready),
       .sched_bf_dispatch            (sched_bf_dispatch),
+      .sched_bf_dispatch_stop       (sched_bf_dispatch_stop),
       .bf_sched_start_valid         (bf_sched_start_valid),
       .bf_sched_end_valid           (bf_sched_end_valid),
-      .bf_sched_end_cycles          (bf_sched_end_cycles)
+      .bf_sched_end_cycles          (bf_sched_end_cycles),
+      .bf_sched_end_jid             (bf_sched_end_jid)
   );
 
   // ===========================================================================
@@ -576,9 +580,11 @@ module lsh_top
       .sched_bf_dispatch_valid (sched_bf_dispatch_valid),
       .bf_sched_dispatch_ready (bf_sched_dispatch_ready),
       .sched_bf_dispatch       (sched_bf_dispatch),
+      .sched_bf_dispatch_stop  (sched_bf_dispatch_stop),
       .bf_sched_start_valid    (bf_sched_start_valid),
       .bf_sched_end_valid      (bf_sched_end_valid),
       .bf_sched_end_cycles     (bf_sched_end_cycles),
+      .bf_sched_end_jid        (bf_sched_end_jid),
       .retry_engine_stop_valid (retry_engine_stop_valid),
       .retry_engine_stop_jid   (retry_engine_stop_jid),
       .bf_cwbuf_req_valid      (bf_cwbuf_req_valid),
