@@ -872,8 +872,8 @@ _abort, _mix, _s1        testbench, shares, drops, dispatch beside the min-sum o
                          light job's wait
 sched_fp_stop_window     stops in the cycle of the pop, of the context read, of a wait for
                          the engine and of the handshake, each job ended with no decode
-sched_fp_end_order       a younger loaded job decoded and ended before an older one, each
-                         refund checked against the job that ended
+sched_fp_end_order       a younger loaded job handed back unloaded while an older one waits
+                         for its decode, each refund checked against the job that ended
 retry_first_pass,        every first-pass outcome against a model in the testbench, and
 retry_first_pass_mixed   1,500 jobs of both opcodes with phase upsets
 retry_first_pass_flag    the first-pass flag and each of its copies inverted while sensing,

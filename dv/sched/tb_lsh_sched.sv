@@ -747,7 +747,7 @@ module tb_lsh_sched;
   bit fp_end_backlogged [         $];
   int fp_side_by_side;
   int fp_stop_second;
-  int fp_younger_starts;
+  int fp_early_ends;
   int fp_last_end;
 
 
@@ -848,29 +848,37 @@ module tb_lsh_sched;
         end
       end
 
-      // decode start, the older loaded job first, or either in the end-order
-      // mode, where a younger job may decode and end first
-      // The end-order mode waits for a second job after each end, so that
-      // both banks are often loaded when a decode starts.
+      // decode start, the older loaded job first
+      // The end-order mode waits for a second loaded job after each end, and
+      // then often hands the younger one back unloaded, as after a parity
+      // error of its load, while the older one waits for its decode.
       if (fp_active_bank < 0 && (mode != MODE_FP_END_ORDER || cycle >= fp_last_end + 400
           || (fp_bank_valid[0] && fp_bank_valid[1] && cycle >= fp_bank_ready_at[0]
               && cycle >= fp_bank_ready_at[1]))) begin
-        bit younger;
-        younger = mode == MODE_FP_END_ORDER && draw(STREAM_RETRY, 0, 1) == 0;
         bank = -1;
         for (int b = 0; b < 2; b++) begin
           if (fp_bank_valid[b] && !fp_bank_stop[b] && cycle >= fp_bank_ready_at[b]
-              && (bank < 0 || ((fp_bank_order[b] < fp_bank_order[bank]) != younger))) begin
+              && (bank < 0 || fp_bank_order[b] < fp_bank_order[bank])) begin
             bank = b;
           end
         end
-        if (bank >= 0) begin
+        if (bank >= 0 && mode == MODE_FP_END_ORDER && !ended && fp_bank_valid[1-bank]
+            && !fp_bank_stop[1-bank] && fp_bank_order[1-bank] > fp_bank_order[bank]
+            && draw(STREAM_RETRY, 0, 1) == 0) begin
+          ended = 1'b1;
+          fp_last_end = cycle;
+          fp_early_ends++;
+          fp_bank_valid[1-bank] = 1'b0;
+          fp_end_tag          <= fp_bank_tag[1-bank];
+          bf_sched_end_valid  <= 1'b1;
+          bf_sched_end_cycles <= '0;
+          bf_sched_end_jid    <= fp_bank_jid[1-bank];
+          fp_result_tag.push_back(fp_bank_tag[1-bank]);
+          fp_result_kind.push_back(FP_RESULT_FAULT);
+        end else if (bank >= 0) begin
           int tag;
           tag = fp_bank_tag[bank];
           if (job_stopped[tag]) fail($sformatf("first-pass decode of job %0d after its stop", tag));
-          if (fp_bank_valid[1-bank] && fp_bank_order[1-bank] < fp_bank_order[bank]) begin
-            fp_younger_starts++;
-          end
           fp_active_bank = bank;
           fp_active_start = cycle;
           fp_active_end_at = cycle + (job_fp_fault[tag] ? job_fp_cycles[tag] / 2 + 1 :
@@ -1366,7 +1374,7 @@ module tb_lsh_sched;
     fp_decodes      = 0;
     fp_side_by_side = 0;
     fp_stop_second  = 0;
-    fp_younger_starts = 0;
+    fp_early_ends   = 0;
     for (int k = 0; k < 4; k++) window_hits[k] = 0;
     model_picks     = 0;
     model_topups    = 0;
@@ -1518,7 +1526,7 @@ module tb_lsh_sched;
       $display("fp: %0d refunds checked, %0d stops of a job loaded behind another", refund_checks,
                fp_stop_second);
     end
-    if (model_on && model_picks != fp_decodes) begin
+    if (model_on && model_picks != fp_decodes + fp_early_ends) begin
       fail("model picks differ from first-pass decodes");
     end
     if (mode == MODE_FP_ORDER && (model_heads == 0 || model_topups == 0)) begin
@@ -1540,9 +1548,9 @@ module tb_lsh_sched;
       end
     end
     if (mode == MODE_FP_END_ORDER) begin
-      $display("fp end order: %0d decodes started ahead of an older loaded job",
-               fp_younger_starts);
-      if (fp_younger_starts == 0) fail("no younger first-pass job decoded first");
+      $display("fp end order: %0d loaded jobs handed back ahead of an older loaded job",
+               fp_early_ends);
+      if (fp_early_ends == 0) fail("no younger first-pass job ended first");
     end
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();

@@ -64,7 +64,7 @@ sched_fp_stop_window_FILES := dv/sched/sched.f
 sched_fp_stop_window_TOP   := tb_lsh_sched
 sched_fp_stop_window_ARGS  := +mode=fp_window +engines=2 +jobs=600 +seed=11
 
-# first-pass ends out of dispatch order, each refund checked against its job
+# younger first-pass jobs handed back first, each refund checked against its job
 TESTS += sched_fp_end_order
 sched_fp_end_order_FILES := dv/sched/sched.f
 sched_fp_end_order_TOP   := tb_lsh_sched
