@@ -27,6 +27,7 @@ module lsh_sched_fp_checker
     input logic                          sched_bf_dispatch_valid,
     input logic                          bf_sched_dispatch_ready,
     input lsh_job_ctx_t                  sched_bf_dispatch,
+    input logic                          sched_bf_dispatch_stop,
     input logic                          bf_sched_end_valid
 );
 
@@ -97,6 +98,19 @@ module lsh_sched_fp_checker
   a_fp_dispatch_first_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_bf_dispatch_valid |-> sched_bf_dispatch.first_pass);
+
+  a_fp_stop_with_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_bf_dispatch_stop |-> sched_bf_dispatch_valid);
+
+  // A stop once held stays with the dispatch until its handshake.
+  a_fp_stop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_bf_dispatch_stop && !bf_sched_dispatch_ready |=> sched_bf_dispatch_stop);
+
+  c_fp_dispatch_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sched_bf_dispatch_stop && bf_sched_dispatch_ready);
 
   c_fp_requeue_front :
   cover property (@(posedge clk) disable iff (!rst_n) push_valid && push_front);
