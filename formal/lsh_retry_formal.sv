@@ -173,7 +173,7 @@ module lsh_retry_formal
   localparam int SLOT_BITS = $bits(slot_state_t);
   localparam int PHASE_LSB = phase_lsb();
   localparam int UPSET_WIDTH = 8;
-  localparam int UPSET_LSB[4] = '{536, 400, 264, 128};
+  localparam int UPSET_LSB[4] = '{544, 406, 268, 130};
 
   function automatic int phase_lsb();
     slot_state_t                 probe;
@@ -278,7 +278,7 @@ module lsh_retry_formal
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
           engine_has_q[s]   <= 1'b1;
-          first_has_q[s]    <= u_retry.slot_q[s].first_pass;
+          first_has_q[s]    <= first_pass_of(u_retry.slot_q[s]);
           stop_sent_q[s]    <= 1'b0;
           engine_epoch_q[s] <= u_retry.slot_q[s].epoch;
         end
@@ -463,7 +463,7 @@ module lsh_retry_formal
           walk_start_count_q[s]    <= '0;
           first_handout_count_q[s] <= '0;
           first_start_count_q[s]   <= '0;
-        end else if (u_retry.slot_q[s].first_pass) begin
+        end else if (first_pass_of(u_retry.slot_q[s])) begin
           if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
             first_handout_count_q[s] <= first_handout_count_q[s] + 1'b1;
           end
@@ -498,7 +498,7 @@ module lsh_retry_formal
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      in_first[s] = u_retry.slot_q[s].first_pass;
+      in_first[s] = first_pass_of(u_retry.slot_q[s]);
       ended_early[s] = u_retry.slot_q[s].ended
           && DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s]);
       marks[s] = COUNT_W'(u_retry.slot_q[s].parity_seen) + COUNT_W'(u_retry.slot_q[s].fault_seen);

@@ -23,10 +23,10 @@ abstract -state lsh_retry_formal/w:u_retry.u_issue.u_table_ram.g_flops.rdata_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
 abstract -state lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_0 -rtlilslice 543:536 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_1 -rtlilslice 407:400 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_2 -rtlilslice 271:264 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_3 -rtlilslice 135:128 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_0 -rtlilslice 551:544 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_1 -rtlilslice 413:406 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_2 -rtlilslice 275:268 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_3 -rtlilslice 137:130 lsh_retry_formal/w:u_retry.slot_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.u_issue.issue_state_q
 abstract -state -enable upset_issue lsh_retry_formal/w:u_retry.u_issue.issue_state_q
 prep -top lsh_retry_formal
