@@ -517,6 +517,12 @@ module lsh_retry_formal
 
   always_comb begin
     if (rst_n && !first_q) begin
+      // The proof upsets no first-pass flag, so its copies always agree.
+      // This holds the induction to the states that the flag check allows.
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        assert (u_retry.slot_q[s].first_pass_copy == {2{u_retry.slot_q[s].first_pass}});
+      end
+
       // a slot is released once per job, after its end was handed over and
       // its record written, with no read of it in flight
       if (retry_sched_release_valid) begin
