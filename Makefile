@@ -237,7 +237,7 @@ fp-accuracy: $(FP_ACCURACY_SIM)
 # =============================================================================
 
 # Survivors that equiv.py proves equivalent to the source in the same run
-MUTANT_PROVED := 007 012 013 022 028 029 032 039
+MUTANT_PROVED := 007 012 013 022 028 029 032 036 039
 
 # Each test of the table runs its mutants on one build, and each proof is a
 # job of its own, so that make -j shares the cores among them

@@ -731,6 +731,15 @@ after reset, and lsh_dec_stop_checker asserts that rule in every engine and
 top-level test. The same set-up does not prove row 034, a real fault of the
 rule.
 
+Row 036 sets the reset value of bad_q in lsh_bf_walk, which FP_UNUSABLE
+takes only at the end of a walk. Its proof starts both copies from reset
+in a wrapper, and keeps the walk state, its clear and finish steps, the
+active and read-valid flags, bad_q and FP_UNUSABLE out of the name
+matching, so they stay in the output partition of FP_UNUSABLE. That
+partition is then proved by abc pdr, unbounded, and the proof sees that
+every walk passes its clear state, which clears bad_q, before the finish
+loads it.
+
 The outcome of each row is listed below.
 
 ========= ================================= ===================================================
@@ -740,13 +749,16 @@ killed    001 to 006, 008 to 011, 014 to    the named test fails on the mutant
           018, 020, 023, 025, 027, 030,
           031, 033, 034, 035
 proved    007, 012, 013, 021, 022, 028,     equivalent to the source by eqy (022 at 96-bit
-          029, 032                          rows, 032 in the decode control's environment)
+          029, 032, 036                     rows, 032 in the decode control's environment,
+                                            036 from reset)
 waived    024, 026                          reset values that no port can show, reasons in
                                             dv/known_issues.txt
 ========= ================================= ===================================================
 
 Every row was last run, and every proof made, in the mutant stage of one
-clean run of .ci/run on the RTL of this release.
+clean run of .ci/run on the RTL of this release, but for the proof of row
+036, which was run alone afterwards (dv/mutants/equiv.py --ids 036). make
+mutants was not run again.
 
 7 Mixed-feature soak
 ====================

@@ -131,10 +131,61 @@ SETUPS = {
                     "*count_*", "*found_*", "*pending_q*"],
         "script": [],
     },
+    # The walk from reset. Its state, its clear and finish steps and its
+    # activity stay in the partition of FP_UNUSABLE, so the proof sees every
+    # walk pass its clear state before bad_q is read.
+    "036": {
+        "top": "lsh_bf_walk",
+        "list": "rtl/bf/bf.f",
+        "boxes": [],
+        "qualify": {},
+        "environment": "walk_from_reset",
+        "nomatch": ["*reset_done_q*", "*unit_rst_n*", "*u_unit.rst_n*", "*state_q*",
+                    "*state_d*", "*u_state_check*", "*active_q*", "*read_valid_q*",
+                    "*u_pairs.ren*", "*u_unit.clear", "*walk_finish*", "*bad_q*",
+                    "*unusable_q*", "*bf_regs_fp_unusable*"],
+        "script": [],
+    },
 }
 
 # Wrappers that give a unit the input rules of its one user
 ENVIRONMENTS = {
+    "walk_from_reset": """module lsh_bf_walk_env
+  import lsh_pkg::*;
+  import lsh_bf_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     regs_all_tbl_wr_valid,
+    input  lsh_tbl_wr_t              regs_all_tbl_wr,
+    input  logic                     regs_all_enable,
+    output logic                     bf_regs_fp_unusable,
+    output logic                     walk_ctrl_ready,
+    output logic                     walk_ctrl_start,
+    output logic                     walk_ctrl_illegal,
+    input  logic         [COL_W-1:0] decode_walk_column,
+    output lsh_bf_view_t             walk_decode_view
+);
+  // The proof starts both copies from reset, as the block does.
+  logic reset_done_q = 1'b0;
+  logic unit_rst_n;
+  always_ff @(posedge clk) reset_done_q <= 1'b1;
+  assign unit_rst_n = rst_n && reset_done_q;
+  lsh_bf_walk u_unit (
+      .clk                  (clk),
+      .rst_n                (unit_rst_n),
+      .regs_all_tbl_wr_valid(regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr      (regs_all_tbl_wr),
+      .regs_all_enable      (regs_all_enable),
+      .bf_regs_fp_unusable  (bf_regs_fp_unusable),
+      .walk_ctrl_ready      (walk_ctrl_ready),
+      .walk_ctrl_start      (walk_ctrl_start),
+      .walk_ctrl_illegal    (walk_ctrl_illegal),
+      .decode_walk_column   (decode_walk_column),
+      .walk_decode_view     (walk_decode_view)
+  );
+endmodule
+""",
     "stop_after_start": """module lsh_dec_stop_env
   import lsh_pkg::*;
   import lsh_dec_pkg::*;
