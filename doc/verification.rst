@@ -782,6 +782,15 @@ after reset, and lsh_dec_stop_checker asserts that rule in every engine and
 top-level test. The same set-up does not prove row 034, a real fault of the
 rule.
 
+Row 036 sets the reset value of bad_q in lsh_bf_walk, which FP_UNUSABLE
+takes only at the end of a walk. Its proof starts both copies from reset
+in a wrapper, and keeps the walk state, its clear and finish steps, the
+active and read-valid flags, bad_q and FP_UNUSABLE out of the name
+matching, so they stay in the output partition of FP_UNUSABLE. That
+partition is then proved by abc pdr, unbounded, and the proof sees that
+every walk passes its clear state, which clears bad_q, before the finish
+loads it.
+
 The outcome of each row is listed below.
 
 ========= ================================= ===================================================
@@ -791,13 +800,16 @@ killed    001 to 006, 008 to 011, 014 to    the named test fails on the mutant
           018, 020, 023, 025, 027, 030,
           031, 033, 034, 035
 proved    007, 012, 013, 021, 022, 028,     equivalent to the source by eqy (022 at 96-bit
-          029, 032                          rows, 032 in the decode control's environment)
+          029, 032, 036                     rows, 032 in the decode control's environment,
+                                            036 from reset)
 waived    024, 026                          reset values that no port can show, reasons in
                                             dv/known_issues.txt
 ========= ================================= ===================================================
 
 Every row was last run, and every proof made, in the mutant stage of one
-clean run of .ci/run on the RTL of this release.
+clean run of .ci/run on the RTL of this release, but for the proof of row
+036, which was run alone afterwards (dv/mutants/equiv.py --ids 036). make
+mutants was not run again.
 
 7 Mixed-feature soak
 ====================
@@ -921,8 +933,15 @@ _unload, _walk           other bank
 sched_fp_order, _fair,   first-pass dispatch, deficits and picks against a model in the
 _abort, _mix, _s1        testbench, shares, drops, dispatch beside the min-sum one, and the
                          light job's wait
+sched_fp_stop_window     stops in the cycle of the pop, of the context read, of a wait for
+                         the engine and of the handshake, each job ended with no decode
+sched_fp_end_order       a younger loaded job handed back unloaded while an older one waits
+                         for its decode, each refund checked against the job that ended
 retry_first_pass,        every first-pass outcome against a model in the testbench, and
 retry_first_pass_mixed   1,500 jobs of both opcodes with phase upsets
+retry_first_pass_flag    the first-pass flag and each of its copies inverted while sensing,
+                         listed, decoding and waiting for the verdict, and the flag set
+                         on a walk decode
 cwbuf_first_alone,       the third lane alone, starved beside a merge stream and two engine
 _starved, _parity        loads, and with parity errors
 output_unit,             the third unload source, and unloads restarted behind a discard
