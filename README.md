@@ -141,6 +141,8 @@ workload, which is a 3-bit soft-read mix.
 | Long first-pass run of both opcodes matching the model | all | 701 of 701 (main simulator) | `make test LONG=1` (top_fp_long) |
 | Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 on the release 1.1 RTL; on this RTL top_e2e_long (700 jobs) passes in the main simulator, _2 and _3 were not run again | `make test LONG=1` (top_e2e_long, _2, _3) |
 | Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 on the release 1.1 RTL, not run again on this RTL | `make test LONG=1` (top_e2e_stall_long) |
+| Neighbor and plain stages of both opcodes over the wear sets with coupling, matching the model | all | 60 of 60 in both simulators | `make sim T=top_nbr_wear SIM=main`, and `SIM=verilator` |
+| Same, long run | all | 600 of 600 in both simulators | `make test LONG=1` (top_nbr_wear_long) |
 | Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords | the neighbor stage succeeds on more, both on the RTL equal to the model | neighbor 100.00%, plain 62.05% (its own best table), RTL equal to the bit-exact model on 2,000 of 2,000 in each | `make nbr-accuracy` |
 | Block throughput, soft workload with a quarter of its decodes on neighbor stages, mean 7.96 iterations | 1 GB/s | 1,114.7 MB/s | `make sim T=top_nbr_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 557.4 MB/s | `make sim T=top_nbr_throughput SIM=main` |
