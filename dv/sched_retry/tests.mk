@@ -22,10 +22,27 @@ sched_retry_fair_FILES := dv/sched_retry/sched_retry.f
 sched_retry_fair_TOP   := tb_sched_retry
 sched_retry_fair_ARGS  := +seed=1 +jobs=1200 +fair=1
 
+# neighbor stages with and without an aggressor, and their repeats
+TESTS += sched_retry_neighbor
+sched_retry_neighbor_FILES := dv/sched_retry/sched_retry.f
+sched_retry_neighbor_TOP   := tb_sched_retry
+sched_retry_neighbor_ARGS  := +seed=13 +jobs=600 +neighbor=1
+
+TESTS += sched_retry_neighbor_faults
+sched_retry_neighbor_faults_FILES := dv/sched_retry/sched_retry.f
+sched_retry_neighbor_faults_TOP   := tb_sched_retry
+sched_retry_neighbor_faults_ARGS  := +seed=17 +jobs=600 +neighbor=1 +faults=1
+
 TESTS += retry_hcache
 retry_hcache_FILES := dv/sched_retry/retry_hcache.f
 retry_hcache_TOP   := tb_retry_hcache
 retry_hcache_ARGS  := +seed=7 +jobs=600
+
+# neighbor stages: folded histograms, neighbor reads beside the tracked offset
+TESTS += retry_hcache_neighbor
+retry_hcache_neighbor_FILES := dv/sched_retry/retry_hcache.f
+retry_hcache_neighbor_TOP   := tb_retry_hcache
+retry_hcache_neighbor_ARGS  := +seed=19 +jobs=600 +neighbor=1
 
 # every slot phase upset with both engines decoding, loaded jobs and revokes
 TESTS += sched_retry_phases
@@ -43,3 +60,9 @@ TESTS += retry_first_pass_mixed
 retry_first_pass_mixed_FILES := dv/sched_retry/retry_first_pass.f
 retry_first_pass_mixed_TOP   := tb_retry_first_pass
 retry_first_pass_mixed_ARGS  := +seed=8 +jobs=1500 +upsets=1
+
+# first passes at neighbor stages, which read no neighbor
+TESTS += retry_first_pass_neighbor
+retry_first_pass_neighbor_FILES := dv/sched_retry/retry_first_pass.f
+retry_first_pass_neighbor_TOP   := tb_retry_first_pass
+retry_first_pass_neighbor_ARGS  := +seed=23 +jobs=400 +neighbor=1
