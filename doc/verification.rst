@@ -788,21 +788,19 @@ waived    024, 026, 036                     reset values that no port can show, 
 6.3 Runs on this RTL
 --------------------
 
-Rows 041 to 045 were run on the RTL of the neighbor stage through the make
-targets that ``make mutants`` calls, each against its named test in
-Verilator, and all five were killed. The earlier rows on the units that
-the neighbor stage changed (004, 005, 007 to 009, 020, 024 to 031 and 040,
-on regs_map, intake, assembler_random, sched_retry and retry_first_pass)
-were run again on the same RTL with the outcomes above. Rows 007, 028 and
-029 survived there as they did before their proofs, and the waived rows 024
-and 026 survived as listed.
+Every row was run on the RTL of the neighbor stage through the make targets
+that ``make mutants`` calls, each against its named test in Verilator, and
+each gave the outcome above. Rows 041 to 045 were all killed, and every
+earlier row gave its former outcome. The report step of
+``make mutant-checks`` passed on these outcomes. The proofs of rows 007,
+012, 013, 032 and 039 were made again on this RTL and passed.
 
-The proofs, rows 001 to 003, 010 to 018, 022, 023 and 032 to 039, and
-``make mutants`` as a whole were not run on this RTL. Their outcomes are
-those of the mutant stage of one clean run of .ci/run on the release 1.2
-RTL. The proofs of rows 028 and 029 were started on this RTL and stopped
-before they finished, with no partition failed, because at the pace of the
-loaded machine they would have needed about two hours.
+The proofs of rows 022, 028 and 029 were not made on this RTL, and
+``make mutants`` was not run as one target. The proofs of 028 and 029 were
+started and stopped before they finished, with no partition failed,
+because at the pace of the loaded machine they would have needed about two
+hours. Their outcomes are those of the mutant stage of one clean run of
+.ci/run on the release 1.2 RTL.
 
 7 Mixed-feature soak
 ====================

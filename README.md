@@ -140,7 +140,7 @@ workload, which is a 3-bit soft-read mix.
 | Branch coverage of the shipped RTL | 90% | 97.0% (2,017 of 2,080), same data | `make coverage` |
 | Test-plan cover points hit | all | 118 of 119 in the same data, the first-pass points of the checkers included; the one missed (c_upset_ptr_engine1) is hit only by topupset_engine, whose data was missing | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 5 of 5 pass; sched_wdrr and sched_fp_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived, four or more on the first pass, and four or more on the neighbor lines of the retry sequencer, assembler and register block | 31 killed, 8 proved equivalent, 3 waived of 42 rows, so the waiver limit is missed (listed); the 5 rows on the first pass: 3 killed, 1 proved, 1 waived; the 5 rows on the neighbor lines: 5 killed (section 6 of doc/verification.rst says which rows ran on this RTL) | `make mutants` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived, four or more on the first pass, and four or more on the neighbor lines of the retry sequencer, assembler and register block | 31 killed, 8 proved equivalent, 3 waived of 42 rows, so the waiver limit is missed (listed); the 5 rows on the first pass: 3 killed, 1 proved, 1 waived; the 5 rows on the neighbor lines: 5 killed; every row ran on this RTL, and the proofs of 022, 028 and 029 were not made again (section 6.3 of doc/verification.rst) | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
