@@ -242,16 +242,17 @@ with fewer lanes. lsh_dec_records, which holds the 128 x 672 check-record
 RAM, runs whole, and lsh_dec_update carries the Q FIFO. lsh_top runs whole
 at reduced sizes through the size branch LSH_REDUCED_TOP (8 queues, 16
 slots) with 16 lanes in each engine, so that the paths between units are
-timed. The runs of engine_ctrl, engine_datapath, engine, engine_update,
-cwbuf and top were made on the RTL of this release, the others on that of
-release 1.0. Of those units, the retry sequencer, the output and the
-register block have changed since, to carry the count of stalled decodes,
-and the scheduler, whose refund is now registered. The runs of cwbuf,
-engine_update, top and bf take the port timing of section 1.1, and the others
-were made when the ports were timed from the ideal clock edge. The runs of
-bf and top were made before the buffer's first-pass lane was cut to the
-hard read, so only the cwbuf run is of the final RTL. The
-synthesized cell counts of the runs are given below.
+timed.
+
+Each run took the RTL of the release given in its row of section 3.2. The
+runs of cwbuf, engine_update, bf, top, regs and assembler take the port
+timing of section 1.1, and the others were made when the ports were timed
+from the ideal clock edge. The release 1.2 runs of bf and top were made
+before the buffer's first-pass lane was cut to the hard read. Release 1.3
+changed the register block, the assembler, the retry sequencer, the
+scheduler, the decoder control and the first-pass engine. The synthesized
+cell counts of the runs are given below, those of regs and assembler from
+their release 1.3 runs.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
@@ -259,10 +260,10 @@ Run              Top module        Full size   Run size   Size of the run
 intake           lsh_intake        10,345      10,345     whole
 sched            lsh_sched         53,737      30,082     16 queues (LSH_16_QUEUES)
 retry            lsh_retry         73,683      38,671     8 slots (LSH_8_SLOTS)
-assembler        lsh_assembler     10,542      10,542     whole
+assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
 output           lsh_output        17,121      17,121     whole
-regs             lsh_regs          21,751      21,751     whole
+regs             lsh_regs          29,698      29,698     whole
 engine_ctrl      lsh_dec_ctrl      4,444       4,444      whole
 engine_tables    lsh_dec_tables    6,697       6,697      whole
 engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
@@ -287,31 +288,32 @@ pnr/check_reports.py reads them from the reports of make pnr (each unit by
 ``make build/pnr/<run>/done``). Cells are the placed instances without
 fill, tap and other physical-only cells. Slack is in ps, on the parasitics
 extracted from the routed layout. DRC is the count of the router's final
-DRC report, and Minutes is the time of the layout flow alone. A unit passes
+DRC report, and Minutes is the time of the layout flow alone. RTL names the
+release whose RTL the run took. A unit passes
 when every net is routed, DRC is 0, no slack is negative and equivalence
 ends with exit status 0.
 
-=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-Run             Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
-=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
-sched           43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
-retry           66,027  2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
-assembler       20,038  0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
-cwbuf           76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
-output          36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
-regs            37,258  0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
-engine_ctrl     5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
-engine_tables   17,586  19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
-engine_llrmap   15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
-engine_unload   12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
-engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
-engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
-engine_update   53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
-engine          162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
-bf              145,145 35     85,935     768.2 / 0.0        44.6 / 0.0        827.6 / 0.0        16.9 / 0.0        0   pass        14      pass
-top             234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
-=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+Run             RTL    Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
+=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+intake          1.0    13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
+sched           1.0    43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
+retry           1.0    66,027  2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
+assembler       1.3    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
+cwbuf           1.2    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
+output          1.0    36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
+regs            1.3    35,169  0      16,101     845.9 / 0.0        64.8 / 0.0        1340.1 / 0.0       23.9 / 0.0        0   pass        2       pass
+engine_ctrl     1.2    5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
+engine_tables   1.0    17,586  19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
+engine_llrmap   1.0    15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
+engine_unload   1.0    12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
+engine_datapath 1.2    139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
+engine_records  1.0    62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
+engine_update   1.2    53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
+engine          1.2    162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
+bf              1.2    145,145 35     85,935     768.2 / 0.0        44.6 / 0.0        827.6 / 0.0        16.9 / 0.0        0   pass        14      pass
+top             1.2    234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
+=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
 ------------
@@ -462,7 +464,9 @@ recorded at the time are given, and the other runs show none.
 =============== =========== ========================================================
 Run             Hold bufs   Run and port timing
 =============== =========== ========================================================
-cwbuf           116         run 9, present RTL, port delays from a flop of the run
+cwbuf           116         run 9, release 1.2 RTL, port delays from a flop of the run
+regs            0           release 1.3, port delays from a flop of the run
+assembler       50          release 1.3, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -582,8 +586,8 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* Only cwbuf, engine_update, bf and top were laid out under the port
-  timing of section 1.1. The other unit runs were made with the ports timed
+* Only cwbuf, engine_update, bf, top, regs and assembler were laid out
+  under the port timing of section 1.1. The other unit runs were made with the ports timed
   from the ideal clock edge, and their figures are those of that timing.
 * The runs of bf and top were made before the first-pass lane of the
   buffer was cut to the hard read, and were not repeated on the final RTL.
