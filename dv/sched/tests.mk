@@ -74,3 +74,15 @@ TESTS += sched_s1_debt_dual
 sched_s1_debt_dual_FILES := dv/sched/sched.f
 sched_s1_debt_dual_TOP   := tb_lsh_sched
 sched_s1_debt_dual_ARGS  := +mode=s1 +heavy_backlog +engines=2 +jobs=600 +seed=13
+
+# stops in each cycle from the first-pass pop to the engine handshake
+TESTS += sched_fp_stop_window
+sched_fp_stop_window_FILES := dv/sched/sched.f
+sched_fp_stop_window_TOP   := tb_lsh_sched
+sched_fp_stop_window_ARGS  := +mode=fp_window +engines=2 +jobs=600 +seed=11
+
+# younger first-pass jobs handed back first, each refund checked against its job
+TESTS += sched_fp_end_order
+sched_fp_end_order_FILES := dv/sched/sched.f
+sched_fp_end_order_TOP   := tb_lsh_sched
+sched_fp_end_order_ARGS  := +mode=fp_end_order +engines=2 +jobs=600 +seed=12
