@@ -135,46 +135,47 @@ make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure. The figures below and the flop split by unit
-come from one run of the synthesis command of make synth on the RTL of this
-release, with its stages written for section 2.1.
+come from one run of make synth on the RTL of release 1.3, with the
+first-pass change of the scheduler, the retry slot and the first-pass
+engine merged.
 
 ==================== =====================
 Figure               Value
 ==================== =====================
 clock period         2,353 ps
-worst slack          44 ps (met)
-cells                1,125,064
-flops                191,041
+worst slack          24 ps (met)
+cells                1,137,222
+flops                193,677
 macros               671
 macro area           340,631 um^2
+constant flop bits   32
 ==================== =====================
 
-An earlier run of this release, before the constant register bits were
-removed, met with 21 ps on the path from a read pointer copy of an intake
-queue to the output s_axis_desc_tready.
+The worst path runs in the scheduler's deficit arithmetic, from the refund
+queue register of the engine WDRR (u_sched.u_engines.u_wdrr.refund_queue_q)
+to a deficit register of queue 0. The release 1.2 RTL met with 44 ps
+(1,125,064 cells, 191,041 flops), on a run made before the buffer's
+first-pass lane was cut to the hard read.
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
-footprint of each macro. These figures were measured before the first-pass
-lane of the codeword buffer was cut to the hard read of a row, which took
-the buffer from 4,157 to 3,645 flops in the unit synthesis of make pnr.
-make synth was not run again on that RTL.
+footprint of each macro.
 
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
-regs         7,554    0       0.00
+regs         7,553    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        10,129   0       0.00
-retry        14,999   2       6,773.96       2 fakeram7_2048x39
-assembler    2,550    0       0.00
-cwbuf        4,157    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
-engine 0     62,229   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-engine 1     62,587   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-first pass   20,680   35      9,831.36       35 fakeregfile_128x64
+sched        10,134   0       0.00
+retry        17,040   2       6,773.96       2 fakeram7_2048x39
+assembler    2,727    0       0.00
+cwbuf        3,645    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
+engine 0     61,782   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+engine 1     63,953   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+first pass   20,687   35      9,831.36       35 fakeregfile_128x64
 output       5,091    36      10,112.26      36 fakeregfile_128x64
 top          2        0       0.00
-block        191,041  671     340,631
+block        193,677  671     340,631
 ============ ======== ======= ============== ========================================
 
 2.1 Constant register bits
@@ -188,16 +189,19 @@ command and the descriptor in the retry sequencer, and one error bit of the
 AXI4-Lite responses. These registers now hold only their live fields, and
 the constant fields are added where the value leaves the flop. The popcount
 flops of the decoder, one of which the tool took to power up at its constant
-value, now have a reset. Unit synthesis of the changed units counted the
-constant bits below. The whole block, synthesized after these changes (the
-run of section 2), has 33 constant register bits by
-the tool's count (582 in release 1.1). Most are event code and slot bits
-that are constant only because of how the block uses each source, and the
-charge registers of the scheduler below. Two are the top bits of the
-first-pass flip limit in lsh_bf_datapath (limit2_q and limit3_q), datapath
-flops without reset whose sum is formed one bit wider than the limit can
-be, and the tool takes one of them to power up at its constant value, so
-the netlist differs from the RTL until the first decode loads it.
+value, now have a reset.
+
+The whole block of release 1.2, synthesized after these changes, had 33
+constant register bits by the tool's count (582 in release 1.1). Most are
+event code and slot bits that are constant only because of how the block
+uses each source, and the charge registers of the scheduler below. Two were
+the top bits of the first-pass flip limit in lsh_bf_datapath (limit2_q and
+limit3_q), whose sum was formed one bit wider than the limit can be. Release
+1.3 holds the limit in three bits, and its run of section 2 counts 32
+constant bits. In both runs the tool took one bit that no reset sets to
+power up at its constant value. The bits of the release 1.3 run were not
+listed by name. Unit synthesis of the units changed in release 1.2 counted
+the constant bits below.
 
 ============== ======== ======= ===============================================
 Unit           Before   After   Bits that remain and why
@@ -556,9 +560,9 @@ step, and the run still counts as failed.
 4 Gate level
 ============
 
-make gate runs the netlist of make synth, the whole block of 945,452 cells,
-in the main simulator with the ASAP7 cell models and the macro models, and
-without cell timing. Flops and macros start unknown. Two tests run, listed
+make gate runs the netlist of make synth in the main simulator with the
+ASAP7 cell models and the macro models, and without cell timing. The last
+run took a release 1.2 netlist of the whole block (945,452 cells). Flops and macros start unknown. Two tests run, listed
 below with their results.
 
 ============== ===================================================== ======== ===========
@@ -587,11 +591,12 @@ The steps below were not run, or not in full.
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
 * Only cwbuf, engine_update, bf, top, regs and assembler were laid out
-  under the port timing of section 1.1. The other unit runs were made with the ports timed
-  from the ideal clock edge, and their figures are those of that timing.
-* The runs of bf and top were made before the first-pass lane of the
-  buffer was cut to the hard read, and were not repeated on the final RTL.
-  make synth was not run again either (section 2).
+  under the port timing of section 1.1. The other unit runs were made with
+  the ports timed from the ideal clock edge, and their figures are those of
+  that timing.
+* Only regs and assembler were laid out on the RTL of release 1.3. The
+  runs of bf and top were made on release 1.2 before the first-pass lane of
+  the buffer was cut to the hard read, and were not repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
