@@ -249,20 +249,20 @@ slots) with 16 lanes in each engine, so that the paths between units are
 timed.
 
 Each run took the RTL of the release given in its row of section 3.2. The
-runs of cwbuf, engine_update, bf, top, regs, assembler and retry take the
-port timing of section 1.1, and the others were made when the ports were timed
-from the ideal clock edge. The release 1.2 runs of bf and top were made
-before the buffer's first-pass lane was cut to the hard read. Release 1.3
-changed the register block, the assembler, the retry sequencer, the
+runs of cwbuf, engine_update, bf, top, regs, assembler, retry and sched
+take the port timing of section 1.1, and the others were made when the
+ports were timed from the ideal clock edge. The release 1.2 runs of bf and
+top were made before the buffer's first-pass lane was cut to the hard read.
+Release 1.3 changed the register block, the assembler, the retry sequencer, the
 scheduler, the decoder control and the first-pass engine. The synthesized
-cell counts of the runs are given below, those of regs, assembler and
-retry from their release 1.3 runs.
+cell counts of the runs are given below, those of regs, assembler, retry
+and sched from their release 1.3 runs.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
 intake           lsh_intake        10,345      10,345     whole
-sched            lsh_sched         53,737      30,082     16 queues (LSH_16_QUEUES)
+sched            lsh_sched         53,737      48,650     16 queues (LSH_16_QUEUES)
 retry            lsh_retry         73,683      45,282     8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
@@ -281,11 +281,13 @@ top              lsh_top           945,452     185,012    8 queues, 16 slots, LA
 ================ ================= =========== ========== ==================================
 
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
-bits of the 4,096-entry history cache. With the neighbor stage of release
-1.3 it takes 45,282 cells at 8 slots, past the 40,000 of a unit run, and it
-still routed in 2 minutes. Its full size of 73,683 cells was measured
-before release 1.3. The full size of lsh_dec_datapath was not synthesized on its own, nor
-that of lsh_llrmap.
+bits of the 4,096-entry history cache. In release 1.3 both reduced runs
+pass the 40,000 cells of a unit run. lsh_retry takes 45,282 cells at 8 slots
+with the neighbor stage, and lsh_sched, split into its engine and list
+parts, takes 48,650 at 16 queues. Each still routed in about 3 minutes. The
+full sizes of lsh_retry and lsh_sched were measured before release 1.3. The
+full size of lsh_dec_datapath was not synthesized on its own, nor that of
+lsh_llrmap.
 
 3.2 Results
 -----------
@@ -304,7 +306,7 @@ ends with exit status 0.
 Run             RTL    Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 intake          1.0    13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
-sched           1.0    43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
+sched           1.3    53,164  0      20,876     188.3 / 0.0        55.9 / 0.0        608.6 / 0.0        19.3 / 0.0        0   pass        3       pass
 retry           1.3    50,505  2      45,102     200.3 / 0.0        56.7 / 0.0        796.0 / 0.0        20.7 / 0.0        0   pass        2       pass
 assembler       1.3    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
 cwbuf           1.2    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
@@ -327,8 +329,9 @@ top             1.2    234,751 150    548,980    274.5 / 0.0        47.8 / 0.0  
 
 A unit that failed was run a second time after a change of the layout
 settings, and a unit that failed twice is recorded with its best run. The
-failed attempts on the RTL of this release are listed below. The other
-units passed at their first run.
+failed attempts on the RTL of releases 1.1 and 1.2 are listed below. The
+other units passed at their first run, and so did every run on release
+1.3.
 
 ================ ======== ===========================================================
 Run              Attempt  Outcome
@@ -475,6 +478,7 @@ cwbuf           116         run 9, release 1.2 RTL, port delays from a flop of t
 regs            0           release 1.3, port delays from a flop of the run
 assembler       50          release 1.3, port delays from a flop of the run
 retry           15          release 1.3 at 8 slots, port delays from a flop of the run
+sched           4           release 1.3 at 16 queues, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -594,11 +598,12 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* Only cwbuf, engine_update, bf, top, regs, assembler and retry were laid
-  out under the port timing of section 1.1. The other unit runs were made with
+* Only cwbuf, engine_update, bf, top, regs, assembler, retry and sched were
+  laid out under the port timing of section 1.1. The other unit runs were made with
   the ports timed from the ideal clock edge, and their figures are those of
   that timing.
-* Only regs, assembler and retry were laid out on the RTL of release 1.3. The
+* Only regs, assembler, retry and sched were laid out on the RTL of release
+  1.3. The
   runs of bf and top were made on release 1.2 before the first-pass lane of
   the buffer was cut to the hard read, and were not repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
