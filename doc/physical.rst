@@ -249,14 +249,14 @@ slots) with 16 lanes in each engine, so that the paths between units are
 timed.
 
 Each run took the RTL of the release given in its row of section 3.2. The
-runs of cwbuf, engine_update, bf, top, regs, assembler, retry and sched
-take the port timing of section 1.1, and the others were made when the
-ports were timed from the ideal clock edge. The release 1.2 runs of bf and
+runs of cwbuf, engine_update, bf, top and of every unit laid out on
+release 1.3 take the port timing of section 1.1, and the others were made
+when the ports were timed from the ideal clock edge. The release 1.2 runs of bf and
 top were made before the buffer's first-pass lane was cut to the hard read.
 Release 1.3 changed the register block, the assembler, the retry sequencer, the
 scheduler, the decoder control and the first-pass engine. The synthesized
-cell counts of the runs are given below, those of regs, assembler, retry
-and sched from their release 1.3 runs.
+cell counts of the runs are given below, those of the release 1.3 runs
+from their own synthesis.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
@@ -268,7 +268,7 @@ assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
 output           lsh_output        17,121      17,121     whole
 regs             lsh_regs          29,698      29,698     whole
-engine_ctrl      lsh_dec_ctrl      4,444       4,444      whole
+engine_ctrl      lsh_dec_ctrl      4,423       4,423      whole
 engine_tables    lsh_dec_tables    6,697       6,697      whole
 engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
 engine_unload    lsh_dec_unload    7,274       7,274      whole, 256 lanes
@@ -312,7 +312,7 @@ assembler       1.3    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0  
 cwbuf           1.2    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
 output          1.0    36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
 regs            1.3    35,169  0      16,101     845.9 / 0.0        64.8 / 0.0        1340.1 / 0.0       23.9 / 0.0        0   pass        2       pass
-engine_ctrl     1.2    5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
+engine_ctrl     1.3    5,524   0      2,352      517.9 / 0.0        56.3 / 0.0        708.7 / 0.0        19.4 / 0.0        0   pass        2       pass
 engine_tables   1.0    17,586  19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
 engine_llrmap   1.0    15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
 engine_unload   1.0    12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
@@ -479,6 +479,7 @@ regs            0           release 1.3, port delays from a flop of the run
 assembler       50          release 1.3, port delays from a flop of the run
 retry           15          release 1.3 at 8 slots, port delays from a flop of the run
 sched           4           release 1.3 at 16 queues, port delays from a flop of the run
+engine_ctrl     34          release 1.3, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -598,12 +599,12 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* Only cwbuf, engine_update, bf, top, regs, assembler, retry and sched were
-  laid out under the port timing of section 1.1. The other unit runs were made with
+* Only cwbuf, engine_update, bf, top and the release 1.3 runs were laid
+  out under the port timing of section 1.1. The other unit runs were made with
   the ports timed from the ideal clock edge, and their figures are those of
   that timing.
-* Only regs, assembler, retry and sched were laid out on the RTL of release
-  1.3. The
+* Only regs, assembler, retry, sched and engine_ctrl were laid out on the
+  RTL of release 1.3. The
   runs of bf and top were made on release 1.2 before the first-pass lane of
   the buffer was cut to the hard read, and were not repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
