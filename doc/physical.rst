@@ -249,14 +249,14 @@ slots) with 16 lanes in each engine, so that the paths between units are
 timed.
 
 Each run took the RTL of the release given in its row of section 3.2. The
-runs of cwbuf, engine_update, bf, top and of every unit laid out on
-release 1.3 take the port timing of section 1.1, and the others were made
-when the ports were timed from the ideal clock edge. The release 1.2 runs of bf and
+runs of cwbuf, engine_update, bf, top and of every unit laid out on release
+1.3 take the port timing of section 1.1, and the others were made when the
+ports were timed from the ideal clock edge. The release 1.2 runs of bf and
 top were made before the buffer's first-pass lane was cut to the hard read.
-Release 1.3 changed the register block, the assembler, the retry sequencer, the
-scheduler, the decoder control and the first-pass engine. The synthesized
-cell counts of the runs are given below, those of the release 1.3 runs
-from their own synthesis.
+Release 1.3 changed the register block, the assembler, the retry sequencer,
+the scheduler, the decoder control and the first-pass engine. The
+synthesized cell counts of the runs are given below, those of the release
+1.3 runs from their own synthesis.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
@@ -298,9 +298,8 @@ pnr/check_reports.py reads them from the reports of make pnr (each unit by
 fill, tap and other physical-only cells. Slack is in ps, on the parasitics
 extracted from the routed layout. DRC is the count of the router's final
 DRC report, and Minutes is the time of the layout flow alone. RTL names the
-release whose RTL the run took. A unit passes
-when every net is routed, DRC is 0, no slack is negative and equivalence
-ends with exit status 0.
+release whose RTL the run took. A unit passes when every net is routed, DRC
+is 0, no slack is negative and equivalence ends with exit status 0.
 
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 Run             RTL    Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
