@@ -249,11 +249,11 @@ slots) with 16 lanes in each engine, so that the paths between units are
 timed.
 
 Each run took the RTL of the release given in its row of section 3.2. The
-runs of cwbuf, engine_update, bf, top and of every unit laid out on release
-1.3 take the port timing of section 1.1, and the others were made when the
-ports were timed from the ideal clock edge. The release 1.2 runs of bf and
-top were made before the buffer's first-pass lane was cut to the hard read.
-Release 1.3 changed the register block, the assembler, the retry sequencer,
+runs of cwbuf, engine_update, top and of every unit laid out on release 1.3
+take the port timing of section 1.1, and the others were made when the
+ports were timed from the ideal clock edge. The release 1.2 run of top was
+made before the buffer's first-pass lane was cut to the hard read. Release
+1.3 changed the register block, the assembler, the retry sequencer,
 the scheduler, the decoder control and the first-pass engine. The
 synthesized cell counts of the runs are given below, those of the release
 1.3 runs from their own synthesis.
@@ -276,7 +276,7 @@ engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      38,428     LANES = 128 of 256
 engine           lsh_engine        371,603     107,748    LANES = 64 of 256
-bf               lsh_bf            130,820     130,820    whole
+bf               lsh_bf            129,805     129,805    whole
 top              lsh_top           945,452     185,012    8 queues, 16 slots, LANES = 16
 ================ ================= =========== ========== ==================================
 
@@ -319,7 +319,7 @@ engine_datapath 1.2    139,799 60     92,878     17.0 / 0.0         48.2 / 0.0  
 engine_records  1.0    62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
 engine_update   1.2    53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
 engine          1.2    162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
-bf              1.2    145,145 35     85,935     768.2 / 0.0        44.6 / 0.0        827.6 / 0.0        16.9 / 0.0        0   pass        14      pass
+bf              1.3    143,471 35     85,780     774.0 / 0.0        46.1 / 0.0        830.1 / 0.0        18.4 / 0.0        0   pass        7       pass
 top             1.2    234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
@@ -479,6 +479,7 @@ assembler       50          release 1.3, port delays from a flop of the run
 retry           15          release 1.3 at 8 slots, port delays from a flop of the run
 sched           4           release 1.3 at 16 queues, port delays from a flop of the run
 engine_ctrl     34          release 1.3, port delays from a flop of the run
+bf              145         release 1.3, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -598,14 +599,14 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* Only cwbuf, engine_update, bf, top and the release 1.3 runs were laid
-  out under the port timing of section 1.1. The other unit runs were made with
+* Only cwbuf, engine_update, top and the release 1.3 runs were laid out
+  under the port timing of section 1.1. The other unit runs were made with
   the ports timed from the ideal clock edge, and their figures are those of
   that timing.
-* Only regs, assembler, retry, sched and engine_ctrl were laid out on the
-  RTL of release 1.3. The
-  runs of bf and top were made on release 1.2 before the first-pass lane of
-  the buffer was cut to the hard read, and were not repeated.
+* Only regs, assembler, retry, sched, engine_ctrl and bf were laid out on
+  the RTL of release 1.3. The run of top was made on release 1.2 before the
+  first-pass lane of the buffer was cut to the hard read, and was not
+  repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
