@@ -262,8 +262,8 @@ synthesized cell counts of the runs are given below, those of the release
 Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
 intake           lsh_intake        10,345      10,345     whole
-sched            lsh_sched         53,737      48,650     16 queues (LSH_16_QUEUES)
-retry            lsh_retry         73,683      45,282     8 slots (LSH_8_SLOTS)
+sched            lsh_sched         83,527      48,650     16 queues (LSH_16_QUEUES)
+retry            lsh_retry         82,838      45,282     8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
 output           lsh_output        17,121      17,121     whole
@@ -284,10 +284,11 @@ lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
 bits of the 4,096-entry history cache. In release 1.3 both reduced runs
 pass the 40,000 cells of a unit run. lsh_retry takes 45,282 cells at 8 slots
 with the neighbor stage, and lsh_sched, split into its engine and list
-parts, takes 48,650 at 16 queues. Each still routed in about 3 minutes. The
-full sizes of lsh_retry and lsh_sched were measured before release 1.3. The
-full size of lsh_dec_datapath was not synthesized on its own, nor that of
-lsh_llrmap.
+parts, takes 48,650 at 16 queues. Each still routed in about 3 minutes.
+The full sizes of both were synthesized alone on release 1.3 with make
+synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry, which met with 12 ps and
+0 ps to spare. The full size of lsh_dec_datapath was not synthesized on its
+own, nor that of lsh_llrmap.
 
 3.2 Results
 -----------
