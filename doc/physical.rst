@@ -572,7 +572,8 @@ step, and the run still counts as failed.
 
 make gate runs the netlist of make synth in the main simulator with the
 ASAP7 cell models and the macro models, and without cell timing. The last
-run took a release 1.2 netlist of the whole block (945,452 cells). Flops and macros start unknown. Two tests run, listed
+run took the netlist of section 2, the whole block of release 1.3
+(1,137,222 cells). Flops and macros start unknown. Two tests run, listed
 below with their results.
 
 ============== ===================================================== ======== ===========
