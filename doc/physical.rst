@@ -261,7 +261,7 @@ synthesized cell counts of the runs are given below, those of the release
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
-intake           lsh_intake        10,345      10,345     whole
+intake           lsh_intake        10,317      10,317     whole
 sched            lsh_sched         83,527      48,650     16 queues (LSH_16_QUEUES)
 retry            lsh_retry         82,838      45,282     8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     12,489      12,489     whole
@@ -305,7 +305,7 @@ is 0, no slack is negative and equivalence ends with exit status 0.
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 Run             RTL    Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          1.0    13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
+intake          1.3    11,188  8      13,857     453.8 / 0.0        62.7 / 0.0        709.5 / 0.0        14.8 / 0.0        0   pass        3       pass
 sched           1.3    53,164  0      20,876     188.3 / 0.0        55.9 / 0.0        608.6 / 0.0        19.3 / 0.0        0   pass        3       pass
 retry           1.3    50,505  2      45,102     200.3 / 0.0        56.7 / 0.0        796.0 / 0.0        20.7 / 0.0        0   pass        2       pass
 assembler       1.3    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
@@ -481,6 +481,7 @@ retry           15          release 1.3 at 8 slots, port delays from a flop of t
 sched           4           release 1.3 at 16 queues, port delays from a flop of the run
 engine_ctrl     34          release 1.3, port delays from a flop of the run
 bf              145         release 1.3, port delays from a flop of the run
+intake          311         release 1.3, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -605,8 +606,8 @@ The steps below were not run, or not in full.
   under the port timing of section 1.1. The other unit runs were made with
   the ports timed from the ideal clock edge, and their figures are those of
   that timing.
-* Only regs, assembler, retry, sched, engine_ctrl and bf were laid out on
-  the RTL of release 1.3. The run of top was made on release 1.2 before the
+* Only regs, assembler, retry, sched, engine_ctrl, bf and intake were laid
+  out on the RTL of release 1.3. The run of top was made on release 1.2 before the
   first-pass lane of the buffer was cut to the hard read, and was not
   repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
