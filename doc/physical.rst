@@ -266,7 +266,7 @@ sched            lsh_sched         83,527      48,650     16 queues (LSH_16_QUEU
 retry            lsh_retry         82,838      45,282     8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
-output           lsh_output        17,121      17,121     whole
+output           lsh_output        22,563      22,563     whole
 regs             lsh_regs          29,698      29,698     whole
 engine_ctrl      lsh_dec_ctrl      4,423       4,423      whole
 engine_tables    lsh_dec_tables    6,697       6,697      whole
@@ -310,7 +310,7 @@ sched           1.3    53,164  0      20,876     188.3 / 0.0        55.9 / 0.0  
 retry           1.3    50,505  2      45,102     200.3 / 0.0        56.7 / 0.0        796.0 / 0.0        20.7 / 0.0        0   pass        2       pass
 assembler       1.3    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
 cwbuf           1.2    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
-output          1.0    36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
+output          1.3    29,206  36     45,088     759.0 / 0.0        57.5 / 0.0        822.7 / 0.0        18.3 / 0.0        0   pass        5       pass
 regs            1.3    35,169  0      16,101     845.9 / 0.0        64.8 / 0.0        1340.1 / 0.0       23.9 / 0.0        0   pass        2       pass
 engine_ctrl     1.3    5,524   0      2,352      517.9 / 0.0        56.3 / 0.0        708.7 / 0.0        19.4 / 0.0        0   pass        2       pass
 engine_tables   1.0    17,586  19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
@@ -403,7 +403,7 @@ cwbuf            7        the release 1.1 RTL with the port delays of section 1.
                           WC setup 77.6 ps spare on the read path from a data-RAM
                           row register to port_rsp_s3; 90 hold buffers in 77,662
                           cells against a tree of 807 to 834 ps at the flops
-cwbuf            8        the present RTL, whose first-pass lane returns the hard
+cwbuf            8        the release 1.2 RTL, whose first-pass lane returns the hard
                           read of a row (27,178 cells, 3,645 flops), with the
                           settings of run 7: WC setup -168.2 ps after the clock
                           tree on the parity check of bank 0 (read-row register
@@ -411,7 +411,7 @@ cwbuf            8        the present RTL, whose first-pass lane returns the har
                           in all five macro rows; stopped in global routing at
                           2,603 tracks over capacity after 23 of 30 extra passes,
                           to leave time for run 9
-cwbuf            9        the present RTL with each bank in a region of its own:
+cwbuf            9        the release 1.2 RTL with each bank in a region of its own:
                           routed with DRC 0, every slack positive and equivalent,
                           WC setup 396.9 ps spare from assembler_cwbuf_wr to the
                           output cwbuf_assembler_req_ready; 116 hold buffers in
@@ -482,6 +482,7 @@ sched           4           release 1.3 at 16 queues, port delays from a flop of
 engine_ctrl     34          release 1.3, port delays from a flop of the run
 bf              145         release 1.3, port delays from a flop of the run
 intake          311         release 1.3, port delays from a flop of the run
+output          79          release 1.3, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -527,7 +528,7 @@ exit 2 (no answer) after 21 minutes with 9,318 registers unpaired, because
 the checker read none of the synthesis stages and its search ran unguided.
 At this size the synthesis tool packs the stages with gzip, past about
 400 MiB of text, and writes them inside the packing in a short form of its
-own. The checker of this release reads neither form. A packed stage is
+own. The checker of this tool set reads neither form. A packed stage is
 refused at its first byte, and an unpacked one stops at the first line of
 the short form. tools/flow.mk records the checker's words for both.
 
@@ -563,9 +564,10 @@ their pins, and ABC's dsec proves them sequentially equivalent. On
 lsh_intake this step proved the synthesized netlist equal to its RTL, and
 it found a copy of that netlist not equivalent in which the gate driving
 s_axis_desc_tready had been changed from OA21 to AO21. The reduced block
-was not laid out again on the final RTL, because the cwbuf runs took the
-time and the machine was shared, and a layout of the block takes 40
-minutes alone. Its routed netlist therefore has not been through the new
+was not laid out again on the final RTL of release 1.2, because the cwbuf
+runs took the time and the machine was shared, and a layout of the block
+takes 40 minutes alone. It was not laid out on release 1.3 either. Its
+routed netlist therefore has not been through the new
 step, and the run still counts as failed.
 
 4 Gate level
@@ -606,8 +608,8 @@ The steps below were not run, or not in full.
   under the port timing of section 1.1. The other unit runs were made with
   the ports timed from the ideal clock edge, and their figures are those of
   that timing.
-* Only regs, assembler, retry, sched, engine_ctrl, bf and intake were laid
-  out on the RTL of release 1.3. The run of top was made on release 1.2 before the
+* Only regs, assembler, retry, sched, engine_ctrl, bf, intake and output
+  were laid out on the RTL of release 1.3. The run of top was made on release 1.2 before the
   first-pass lane of the buffer was cut to the hard read, and was not
   repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
