@@ -135,46 +135,47 @@ make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure. The figures below and the flop split by unit
-come from one run of the synthesis command of make synth on the RTL of this
-release, with its stages written for section 2.1.
+come from one run of make synth on the RTL of release 1.3, with the
+first-pass change of the scheduler, the retry slot and the first-pass
+engine merged.
 
 ==================== =====================
 Figure               Value
 ==================== =====================
 clock period         2,353 ps
-worst slack          44 ps (met)
-cells                1,125,064
-flops                191,041
+worst slack          24 ps (met)
+cells                1,137,222
+flops                193,677
 macros               671
 macro area           340,631 um^2
+constant flop bits   32
 ==================== =====================
 
-An earlier run of this release, before the constant register bits were
-removed, met with 21 ps on the path from a read pointer copy of an intake
-queue to the output s_axis_desc_tready.
+The worst path runs in the scheduler's deficit arithmetic, from the refund
+queue register of the engine WDRR (u_sched.u_engines.u_wdrr.refund_queue_q)
+to a deficit register of queue 0. The release 1.2 RTL met with 44 ps
+(1,125,064 cells, 191,041 flops), on a run made before the buffer's
+first-pass lane was cut to the hard read.
 
 The netlist is flat, and only flops and macros keep the instance path of
 their unit. Their split by unit is given below. Macro area is the LEF
-footprint of each macro. These figures were measured before the first-pass
-lane of the codeword buffer was cut to the hard read of a row, which took
-the buffer from 4,157 to 3,645 flops in the unit synthesis of make pnr.
-make synth was not run again on that RTL.
+footprint of each macro.
 
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
-regs         7,554    0       0.00
+regs         7,553    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        10,129   0       0.00
-retry        14,999   2       6,773.96       2 fakeram7_2048x39
-assembler    2,550    0       0.00
-cwbuf        4,157    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
-engine 0     62,229   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-engine 1     62,587   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-first pass   20,680   35      9,831.36       35 fakeregfile_128x64
+sched        10,134   0       0.00
+retry        17,040   2       6,773.96       2 fakeram7_2048x39
+assembler    2,727    0       0.00
+cwbuf        3,645    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
+engine 0     61,782   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+engine 1     63,953   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+first pass   20,687   35      9,831.36       35 fakeregfile_128x64
 output       5,091    36      10,112.26      36 fakeregfile_128x64
 top          2        0       0.00
-block        191,041  671     340,631
+block        193,677  671     340,631
 ============ ======== ======= ============== ========================================
 
 2.1 Constant register bits
@@ -188,16 +189,19 @@ command and the descriptor in the retry sequencer, and one error bit of the
 AXI4-Lite responses. These registers now hold only their live fields, and
 the constant fields are added where the value leaves the flop. The popcount
 flops of the decoder, one of which the tool took to power up at its constant
-value, now have a reset. Unit synthesis of the changed units counted the
-constant bits below. The whole block, synthesized after these changes (the
-run of section 2), has 33 constant register bits by
-the tool's count (582 in release 1.1). Most are event code and slot bits
-that are constant only because of how the block uses each source, and the
-charge registers of the scheduler below. Two are the top bits of the
-first-pass flip limit in lsh_bf_datapath (limit2_q and limit3_q), datapath
-flops without reset whose sum is formed one bit wider than the limit can
-be, and the tool takes one of them to power up at its constant value, so
-the netlist differs from the RTL until the first decode loads it.
+value, now have a reset.
+
+The whole block of release 1.2, synthesized after these changes, had 33
+constant register bits by the tool's count (582 in release 1.1). Most are
+event code and slot bits that are constant only because of how the block
+uses each source, and the charge registers of the scheduler below. Two were
+the top bits of the first-pass flip limit in lsh_bf_datapath (limit2_q and
+limit3_q), whose sum was formed one bit wider than the limit can be. Release
+1.3 holds the limit in three bits, and its run of section 2 counts 32
+constant bits. In both runs the tool took one bit that no reset sets to
+power up at its constant value. The bits of the release 1.3 run were not
+listed by name. Unit synthesis of the units changed in release 1.2 counted
+the constant bits below.
 
 ============== ======== ======= ===============================================
 Unit           Before   After   Bits that remain and why
@@ -242,42 +246,49 @@ with fewer lanes. lsh_dec_records, which holds the 128 x 672 check-record
 RAM, runs whole, and lsh_dec_update carries the Q FIFO. lsh_top runs whole
 at reduced sizes through the size branch LSH_REDUCED_TOP (8 queues, 16
 slots) with 16 lanes in each engine, so that the paths between units are
-timed. The runs of engine_ctrl, engine_datapath, engine, engine_update,
-cwbuf and top were made on the RTL of this release, the others on that of
-release 1.0. Of those units, the retry sequencer, the output and the
-register block have changed since, to carry the count of stalled decodes,
-and the scheduler, whose refund is now registered. The runs of cwbuf,
-engine_update, top and bf take the port timing of section 1.1, and the others
-were made when the ports were timed from the ideal clock edge. The runs of
-bf and top were made before the buffer's first-pass lane was cut to the
-hard read, so only the cwbuf run is of the final RTL. The
-synthesized cell counts of the runs are given below.
+timed.
+
+Each run took the RTL of the release given in its row of section 3.2. The
+runs of cwbuf, engine_update, top and of every unit laid out on release 1.3
+take the port timing of section 1.1, and the others were made when the
+ports were timed from the ideal clock edge. The release 1.2 run of top was
+made before the buffer's first-pass lane was cut to the hard read. Release
+1.3 changed the register block, the assembler, the retry sequencer,
+the scheduler, the decoder control and the first-pass engine. The
+synthesized cell counts of the runs are given below, those of the release
+1.3 runs from their own synthesis.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
-intake           lsh_intake        10,345      10,345     whole
-sched            lsh_sched         53,737      30,082     16 queues (LSH_16_QUEUES)
-retry            lsh_retry         73,683      38,671     8 slots (LSH_8_SLOTS)
-assembler        lsh_assembler     10,542      10,542     whole
+intake           lsh_intake        10,317      10,317     whole
+sched            lsh_sched         83,527      48,650     16 queues (LSH_16_QUEUES)
+retry            lsh_retry         82,838      45,282     8 slots (LSH_8_SLOTS)
+assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
-output           lsh_output        17,121      17,121     whole
-regs             lsh_regs          21,751      21,751     whole
-engine_ctrl      lsh_dec_ctrl      4,444       4,444      whole
-engine_tables    lsh_dec_tables    6,697       6,697      whole
+output           lsh_output        22,563      22,563     whole
+regs             lsh_regs          29,698      29,698     whole
+engine_ctrl      lsh_dec_ctrl      4,423       4,423      whole
+engine_tables    lsh_dec_tables    7,200       7,200      whole
 engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
 engine_unload    lsh_dec_unload    7,274       7,274      whole, 256 lanes
 engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      38,428     LANES = 128 of 256
 engine           lsh_engine        371,603     107,748    LANES = 64 of 256
-bf               lsh_bf            130,820     130,820    whole
+bf               lsh_bf            129,805     129,805    whole
 top              lsh_top           945,452     185,012    8 queues, 16 slots, LANES = 16
 ================ ================= =========== ========== ==================================
 
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
-bits of the 4,096-entry history cache. The full size of lsh_dec_datapath was
-not synthesized on its own, nor that of lsh_llrmap.
+bits of the 4,096-entry history cache. In release 1.3 both reduced runs
+pass the 40,000 cells of a unit run. lsh_retry takes 45,282 cells at 8 slots
+with the neighbor stage, and lsh_sched, split into its engine and list
+parts, takes 48,650 at 16 queues. Each still routed in about 3 minutes.
+The full sizes of both were synthesized alone on release 1.3 with make
+synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry, which met with 12 ps and
+0 ps to spare. The full size of lsh_dec_datapath was not synthesized on its
+own, nor that of lsh_llrmap.
 
 3.2 Results
 -----------
@@ -287,39 +298,40 @@ pnr/check_reports.py reads them from the reports of make pnr (each unit by
 ``make build/pnr/<run>/done``). Cells are the placed instances without
 fill, tap and other physical-only cells. Slack is in ps, on the parasitics
 extracted from the routed layout. DRC is the count of the router's final
-DRC report, and Minutes is the time of the layout flow alone. A unit passes
-when every net is routed, DRC is 0, no slack is negative and equivalence
-ends with exit status 0.
+DRC report, and Minutes is the time of the layout flow alone. RTL names the
+release whose RTL the run took. A unit passes when every net is routed, DRC
+is 0, no slack is negative and equivalence ends with exit status 0.
 
-=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-Run             Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
-=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          13,658  8      13,862     287.9 / 0.0        55.7 / 0.0        661.1 / 0.0        14.5 / 0.0        0   pass        2       pass
-sched           43,484  0      12,915     172.8 / 0.0        41.7 / 0.0        642.3 / 0.0        16.5 / 0.0        0   pass        4       pass
-retry           66,027  2      41,446     233.4 / 0.0        49.5 / 0.0        796.2 / 0.0        16.8 / 0.0        0   pass        5       pass
-assembler       20,038  0      5,302      698.1 / 0.0        51.9 / 0.0        799.2 / 0.0        19.5 / 0.0        0   pass        3       pass
-cwbuf           76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
-output          36,905  24     31,118     862.1 / 0.0        61.2 / 0.0        1240.6 / 0.0       9.3 / 0.0         0   pass        3       pass
-regs            37,258  0      11,746     789.4 / 0.0        84.0 / 0.0        1339.8 / 0.0       18.3 / 0.0        0   pass        3       pass
-engine_ctrl     5,539   0      2,348      572.0 / 0.0        39.9 / 0.0        739.1 / 0.0        19.4 / 0.0        0   pass        2       pass
-engine_tables   17,586  19     21,640     425.3 / 0.0        59.3 / 0.0        670.0 / 0.0        19.3 / 0.0        0   pass        2       pass
-engine_llrmap   15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
-engine_unload   12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
-engine_datapath 139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
-engine_records  62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
-engine_update   53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
-engine          162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
-bf              145,145 35     85,935     768.2 / 0.0        44.6 / 0.0        827.6 / 0.0        16.9 / 0.0        0   pass        14      pass
-top             234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
-=============== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+Run             RTL    Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
+=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+intake          1.3    11,188  8      13,857     453.8 / 0.0        62.7 / 0.0        709.5 / 0.0        14.8 / 0.0        0   pass        3       pass
+sched           1.3    53,164  0      20,876     188.3 / 0.0        55.9 / 0.0        608.6 / 0.0        19.3 / 0.0        0   pass        3       pass
+retry           1.3    50,505  2      45,102     200.3 / 0.0        56.7 / 0.0        796.0 / 0.0        20.7 / 0.0        0   pass        2       pass
+assembler       1.3    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
+cwbuf           1.2    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
+output          1.3    29,206  36     45,088     759.0 / 0.0        57.5 / 0.0        822.7 / 0.0        18.3 / 0.0        0   pass        5       pass
+regs            1.3    35,169  0      16,101     845.9 / 0.0        64.8 / 0.0        1340.1 / 0.0       23.9 / 0.0        0   pass        2       pass
+engine_ctrl     1.3    5,524   0      2,352      517.9 / 0.0        56.3 / 0.0        708.7 / 0.0        19.4 / 0.0        0   pass        2       pass
+engine_tables   1.3    10,243  19     21,924     385.4 / 0.0        62.2 / 0.0        653.7 / 0.0        22.9 / 0.0        0   pass        2       pass
+engine_llrmap   1.0    15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
+engine_unload   1.0    12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
+engine_datapath 1.2    139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
+engine_records  1.0    62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
+engine_update   1.2    53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
+engine          1.2    162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
+bf              1.3    143,471 35     85,780     774.0 / 0.0        46.1 / 0.0        830.1 / 0.0        18.4 / 0.0        0   pass        7       pass
+top             1.2    234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
+=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
 ------------
 
 A unit that failed was run a second time after a change of the layout
 settings, and a unit that failed twice is recorded with its best run. The
-failed attempts on the RTL of this release are listed below. The other
-units passed at their first run.
+failed attempts on the RTL of releases 1.1 and 1.2 are listed below. The
+other units passed at their first run, and so did every run on release
+1.3.
 
 ================ ======== ===========================================================
 Run              Attempt  Outcome
@@ -391,7 +403,7 @@ cwbuf            7        the release 1.1 RTL with the port delays of section 1.
                           WC setup 77.6 ps spare on the read path from a data-RAM
                           row register to port_rsp_s3; 90 hold buffers in 77,662
                           cells against a tree of 807 to 834 ps at the flops
-cwbuf            8        the present RTL, whose first-pass lane returns the hard
+cwbuf            8        the release 1.2 RTL, whose first-pass lane returns the hard
                           read of a row (27,178 cells, 3,645 flops), with the
                           settings of run 7: WC setup -168.2 ps after the clock
                           tree on the parity check of bank 0 (read-row register
@@ -399,7 +411,7 @@ cwbuf            8        the present RTL, whose first-pass lane returns the har
                           in all five macro rows; stopped in global routing at
                           2,603 tracks over capacity after 23 of 30 extra passes,
                           to leave time for run 9
-cwbuf            9        the present RTL with each bank in a region of its own:
+cwbuf            9        the release 1.2 RTL with each bank in a region of its own:
                           routed with DRC 0, every slack positive and equivalent,
                           WC setup 396.9 ps spare from assembler_cwbuf_wr to the
                           output cwbuf_assembler_req_ready; 116 hold buffers in
@@ -462,7 +474,16 @@ recorded at the time are given, and the other runs show none.
 =============== =========== ========================================================
 Run             Hold bufs   Run and port timing
 =============== =========== ========================================================
-cwbuf           116         run 9, present RTL, port delays from a flop of the run
+cwbuf           116         run 9, release 1.2 RTL, port delays from a flop of the run
+regs            0           release 1.3, port delays from a flop of the run
+assembler       50          release 1.3, port delays from a flop of the run
+retry           15          release 1.3 at 8 slots, port delays from a flop of the run
+sched           4           release 1.3 at 16 queues, port delays from a flop of the run
+engine_ctrl     34          release 1.3, port delays from a flop of the run
+bf              145         release 1.3, port delays from a flop of the run
+intake          311         release 1.3, port delays from a flop of the run
+output          79          release 1.3, port delays from a flop of the run
+engine_tables   0           release 1.3, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -508,7 +529,7 @@ exit 2 (no answer) after 21 minutes with 9,318 registers unpaired, because
 the checker read none of the synthesis stages and its search ran unguided.
 At this size the synthesis tool packs the stages with gzip, past about
 400 MiB of text, and writes them inside the packing in a short form of its
-own. The checker of this release reads neither form. A packed stage is
+own. The checker of this tool set reads neither form. A packed stage is
 refused at its first byte, and an unpacked one stops at the first line of
 the short form. tools/flow.mk records the checker's words for both.
 
@@ -544,17 +565,19 @@ their pins, and ABC's dsec proves them sequentially equivalent. On
 lsh_intake this step proved the synthesized netlist equal to its RTL, and
 it found a copy of that netlist not equivalent in which the gate driving
 s_axis_desc_tready had been changed from OA21 to AO21. The reduced block
-was not laid out again on the final RTL, because the cwbuf runs took the
-time and the machine was shared, and a layout of the block takes 40
-minutes alone. Its routed netlist therefore has not been through the new
+was not laid out again on the final RTL of release 1.2, because the cwbuf
+runs took the time and the machine was shared, and a layout of the block
+takes 40 minutes alone. It was not laid out on release 1.3 either. Its
+routed netlist therefore has not been through the new
 step, and the run still counts as failed.
 
 4 Gate level
 ============
 
-make gate runs the netlist of make synth, the whole block of 945,452 cells,
-in the main simulator with the ASAP7 cell models and the macro models, and
-without cell timing. Flops and macros start unknown. Two tests run, listed
+make gate runs the netlist of make synth in the main simulator with the
+ASAP7 cell models and the macro models, and without cell timing. The last
+run took the netlist of section 2, the whole block of release 1.3
+(1,137,222 cells). Flops and macros start unknown. Two tests run, listed
 below with their results.
 
 ============== ===================================================== ======== ===========
@@ -582,12 +605,14 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* Only cwbuf, engine_update, bf and top were laid out under the port
-  timing of section 1.1. The other unit runs were made with the ports timed
-  from the ideal clock edge, and their figures are those of that timing.
-* The runs of bf and top were made before the first-pass lane of the
-  buffer was cut to the hard read, and were not repeated on the final RTL.
-  make synth was not run again either (section 2).
+* Only cwbuf, engine_update, top and the release 1.3 runs were laid out
+  under the port timing of section 1.1. The other unit runs were made with
+  the ports timed from the ideal clock edge, and their figures are those of
+  that timing.
+* Only regs, assembler, retry, sched, engine_ctrl, engine_tables, bf,
+  intake and output were laid out on the RTL of release 1.3. The run of top was made on release 1.2 before the
+  first-pass lane of the buffer was cut to the hard read, and was not
+  repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
