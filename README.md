@@ -228,35 +228,21 @@ main-simulator image once the last run of its file list and top is done. The
 run ends with the test count and the time from its start at which each stage
 ended, which `make summary` prints again.
 
-This schedule replaces that of the rehearsal below, where the checks started
-beside the tests and the top-level Verilator builds ended only at 2,313 s,
-so their tests closed the run. The new schedule has not been measured,
-because no whole `.ci/run` has run on it yet. A whole run will be made later,
-and its stage times will replace the table below.
-
-One rehearsal of `.ci/run` on this release (fresh clone, empty HOME,
-CI=true, 8 cores, with long runs and a gate-level run of the block on the
-machine beside it) ended in 3,039 s and failed. It showed three faults
-that were fixed after it: the first-pass upset module checked the records
-of every upset run (topupset_retry and topupset_engine failed on it),
-mutant row 021 had lost its line, which takes it out of the table, and the
-proof of mutant 007 had lost the names of the intake's event registers.
-It also showed topupset_engine failing on the scheduler of this release,
-which was fixed later. Its tests gave 281 passes and 6 failures, and it
-left 4.5 GB in the build folder. The fixed runs were checked one by one
-(topupset_retry and topupset_bf in the main simulator, the proof of 007),
-and .ci/run was not run again. The stages overlap, so the table below
-gives the time from the start of the run at which each stage had ended.
+This schedule replaces that of the rehearsal of release 1.2, which ended in
+3,039 s with its top-level Verilator builds done only at 2,313 s. One
+rehearsal of `.ci/run` on the RTL of this release was started (fresh clone,
+empty HOME, CI=true, 8 cores, with place and route of one unit at a time on
+three threads beside it). Its build phase ended at 1,219 s, and at 2,300 s
+the run phase was still going, with every test, proof and mutant group that
+had ended by then passed. Its end was not awaited, so the time of a whole
+run on this schedule has not been measured. The table below gives the time
+from the start of that rehearsal at which each stage it reached had ended.
 
 | Stage | Ended at |
 | --- | --- |
-| elaboration | 14 s |
-| lint | 86 s |
-| formal proofs | 160 s |
-| mutants, proofs and runs | 1,187 s |
-| top-level testbench builds (Verilator) | 2,313 s |
-| tests | 3,036 s |
-| coverage | 3,034 s |
+| top-level build of the long lane (Verilator) | 352 s |
+| proof of mutant 007 | 1,053 s |
+| build phase (Verilator builds, vectors, first main-simulator runs) | 1,219 s |
 
 | Target | Does |
 | --- | --- |
