@@ -241,7 +241,9 @@ from the start of that rehearsal at which each stage it reached had ended.
 | Stage | Ended at |
 | --- | --- |
 | top-level build of the long lane (Verilator) | 352 s |
+| unit Verilator builds | 737 s |
 | proof of mutant 007 | 1,053 s |
+| top_read_lost, the longest test (Verilator) | 1,205 s |
 | build phase (Verilator builds, vectors, first main-simulator runs) | 1,219 s |
 
 | Target | Does |
