@@ -271,7 +271,7 @@ regs             lsh_regs          29,698      29,698     whole
 engine_ctrl      lsh_dec_ctrl      4,423       4,423      whole
 engine_tables    lsh_dec_tables    7,200       7,200      whole
 engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
-engine_unload    lsh_dec_unload    7,274       7,274      whole, 256 lanes
+engine_unload    lsh_dec_unload    7,223       7,223      whole, 256 lanes
 engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      38,428     LANES = 128 of 256
@@ -315,7 +315,7 @@ regs            1.3    35,169  0      16,101     845.9 / 0.0        64.8 / 0.0  
 engine_ctrl     1.3    5,524   0      2,352      517.9 / 0.0        56.3 / 0.0        708.7 / 0.0        19.4 / 0.0        0   pass        2       pass
 engine_tables   1.3    10,243  19     21,924     385.4 / 0.0        62.2 / 0.0        653.7 / 0.0        22.9 / 0.0        0   pass        2       pass
 engine_llrmap   1.0    15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
-engine_unload   1.0    12,154  0      3,123      1089.3 / 0.0       52.1 / 0.0        1336.3 / 0.0       20.9 / 0.0        0   pass        2       pass
+engine_unload   1.3    8,155   0      3,130      1173.7 / 0.0       58.6 / 0.0        1393.0 / 0.0       20.6 / 0.0        0   pass        2       pass
 engine_datapath 1.2    139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
 engine_records  1.0    62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
 engine_update   1.2    53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
@@ -484,6 +484,7 @@ bf              145         release 1.3, port delays from a flop of the run
 intake          311         release 1.3, port delays from a flop of the run
 output          79          release 1.3, port delays from a flop of the run
 engine_tables   0           release 1.3, port delays from a flop of the run
+engine_unload   0           release 1.3, port delays from a flop of the run
 cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
 cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
 cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
@@ -609,8 +610,9 @@ The steps below were not run, or not in full.
   under the port timing of section 1.1. The other unit runs were made with
   the ports timed from the ideal clock edge, and their figures are those of
   that timing.
-* Only regs, assembler, retry, sched, engine_ctrl, engine_tables, bf,
-  intake and output were laid out on the RTL of release 1.3. The run of top was made on release 1.2 before the
+* Only regs, assembler, retry, sched, engine_ctrl, engine_tables,
+  engine_unload, bf, intake and output were laid out on the RTL of release
+  1.3. The run of top was made on release 1.2 before the
   first-pass lane of the buffer was cut to the hard read, and was not
   repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).

@@ -159,7 +159,7 @@ workload, which is a 3-bit soft-read mix.
 | Macros, whole block, each array at half its tile depth or more | none set | 671 macros, 340,631 um² of footprint, on this release's RTL | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
 | Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole and lsh_engine whole at 64 lanes; regs, assembler, retry, sched, engine_ctrl, engine_tables, bf, intake and output ran on this release's RTL, cwbuf, top and three engine runs on release 1.2, and three engine parts last ran on the release 1.0 RTL (doc/physical.rst, section 3.2) | `make pnr` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole and lsh_engine whole at 64 lanes; regs, assembler, retry, sched, engine_ctrl, engine_tables, engine_unload, bf, intake and output ran on this release's RTL, cwbuf, top and three engine runs on release 1.2, and engine_llrmap and engine_records last ran on the release 1.0 RTL (doc/physical.rst, section 3.2) | `make pnr` |
 | Place and route of the units changed in this release, WC and BC | routed, no DRC, no negative slack, equivalent | each passes at the first attempt: regs DRC 0, WC setup 845.9 ps, BC hold 23.9 ps; assembler DRC 0, WC setup 636.8 ps, BC hold 17.6 ps; retry at 8 slots DRC 0, WC setup 200.3 ps, BC hold 20.7 ps; sched at 16 queues DRC 0, WC setup 188.3 ps, BC hold 19.3 ps; engine_ctrl DRC 0, WC setup 517.9 ps, BC hold 19.4 ps; bf whole DRC 0, WC setup 774.0 ps, BC hold 18.4 ps; each equivalent | `make pnr PNR_UNITS=regs`, `=assembler`, `=retry`, `=sched`, `=engine_ctrl`, `=bf` |
 | Place and route of the codeword buffer with its first-pass lane, WC and BC | routed, no DRC, no negative slack, equivalent | pass at the second attempt, with each bank's macros in a quarter of the core: DRC 0, WC setup 396.9 ps, WC hold 59.0 ps, BC setup 612.3 ps, BC hold 11.3 ps, 116 hold buffers, equivalent; the first attempt missed WC setup by 168.2 ps after the clock tree and was stopped in global routing | `make pnr PNR_UNITS=cwbuf` |
 | Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 274.5 ps and BC hold 12.7 ps spare, on the RTL before the buffer's first-pass lane was cut to the hard read; no equivalence proof after two attempts (packed stages unread), so failed; the open-tool proof that now serves this run was not run, as the block was not laid out again | `make pnr PNR_UNITS=top` |
