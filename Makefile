@@ -341,10 +341,10 @@ $(BLOCK_NETLIST): $(RTL_SOURCES)
 # Place and route, unit by unit (outside CI)
 # =============================================================================
 
-# Each unit runs whole at full size, but for these. lsh_sched (53,737
-# cells) runs with 16 queues and lsh_retry (73,683 cells) with 8 slots,
+# Each unit runs whole at full size, but for these. lsh_sched (83,527
+# cells) runs with 16 queues and lsh_retry (82,838 cells) with 8 slots,
 # the size branches LSH_16_QUEUES and LSH_8_SLOTS of lsh_pkg, which bring
-# each under 40,000 cells. The engine (about 370,000 cells) runs as its
+# them to 48,650 and 45,282 cells. The engine (about 370,000 cells) runs as its
 # parts: lsh_dec_ctrl, lsh_dec_tables, lsh_dec_unload and lsh_dec_records
 # whole, lsh_llrmap with LANES cut from 256 to 128 (3,807 ports at 256
 # lanes pass the pin room of its die), lsh_dec_datapath with LANES cut to
@@ -354,7 +354,7 @@ $(BLOCK_NETLIST): $(RTL_SOURCES)
 # gives the top module, then its parameters as NAME=VALUE and the define
 # of a package size branch by its bare name. The engine also runs whole
 # with LANES cut to 64 (107,748 cells), so that the glue between its parts
-# is timed. The first-pass engine lsh_bf runs whole, 130,820 cells in
+# is timed. The first-pass engine lsh_bf runs whole, 129,805 cells in
 # synthesis and 35 fakeregfile_128x64 macros.
 # lsh_top runs whole at reduced sizes, 8 queues and 16 slots (the size
 # branch LSH_REDUCED_TOP) with 16 lanes in each engine, 185,012 cells, so
