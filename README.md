@@ -147,16 +147,16 @@ workload, which is a 3-bit soft-read mix.
 | Block throughput, soft workload with a quarter of its decodes on neighbor stages, mean 7.96 iterations | 1 GB/s | 1,114.7 MB/s | `make sim T=top_nbr_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 557.4 MB/s | `make sim T=top_nbr_throughput SIM=main` |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.4% (4,848 of 4,928), from the rehearsal of CI below without the data of topupset_retry and topupset_engine | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.4% (4,848 of 4,928) on the release 1.2 RTL, from its rehearsal of CI without the data of topupset_retry and topupset_engine; not measured on this RTL | `make coverage` |
 | Branch coverage of the shipped RTL | 90% | 97.0% (2,017 of 2,080), same data | `make coverage` |
-| Test-plan cover points hit | all | 118 of 119 in the same data, the first-pass points of the checkers included; the one missed (c_upset_ptr_engine1) is hit only by topupset_engine, whose data was missing | `make coverage` |
-| Formal proofs at 4 slots and 4 queues | every proof decided | 5 of 5 pass; sched_wdrr and sched_fp_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived, four or more on the first pass, and four or more on the neighbor lines of the retry sequencer, assembler and register block | 31 killed, 9 proved equivalent, 2 waived of 42 rows; the 5 rows on the first pass: 3 killed, 2 proved; the 5 rows on the neighbor lines: 5 killed; the proofs of 022, 028 and 029 were not made again on this RTL (section 6.3 of doc/verification.rst) | `make mutants` |
+| Test-plan cover points hit | all | 118 of 119 in the same data, the first-pass points of the checkers included; the one missed (c_upset_ptr_engine1) is hit only by topupset_engine, whose data was missing; on this RTL the new cover points of the neighbor stage and the scheduler were each seen hit in their own unit runs, and make coverage was not run | `make coverage` |
+| Formal proofs at 4 slots and 4 queues | every proof decided | 5 of 5 pass on this RTL in the rehearsal of CI below; sched_wdrr and sched_fp_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived, four or more on the first pass, and four or more on the neighbor lines of the retry sequencer, assembler and register block | 31 killed, 9 proved equivalent, 2 waived of 42 rows; the 5 rows on the first pass: 3 killed, 2 proved; the 5 rows on the neighbor lines: 5 killed; every row ran on this RTL, and the proofs of 007, 012, 013, 022, 028, 029, 032 and 039 passed on it in the rehearsal of CI below, with that of 036 still running when the rehearsal was left (section 6.3 of doc/verification.rst) | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
 | Mixed-feature soak, 100 jobs with every fault kind under traffic | every record as the model allows, counters equal to the records, no hang | pass in both simulators (seeds 51 and 58) | `make sim T=top_soak_mixed SIM=main`, and `T=top_soak_mixed_s58` |
-| Control upsets under two-engine and first-pass traffic | only the job in hand changed | 9 of 9 tests pass (main simulator, in the rehearsal of CI below) | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output, _regs, _unload, _cwbuf, _bf, _bf_walk |
+| Control upsets under two-engine and first-pass traffic | only the job in hand changed | 9 of 9 tests pass on the release 1.2 RTL (main simulator, in its rehearsal of CI); on this RTL topupset_engine passes in both simulators and topnbr_upset is added | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output, _regs, _unload, _cwbuf, _bf, _bf_walk |
 | Synthesis, whole block with the first-pass engine, slow corner | 2.353 ns met | met, 24 ps spare, 1,137,222 cells, 193,677 flops, on this release's RTL | `make synth` |
 | Macros, whole block, each array at half its tile depth or more | none set | 671 macros, 340,631 um² of footprint, on this release's RTL | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
