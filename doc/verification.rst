@@ -846,14 +846,14 @@ earlier row gave its former outcome. The report step of
 ``make mutant-checks`` passed on these outcomes. The proofs of rows 007,
 012, 013, 032 and 039 were made again on this RTL and passed.
 
-The proofs of rows 022, 028 and 029 were not made on this RTL, and
-``make mutants`` was not run as one target. The proofs of 028 and 029 were
-started and stopped before they finished, with no partition failed,
-because at the pace of the loaded machine they would have needed about two
-hours. Their outcomes are those of the mutant stage of one clean run of
-.ci/run on the release 1.2 RTL.
-
-The proof of row 036 was made alone on the RTL of the first-pass changes (dv/mutants/equiv.py --ids 036).
+The proofs of rows 022, 028 and 029 were not made on that RTL, because at
+the pace of the loaded machine they would have needed about two hours. The
+proof of row 036 was made alone on the RTL of the first-pass changes
+(dv/mutants/equiv.py --ids 036). In the rehearsal of CI on the final RTL of
+this release, the proofs of rows 007, 012, 013, 022, 028, 029, 032 and 039
+passed and every mutant group ran to its end, and the proof of 036 was
+still running when the rehearsal was left, so ``make mutants`` has not been
+seen to end as one target on this RTL.
 
 7 Mixed-feature soak
 ====================
