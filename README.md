@@ -232,9 +232,9 @@ This schedule replaces that of the rehearsal of release 1.2, which ended in
 3,039 s with its top-level Verilator builds done only at 2,313 s. One
 rehearsal of `.ci/run` on the RTL of this release was started (fresh clone,
 empty HOME, CI=true, 8 cores, with place and route of one unit at a time on
-three threads beside it). Its build phase ended at 1,219 s, and at 2,300 s
-the run phase was still going, with every test, proof and mutant group that
-had ended by then passed. Its end was not awaited, so the time of a whole
+three threads beside it). Its build phase ended at 1,219 s, and at 2,900 s
+the run phase was still going, with 48 test results, the five formal proofs,
+eight of the nine mutant proofs and every mutant group ended and passed. Its end was not awaited, so the time of a whole
 run on this schedule has not been measured. The table below gives the time
 from the start of that rehearsal at which each stage it reached had ended.
 
