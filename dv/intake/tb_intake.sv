@@ -146,16 +146,22 @@ module tb_intake;
 
   function automatic lsh_desc_t random_desc(input int queue, input int bad_kind);
     lsh_desc_t desc;
+    int reserved_bit;
     desc = lsh_desc_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     desc.opcode = DESC_OP_RECOVER;
     desc.queue = QUEUE_W'(queue);
-    desc.reserved_lo = '0;
+    desc.rebuild = '0;
+    desc.stripe_map = '0;
     desc.reserved_hi = '0;
     desc.dest_addr[4:0] = '0;
     unique case (bad_kind)
       1: desc.opcode = 4'($urandom_range(3, 15));
-      2: desc.reserved_lo = 1'b1;
-      3: desc.reserved_hi[$urandom_range(0, 15)] = 1'b1;
+      2: desc.rebuild = 1'b1;
+      3: begin
+        reserved_bit = $urandom_range(0, 15);
+        if (reserved_bit < 2) desc.stripe_map[reserved_bit] = 1'b1;
+        else desc.reserved_hi[reserved_bit-2] = 1'b1;
+      end
       4: desc.dest_addr[$urandom_range(0, 4)] = 1'b1;
       default: ;
     endcase

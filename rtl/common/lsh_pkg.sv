@@ -109,6 +109,12 @@ package lsh_pkg;
   localparam int PAGE_DELTA_W = PAGE_W + 1;
   localparam int READ_OFFSET_W = 8;
   localparam int STROBE_STEP_W = 4;
+  localparam int NUM_STRIPE_MAPS = 4;
+  localparam int STRIPE_MAP_W = $clog2(NUM_STRIPE_MAPS);
+  localparam int STRIPE_ENTRIES = 16;
+  localparam int STRIPE_ENTRY_W = $clog2(STRIPE_ENTRIES);
+  localparam int RB_MEMBERS_W = 5;
+  localparam int RB_DECODES_W = 9;
   localparam int HCACHE_ENTRIES = 4096;
   localparam int HCACHE_INDEX_W = $clog2(HCACHE_ENTRIES);
 
@@ -173,7 +179,11 @@ package lsh_pkg;
     ST_SENSE_ERROR    = 4'd8,
     ST_BUF_PARITY     = 4'd9,
     ST_CTRL_FAULT     = 4'd10,
-    ST_DMA_ERROR      = 4'd11
+    ST_DMA_ERROR      = 4'd11,
+    ST_REBUILT        = 4'd12,
+    ST_REBUILD_MEMBER = 4'd13,
+    ST_REBUILD_CRC    = 4'd14,
+    ST_BAD_STRIPE     = 4'd15
   } lsh_status_e;
 
   // ===========================================================================
@@ -222,14 +232,15 @@ package lsh_pkg;
   // Descriptor beat
   typedef struct packed {
     logic [ADDR_W-1:0]    dest_addr;
-    logic [15:0]          reserved_hi;
+    logic [13:0]          reserved_hi;
+    logic [STRIPE_MAP_W-1:0] stripe_map;
     logic [3:0]           codeword;
     logic [PAGE_W-1:0]    page;
     logic [15:0]          block;
     logic [3:0]           die;
     logic [3:0]           channel;
     logic [TAG_W-1:0]     tag;
-    logic                 reserved_lo;
+    logic                 rebuild;
     logic                 no_aggressor;
     logic [PTYPE_W-1:0]   page_type;
     logic [PROFILE_W-1:0] profile;
@@ -259,7 +270,10 @@ package lsh_pkg;
 
   // Completion record beat
   typedef struct packed {
-    logic [199:0]           reserved_hi;
+    logic [184:0]           reserved_hi;
+    logic                   rb_restarted;
+    logic [RB_DECODES_W-1:0] rb_decodes;
+    logic [RB_MEMBERS_W-1:0] rb_members;
     logic                   fp_decoded;
     logic                   fp_ran;
     logic [STAGE_CNT_W-1:0] stalls;
@@ -324,6 +338,14 @@ package lsh_pkg;
     logic [PAGE_DELTA_W-1:0]  page_delta;
   } lsh_neighbor_t;
 
+  // Stripe map entry
+  typedef struct packed {
+    logic       valid;
+    logic       parity;
+    logic [3:0] die;
+    logic [3:0] channel;
+  } lsh_stripe_entry_t;
+
   typedef enum logic [3:0] {
     TBL_CODE_PAIR  = 4'd0,
     TBL_CODE_LAYER = 4'd1,
@@ -333,7 +355,8 @@ package lsh_pkg;
     TBL_RETRY      = 4'd5,
     TBL_RETRY_LEN  = 4'd6,
     TBL_FP_PROFILE = 4'd7,
-    TBL_NEIGHBOR   = 4'd8
+    TBL_NEIGHBOR   = 4'd8,
+    TBL_STRIPE     = 4'd9
   } lsh_table_e;
 
   // Table write broadcast
@@ -444,14 +467,31 @@ package lsh_pkg;
   typedef enum logic [1:0] {
     VERDICT_OK  = 2'd0,
     VERDICT_CRC = 2'd1,
-    VERDICT_DMA = 2'd2
+    VERDICT_DMA = 2'd2,
+    VERDICT_PARITY = 2'd3
   } lsh_verdict_e;
 
-  // Converged decode outcome
+  // Converged decode outcome, begun set once a rebuilt write has started
   typedef struct packed {
     lsh_jid_t     jid;
     lsh_verdict_e verdict;
+    logic         begun;
   } lsh_verdict_t;
+
+  // Rebuild commands to the output
+  typedef enum logic [1:0] {
+    RB_OWN     = 2'd0,
+    RB_MEMBER  = 2'd1,
+    RB_FINAL   = 2'd2,
+    RB_RELEASE = 2'd3
+  } lsh_rb_op_e;
+
+  typedef struct packed {
+    lsh_rb_op_e        op;
+    lsh_jid_t          jid;
+    logic              crc_adjust;
+    logic [ADDR_W-1:0] dest_addr;
+  } lsh_rb_cmd_t;
 
   // Job end
   typedef struct packed {
@@ -465,6 +505,9 @@ package lsh_pkg;
     logic [STAGE_CNT_W-1:0] stalls;
     logic                   fp_ran;
     logic                   fp_decoded;
+    logic [RB_MEMBERS_W-1:0] rb_members;
+    logic [RB_DECODES_W-1:0] rb_decodes;
+    logic                   rb_restarted;
   } lsh_job_end_t;
 
   // Intake completion
@@ -482,6 +525,8 @@ package lsh_pkg;
     logic [STAGE_CNT_W-1:0] stalls;
     logic                   fp_failed;
     logic                   failed;
+    logic                   rebuilt;
+    logic                   rb_failed;
   } lsh_count_t;
 
 endpackage

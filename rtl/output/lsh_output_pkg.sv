@@ -86,6 +86,9 @@ package lsh_output_pkg;
 
   // Completion record fields, without the reserved bits
   typedef struct packed {
+    logic                    rb_restarted;
+    logic [RB_DECODES_W-1:0] rb_decodes;
+    logic [RB_MEMBERS_W-1:0] rb_members;
     logic                   fp_decoded;
     logic                   fp_ran;
     logic [STAGE_CNT_W-1:0] stalls;
@@ -119,13 +122,19 @@ package lsh_output_pkg;
     logic [STAGE_CNT_W-1:0] stalls;
     logic                   fp_ran;
     logic                   fp_decoded;
+    logic [RB_MEMBERS_W-1:0] rb_members;
+    logic [RB_DECODES_W-1:0] rb_decodes;
+    logic                    rb_restarted;
   } lsh_out_pending_t;
 
   // Record beat with its reserved bits zero
   function automatic lsh_compl_t compl_beat(input lsh_out_compl_t fields);
     lsh_compl_t beat;
-    beat            = '0;
-    beat.fp_decoded = fields.fp_decoded;
+    beat              = '0;
+    beat.rb_restarted = fields.rb_restarted;
+    beat.rb_decodes   = fields.rb_decodes;
+    beat.rb_members   = fields.rb_members;
+    beat.fp_decoded   = fields.fp_decoded;
     beat.fp_ran     = fields.fp_ran;
     beat.stalls     = fields.stalls;
     beat.decodes    = fields.decodes;

@@ -112,6 +112,9 @@ module lsh_output_records
       pending_q.stalls     <= retry_output_end.stalls;
       pending_q.fp_ran     <= retry_output_end.fp_ran;
       pending_q.fp_decoded <= retry_output_end.fp_decoded;
+      pending_q.rb_members <= retry_output_end.rb_members;
+      pending_q.rb_decodes <= retry_output_end.rb_decodes;
+      pending_q.rb_restarted <= retry_output_end.rb_restarted;
     end else if (take_reject) begin
       pending_q.job_end    <= 1'b0;
       pending_q.slot       <= '0;
@@ -124,6 +127,9 @@ module lsh_output_records
       pending_q.stalls     <= '0;
       pending_q.fp_ran     <= 1'b0;
       pending_q.fp_decoded <= 1'b0;
+      pending_q.rb_members <= '0;
+      pending_q.rb_decodes <= '0;
+      pending_q.rb_restarted <= 1'b0;
     end
   end
 
@@ -154,6 +160,9 @@ module lsh_output_records
     record_writer_record.data.stalls     = pending_q.stalls;
     record_writer_record.data.fp_ran     = pending_q.fp_ran;
     record_writer_record.data.fp_decoded = pending_q.fp_decoded;
+    record_writer_record.data.rb_members = pending_q.rb_members;
+    record_writer_record.data.rb_decodes = pending_q.rb_decodes;
+    record_writer_record.data.rb_restarted = pending_q.rb_restarted;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,7 +268,9 @@ module lsh_output_records
       output_regs_count.iterations  <= pending_q.iterations;
       output_regs_count.decodes     <= pending_q.decodes;
       output_regs_count.stalls      <= pending_q.stalls;
-      output_regs_count.failed      <= (pending_q.status != ST_OK);
+      output_regs_count.failed      <= !(pending_q.status inside {ST_OK, ST_REBUILT});
+      output_regs_count.rebuilt     <= pending_q.status == ST_REBUILT;
+      output_regs_count.rb_failed   <= pending_q.status inside {ST_REBUILD_MEMBER, ST_REBUILD_CRC};
       output_regs_count.fp_failed   <= pending_q.fp_ran && !pending_q.fp_decoded;
     end
   end

@@ -10,7 +10,10 @@ module lsh_regs_counters
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       output_regs_count_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The rebuild outcome bits are not counted here.
     input  lsh_count_t                 output_regs_count,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [  QUEUE_W-1:0] read_queue,
     input  logic       [          1:0] read_word,
     output logic       [COUNTER_W-1:0] read_data,

@@ -58,7 +58,10 @@ module lsh_retry_slot
     input lsh_dec_result_t              result,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         output_retry_verdict_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // begun concerns rebuilt writes only
     input lsh_verdict_t                 output_retry_verdict,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                         sched_retry_drop_valid,
     input logic            [SLOT_W-1:0] sched_retry_drop_slot,
 
