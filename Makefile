@@ -386,6 +386,19 @@ PNR_top             := lsh_top LSH_REDUCED_TOP LANES=16
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
 
+# The engine's parts are synthesized from the engine's own file list, so
+# that a change to another unit leaves their runs standing
+PNR_F_engine_ctrl     := pnr/engine.f
+PNR_F_engine_tables   := pnr/engine.f
+PNR_F_engine_llrmap   := pnr/engine.f
+PNR_F_engine_unload   := pnr/engine.f
+PNR_F_engine_datapath := pnr/engine.f
+PNR_F_engine_records  := pnr/engine.f
+PNR_F_engine_update   := pnr/engine.f
+PNR_F_engine          := pnr/engine.f
+PNR_F_bf              := rtl/bf/bf.f
+PNR_F = $(or $(PNR_F_$(1)),$(TOP_F))
+
 # The equivalence checker gives no answer on lsh_top at reduced sizes
 # (tools/README.rst), so that run is proved instead by sequential
 # equivalence of AIGER models of the RTL and the routed netlist, written by
@@ -409,15 +422,15 @@ pnr: $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/done)
 # A unit's steps run on when one fails, and check_reports.py judges them all
 $(BUILD)/pnr/%/done: FORCE
 	@rm -rf $(call PNR_DIR,$*) && mkdir -p $(call PNR_DIR,$*)/synth
-	$(call SYNTH_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_DIR,$*)/synth,$(call PNR_PARAM,$*),--stages $(call PNR_DIR,$*)/synth/stages)
+	$(call SYNTH_RUN,$(call PNR_F,$*),$(call PNR_TOP,$*),$(call PNR_DIR,$*)/synth,$(call PNR_PARAM,$*),--stages $(call PNR_DIR,$*)/synth/stages)
 	@date +%s > $(call PNR_DIR,$*)/start
 	-$(call PNR_RUN,$*,$(call PNR_DIR,$*),$(call PNR_TOP,$*),$(call PNR_DIR,$*)/synth/$(call PNR_TOP,$*).v); \
 	  echo $$? > $(call PNR_DIR,$*)/layout.status
 	@echo $$(( $$(date +%s) - $$(cat $(call PNR_DIR,$*)/start) )) > $(call PNR_DIR,$*)/layout.seconds
 	-if [ "$$(cat $(call PNR_DIR,$*)/layout.status)" = 0 ]; then \
 	  $(if $(filter $*,$(PNR_AIG_EQUIV)), \
-	    $(call AIG_EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/equiv), \
-	    $(call EQUIV_RUN,$(TOP_F),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/synth/stages,$(call PNR_DIR,$*)/equiv)); \
+	    $(call AIG_EQUIV_RUN,$(call PNR_F,$*),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/equiv), \
+	    $(call EQUIV_RUN,$(call PNR_F,$*),$(call PNR_TOP,$*),$(call PNR_PARAM,$*),$(call PNR_DIR,$*)/results/asap7/$*/base/6_final.v,$(call PNR_DIR,$*)/synth/stages,$(call PNR_DIR,$*)/equiv)); \
 	else mkdir -p $(call PNR_DIR,$*)/equiv && echo "not run, the layout failed" > $(call PNR_DIR,$*)/equiv/result; fi
 	-$(PYTHON) pnr/check_reports.py $(call PNR_DIR,$*)
 	@touch $@
