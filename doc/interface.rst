@@ -101,19 +101,21 @@ Bits        Field    Meaning
 [11:9]      profile  decoder profile 0 to 7
 [13:12]     ptype    page type 0 to 3, selects the retry table
 [14]        noagg    the page has no aggressor wordline (section 5.9)
-[15]        --       reserved
+[15]        rebuild  rebuild the codeword from its XOR stripe when the walk
+                     fails (section 5.10)
 [31:16]     tag      returned in the completion record
 [35:32]     channel  NAND channel
 [39:36]     die      die on the channel
 [55:40]     block    block on the die
 [67:56]     page     page in the block
 [71:68]     cw       codeword in the page
-[87:72]     --       reserved
+[73:72]     smap     stripe map 0 to 3, used when rebuild is set
+[87:74]     --       reserved
 [127:88]    dest     DRAM byte address of the 4,224-byte result, 32-byte aligned
 =========== ======== =====================================================
 
-A descriptor is illegal when its opcode is not 1 or 2, when a reserved bit is set
-or when dest[4:0] is not zero.
+A descriptor is illegal when its opcode is not 1 or 2, when a reserved bit is set,
+when smap is not zero while rebuild is clear, or when dest[4:0] is not zero.
 
 3.2 Codeword
 ------------
@@ -187,10 +189,15 @@ Bits        Field      Meaning
 [53:49]     stalls     number of those decodes that ended stalled, section 4.5
 [54]        fp_ran     a first-pass decode of the job gave a result
 [55]        fp_decoded that first-pass decode converged and the CRC matched
-[255:56]    --         zero
+[60:56]     members    member walks of a rebuild started, 0 to 30
+[69:61]     mdecodes   counted decodes of those member walks, 0 to 480
+[70]        restarted  the rebuild restarted from its first member
+[255:71]    --         zero
 =========== ========== ===================================================
 
-Decodes, stage and stalls count only the min-sum decodes of the retry walk.
+Decodes, stage and stalls count only the min-sum decodes of the job's own
+retry walk, also for a job that went on to a rebuild. Members, mdecodes and
+restarted are zero for a job that did not enter a rebuild (section 5.10).
 When fp_decoded is 1, iters holds the iterations of the first-pass decode
 and stage, decodes and stalls are zero. fp_ran is 1 also for a first pass
 that failed at once on a code table it cannot use (section 4.6).
@@ -773,6 +780,136 @@ them as section 5.6 gives.
 A retry table without a neighbor stage, with descriptors of release 1.2,
 behaves exactly as release 1.2.
 
+5.10 Cross-die rebuild
+----------------------
+
+A codeword whose walk fails can be rebuilt from its XOR stripe. A stripe is
+the same block, page and codeword on up to 16 dies of a superblock, and one
+of its members, the parity member, was programmed with the XOR of the other
+members' codewords. The code is linear, so the XOR of the other members'
+decoded codewords is the lost codeword, and its CRC-32C checks the result.
+
+A stripe map is 16 entries of the STRIPE window (section 7.4), each with a
+valid bit, a parity bit, a channel and a die. A job names a map with smap
+and takes it from the bank it latched at admission. Every member has the
+descriptor's block, page, cw and ptype. The data members are the valid
+entries without the parity bit, N of them, and the members of a job are
+the valid entries other than the job's own, M of them. A map can be used
+for a job when all of the following hold:
+
+* the valid entries name distinct (channel, die) pairs,
+* exactly one valid entry has the parity bit,
+* the job's own (channel, die) is a valid entry without the parity bit,
+* at least one other valid entry has no parity bit.
+
+A map that breaks one of these rules is not used. Note that CRC-32C with
+its initial value and final exclusive-or is affine, so the XOR of an odd
+number of information parts again carries a matching CRC. The CRC checks of
+this section therefore cannot catch a map that names the wrong members by
+an even number, and the block trusts the map for that.
+
+Entry. A job with rebuild set whose walk ends UNCORRECTABLE or CRC_MISMATCH
+does not end. Its history-cache entry is cleared as for a failing job, and
+its map is checked. A job whose map cannot be used ends BAD_STRIPE at once
+and issues no member read. Any other job keeps its slot and waits for the
+rebuild accumulator, of which the block has one. Every other ending of the
+walk (OK, ABORTED, TIMEOUT, SENSE_ERROR, BUF_PARITY, CTRL_FAULT, DMA_ERROR)
+is as in section 5.2, and a job with rebuild clear never enters a rebuild.
+
+Grant. When the accumulator is free it is granted to a waiting job by round
+robin over queues, starting after the queue granted last, and within the
+queue to its waiting slot that follows the slot last granted for that queue,
+in slot order. The owner keeps the accumulator until it ends. A waiting job
+therefore waits behind at most one rebuild of each other queue for each
+waiter of its own queue that is granted before it, and behind the rebuild
+in progress. A job becomes eligible for the grant in the cycle after its map
+was checked.
+
+Members. The owner reads and decodes each of its members in map order, from
+entry 0 upward, one at a time, in its own slot. A member walks the retry
+table of the job's page type in the job's bank as a job of opcode 1 would
+(section 5.2), with the job's profile. It starts at the stage and tracked
+offset of its own history-cache entry, whose index and tag are formed from
+the member's channel and die and the descriptor's block and ptype (section
+5.6), or at stage 0 with t = 0 on a miss, and it ends after one decode for
+every stage of the table. Its read commands carry the member's channel and
+die, and every other field as section 3.3 and section 5.9 give them, so a
+neighbor stage reads the aggressor page on the member's die, and the
+descriptor's noagg bit holds for every member. A member runs no stage F.
+Member decodes are dispatched from the job's queue and charged to it
+(section 5.7), and every rule of sections 5.3, 5.8 and 10 applies to a
+member stage as to a stage of the walk.
+
+A member decode that converges is unloaded to the output and its CRC is
+checked. A data member matches when the CRC-32C of its bytes 0 to 4,219
+equals bytes 4,220 to 4,223, as in section 3.2. The parity member's CRC
+field is the XOR of the N data members' fields, so the parity member
+matches under the same rule when N is odd, and when N is even it matches
+when its CRC-32C XOR 0xA68164CE (the CRC-32C of 4,220 zero bytes) equals
+bytes 4,220 to 4,223. The outcome of a member decode is taken as follows.
+
+===================================== ==============================================
+Outcome of the member decode          Next step
+===================================== ==============================================
+converged, CRC matches                the member's 132 information columns are
+                                      XORed into the accumulator (the first member
+                                      of a pass writes them), the member's
+                                      history-cache entry is written as section 5.6
+                                      gives, and the next member starts
+converged, CRC mismatch               the member's next stage
+not converged, stalled or at its cap  the member's next stage
+===================================== ==============================================
+
+A member whose walk ends without a match clears its history-cache entry and
+ends the job with REBUILD_MEMBER. After the last member the output checks
+the CRC-32C of the accumulator under the data-member rule. A match writes
+the accumulator to dest as section 5.5 gives and ends the job REBUILT, or
+DMA_ERROR on an error response. A mismatch writes nothing and ends the job
+REBUILD_CRC. Every member converged, so the rebuilt codeword has a zero
+syndrome. Because the CRC is affine, a member that miscorrects to a word
+with a matching CRC also leaves a matching CRC in the accumulator, so that
+job ends REBUILT with data that differs from the lost codeword. REBUILD_CRC
+shows a fault of the accumulator that its parity did not detect.
+
+Bounds. A job with M members runs at most L decodes of its walk and, with
+the one restart below, at most 2 x L x M member decodes, where L is the
+length of its retry table, besides the repeats of section 5.2 that its
+single parity and fault allowances permit. The completion record gives the
+member walks started (members, at most 2 x M = 30) and their counted
+decodes (mdecodes, at most 2 x L x M = 480).
+
+Watchdog. The job's watchdog is held while it waits. It is armed again with
+REBUILD_WATCHDOG cycles when the job takes the accumulator and at a restart,
+and its expiry then ends the job TIMEOUT as in section 5.8. REBUILD_WATCHDOG
+has no off value and resets to its largest value, so a member read that
+never returns ends its owner, and the accumulator is freed.
+
+Stops. An abort of the queue ends a waiting job ABORTED. An abort or a
+watchdog expiry reaches an owner in a member stage as it reaches any stage
+(section 5.8), and the job ends ABORTED or TIMEOUT once no unit holds it.
+A stop that meets the XOR pass of a member takes effect when the pass ends.
+A stop that meets the final pass takes effect at its verdict: a write that
+has begun completes, and the job ends REBUILT or DMA_ERROR, while a CRC
+mismatch, or a parity error found before the write began, ends it with the
+stop's status. The accumulator is freed in the cycle the owner ends.
+
+Faults. A control fault in the slot's rebuild state or in the output's
+owner register or XOR pass, and an accumulator parity error found before
+the final write began, restart the rebuild from its first member: the
+REBUILD_WATCHDOG is armed again, every member walk starts again from its
+history-cache entry, and the first member of the new pass writes the
+accumulator. A restart uses the job's fault allowance, or for a parity
+error its parity allowance, of section 10, so the second such event on the
+job ends it CTRL_FAULT or BUF_PARITY. A control fault or an accumulator
+parity error after the final write has begun ends the job at once with
+CTRL_FAULT or BUF_PARITY, like any job whose data write has begun. A fault
+of a member stage's slot phase, an engine fault on a member decode and a
+codeword-buffer parity error on a member load are handled as for any stage.
+The accumulator's parity is checked on every read, and an error is logged
+as BUF_PARITY of unit 8 with the owner's slot.
+
+A descriptor with rebuild clear behaves exactly as in release 1.3.
+
 6 Status codes
 ==============
 
@@ -793,6 +930,11 @@ Value  Name              Returned when
 9      BUF_PARITY        a second codeword-buffer parity error
 10     CTRL_FAULT        a second control-logic fault on the job
 11     DMA_ERROR         a data burst got an error response
+12     REBUILT           rebuilt from the stripe, CRC matched, data written
+13     REBUILD_MEMBER    a member's walk ended without a decode whose CRC
+                         matched
+14     REBUILD_CRC       the accumulator's CRC did not match
+15     BAD_STRIPE        the walk failed and the stripe map cannot be used
 ====== ================= ====================================================
 
 A completion for status 4, 5 or 6 has iters, stage, decodes and stalls
@@ -827,7 +969,7 @@ The control and status registers are listed below with their reset values.
 Offset  Name           Access Reset      Fields
 ======= ============== ====== ========== ==========================================
 0x000   ID             RO     0x4C534831
-0x004   VERSION        RO     0x00010300 [31:16] MAJOR, [15:8] MINOR, [7:0] PATCH
+0x004   VERSION        RO     0x00010400 [31:16] MAJOR, [15:8] MINOR, [7:0] PATCH
 0x008   CTRL           RW     0          [0] ENABLE
 0x00C   STATUS         RO     0x1        [0] DISABLED, [1] ACTIVE_BANK, [2] FATAL,
                                          [3] FP_UNUSABLE, [13:8] SLOTS_USED
@@ -838,6 +980,7 @@ Offset  Name           Access Reset      Fields
 0x020   QUEUE_ENABLE   RW     0          one bit per queue
 0x024   QUEUE_ABORT    W1S    0          one bit per queue, reads 1 while aborting
 0x028   ABORT_DONE     W1C    0          one bit per queue
+0x02C   REBUILD_WDOG   RW     0xFFFFFFFF rebuild limit in cycles, 1 or more
 0x030   IRQ_STATUS     W1C    0          [0] COMPLETION, [1] ERROR, [2] ABORT_DONE,
                                          [3] FATAL
 0x034   IRQ_ENABLE     RW     0          same bits
@@ -856,15 +999,23 @@ Offset  Name           Access Reset      Fields
                                          +12 RETRIES
 0x400   QSTALL[q]      RO     0          at 0x400 + 4q: stalled decodes of the queue
 0x480   QFPFAIL[q]     RO     0          at 0x480 + 4q: failed first passes of the queue
+0x500   QREBUILT[q]    RO     0          at 0x500 + 4q: jobs of the queue ended REBUILT
+0x580   QRBFAIL[q]     RO     0          at 0x580 + 4q: jobs ended REBUILD_MEMBER or
+                                         REBUILD_CRC
 ======= ============== ====== ========== ==========================================
 
 QCFG resets to weight 1, reservation 0 and cap 32. A cap above 32 or a
 reservation above 32 is out of range. The counters of a queue wrap at 2^32.
-DONE counts its completions, FAIL those with a status other than OK, ITERS
+DONE counts its completions, FAIL those with a status other than OK and
+REBUILT, ITERS
 adds the iters field of every record and RETRIES adds decodes - 1 for every
 record with decodes of 1 or more. QSTALL adds the stalls field of every
 record, in the same cycle as the other counters of the record. QFPFAIL adds
 1 for every record with fp_ran set and fp_decoded clear, in the same cycle.
+QREBUILT adds 1 for every record of status REBUILT and QRBFAIL for every
+record of status REBUILD_MEMBER or REBUILD_CRC, in the same cycle.
+REBUILD_WDOG (REBUILD_WATCHDOG in section 5.10) written with 0 is out of
+range.
 
 STATUS.DISABLED is set when CTRL.ENABLE is clear, no slot is in use and no
 completion is waiting. Clearing ENABLE stops the intake and admission only.
@@ -943,6 +1094,8 @@ Offset Window       Banked   Entry
 0x1900 RETRY_LEN    yes      0x1900 + 4 ptype: [4:0] stages, 1 to 16
 0x1A00 NEIGHBOR     yes      0x1A00 + 4(4 ptype + nptype): [12:0] signed page delta,
                              [23:16] signed neighbor offset, [24] nbit
+0x1B00 STRIPE       yes      0x1B00 + 4(16m + e): entry e of map m, [3:0] channel,
+                             [7:4] die, [8] parity, [9] valid
 0x2000 SCHED        yes      0x2000 + 4(128p + 4(i - 1) + b): [6:2] k 1 to 16,
                              [1:0] offset
 0x4000 CODE_PAIR    no       0x4000 + 4n, n from 0 to 319: the pair of section 3.6,
@@ -952,7 +1105,8 @@ Offset Window       Banked   Entry
 
 RETRY_LEN resets to 1 in both banks. Other table contents start unknown and
 must be written before the block is enabled. A NEIGHBOR entry is read only
-by neighbor stages, so software that uses none need not write the window.
+by neighbor stages, and a STRIPE entry only by jobs with rebuild set, so
+software that uses neither need not write those windows.
 
 A RETRY write whose entry would have nbr set and a strobe code above 1 is out
 of range. It is answered with SLVERR and leaves the entry unchanged. An entry
@@ -1002,6 +1156,13 @@ ENABLE set with no code-table write      the view stays as it was
 since the last view
 first-pass load and a strobe merge or    the load waits, the merge and the min-sum
 min-sum load on one buffer bank          load go first
+accumulator freed with jobs of several   granted by round robin over queues, then
+queues waiting                           over the queue's slots (section 5.10)
+a walk failing in the cycle the          the job waits and is granted in a later
+accumulator is freed                     cycle
+abort and a rebuilt write that began     the job completes REBUILT or DMA_ERROR
+COMMIT while a rebuild runs              the job and its members keep the bank
+                                         latched at admission
 ======================================== =============================================
 
 10 Control-path protection
@@ -1078,6 +1239,12 @@ First     unload           the job being unloaded         the output drops what 
 pass                                                      and the unload restarts from column 0
 First     column view      none                           the view is built again
 pass
+Retry     rebuild state    the job that owns the          the owner restarts its rebuild from its first
+                           accumulator, or a job waiting  member (section 5.10); a waiting job waits
+                           for it                         again
+Output    accumulator      the owner's rebuild            the output drops the owner's partial result
+          owner and XOR                                   and the owner restarts its rebuild from its
+          pass                                            first member
 ========= ================ ============================== ================================================
 
 The slot keeps, apart from its phase, whether the scheduler and engines hold
