@@ -188,4 +188,49 @@ N5   A descriptor with the new bit set was      low      The claim of compatibil
                                                          wordline is kept as for any success.
 ==== ========================================== ======== ============================================ ==========================
 
+
+Cross-die rebuild was added after release 1.3, and the plan's section on it
+was reviewed by a reviewer who had no part in it, with the requirements and
+the whole plan. The last row was found while the specification was written
+from the reviewed plan. Each case below is settled in the specification.
+
+==== ========================================== ======== ============================================ ==========================
+Ref  Failing case                               Severity Fix                                          Covered by
+==== ========================================== ======== ============================================ ==========================
+X1   CRC-32C is affine, so a map of two data    high     A map is used only with distinct (channel,   top_rb_maps
+     entries and no parity entry rebuilt a               die) entries, exactly one parity entry,
+     job on (0,0) from (1,0) alone, and the              the job's own entry as a data entry and at
+     job ended REBUILT with another die's                least one other data entry, otherwise
+     data and a matching CRC. A map that                 BAD_STRIPE. The specification states that
+     omits two data members, or lists the                the CRC cannot catch a map wrong by an even
+     parity member twice, did the same.                  number of members.
+X2   A 16-member stripe with 16 stages took     medium   The bound is 2 x L x M member decodes        top_rb_faults,
+     an accumulator parity error in member               besides the walk and the fault allowances,   top_rb_stops
+     15's XOR pass. The restart passed the               and the record fields are sized to it. The
+     decode bound of L + L x M, the watchdog             watchdog is armed again at a restart, and a
+     armed once at the grant expired in the              fault or parity error after the final write
+     rerun, and a parity error during the                has begun ends the job at once.
+     final write restarted a job whose
+     destination was already partly written.
+X3   Queue 0 with three waiters beside one      medium   The bound counts one rebuild of each other   top_rb_grant,
+     waiter in every other queue: the third              queue for each waiter granted before the     top_rb_stops
+     waiter of queue 0 waited behind 64                  job in its own queue. REBUILD_WDOG has no
+     rebuilds, not 31. With WATCHDOG off a               off value and resets to its largest value,
+     member read that never returned kept the            so an owner always ends and frees the
+     accumulator until reset.                            accumulator.
+X4   A data member that miscorrected at its     low      Every member's CRC is checked, the parity    top_rb_outcomes
+     start stage with a CRC mismatch was                 member's against its own CRC XOR the CRC of
+     XORed in unchecked, and the job ended               4,220 zero bytes when the stripe has an
+     REBUILD_CRC where the member's next                 even number of data members. A mismatch
+     stage would likely have recovered it.               goes to the member's next stage.
+X5   With every member checked, a member that   low      No fix is possible in the block. The         top_rb_outcomes,
+     miscorrected to a word with a matching              specification states that such a job ends    top_rb_faults
+     CRC leaves a matching CRC in the                    REBUILT with wrong data, and that
+     accumulator too, because the CRC is                 REBUILD_CRC shows an accumulator fault that
+     affine, so the final check that the plan            its parity missed. The test of a
+     gave for that case can never fail on it.            miscorrected member expects REBUILT, and
+                                                         REBUILD_CRC is shown by a double upset of
+                                                         one accumulator row.
+==== ========================================== ======== ============================================ ==========================
+
 The test names in the last column are those of the make target test.
