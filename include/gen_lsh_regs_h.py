@@ -19,7 +19,7 @@ from pathlib import Path
 # fields are (name, lsb, width)
 REGISTERS = [
     ("ID",           0x000, "RO",  0x4C534831, []),
-    ("VERSION",      0x004, "RO",  0x00010300, [("PATCH", 0, 8), ("MINOR", 8, 8),
+    ("VERSION",      0x004, "RO",  0x00010400, [("PATCH", 0, 8), ("MINOR", 8, 8),
                                                 ("MAJOR", 16, 16)]),
     ("CTRL",         0x008, "RW",  0x0,        [("ENABLE", 0, 1)]),
     ("STATUS",       0x00C, "RO",  0x1,        [("DISABLED", 0, 1), ("ACTIVE_BANK", 1, 1),
@@ -32,6 +32,7 @@ REGISTERS = [
     ("QUEUE_ENABLE", 0x020, "RW",  0x0,        []),
     ("QUEUE_ABORT",  0x024, "W1S", 0x0,        []),
     ("ABORT_DONE",   0x028, "W1C", 0x0,        []),
+    ("REBUILD_WDOG", 0x02C, "RW",  0xFFFFFFFF, []),
     ("IRQ_STATUS",   0x030, "W1C", 0x0,        [("COMPLETION", 0, 1), ("ERROR", 1, 1),
                                                 ("ABORT_DONE", 2, 1), ("FATAL", 3, 1)]),
     ("IRQ_ENABLE",   0x034, "RW",  0x0,        [("COMPLETION", 0, 1), ("ERROR", 1, 1),
@@ -54,6 +55,8 @@ QUEUE_ARRAYS = [
     ("QCOUNT", 0x200, 16, 32, "RO", 0x0,        []),
     ("QSTALL", 0x400, 4,  32, "RO", 0x0,        []),
     ("QFPFAIL", 0x480, 4, 32, "RO", 0x0,        []),
+    ("QREBUILT", 0x500, 4, 32, "RO", 0x0,       []),
+    ("QRBFAIL", 0x580, 4, 32, "RO", 0x0,        []),
 ]
 
 QCOUNT_WORDS = [("DONE", 0x0), ("FAIL", 0x4), ("ITERS", 0x8), ("RETRIES", 0xC)]
@@ -68,6 +71,8 @@ WINDOWS = [
                                          ("TSEL", 19, 1), ("LLR_TABLE", 20, 4)]),
     ("RETRY_LEN",  0x1900, 4,    True,  [("STAGES", 0, 5)]),
     ("NEIGHBOR",   0x1A00, 16,   True,  [("DELTA", 0, 13), ("OFFSET", 16, 8), ("NBIT", 24, 1)]),
+    ("STRIPE",     0x1B00, 64,   True,  [("CHANNEL", 0, 4), ("DIE", 4, 4), ("PARITY", 8, 1),
+                                         ("VALID", 9, 1)]),
     ("SCHED",      0x2000, 1024, True,  [("OFFSET", 0, 2), ("NORM", 2, 5)]),
     ("FP_PROFILE", 0x1500, 64,   True,  [("CAP", 0, 6)] +
                                         [(f"THETA{k}", 4 * k, 3) for k in range(8)]),
@@ -83,6 +88,7 @@ WINDOW_INDEX = {
     "RETRY":      ("ptype, s", "(16u * (ptype) + (s))"),
     "RETRY_LEN":  ("ptype", "(ptype)"),
     "NEIGHBOR":   ("ptype, nptype", "(4u * (ptype) + (nptype))"),
+    "STRIPE":     ("m, e", "(16u * (m) + (e))"),
     "SCHED":      ("p, i, b", "(128u * (p) + 4u * ((i) - 1u) + (b))"),
     "FP_PROFILE": ("p, w", "(8u * (p) + (w))"),
     "CODE_PAIR":  ("n", "(n)"),
@@ -91,7 +97,8 @@ WINDOW_INDEX = {
 
 STATUS_CODES = ["OK", "UNCORRECTABLE", "CRC_MISMATCH", "ABORTED", "QUEUE_FULL",
                 "QUEUE_DISABLED", "BAD_DESCRIPTOR", "TIMEOUT", "SENSE_ERROR", "BUF_PARITY",
-                "CTRL_FAULT", "DMA_ERROR"]
+                "CTRL_FAULT", "DMA_ERROR", "REBUILT", "REBUILD_MEMBER", "REBUILD_CRC",
+                "BAD_STRIPE"]
 
 EVENT_CODES = [(1, "FSM_ILLEGAL"), (2, "PTR_REPAIRED"), (3, "PTR_FATAL"), (4, "SENSE_STALE"),
                (5, "SENSE_DUPLICATE"), (6, "SENSE_MALFORMED"), (7, "BUF_PARITY"),

@@ -15,7 +15,7 @@
 
 /* VERSION, RO */
 #define LSH_REG_VERSION                                  0x0004u
-#define LSH_VERSION_RESET                                0x00010300u
+#define LSH_VERSION_RESET                                0x00010400u
 #define LSH_VERSION_PATCH_SHIFT                          0u
 #define LSH_VERSION_PATCH_MASK                           0x000000FFu
 #define LSH_VERSION_MINOR_SHIFT                          8u
@@ -77,6 +77,10 @@
 /* ABORT_DONE, W1C */
 #define LSH_REG_ABORT_DONE                               0x0028u
 #define LSH_ABORT_DONE_RESET                             0x00000000u
+
+/* REBUILD_WDOG, RW */
+#define LSH_REG_REBUILD_WDOG                             0x002Cu
+#define LSH_REBUILD_WDOG_RESET                           0xFFFFFFFFu
 
 /* IRQ_STATUS, W1C */
 #define LSH_REG_IRQ_STATUS                               0x0030u
@@ -186,6 +190,14 @@
 #define LSH_REG_QFPFAIL(q)                               (0x0480u + 4u * (q))
 #define LSH_QFPFAIL_RESET                                0x00000000u
 
+/* QREBUILT[0..31], RO */
+#define LSH_REG_QREBUILT(q)                              (0x0500u + 4u * (q))
+#define LSH_QREBUILT_RESET                               0x00000000u
+
+/* QRBFAIL[0..31], RO */
+#define LSH_REG_QRBFAIL(q)                               (0x0580u + 4u * (q))
+#define LSH_QRBFAIL_RESET                                0x00000000u
+
 /* Table windows, written with WSTRB = 0xF */
 
 /* LLR, 128 entries, banked */
@@ -246,6 +258,19 @@
 #define LSH_NEIGHBOR_OFFSET_MASK                         0x00FF0000u
 #define LSH_NEIGHBOR_NBIT_SHIFT                          24u
 #define LSH_NEIGHBOR_NBIT_MASK                           0x01000000u
+
+/* STRIPE, 64 entries, banked */
+#define LSH_WIN_STRIPE                                   0x1B00u
+#define LSH_WIN_STRIPE_ENTRIES                           64u
+#define LSH_WIN_STRIPE_ADDR(m, e)                        (0x1B00u + 4u * (16u * (m) + (e)))
+#define LSH_STRIPE_CHANNEL_SHIFT                         0u
+#define LSH_STRIPE_CHANNEL_MASK                          0x0000000Fu
+#define LSH_STRIPE_DIE_SHIFT                             4u
+#define LSH_STRIPE_DIE_MASK                              0x000000F0u
+#define LSH_STRIPE_PARITY_SHIFT                          8u
+#define LSH_STRIPE_PARITY_MASK                           0x00000100u
+#define LSH_STRIPE_VALID_SHIFT                           9u
+#define LSH_STRIPE_VALID_MASK                            0x00000200u
 
 /* SCHED, 1024 entries, banked */
 #define LSH_WIN_SCHED                                    0x2000u
@@ -316,6 +341,10 @@
 #define LSH_COMPL_STATUS_BUF_PARITY                      9u
 #define LSH_COMPL_STATUS_CTRL_FAULT                      10u
 #define LSH_COMPL_STATUS_DMA_ERROR                       11u
+#define LSH_COMPL_STATUS_REBUILT                         12u
+#define LSH_COMPL_STATUS_REBUILD_MEMBER                  13u
+#define LSH_COMPL_STATUS_REBUILD_CRC                     14u
+#define LSH_COMPL_STATUS_BAD_STRIPE                      15u
 
 /* Event codes */
 #define LSH_EVENT_FSM_ILLEGAL                            1u

@@ -22,6 +22,7 @@ module tb_regs_map;
   localparam logic [15:0] A_QUEUE_ENABLE = 16'h0020;
   localparam logic [15:0] A_QUEUE_ABORT = 16'h0024;
   localparam logic [15:0] A_ABORT_DONE = 16'h0028;
+  localparam logic [15:0] A_REBUILD_WDOG = 16'h002C;
   localparam logic [15:0] A_IRQ_STATUS = 16'h0030;
   localparam logic [15:0] A_IRQ_ENABLE = 16'h0034;
   localparam logic [15:0] A_IRQ_COALESCE = 16'h0038;
@@ -36,12 +37,15 @@ module tb_regs_map;
   localparam logic [15:0] A_QCOUNT = 16'h0200;
   localparam logic [15:0] A_QSTALL = 16'h0400;
   localparam logic [15:0] A_QFPFAIL = 16'h0480;
+  localparam logic [15:0] A_QREBUILT = 16'h0500;
+  localparam logic [15:0] A_QRBFAIL = 16'h0580;
   localparam logic [15:0] A_LLR = 16'h1000;
   localparam logic [15:0] A_PROFILE = 16'h1400;
   localparam logic [15:0] A_FP_PROFILE = 16'h1500;
   localparam logic [15:0] A_RETRY = 16'h1800;
   localparam logic [15:0] A_RETRY_LEN = 16'h1900;
   localparam logic [15:0] A_NEIGHBOR = 16'h1A00;
+  localparam logic [15:0] A_STRIPE = 16'h1B00;
   localparam logic [15:0] A_SCHED = 16'h2000;
   localparam logic [15:0] A_CODE_PAIR = 16'h4000;
   localparam logic [15:0] A_CODE_LAYER = 16'h4800;
@@ -50,8 +54,8 @@ module tb_regs_map;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int WATCHDOG_CYCLES = 200000;
 
-  // VERSION fields: MAJOR 1, MINOR 3, PATCH 0
-  localparam logic [31:0] VERSION_EXPECTED = {16'd1, 8'd3, 8'd0};
+  // VERSION fields: MAJOR 1, MINOR 4, PATCH 0
+  localparam logic [31:0] VERSION_EXPECTED = {16'd1, 8'd4, 8'd0};
 
   // ===========================================================================
   // Design under test
@@ -91,6 +95,7 @@ module tb_regs_map;
   logic        [ NUM_QUEUES-1:0] sched_regs_abort_done = '0;
   logic        [ SLOT_CNT_W-1:0] sched_regs_slots_used = '0;
   logic        [           31:0] regs_retry_watchdog;
+  logic        [           31:0] regs_retry_rebuild_watchdog;
   logic                          regs_retry_commit;
   logic        [ SLOT_CNT_W-1:0] retry_regs_bank_use               [          2];
   logic        [ NUM_QUEUES-1:0] regs_intake_queue_enable;
@@ -125,71 +130,72 @@ module tb_regs_map;
   logic                          irq;
 
   lsh_regs u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .s_axil_awaddr             (s_axil_awaddr),
-      .s_axil_awprot             (s_axil_awprot),
-      .s_axil_awvalid            (s_axil_awvalid),
-      .s_axil_awready            (s_axil_awready),
-      .s_axil_wdata              (s_axil_wdata),
-      .s_axil_wstrb              (s_axil_wstrb),
-      .s_axil_wvalid             (s_axil_wvalid),
-      .s_axil_wready             (s_axil_wready),
-      .s_axil_bresp              (s_axil_bresp),
-      .s_axil_bvalid             (s_axil_bvalid),
-      .s_axil_bready             (s_axil_bready),
-      .s_axil_araddr             (s_axil_araddr),
-      .s_axil_arprot             (s_axil_arprot),
-      .s_axil_arvalid            (s_axil_arvalid),
-      .s_axil_arready            (s_axil_arready),
-      .s_axil_rdata              (s_axil_rdata),
-      .s_axil_rresp              (s_axil_rresp),
-      .s_axil_rvalid             (s_axil_rvalid),
-      .s_axil_rready             (s_axil_rready),
-      .regs_all_tbl_wr_valid     (regs_all_tbl_wr_valid),
-      .regs_all_tbl_wr           (regs_all_tbl_wr),
-      .regs_all_enable           (regs_all_enable),
-      .regs_all_disabled         (regs_all_disabled),
-      .regs_all_active_bank      (regs_all_active_bank),
-      .regs_sched_queue_enable   (regs_sched_queue_enable),
-      .regs_sched_qcfg           (regs_sched_qcfg),
-      .regs_sched_quantum        (regs_sched_quantum),
-      .regs_sched_abort_set      (regs_sched_abort_set),
-      .sched_regs_abort_done     (sched_regs_abort_done),
-      .sched_regs_slots_used     (sched_regs_slots_used),
-      .regs_retry_watchdog       (regs_retry_watchdog),
-      .regs_retry_commit         (regs_retry_commit),
-      .retry_regs_bank_use       (retry_regs_bank_use),
-      .regs_intake_queue_enable  (regs_intake_queue_enable),
-      .regs_intake_ring_base     (regs_intake_ring_base),
-      .regs_intake_ring_size     (regs_intake_ring_size),
-      .regs_intake_ring_cons     (regs_intake_ring_cons),
-      .regs_intake_ring_clear    (regs_intake_ring_clear),
-      .regs_intake_coalesce      (regs_intake_coalesce),
-      .intake_regs_ring_prod     (intake_regs_ring_prod),
-      .intake_regs_irq_completion(intake_regs_irq_completion),
-      .intake_regs_busy          (intake_regs_busy),
-      .output_regs_busy          (output_regs_busy),
-      .output_regs_count_valid   (output_regs_count_valid),
-      .output_regs_count         (output_regs_count),
-      .bf_regs_fp_unusable       (bf_regs_fp_unusable),
-      .intake_regs_event_valid   (intake_regs_event_valid),
-      .intake_regs_event         (intake_regs_event),
-      .sched_regs_event_valid    (sched_regs_event_valid),
-      .sched_regs_event          (sched_regs_event),
-      .retry_regs_event_valid    (retry_regs_event_valid),
-      .retry_regs_event          (retry_regs_event),
-      .assembler_regs_event_valid(assembler_regs_event_valid),
-      .assembler_regs_event      (assembler_regs_event),
-      .cwbuf_regs_event_valid    (cwbuf_regs_event_valid),
-      .cwbuf_regs_event          (cwbuf_regs_event),
-      .engine_regs_event_valid   (engine_regs_event_valid),
-      .engine_regs_event         (engine_regs_event),
-      .output_regs_event_valid   (output_regs_event_valid),
-      .output_regs_event         (output_regs_event),
-      .bf_regs_event_valid       (bf_regs_event_valid),
-      .bf_regs_event             (bf_regs_event),
-      .irq                       (irq)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .s_axil_awaddr              (s_axil_awaddr),
+      .s_axil_awprot              (s_axil_awprot),
+      .s_axil_awvalid             (s_axil_awvalid),
+      .s_axil_awready             (s_axil_awready),
+      .s_axil_wdata               (s_axil_wdata),
+      .s_axil_wstrb               (s_axil_wstrb),
+      .s_axil_wvalid              (s_axil_wvalid),
+      .s_axil_wready              (s_axil_wready),
+      .s_axil_bresp               (s_axil_bresp),
+      .s_axil_bvalid              (s_axil_bvalid),
+      .s_axil_bready              (s_axil_bready),
+      .s_axil_araddr              (s_axil_araddr),
+      .s_axil_arprot              (s_axil_arprot),
+      .s_axil_arvalid             (s_axil_arvalid),
+      .s_axil_arready             (s_axil_arready),
+      .s_axil_rdata               (s_axil_rdata),
+      .s_axil_rresp               (s_axil_rresp),
+      .s_axil_rvalid              (s_axil_rvalid),
+      .s_axil_rready              (s_axil_rready),
+      .regs_all_tbl_wr_valid      (regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr            (regs_all_tbl_wr),
+      .regs_all_enable            (regs_all_enable),
+      .regs_all_disabled          (regs_all_disabled),
+      .regs_all_active_bank       (regs_all_active_bank),
+      .regs_sched_queue_enable    (regs_sched_queue_enable),
+      .regs_sched_qcfg            (regs_sched_qcfg),
+      .regs_sched_quantum         (regs_sched_quantum),
+      .regs_sched_abort_set       (regs_sched_abort_set),
+      .sched_regs_abort_done      (sched_regs_abort_done),
+      .sched_regs_slots_used      (sched_regs_slots_used),
+      .regs_retry_watchdog        (regs_retry_watchdog),
+      .regs_retry_rebuild_watchdog(regs_retry_rebuild_watchdog),
+      .regs_retry_commit          (regs_retry_commit),
+      .retry_regs_bank_use        (retry_regs_bank_use),
+      .regs_intake_queue_enable   (regs_intake_queue_enable),
+      .regs_intake_ring_base      (regs_intake_ring_base),
+      .regs_intake_ring_size      (regs_intake_ring_size),
+      .regs_intake_ring_cons      (regs_intake_ring_cons),
+      .regs_intake_ring_clear     (regs_intake_ring_clear),
+      .regs_intake_coalesce       (regs_intake_coalesce),
+      .intake_regs_ring_prod      (intake_regs_ring_prod),
+      .intake_regs_irq_completion (intake_regs_irq_completion),
+      .intake_regs_busy           (intake_regs_busy),
+      .output_regs_busy           (output_regs_busy),
+      .output_regs_count_valid    (output_regs_count_valid),
+      .output_regs_count          (output_regs_count),
+      .bf_regs_fp_unusable        (bf_regs_fp_unusable),
+      .intake_regs_event_valid    (intake_regs_event_valid),
+      .intake_regs_event          (intake_regs_event),
+      .sched_regs_event_valid     (sched_regs_event_valid),
+      .sched_regs_event           (sched_regs_event),
+      .retry_regs_event_valid     (retry_regs_event_valid),
+      .retry_regs_event           (retry_regs_event),
+      .assembler_regs_event_valid (assembler_regs_event_valid),
+      .assembler_regs_event       (assembler_regs_event),
+      .cwbuf_regs_event_valid     (cwbuf_regs_event_valid),
+      .cwbuf_regs_event           (cwbuf_regs_event),
+      .engine_regs_event_valid    (engine_regs_event_valid),
+      .engine_regs_event          (engine_regs_event),
+      .output_regs_event_valid    (output_regs_event_valid),
+      .output_regs_event          (output_regs_event),
+      .bf_regs_event_valid        (bf_regs_event_valid),
+      .bf_regs_event              (bf_regs_event),
+      .irq                        (irq)
   );
 
   always #1 clk = !clk;
@@ -421,6 +427,31 @@ module tb_regs_map;
   endtask
 
   // ===========================================================================
+  // Stripe window
+  // ===========================================================================
+
+  // Entry e of map m is table index 16m + e, and bits 9:0 keep their window
+  // layout on the bus: [3:0] channel, [7:4] die, [8] parity, [9] valid.
+  task automatic stripe_fields(input logic bank);
+    for (int n = 0; n < 40; n++) begin
+      int          map;
+      int          entry;
+      logic [31:0] word;
+      map   = (n < 2) ? 3 * n : $urandom_range(0, NUM_STRIPE_MAPS - 1);
+      entry = (n < 2) ? 15 * n : $urandom_range(0, STRIPE_ENTRIES - 1);
+      word  = (n == 0) ? 32'hFFFF_FFFF : (n == 1) ? 32'h0 : $urandom();
+      table_expect(A_STRIPE + 16'(4 * (16 * map + entry)), word, TBL_STRIPE, 16 * map + entry, {
+                   22'b0, word[9:0]}, bank);
+    end
+    table_expect(A_STRIPE + 16'h00FC, {22'b0, 1'b1, 1'b0, 4'd9, 4'd14}, TBL_STRIPE, 63, {
+                 22'b0, 1'b1, 1'b0, 4'd9, 4'd14}, bank);
+    table_refused(A_STRIPE + 16'h0040, 32'h0000_0211, 4'b0011);
+    table_refused(A_STRIPE, 32'h0000_0300, 4'b1110);
+    read_expect(A_STRIPE, 32'h0, OKAY);
+    read_expect(A_STRIPE + 16'h00FC, 32'h0, OKAY);
+  endtask
+
+  // ===========================================================================
   // Profile word 0 fields
   // ===========================================================================
 
@@ -462,6 +493,8 @@ module tb_regs_map;
   int          counter_updates;
   logic [31:0] stall_seen      [NUM_QUEUES];
   logic [31:0] fp_failed_seen  [NUM_QUEUES];
+  logic [31:0] rebuilt_seen    [NUM_QUEUES];
+  logic [31:0] rb_failed_seen  [NUM_QUEUES];
   logic [31:0] done_seen       [NUM_QUEUES];
 
   always @(negedge clk) begin
@@ -475,10 +508,20 @@ module tb_regs_map;
             && (u_dut.u_counters.done_q[q] === done_seen[q])) begin
           fail($sformatf("QFPFAIL[%0d] changed without DONE", q));
         end
+        if ((u_dut.u_counters.rebuilt_q[q] !== rebuilt_seen[q])
+            && (u_dut.u_counters.done_q[q] === done_seen[q])) begin
+          fail($sformatf("QREBUILT[%0d] changed without DONE", q));
+        end
+        if ((u_dut.u_counters.rebuild_failed_q[q] !== rb_failed_seen[q])
+            && (u_dut.u_counters.done_q[q] === done_seen[q])) begin
+          fail($sformatf("QRBFAIL[%0d] changed without DONE", q));
+        end
         if (u_dut.u_counters.done_q[q] !== done_seen[q]) counter_updates++;
       end
       stall_seen[q] = u_dut.u_counters.stalls_q[q];
       fp_failed_seen[q] = u_dut.u_counters.fp_failed_q[q];
+      rebuilt_seen[q] = u_dut.u_counters.rebuilt_q[q];
+      rb_failed_seen[q] = u_dut.u_counters.rebuild_failed_q[q];
       done_seen[q] = u_dut.u_counters.done_q[q];
     end
   end
@@ -536,7 +579,9 @@ module tb_regs_map;
   // Register model for split write channels
   // ===========================================================================
 
-  localparam int MODEL_REGS = 4 + NUM_QUEUES;
+  localparam int MODEL_CSRS = 5;
+  localparam int MODEL_REBUILD_WDOG = 4;
+  localparam int MODEL_REGS = MODEL_CSRS + NUM_QUEUES;
   localparam int MAX_BATCH = 8;
 
   logic [31:0] model_value[MODEL_REGS];
@@ -550,9 +595,10 @@ module tb_regs_map;
       A_QUANTUM:      return 1;
       A_IRQ_COALESCE: return 2;
       A_IRQ_ENABLE:   return 3;
+      A_REBUILD_WDOG: return MODEL_REBUILD_WDOG;
       default: begin
         if ((addr >= A_QCFG) && (addr < A_QCFG + 16'(4 * NUM_QUEUES)) && (addr[1:0] == 2'b00)) begin
-          return 4 + int'(offset[15:2]);
+          return MODEL_CSRS + int'(offset[15:2]);
         end
         return -1;
       end
@@ -565,6 +611,7 @@ module tb_regs_map;
       1:       return 32'h0000_FFFF;
       2:       return 32'hFFFF_FFFF;
       3:       return 32'h0000_000F;
+      4:       return 32'hFFFF_FFFF;
       default: return 32'h003F_3FFF;
     endcase
   endfunction
@@ -575,7 +622,8 @@ module tb_regs_map;
       1:       return A_QUANTUM;
       2:       return A_IRQ_COALESCE;
       3:       return A_IRQ_ENABLE;
-      default: return A_QCFG + 16'(4 * (index - 4));
+      4:       return A_REBUILD_WDOG;
+      default: return A_QCFG + 16'(4 * (index - MODEL_CSRS));
     endcase
   endfunction
 
@@ -584,7 +632,8 @@ module tb_regs_map;
     model_value[1] = 32'd64;
     model_value[2] = 32'h1;
     model_value[3] = 32'h0;
-    for (int q = 0; q < NUM_QUEUES; q++) model_value[4+q] = 32'h0020_0001;
+    model_value[4] = 32'hFFFF_FFFF;
+    for (int q = 0; q < NUM_QUEUES; q++) model_value[MODEL_CSRS+q] = 32'h0020_0001;
   endtask
 
   // applies one write to the model and returns the response it must get
@@ -597,7 +646,8 @@ module tb_regs_map;
     if (index < 0) return SLVERR;
     for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = {8{strb[b]}};
     merged = ((model_value[index] & ~byte_mask) | (data & byte_mask)) & model_field_mask(index);
-    if ((index >= 4) && ((merged[21:16] > 6'd32) || (merged[13:8] > 6'd32))) return SLVERR;
+    if ((index >= MODEL_CSRS) && ((merged[21:16] > 6'd32) || (merged[13:8] > 6'd32))) return SLVERR;
+    if ((index == MODEL_REBUILD_WDOG) && (merged == '0)) return SLVERR;
     model_value[index] = merged;
     return OKAY;
   endfunction
@@ -760,14 +810,18 @@ module tb_regs_map;
       int pick;
       pick = $urandom_range(0, 19);
       if (pick == 0) begin
-        split_addr[i] = (i % 2 == 0) ? 16'h002C : A_ID;
+        split_addr[i] = (i % 2 == 0) ? 16'h003C : A_ID;
       end else if (pick < 8) begin
-        split_addr[i] = model_address($urandom_range(0, 3));
+        split_addr[i] = model_address($urandom_range(0, MODEL_CSRS - 1));
       end else begin
-        split_addr[i] = model_address(4 + $urandom_range(0, NUM_QUEUES - 1));
+        split_addr[i] = model_address(MODEL_CSRS + $urandom_range(0, NUM_QUEUES - 1));
       end
       split_data[i] = $urandom();
-      if (model_index(split_addr[i]) >= 4) begin
+      // REBUILD_WDOG is written with 0 in some bytes or all of them
+      if ((split_addr[i] == A_REBUILD_WDOG) && ($urandom_range(0, 2) == 0)) begin
+        split_data[i] = (pick % 2 == 0) ? 32'h0 : (split_data[i] & 32'hFF00_FF00);
+      end
+      if (model_index(split_addr[i]) >= MODEL_CSRS) begin
         // keep most QCFG values in range so that they land
         split_data[i][21:16] = 6'($urandom_range(0, 34));
         split_data[i][13:8]  = 6'($urandom_range(0, 34));
@@ -822,8 +876,15 @@ module tb_regs_map;
     if (regs_retry_watchdog !== model_value[0]) fail("watchdog output after split writes");
     if (regs_sched_quantum !== model_value[1][15:0]) fail("quantum output after split writes");
     if (regs_intake_coalesce !== model_value[2]) fail("coalesce output after split writes");
+    if (regs_retry_rebuild_watchdog !== model_value[MODEL_REBUILD_WDOG]) begin
+      fail("rebuild watchdog output after split writes");
+    end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (regs_sched_qcfg[q] !== {model_value[4+q][21:16], model_value[4+q][13:8], model_value[4+q][7:0]})
+      if (regs_sched_qcfg[q] !== {
+            model_value[MODEL_CSRS+q][21:16],
+            model_value[MODEL_CSRS+q][13:8],
+            model_value[MODEL_CSRS+q][7:0]
+          })
         fail($sformatf("qcfg %0d output after split writes", q));
     end
   endtask
@@ -1065,15 +1126,17 @@ module tb_regs_map;
   logic [31:0] qcount_model[NUM_QUEUES][4];
   logic [31:0] qstall_model[NUM_QUEUES];
   logic [31:0] qfpfail_model[NUM_QUEUES];
-  logic [15:0] unmapped[23] = '{
-      16'h002C,
+  logic [31:0] qrebuilt_model[NUM_QUEUES];
+  logic [31:0] qrbfail_model[NUM_QUEUES];
+  logic [15:0] unmapped[24] = '{
+      16'h0058,
       16'h003C,
       16'h0054,
       16'h005C,
       16'h0068,
       16'h007C,
       16'h0180,
-      16'h0500,
+      16'h0600,
       16'h0FFC,
       16'h1200,
       16'h1480,
@@ -1083,6 +1146,7 @@ module tb_regs_map;
       16'h1600,
       16'h1910,
       16'h1A40,
+      16'h1C00,
       16'h3000,
       16'h4500,
       16'h4840,
@@ -1121,6 +1185,8 @@ module tb_regs_map;
     rd(A_STATUS, 32'h1);
     rd(A_BANK_USE, 32'h0);
     rd(A_WATCHDOG, 32'h0);
+    rd(A_REBUILD_WDOG, 32'hFFFF_FFFF);
+    if (regs_retry_rebuild_watchdog !== 32'hFFFF_FFFF) fail("rebuild watchdog output at reset");
     rd(A_QUANTUM, 32'd64);
     rd(A_QUEUE_ENABLE, 32'h0);
     rd(A_QUEUE_ABORT, 32'h0);
@@ -1140,6 +1206,8 @@ module tb_regs_map;
       for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), 32'h0);
       rd(A_QSTALL + 16'(4 * q), 32'h0);
       rd(A_QFPFAIL + 16'(4 * q), 32'h0);
+      rd(A_QREBUILT + 16'(4 * q), 32'h0);
+      rd(A_QRBFAIL + 16'(4 * q), 32'h0);
     end
     $display("reset values: ok");
 
@@ -1159,6 +1227,10 @@ module tb_regs_map;
     write_expect(A_QSTALL + 16'h7C, 32'h5, 4'b0001, SLVERR);
     write_expect(A_QFPFAIL, 32'h5, 4'hF, SLVERR);
     write_expect(A_QFPFAIL + 16'h7C, 32'h5, 4'b0001, SLVERR);
+    write_expect(A_QREBUILT, 32'h5, 4'hF, SLVERR);
+    write_expect(A_QREBUILT + 16'h7C, 32'h5, 4'b0001, SLVERR);
+    write_expect(A_QRBFAIL, 32'h5, 4'hF, SLVERR);
+    write_expect(A_QRBFAIL + 16'h7C, 32'h5, 4'b0001, SLVERR);
     rd(A_ID, 32'h4C53_4831);
     rd(A_STATUS, 32'h1);
 
@@ -1167,6 +1239,7 @@ module tb_regs_map;
     rd(A_SCHED + 16'h0FFC, 32'h0);
     rd(A_CODE_PAIR + 16'h04FC, 32'h0);
     rd(A_CODE_LAYER + 16'h003C, 32'h0);
+    rd(A_STRIPE + 16'h0080, 32'h0);
     rd(A_COMMIT, 32'h0);
 
     // read-write registers with byte strobes
@@ -1175,6 +1248,24 @@ module tb_regs_map;
     write_expect(A_WATCHDOG, 32'h1122_3344, 4'b0101, OKAY);
     rd(A_WATCHDOG, 32'hDE22_BE44);
     if (regs_retry_watchdog !== 32'hDE22_BE44) fail("watchdog output");
+
+    // REBUILD_WDOG refuses a value of 0 after WSTRB merging
+    wr(A_REBUILD_WDOG, 32'h0000_00FF);
+    rd(A_REBUILD_WDOG, 32'h0000_00FF);
+    write_expect(A_REBUILD_WDOG, 32'h0, 4'hF, SLVERR);
+    write_expect(A_REBUILD_WDOG, 32'h0, 4'b0001, SLVERR);
+    rd(A_REBUILD_WDOG, 32'h0000_00FF);
+    if (regs_retry_rebuild_watchdog !== 32'h0000_00FF) fail("rebuild watchdog changed by 0");
+    write_expect(A_REBUILD_WDOG, 32'h1234_0000, 4'b1100, OKAY);
+    write_expect(A_REBUILD_WDOG, 32'h0, 4'b0001, OKAY);
+    rd(A_REBUILD_WDOG, 32'h1234_0000);
+    write_expect(A_REBUILD_WDOG, 32'h0, 4'b0000, OKAY);
+    rd(A_REBUILD_WDOG, 32'h1234_0000);
+    wr(A_REBUILD_WDOG, 32'h0000_0001);
+    rd(A_REBUILD_WDOG, 32'h0000_0001);
+    if (regs_retry_rebuild_watchdog !== 32'h0000_0001) fail("rebuild watchdog output");
+    wr(A_REBUILD_WDOG, 32'hFFFF_FFFF);
+    rd(A_REBUILD_WDOG, 32'hFFFF_FFFF);
     wr(A_QUANTUM, 32'hFFFF_1234);
     rd(A_QUANTUM, 32'h0000_1234);
     if (regs_sched_quantum !== 16'h1234) fail("quantum output");
@@ -1235,6 +1326,7 @@ module tb_regs_map;
     table_refused(A_RETRY_LEN, 32'd0, 4'hF);
     table_refused(A_RETRY_LEN, 32'd17, 4'hF);
     neighbor_fields(1'b1);
+    stripe_fields(1'b1);
     table_expect(A_SCHED + 16'(4 * (128 * 7 + 4 * 31 + 3)), {25'b0, 5'd16, 2'd3}, TBL_SCHED, 1023, {
                  25'b0, 5'd16, 2'd3}, 1'b1);
     table_refused(A_SCHED, {25'b0, 5'd0, 2'd1}, 4'hF);
@@ -1256,6 +1348,7 @@ module tb_regs_map;
     table_refused(A_LLR, 32'h1, 4'hF);
     table_refused(A_NEIGHBOR + 16'h8, 32'h0000_0003, 4'hF);
     table_refused(A_RETRY + 16'h8, retry_word(0, 1, 1, 0, 1, 1, 0, 0), 4'hF);
+    table_refused(A_STRIPE + 16'h0044, 32'h0000_0321, 4'hF);
     retry_regs_bank_use[0] = 6'd5;
     retry_regs_bank_use[1] = 6'd0;
     table_expect(A_LLR, 32'h1, TBL_LLR, 0, 32'h1, 1'b1);
@@ -1264,9 +1357,11 @@ module tb_regs_map;
     rd(A_STATUS, 32'h3);
     table_refused(A_LLR, 32'h1, 4'hF);
     table_refused(A_NEIGHBOR + 16'h8, 32'h0000_0003, 4'hF);
+    table_refused(A_STRIPE + 16'h00BC, 32'h0000_0200, 4'hF);
     retry_regs_bank_use[0] = 6'd0;
     table_expect(A_LLR, 32'h1, TBL_LLR, 0, 32'h1, 1'b0);
     neighbor_fields(1'b0);
+    stripe_fields(1'b0);
     wr(A_COMMIT, 32'h0);
     rd(A_STATUS, 32'h3);
     wr(A_COMMIT, 32'h1);
@@ -1307,18 +1402,29 @@ module tb_regs_map;
     // per-queue counters
     for (int q = 0; q < NUM_QUEUES; q++) begin
       for (int w = 0; w < 4; w++) qcount_model[q][w] = 0;
-      qstall_model[q]  = 0;
-      qfpfail_model[q] = 0;
+      qstall_model[q]   = 0;
+      qfpfail_model[q]  = 0;
+      qrebuilt_model[q] = 0;
+      qrbfail_model[q]  = 0;
     end
     counter_watch = 1'b1;
     for (int n = 0; n < 300; n++) begin
-      lsh_count_t count;
+      lsh_count_t  count;
+      lsh_status_e status;
+      int          status_code;
       count.queue = QUEUE_W'($urandom_range(0, 3) == 0 ? 7 : $urandom_range(0, NUM_QUEUES - 1));
       count.iterations = ITER_W'($urandom_range(0, 32));
       count.decodes = STAGE_CNT_W'($urandom_range(0, 16));
       // every stall count from none to all of the decodes
       count.stalls = (n % 4 == 0) ? count.decodes : STAGE_CNT_W'($urandom_range(0, count.decodes));
-      count.failed = 1'($urandom_range(0, 1));
+      // a quarter of the records end a rebuild
+      status_code = ($urandom_range(0, 3) == 0) ? $urandom_range(12, 14) : $urandom_range(0, 15);
+      status = lsh_status_e'(status_code);
+      count.failed = !(status inside {ST_OK, ST_REBUILT});
+      count.rebuilt = (status == ST_REBUILT);
+      count.rb_failed = (status inside {ST_REBUILD_MEMBER, ST_REBUILD_CRC});
+      qrebuilt_model[count.queue] += 32'(count.rebuilt);
+      qrbfail_model[count.queue] += 32'(count.rb_failed);
       count.fp_failed = 1'($urandom_range(0, 1));
       qfpfail_model[count.queue] += 32'(count.fp_failed);
       qcount_model[count.queue][0] += 1;
@@ -1341,11 +1447,15 @@ module tb_regs_map;
       for (int w = 0; w < 4; w++) rd(A_QCOUNT + 16'(16 * q + 4 * w), qcount_model[q][w]);
       rd(A_QSTALL + 16'(4 * q), qstall_model[q]);
       rd(A_QFPFAIL + 16'(4 * q), qfpfail_model[q]);
+      rd(A_QREBUILT + 16'(4 * q), qrebuilt_model[q]);
+      rd(A_QRBFAIL + 16'(4 * q), qrbfail_model[q]);
     end
     counter_watch = 1'b0;
     if (counter_updates != 300) fail($sformatf("%0d counter updates for 300", counter_updates));
     if (qstall_model[7] == 0) fail("no stall counted on queue 7 before the reset check");
     if (qfpfail_model[7] == 0) fail("no first-pass failure counted on queue 7");
+    if (qrebuilt_model[7] == 0) fail("no rebuilt job counted on queue 7");
+    if (qrbfail_model[7] == 0) fail("no failed rebuild counted on queue 7");
     $display("counters: ok");
 
     // event log order, overflow and error count
@@ -1455,10 +1565,13 @@ module tb_regs_map;
     if (!(s_axil_awready && s_axil_wready && s_axil_arready)) fail("not ready after reset");
     rd(A_STATUS, 32'h1);
     rd(A_WATCHDOG, 32'h0);
+    rd(A_REBUILD_WDOG, 32'hFFFF_FFFF);
     rd(A_ERR_COUNT, 32'h0);
     rd(A_QCOUNT + 16'h70, 32'h0);
     rd(A_QSTALL + 16'h1C, 32'h0);
     rd(A_QFPFAIL + 16'h1C, 32'h0);
+    rd(A_QREBUILT + 16'h1C, 32'h0);
+    rd(A_QRBFAIL + 16'h1C, 32'h0);
 
     // write address and data on their own schedules
     model_reset();

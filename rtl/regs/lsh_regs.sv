@@ -52,8 +52,9 @@ module lsh_regs
 
     // Retry sequencer
     output logic [          31:0] regs_retry_watchdog,
+    output logic [          31:0] regs_retry_rebuild_watchdog,
     output logic                  regs_retry_commit,
-    input  logic [SLOT_CNT_W-1:0] retry_regs_bank_use[2],
+    input  logic [SLOT_CNT_W-1:0] retry_regs_bank_use        [2],
 
     // Intake
     output logic [NUM_QUEUES-1:0] regs_intake_queue_enable,
@@ -116,6 +117,7 @@ module lsh_regs
   localparam logic [CSR_W-1:0] CSR_QUEUE_ENABLE = 5'd8;
   localparam logic [CSR_W-1:0] CSR_QUEUE_ABORT = 5'd9;
   localparam logic [CSR_W-1:0] CSR_ABORT_DONE = 5'd10;
+  localparam logic [CSR_W-1:0] CSR_REBUILD_WDOG = 5'd11;
   localparam logic [CSR_W-1:0] CSR_IRQ_STATUS = 5'd12;
   localparam logic [CSR_W-1:0] CSR_IRQ_ENABLE = 5'd13;
   localparam logic [CSR_W-1:0] CSR_IRQ_COALESCE = 5'd14;
@@ -128,11 +130,12 @@ module lsh_regs
   localparam logic [CSR_W-1:0] CSR_ERR_COUNT = 5'd25;
 
   localparam logic [15:0] VERSION_MAJOR = 16'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd3;
+  localparam logic [7:0] VERSION_MINOR = 8'd4;
   localparam logic [7:0] VERSION_PATCH = 8'd0;
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
   localparam logic [15:0] QUANTUM_RESET = 16'd64;
   localparam logic [31:0] COALESCE_RESET = 32'h0000_0001;
+  localparam logic [31:0] REBUILD_WDOG_RESET = 32'hFFFF_FFFF;
   localparam int QCFG_MAX = NUM_SLOTS;
 
   // IRQ_STATUS bits
@@ -141,28 +144,31 @@ module lsh_regs
   localparam int IRQ_ABORT_DONE = 2;
   localparam int IRQ_FATAL = 3;
 
-  typedef enum logic [4:0] {
-    REGION_NONE    = 5'b00000,
-    REGION_CSR     = 5'b00001,
-    REGION_QCFG    = 5'b00010,
-    REGION_QCOUNT  = 5'b00100,
-    REGION_QSTALL  = 5'b01000,
-    REGION_QFPFAIL = 5'b10000
+  typedef enum logic [6:0] {
+    REGION_NONE     = 7'b0000000,
+    REGION_CSR      = 7'b0000001,
+    REGION_QCFG     = 7'b0000010,
+    REGION_QCOUNT   = 7'b0000100,
+    REGION_QSTALL   = 7'b0001000,
+    REGION_QFPFAIL  = 7'b0010000,
+    REGION_QREBUILT = 7'b0100000,
+    REGION_QRBFAIL  = 7'b1000000
   } region_e;
 
   function automatic logic csr_mapped(input logic [CSR_W-1:0] index);
     unique case (index)
       CSR_ID, CSR_VERSION, CSR_CTRL, CSR_STATUS, CSR_COMMIT, CSR_BANK_USE, CSR_WATCHDOG,
-      CSR_QUANTUM, CSR_QUEUE_ENABLE, CSR_QUEUE_ABORT, CSR_ABORT_DONE, CSR_IRQ_STATUS,
-      CSR_IRQ_ENABLE, CSR_IRQ_COALESCE, CSR_RING_BASE_LO, CSR_RING_BASE_HI, CSR_RING_SIZE,
-      CSR_RING_PROD, CSR_RING_CONS, CSR_ERRLOG, CSR_ERR_COUNT:
+      CSR_QUANTUM, CSR_QUEUE_ENABLE, CSR_QUEUE_ABORT, CSR_ABORT_DONE, CSR_REBUILD_WDOG,
+      CSR_IRQ_STATUS, CSR_IRQ_ENABLE, CSR_IRQ_COALESCE, CSR_RING_BASE_LO, CSR_RING_BASE_HI,
+      CSR_RING_SIZE, CSR_RING_PROD, CSR_RING_CONS, CSR_ERRLOG, CSR_ERR_COUNT:
       csr_mapped = 1'b1;
       default: csr_mapped = 1'b0;
     endcase
   endfunction
 
   // Byte bases: CSR 0x000, QCFG 0x100, QCOUNT 0x200, QSTALL 0x400, QFPFAIL
-  // 0x480. The table windows are decoded in lsh_regs_window.
+  // 0x480, QREBUILT 0x500, QRBFAIL 0x580. The table windows are decoded in
+  // lsh_regs_window.
   function automatic region_e decode_region(input logic [WORD_W-1:0] word);
     region_e region;
     region = REGION_NONE;
@@ -176,6 +182,10 @@ module lsh_regs
       region = REGION_QSTALL;
     end else if (word[WORD_W-1:5] == 9'h009) begin
       region = REGION_QFPFAIL;
+    end else if (word[WORD_W-1:5] == 9'h00A) begin
+      region = REGION_QREBUILT;
+    end else if (word[WORD_W-1:5] == 9'h00B) begin
+      region = REGION_QRBFAIL;
     end
     return region;
   endfunction
@@ -239,6 +249,7 @@ module lsh_regs
   logic                         fatal_q;
   logic                         disabled_q;
   logic       [           31:0] watchdog_q;
+  logic       [           31:0] rebuild_watchdog_q;
   logic       [           15:0] quantum_q;
   logic       [ NUM_QUEUES-1:0] queue_enable_q;
   logic       [ NUM_QUEUES-1:0] queue_abort_q;
@@ -298,6 +309,7 @@ module lsh_regs
       unique case (wr_csr)
         CSR_CTRL:         wr_old = 32'(ctrl_enable_q);
         CSR_WATCHDOG:     wr_old = watchdog_q;
+        CSR_REBUILD_WDOG: wr_old = rebuild_watchdog_q;
         CSR_QUANTUM:      wr_old = 32'(quantum_q);
         CSR_QUEUE_ENABLE: wr_old = 32'(queue_enable_q);
         CSR_IRQ_ENABLE:   wr_old = 32'(irq_enable_q);
@@ -321,7 +333,8 @@ module lsh_regs
     wr_error = 1'b0;
     unique case (wr_region)
       REGION_NONE: wr_error = !window_write_hit || window_write_error;
-      REGION_QCOUNT, REGION_QSTALL, REGION_QFPFAIL: wr_error = 1'b1;
+      REGION_QCOUNT, REGION_QSTALL, REGION_QFPFAIL, REGION_QREBUILT, REGION_QRBFAIL:
+      wr_error = 1'b1;
       REGION_QCFG: begin
         wr_error = (wr_qcfg.cap > SLOT_CNT_W'(QCFG_MAX)) ||
             (wr_qcfg.reservation > SLOT_CNT_W'(QCFG_MAX));
@@ -337,6 +350,7 @@ module lsh_regs
             wr_error = !disabled_q || (wr_merged[3:0] == '0);
           end
           CSR_RING_CONS: wr_error = (17'(wr_merged[15:0]) >= (17'd1 << ring_size_q));
+          CSR_REBUILD_WDOG: wr_error = (wr_merged == '0);
           default: wr_error = 1'b1;
         endcase
       end
@@ -378,16 +392,18 @@ module lsh_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_enable_q <= 1'b0;
-      watchdog_q    <= '0;
-      quantum_q     <= QUANTUM_RESET;
-      irq_enable_q  <= '0;
-      coalesce_q    <= COALESCE_RESET;
-      ring_base_q   <= '0;
-      ring_size_q   <= '0;
+      ctrl_enable_q      <= 1'b0;
+      watchdog_q         <= '0;
+      rebuild_watchdog_q <= REBUILD_WDOG_RESET;
+      quantum_q          <= QUANTUM_RESET;
+      irq_enable_q       <= '0;
+      coalesce_q         <= COALESCE_RESET;
+      ring_base_q        <= '0;
+      ring_size_q        <= '0;
     end else if (wr_csr_commit) begin
       if (wr_csr == CSR_CTRL) ctrl_enable_q <= wr_merged[0];
       if (wr_csr == CSR_WATCHDOG) watchdog_q <= wr_merged;
+      if (wr_csr == CSR_REBUILD_WDOG) rebuild_watchdog_q <= wr_merged;
       if (wr_csr == CSR_QUANTUM) quantum_q <= wr_merged[15:0];
       if (wr_csr == CSR_IRQ_ENABLE) irq_enable_q <= wr_merged[IRQ_W-1:0];
       if (wr_csr == CSR_IRQ_COALESCE) coalesce_q <= wr_merged;
@@ -596,21 +612,22 @@ module lsh_regs
   // Outputs to the units
   // ===========================================================================
 
-  assign regs_all_enable          = ctrl_enable_q && !fatal_q;
-  assign regs_all_disabled        = disabled_q;
-  assign regs_all_active_bank     = active_bank_q;
-  assign regs_sched_queue_enable  = queue_enable_q & ~queue_abort_q;
-  assign regs_intake_queue_enable = queue_enable_q & ~queue_abort_q;
-  assign regs_sched_qcfg          = qcfg_q;
-  assign regs_sched_quantum       = quantum_q;
-  assign regs_sched_abort_set     = abort_set_q;
-  assign regs_retry_watchdog      = watchdog_q;
-  assign regs_retry_commit        = commit_send;
-  assign regs_intake_ring_base    = {ring_base_q, 5'b0};
-  assign regs_intake_ring_size    = ring_size_q;
-  assign regs_intake_ring_cons    = ring_cons_q;
-  assign regs_intake_ring_clear   = ring_clear_q;
-  assign regs_intake_coalesce     = coalesce_q;
+  assign regs_all_enable             = ctrl_enable_q && !fatal_q;
+  assign regs_all_disabled           = disabled_q;
+  assign regs_all_active_bank        = active_bank_q;
+  assign regs_sched_queue_enable     = queue_enable_q & ~queue_abort_q;
+  assign regs_intake_queue_enable    = queue_enable_q & ~queue_abort_q;
+  assign regs_sched_qcfg             = qcfg_q;
+  assign regs_sched_quantum          = quantum_q;
+  assign regs_sched_abort_set        = abort_set_q;
+  assign regs_retry_watchdog         = watchdog_q;
+  assign regs_retry_rebuild_watchdog = rebuild_watchdog_q;
+  assign regs_retry_commit           = commit_send;
+  assign regs_intake_ring_base       = {ring_base_q, 5'b0};
+  assign regs_intake_ring_size       = ring_size_q;
+  assign regs_intake_ring_cons       = ring_cons_q;
+  assign regs_intake_ring_clear      = ring_clear_q;
+  assign regs_intake_coalesce        = coalesce_q;
 
   // ===========================================================================
   // Event log
@@ -678,18 +695,22 @@ module lsh_regs
   logic [31:0] counter_read_data;
   logic [31:0] stall_read_data;
   logic [31:0] fp_failed_read_data;
+  logic [31:0] rebuilt_read_data;
+  logic [31:0] rebuild_failed_read_data;
 
   lsh_regs_counters u_counters (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .output_regs_count_valid(output_regs_count_valid),
-      .output_regs_count      (output_regs_count),
-      .read_queue             (rd_word[QUEUE_W+1:2]),
-      .read_word              (rd_word[1:0]),
-      .read_data              (counter_read_data),
-      .array_read_queue       (rd_word[QUEUE_W-1:0]),
-      .stall_read_data        (stall_read_data),
-      .fp_failed_read_data    (fp_failed_read_data)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .output_regs_count_valid (output_regs_count_valid),
+      .output_regs_count       (output_regs_count),
+      .read_queue              (rd_word[QUEUE_W+1:2]),
+      .read_word               (rd_word[1:0]),
+      .read_data               (counter_read_data),
+      .array_read_queue        (rd_word[QUEUE_W-1:0]),
+      .stall_read_data         (stall_read_data),
+      .fp_failed_read_data     (fp_failed_read_data),
+      .rebuilt_read_data       (rebuilt_read_data),
+      .rebuild_failed_read_data(rebuild_failed_read_data)
   );
 
   // ===========================================================================
@@ -709,10 +730,12 @@ module lsh_regs
   always_comb begin
     rd_data = '0;
     unique case (rd_region)
-      REGION_QCFG:    rd_data = 32'({rd_qcfg.cap, 2'b00, rd_qcfg.reservation, rd_qcfg.weight});
-      REGION_QCOUNT:  rd_data = counter_read_data;
-      REGION_QSTALL:  rd_data = stall_read_data;
-      REGION_QFPFAIL: rd_data = fp_failed_read_data;
+      REGION_QCFG:     rd_data = 32'({rd_qcfg.cap, 2'b00, rd_qcfg.reservation, rd_qcfg.weight});
+      REGION_QCOUNT:   rd_data = counter_read_data;
+      REGION_QSTALL:   rd_data = stall_read_data;
+      REGION_QFPFAIL:  rd_data = fp_failed_read_data;
+      REGION_QREBUILT: rd_data = rebuilt_read_data;
+      REGION_QRBFAIL:  rd_data = rebuild_failed_read_data;
       REGION_CSR: begin
         unique case (rd_csr)
           CSR_ID:           rd_data = LSH_ID_VALUE;
@@ -727,6 +750,7 @@ module lsh_regs
             rd_data = {10'b0, 6'(retry_regs_bank_use[1]), 10'b0, 6'(retry_regs_bank_use[0])};
           end
           CSR_WATCHDOG:     rd_data = watchdog_q;
+          CSR_REBUILD_WDOG: rd_data = rebuild_watchdog_q;
           CSR_QUANTUM:      rd_data = 32'(quantum_q);
           CSR_QUEUE_ENABLE: rd_data = 32'(queue_enable_q);
           CSR_QUEUE_ABORT:  rd_data = 32'(queue_abort_q);
@@ -748,7 +772,7 @@ module lsh_regs
           default:          rd_data = '0;
         endcase
       end
-      default:        rd_data = '0;
+      default:         rd_data = '0;
     endcase
   end
 

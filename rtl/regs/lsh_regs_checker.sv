@@ -29,6 +29,7 @@ module lsh_regs_checker
     input logic                          regs_all_enable,
     input logic                          regs_all_disabled,
     input logic                          regs_retry_commit,
+    input logic        [           31:0] regs_retry_rebuild_watchdog,
     input logic                          regs_fsm_illegal,
     input logic                          wr_go,
     input logic        [AXIL_ADDR_W-3:0] wr_word,
@@ -219,6 +220,27 @@ module lsh_regs_checker
 
   c_neighbor_write :
   cover property (@(posedge clk) disable iff (!rst_n) neighbor_write && !wr_error);
+
+  // ===========================================================================
+  // Rebuild
+  // ===========================================================================
+
+  localparam int STRIPE_WINDOW_ENTRIES = NUM_STRIPE_MAPS * STRIPE_ENTRIES;
+  localparam int STRIPE_ENTRY_BITS = $bits(lsh_stripe_entry_t);
+
+  a_stripe_broadcast_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_STRIPE) |->
+      ((regs_all_tbl_wr.data >> STRIPE_ENTRY_BITS) == '0)
+      && (int'(regs_all_tbl_wr.index) < STRIPE_WINDOW_ENTRIES));
+
+  // REBUILD_WDOG has no off value
+  a_rebuild_watchdog_set :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_retry_rebuild_watchdog != '0);
+
+  c_stripe_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    regs_all_tbl_wr_valid && (regs_all_tbl_wr.table_id == TBL_STRIPE));
 
   // ===========================================================================
   // Bank flips and recovery

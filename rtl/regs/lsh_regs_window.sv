@@ -43,22 +43,23 @@ module lsh_regs_window
   localparam int NEIGHBOR_NBIT = 24;
   localparam logic [1:0] NEIGHBOR_STROBE_CODE_MAX = 2'd1;
 
-  typedef enum logic [9:0] {
-    WINDOW_NONE       = 10'b00_0000_0000,
-    WINDOW_LLR        = 10'b00_0000_0001,
-    WINDOW_PROFILE    = 10'b00_0000_0010,
-    WINDOW_RETRY      = 10'b00_0000_0100,
-    WINDOW_RETRY_LEN  = 10'b00_0000_1000,
-    WINDOW_SCHED      = 10'b00_0001_0000,
-    WINDOW_CODE_PAIR  = 10'b00_0010_0000,
-    WINDOW_CODE_LAYER = 10'b00_0100_0000,
-    WINDOW_FP_PROFILE = 10'b00_1000_0000,
-    WINDOW_NEIGHBOR   = 10'b01_0000_0000
+  typedef enum logic [10:0] {
+    WINDOW_NONE       = 11'b000_0000_0000,
+    WINDOW_LLR        = 11'b000_0000_0001,
+    WINDOW_PROFILE    = 11'b000_0000_0010,
+    WINDOW_RETRY      = 11'b000_0000_0100,
+    WINDOW_RETRY_LEN  = 11'b000_0000_1000,
+    WINDOW_SCHED      = 11'b000_0001_0000,
+    WINDOW_CODE_PAIR  = 11'b000_0010_0000,
+    WINDOW_CODE_LAYER = 11'b000_0100_0000,
+    WINDOW_FP_PROFILE = 11'b000_1000_0000,
+    WINDOW_NEIGHBOR   = 11'b001_0000_0000,
+    WINDOW_STRIPE     = 11'b010_0000_0000
   } window_e;
 
   // Byte bases: LLR 0x1000, PROFILE 0x1400, FP_PROFILE 0x1500, RETRY 0x1800,
-  // RETRY_LEN 0x1900, NEIGHBOR 0x1A00, SCHED 0x2000, CODE_PAIR 0x4000,
-  // CODE_LAYER 0x4800.
+  // RETRY_LEN 0x1900, NEIGHBOR 0x1A00, STRIPE 0x1B00, SCHED 0x2000,
+  // CODE_PAIR 0x4000, CODE_LAYER 0x4800.
   function automatic window_e decode_window(input logic [WORD_W-1:0] word);
     window_e window;
     window = WINDOW_NONE;
@@ -74,6 +75,8 @@ module lsh_regs_window
       window = WINDOW_RETRY_LEN;
     end else if (word[WORD_W-1:4] == 10'h068) begin
       window = WINDOW_NEIGHBOR;
+    end else if (word[WORD_W-1:6] == 8'h1B) begin
+      window = WINDOW_STRIPE;
     end else if (word[WORD_W-1:10] == 4'h2) begin
       window = WINDOW_SCHED;
     end else if ((word[WORD_W-1:9] == 5'h08) && (word[8:0] < 9'(MAX_PAIRS))) begin
@@ -179,6 +182,12 @@ module lsh_regs_window
         tbl_data[NEIGHBOR_OFFSET_LSB+:READ_OFFSET_W] =
             write_data[NEIGHBOR_OFFSET_LSB+:READ_OFFSET_W];
         tbl_data[NEIGHBOR_NBIT] = write_data[NEIGHBOR_NBIT];
+      end
+      WINDOW_STRIPE: begin
+        tbl_id     = TBL_STRIPE;
+        tbl_banked = 1'b1;
+        tbl_index  = TBL_INDEX_W'(write_word[STRIPE_MAP_W+STRIPE_ENTRY_W-1:0]);
+        tbl_data   = AXIL_DATA_W'(write_data[$bits(lsh_stripe_entry_t)-1:0]);
       end
       WINDOW_SCHED: begin
         tbl_id = TBL_SCHED;

@@ -101,6 +101,10 @@ module lsh_top
   logic            [NUM_QUEUES-1:0] sched_regs_abort_done;
   logic            [SLOT_CNT_W-1:0] sched_regs_slots_used;
   logic            [          31:0] regs_retry_watchdog;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Taken by the retry sequencer once its rebuild ports are wired
+  logic            [          31:0] regs_retry_rebuild_watchdog;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             regs_retry_commit;
   logic            [SLOT_CNT_W-1:0] retry_regs_bank_use          [          2];
   logic            [NUM_QUEUES-1:0] regs_intake_queue_enable;
@@ -279,6 +283,7 @@ module lsh_top
       .sched_regs_abort_done     (sched_regs_abort_done),
       .sched_regs_slots_used     (sched_regs_slots_used),
       .regs_retry_watchdog       (regs_retry_watchdog),
+      .regs_retry_rebuild_watchdog(regs_retry_rebuild_watchdog),
       .regs_retry_commit         (regs_retry_commit),
       .retry_regs_bank_use       (retry_regs_bank_use),
       .regs_intake_queue_enable  (regs_intake_queue_enable),
@@ -609,6 +614,13 @@ module lsh_top
   // Output
   // ===========================================================================
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Taken by the retry sequencer once its rebuild ports are wired
+  logic output_retry_rb_ready;
+  logic output_retry_rb_fault_valid;
+  logic output_retry_rb_fault_begun;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   lsh_output u_output (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
@@ -631,6 +643,11 @@ module lsh_top
       .retry_output_end           (retry_output_end),
       .output_retry_end_done_valid(output_retry_end_done_valid),
       .output_retry_end_done_slot (output_retry_end_done_slot),
+      .retry_output_rb_valid      (1'b0),
+      .output_retry_rb_ready      (output_retry_rb_ready),
+      .retry_output_rb            ('0),
+      .output_retry_rb_fault_valid(output_retry_rb_fault_valid),
+      .output_retry_rb_fault_begun(output_retry_rb_fault_begun),
       .intake_output_reject_valid (intake_output_reject_valid),
       .intake_output_reject_ready (intake_output_reject_ready),
       .intake_output_reject       (intake_output_reject),
