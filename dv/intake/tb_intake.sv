@@ -156,11 +156,10 @@ module tb_intake;
     desc.dest_addr[4:0] = '0;
     unique case (bad_kind)
       1: desc.opcode = 4'($urandom_range(3, 15));
-      2: desc.rebuild = 1'b1;
+      2: desc.stripe_map = STRIPE_MAP_W'($urandom_range(1, NUM_STRIPE_MAPS - 1));
       3: begin
-        reserved_bit = $urandom_range(0, 15);
-        if (reserved_bit < 2) desc.stripe_map[reserved_bit] = 1'b1;
-        else desc.reserved_hi[reserved_bit-2] = 1'b1;
+        reserved_bit = $urandom_range(0, 13);
+        desc.reserved_hi[reserved_bit] = 1'b1;
       end
       4: desc.dest_addr[$urandom_range(0, 4)] = 1'b1;
       default: ;
@@ -201,20 +200,24 @@ module tb_intake;
     s_axis_desc_tdata  = '0;
   endtask
 
-  // Bit 14 (noagg) is legal and bit 15 is reserved. The bits are set in the
-  // raw beat, so that the package's field positions are checked as well.
+  // Bit 14 (noagg) is legal, and bit 15 (rebuild) makes a stripe map in bits
+  // 73:72 legal. The bits are set in the raw beat, so that the package's field
+  // positions are checked as well.
   int noagg_heads;
+  int rebuild_heads;
 
-  task automatic send_low_bits(input int queue, input bit noagg, input bit reserved);
+  task automatic send_low_bits(input int queue, input bit noagg, input bit rebuild,
+                               input logic [1:0] stripe_map);
     logic [DESC_W-1:0] raw;
     raw = random_desc(queue, 0);
     raw[14] = noagg;
-    raw[15] = reserved;
+    raw[15] = rebuild;
+    raw[73:72] = stripe_map;
     @(negedge clk);
     s_axis_desc_tdata  = raw;
     s_axis_desc_tvalid = 1'b1;
     wait_desc_ready();
-    model_accept(lsh_desc_t'(raw), reserved ? 2 : 0);
+    model_accept(lsh_desc_t'(raw), (!rebuild && (stripe_map != '0)) ? 2 : 0);
     @(negedge clk);
     s_axis_desc_tvalid = 1'b0;
     s_axis_desc_tdata  = '0;
@@ -328,6 +331,7 @@ module tb_intake;
         end
         heads_checked++;
         if (head.no_aggressor) noagg_heads++;
+        if (head.rebuild) rebuild_heads++;
         if ($urandom_range(0, 3) != 0) begin
           wait_cycles($urandom_range(0, 2));
           pop_queue(queue);
@@ -498,11 +502,28 @@ module tb_intake;
 
     // no-aggressor descriptors
     noagg_heads = 0;
-    for (int n = 0; n < 16; n++) send_low_bits(n % 4, n[0], 1'b0);
-    for (int n = 0; n < 4; n++) send_low_bits(n, n[0], 1'b1);
+    for (int n = 0; n < 16; n++) send_low_bits(n % 4, n[0], 1'b0, 2'd0);
     drain();
     if (noagg_heads < 8) fail($sformatf("%0d no-aggressor heads, expected 8 or more", noagg_heads));
     $display("no-aggressor bit: ok");
+
+    // rebuild with every stripe map, and a stripe map without rebuild
+    begin
+      int rejects_before;
+      int accepted_before;
+      rejects_before  = rejects_seen;
+      accepted_before = accepted;
+      rebuild_heads   = 0;
+      for (int n = 0; n < 8; n++) send_low_bits(n % 4, n[2], 1'b1, 2'(n));
+      for (int n = 1; n < 4; n++) send_low_bits(n, n[0], 1'b0, 2'(n));
+      wait_cycles(10);
+      if (accepted != accepted_before + 8) fail("rebuild descriptors not admitted");
+      drain();
+      if (rejects_seen != rejects_before + 3) fail("stripe maps without rebuild not refused");
+      if (rebuild_heads < 8)
+        fail($sformatf("%0d rebuild heads, expected 8 or more", rebuild_heads));
+    end
+    $display("rebuild bit and stripe map: ok");
 
     // pointer copies corrupted under traffic
     sched_run = 1'b0;

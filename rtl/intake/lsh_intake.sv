@@ -191,7 +191,7 @@ module lsh_intake
 
   assign desc_in = lsh_desc_t'(s_axis_desc_tdata);
   assign desc_in_bad = !(desc_in.opcode inside {DESC_OP_RECOVER, DESC_OP_FIRST_PASS}) ||
-      desc_in.rebuild || (desc_in.stripe_map != '0) ||
+      (!desc_in.rebuild && (desc_in.stripe_map != '0)) ||
       (desc_in.reserved_hi != '0) || (desc_in.dest_addr[DEST_ALIGN_W-1:0] != '0);
 
   // admission checks in order

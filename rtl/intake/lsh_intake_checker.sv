@@ -63,12 +63,18 @@ module lsh_intake_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axis_desc_tvalid && s_axis_desc_tready |-> regs_all_enable);
 
-  // Bit 14 (noagg) takes no part in the legality rule, bit 15 does.
+  // Bit 14 (noagg) takes no part in the legality rule. Bit 15 (rebuild) makes a
+  // stripe map in bits 73:72 legal.
   a_desc_legality :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axis_desc_tvalid && s_axis_desc_tready |->
-      desc_in_bad == (!(s_axis_desc_tdata[3:0] inside {4'd1, 4'd2}) || s_axis_desc_tdata[15]
-                      || (s_axis_desc_tdata[87:72] != '0) || (s_axis_desc_tdata[92:88] != '0)));
+      desc_in_bad == (!(s_axis_desc_tdata[3:0] inside {4'd1, 4'd2})
+                      || (!s_axis_desc_tdata[15] && (s_axis_desc_tdata[73:72] != '0))
+                      || (s_axis_desc_tdata[87:74] != '0) || (s_axis_desc_tdata[92:88] != '0)));
+
+  c_rebuild_desc_taken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_desc_tvalid && s_axis_desc_tready && s_axis_desc_tdata[15] && !desc_in_bad);
 
   a_no_take_while_reject_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
