@@ -55,7 +55,11 @@ array would fill less than half the depth of its tiles.
 -------------
 
 lsh_regs decodes s_axil and holds the control registers. Table writes leave
-on one broadcast bus, taken by every receiver in the cycle it is valid.
+on one broadcast bus, taken by every receiver in the cycle it is valid. A
+STRIPE write goes out with table TBL_STRIPE, the inactive bank, index
+16m + e for entry e of map m and the entry in data bits 9:0, in the layout
+of the window. The retry sequencer keeps both banks of the four maps in
+flops. The signals of the register block are listed below.
 
 ============================== ===== ============================ =======================================
 Signal                         Dir   Type                         Meaning
@@ -69,6 +73,7 @@ regs_sched_queue_enable        out   [NUM_QUEUES-1:0]             QUEUE_ENABLE
 regs_sched_qcfg                out   lsh_qcfg_t [NUM_QUEUES]      QCFG
 regs_sched_quantum             out   [15:0]                       QUANTUM
 regs_retry_watchdog            out   [31:0]                       WATCHDOG
+regs_retry_rebuild_watchdog    out   [31:0]                       REBUILD_WDOG, never 0
 regs_intake_ring_base          out   [ADDR_W-1:0]                 RING_BASE
 regs_intake_ring_size          out   [3:0]                        RING_SIZE
 regs_intake_ring_cons          out   [15:0]                       RING_CONS
@@ -81,7 +86,7 @@ sched_regs_slots_used          in    [SLOT_CNT_W-1:0]             slots allocate
 retry_regs_bank_use            in    [SLOT_CNT_W-1:0] [2]         jobs holding each bank
 output_regs_busy               in    logic                        a record is waiting or in flight
 output_regs_count_valid        in    logic                        a record was written
-output_regs_count              in    lsh_count_t                  queue, iterations, decodes, failed
+output_regs_count              in    lsh_count_t                  queue, iterations, decodes, outcome bits
 regs_sched_abort_set           out   [NUM_QUEUES-1:0]             pulse: QUEUE_ABORT bit written
 sched_regs_abort_done          in    [NUM_QUEUES-1:0]             pulse: abort of the queue finished
 regs_retry_commit              out   logic                        pulse: ACTIVE_BANK flipped
@@ -95,7 +100,9 @@ regs_intake_queue_enable       out   [NUM_QUEUES-1:0]             QUEUE_ENABLE l
 
 lsh_intake checks descriptors and keeps the 32 queues. The scheduler peeks
 at the head of one queue and commits the pop in a later cycle. The head of a
-queue changes only by that pop.
+queue changes only by that pop. A queued descriptor keeps every field, so
+the rebuild bit and the stripe map reach the retry sequencer in the
+admitted descriptor. The signals of the intake are listed below.
 
 ============================== ===== ===================== =====================================
 Signal                         Dir   Type                  Meaning
