@@ -23,6 +23,7 @@ module tb_lsh_crc32c;
   logic              beat_valid;
   logic              beat_first;
   logic              beat_last;
+  logic              beat_adjust;
   logic [DATA_W-1:0] beat_data;
   logic              check_valid;
   logic              check_match;
@@ -34,6 +35,7 @@ module tb_lsh_crc32c;
       .beat_valid (beat_valid),
       .beat_first (beat_first),
       .beat_last  (beat_last),
+      .beat_adjust(beat_adjust),
       .beat_data  (beat_data),
       .check_valid(check_valid),
       .check_match(check_match),
@@ -95,7 +97,9 @@ module tb_lsh_crc32c;
   // Stimulus
   // ===========================================================================
 
-  logic [7:0] info[];
+  logic [ 7:0] info          [];
+  logic [31:0] zero_part_crc;
+  bit          part_adjust;
 
   task automatic drive_codeword(input int gap_percent, input int stop_after);
     for (int c = 0; c < DATA_BEATS; c++) begin
@@ -107,9 +111,10 @@ module tb_lsh_crc32c;
         beat_valid <= 1'b0;
         return;
       end
-      beat_valid <= 1'b1;
-      beat_first <= (c == 0);
-      beat_last  <= (c == DATA_BEATS - 1);
+      beat_valid  <= 1'b1;
+      beat_first  <= (c == 0);
+      beat_last   <= (c == DATA_BEATS - 1);
+      beat_adjust <= part_adjust;
       for (int b = 0; b < BEAT_BYTES; b++) begin
         beat_data[8*b+:8] <= info[c*BEAT_BYTES+b];
       end
@@ -117,8 +122,12 @@ module tb_lsh_crc32c;
     end
   endtask
 
-  task automatic make_codeword(input int pattern, input bit corrupt);
+  // An adjusted part is checked against its CRC plus that of a zero part.
+  // Its stored field either carries that sum or the plain CRC.
+  task automatic make_codeword(input int pattern, input bit corrupt, input bit adjust,
+                               input bit stored_adjusted);
     logic [31:0] crc;
+    logic [31:0] offset;
     info = new[INFO_BYTES];
     for (int i = 0; i < INFO_BYTES - CRC_BYTES; i++) begin
       case (pattern)
@@ -127,7 +136,7 @@ module tb_lsh_crc32c;
         default: info[i] = 8'($urandom);
       endcase
     end
-    crc = ref_crc(info, INFO_BYTES - CRC_BYTES);
+    crc = ref_crc(info, INFO_BYTES - CRC_BYTES) ^ (stored_adjusted ? zero_part_crc : '0);
     for (int i = 0; i < CRC_BYTES; i++) begin
       info[INFO_BYTES-CRC_BYTES+i] = crc[8*i+:8];
     end
@@ -137,15 +146,19 @@ module tb_lsh_crc32c;
       info[bit_index/8][bit_index%8] = !info[bit_index/8][bit_index%8];
     end
     crc = ref_crc(info, INFO_BYTES - CRC_BYTES);
+    offset = adjust ? zero_part_crc : '0;
+    part_adjust = adjust;
     expect_crc.push_back(crc);
     expect_match.push_back(
-        crc == {info[INFO_BYTES-1], info[INFO_BYTES-2], info[INFO_BYTES-3], info[INFO_BYTES-4]});
+        (crc ^ offset) == {info[INFO_BYTES-1], info[INFO_BYTES-2],
+                                              info[INFO_BYTES-3], info[INFO_BYTES-4]});
   endtask
 
   initial begin
     logic [7:0] check_string[];
     int seed;
     int mismatches;
+    int adjusted;
 
     // a falling edge at time zero, so the asynchronous reset acts in every simulator
     rst_n = 1'b0;
@@ -161,26 +174,39 @@ module tb_lsh_crc32c;
       $fatal(1, "reference broken");
     end
 
+    // CRC of a zero part, from the reference
+    info = new[INFO_BYTES - CRC_BYTES];
+    foreach (info[i]) info[i] = 8'h00;
+    zero_part_crc = ref_crc(info, INFO_BYTES - CRC_BYTES);
+
     beat_valid = 1'b0;
     beat_first = 1'b0;
-    beat_last  = 1'b0;
-    beat_data  = '0;
+    beat_last = 1'b0;
+    beat_adjust = 1'b0;
+    beat_data = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // fixed patterns, then random ones back to back and with gaps
+    // fixed patterns, then random ones back to back and with gaps, a quarter
+    // of them adjusted
     mismatches = 0;
+    adjusted   = 0;
     for (int n = 0; n < CODEWORDS; n++) begin
       bit corrupt;
+      bit adjust;
+      bit stored_adjusted;
       corrupt = (n >= 4) && (($urandom % 3) == 0);
-      make_codeword((n < 2) ? n : 2, corrupt || (n == 3));
+      adjust = (n >= 4) && (($urandom % 4) == 0);
+      stored_adjusted = adjust ? (($urandom % 4) != 0) : (($urandom % 8) == 0);
+      make_codeword((n < 2) ? n : 2, corrupt || (n == 3), adjust, stored_adjusted);
+      if (adjust && expect_match[expect_match.size()-1]) adjusted++;
       if (!expect_match[expect_match.size()-1]) mismatches++;
       drive_codeword((n % 3 == 0) ? 0 : 30, -1);
     end
 
     // reset in mid codeword, then a clean codeword
-    make_codeword(2, 1'b0);
+    make_codeword(2, 1'b0, 1'b0, 1'b0);
     void'(expect_crc.pop_back());
     void'(expect_match.pop_back());
     drive_codeword(0, 70);
@@ -188,7 +214,7 @@ module tb_lsh_crc32c;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    make_codeword(2, 1'b0);
+    make_codeword(2, 1'b0, 1'b0, 1'b0);
     drive_codeword(0, -1);
 
     beat_valid <= 1'b0;
@@ -197,7 +223,13 @@ module tb_lsh_crc32c;
       $error("%0d results checked, %0d still expected", checked, expect_crc.size());
       $fatal(1, "missing results");
     end
-    $display("checked %0d codewords, %0d with a mismatch", checked, mismatches);
+    if (zero_part_crc !== CRC_ZERO_PART) begin
+      $error("CRC of a zero part is %08h", zero_part_crc);
+      $fatal(1, "zero part");
+    end
+    if (adjusted == 0) $fatal(1, "no adjusted part matched");
+    $display("checked %0d codewords, %0d with a mismatch, %0d adjusted matches", checked,
+             mismatches, adjusted);
     $display("TEST PASSED");
     $finish;
   end

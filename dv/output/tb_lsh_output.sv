@@ -47,6 +47,9 @@ module tb_lsh_output;
   lsh_job_end_t                   retry_output_end;
   logic                           output_retry_end_done_valid;
   logic            [  SLOT_W-1:0] output_retry_end_done_slot;
+  logic                           output_retry_rb_ready;
+  logic                           output_retry_rb_fault_valid;
+  logic                           output_retry_rb_fault_begun;
   logic                           intake_output_reject_valid;
   logic                           intake_output_reject_ready;
   lsh_reject_t                    intake_output_reject;
@@ -100,6 +103,11 @@ module tb_lsh_output;
       .retry_output_end            (retry_output_end),
       .output_retry_end_done_valid (output_retry_end_done_valid),
       .output_retry_end_done_slot  (output_retry_end_done_slot),
+      .retry_output_rb_valid       (1'b0),
+      .output_retry_rb_ready       (output_retry_rb_ready),
+      .retry_output_rb             ('0),
+      .output_retry_rb_fault_valid (output_retry_rb_fault_valid),
+      .output_retry_rb_fault_begun (output_retry_rb_fault_begun),
       .intake_output_reject_valid  (intake_output_reject_valid),
       .intake_output_reject_ready  (intake_output_reject_ready),
       .intake_output_reject        (intake_output_reject),
@@ -146,6 +154,7 @@ module tb_lsh_output;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+    if (rst_n && output_retry_rb_fault_valid) fail("rebuild fault with no rebuild");
   end
 
   // Every model below drives at the falling edge with blocking assignments
@@ -355,23 +364,29 @@ module tb_lsh_output;
     value.fp_ran = (item.job % 3) != 0;
     value.fp_decoded = value.fp_ran && (item.job % 2 == 0) &&
         (item.status inside {ST_OK, ST_DMA_ERROR});
+    value.rb_members = RB_MEMBERS_W'(item.job % 31);
+    value.rb_decodes = RB_DECODES_W'((item.job * 7) % 481);
+    value.rb_restarted = (item.job % 5) == 0;
     return value;
   endfunction
 
   function automatic expect_record_t record_of_end(input lsh_job_end_t value);
     expect_record_t rec;
-    rec.slot_valid        = 1'b1;
-    rec.slot              = value.jid.slot;
-    rec.record            = '0;
-    rec.record.tag        = value.tag;
-    rec.record.queue      = value.queue;
-    rec.record.status     = value.status;
-    rec.record.iterations = value.iterations;
-    rec.record.stage      = value.stage;
-    rec.record.decodes    = value.decodes;
-    rec.record.stalls     = value.stalls;
-    rec.record.fp_ran     = value.fp_ran;
-    rec.record.fp_decoded = value.fp_decoded;
+    rec.slot_valid          = 1'b1;
+    rec.slot                = value.jid.slot;
+    rec.record              = '0;
+    rec.record.tag          = value.tag;
+    rec.record.queue        = value.queue;
+    rec.record.status       = value.status;
+    rec.record.iterations   = value.iterations;
+    rec.record.stage        = value.stage;
+    rec.record.decodes      = value.decodes;
+    rec.record.stalls       = value.stalls;
+    rec.record.fp_ran       = value.fp_ran;
+    rec.record.fp_decoded   = value.fp_decoded;
+    rec.record.rb_members   = value.rb_members;
+    rec.record.rb_decodes   = value.rb_decodes;
+    rec.record.rb_restarted = value.rb_restarted;
     return rec;
   endfunction
 

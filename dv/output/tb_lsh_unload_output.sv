@@ -52,6 +52,9 @@ module tb_lsh_unload_output;
   logic                               retry_output_end_ready;
   logic                               output_retry_end_done_valid;
   logic                [  SLOT_W-1:0] output_retry_end_done_slot;
+  logic                               output_retry_rb_ready;
+  logic                               output_retry_rb_fault_valid;
+  logic                               output_retry_rb_fault_begun;
   logic                               intake_output_reject_ready;
   logic                               output_intake_ring_advance;
   logic                               output_regs_busy;
@@ -124,6 +127,11 @@ module tb_lsh_unload_output;
       .retry_output_end            ('0),
       .output_retry_end_done_valid (output_retry_end_done_valid),
       .output_retry_end_done_slot  (output_retry_end_done_slot),
+      .retry_output_rb_valid       (1'b0),
+      .output_retry_rb_ready       (output_retry_rb_ready),
+      .retry_output_rb             ('0),
+      .output_retry_rb_fault_valid (output_retry_rb_fault_valid),
+      .output_retry_rb_fault_begun (output_retry_rb_fault_begun),
       .intake_output_reject_valid  (1'b0),
       .intake_output_reject_ready  (intake_output_reject_ready),
       .intake_output_reject        ('0),

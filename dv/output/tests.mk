@@ -16,3 +16,13 @@ TESTS += output_unload_restart
 output_unload_restart_FILES := dv/output/tb_lsh_unload_output.f
 output_unload_restart_TOP   := tb_lsh_unload_output
 output_unload_restart_ARGS  := +seed=1
+
+TESTS += output_rebuild
+output_rebuild_FILES := dv/output/tb_lsh_output_rebuild.f
+output_rebuild_TOP   := tb_lsh_output_rebuild
+output_rebuild_ARGS  := +seed=1
+
+TESTS += output_rebuild_seed2
+output_rebuild_seed2_FILES := dv/output/tb_lsh_output_rebuild.f
+output_rebuild_seed2_TOP   := tb_lsh_output_rebuild
+output_rebuild_seed2_ARGS  := +seed=2

@@ -22,10 +22,18 @@ module lsh_axi_writer
     input  logic            [      DATA_W-1:0] stage_writer_read_data     [NUM_SOURCES],
     output logic                               writer_stage_release_valid [NUM_SOURCES],
     output logic            [ STAGE_BUF_W-1:0] writer_stage_release_buffer,
+    // rebuild accumulator reads
+    output logic                               writer_accum_read_en,
+    input  logic            [      DATA_W-1:0] accum_writer_read_data,
+    input  logic                               accum_writer_read_error,
+    input  logic                               rebuild_writer_abort,
     // outcomes
     output logic                               writer_output_done_valid,
     output lsh_jid_t                           writer_output_done_jid,
     output logic                               writer_output_done_error,
+    output logic                               writer_accum_done_valid,
+    output logic                               writer_accum_done_error,
+    output logic                               writer_accum_done_parity,
     output logic                               writer_record_done_valid,
     output logic                               writer_record_done_error,
     output logic                               writer_output_fsm_illegal,
@@ -88,6 +96,9 @@ module lsh_axi_writer
   logic           [       ADDR_W-1:0] job_addr_next;
   logic                               burst_job_last;
   logic           [OUTSTANDING_W-1:0] outstanding_q;
+  logic                               job_accum_q;
+  logic                               accum_poison_q;
+  logic                               accum_cut;
   logic                               aw_free;
   logic                               aw_load;
   logic                               load_record;
@@ -141,7 +152,9 @@ module lsh_axi_writer
   // Records go first at a job boundary. They wait on the ring, so a data job
   // never waits behind more than one record.
   assign load_record = (issue_state_q == ISSUE_IDLE) && record_writer_valid && aw_load;
-  assign load_data = (issue_state_q == ISSUE_DATA) && aw_load;
+  // A poisoned rebuild write issues no further burst
+  assign accum_cut = job_accum_q && accum_poison_q && (issue_state_q == ISSUE_DATA);
+  assign load_data = (issue_state_q == ISSUE_DATA) && aw_load && !accum_cut;
   assign writer_record_ready = load_record;
   assign writer_output_job_ready = alive_q && (issue_state_q == ISSUE_IDLE) && !record_writer_valid;
   assign job_accept = output_writer_job_valid && writer_output_job_ready;
@@ -180,7 +193,7 @@ module lsh_axi_writer
           end
         end
         ISSUE_DATA: begin
-          if (load_data && burst_job_last) begin
+          if (accum_cut || (load_data && burst_job_last)) begin
             issue_state_q <= ISSUE_IDLE;
           end
         end
@@ -193,6 +206,8 @@ module lsh_axi_writer
     job_remaining_next = job_remaining_q;
     if (job_accept) begin
       job_remaining_next = BEAT_W'(DATA_BEATS);
+    end else if (accum_cut) begin
+      job_remaining_next = '0;
     end else if (load_data) begin
       job_remaining_next = job_remaining_q - burst_beats;
     end
@@ -201,8 +216,12 @@ module lsh_axi_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_remaining_q <= '0;
+      job_accum_q     <= 1'b0;
     end else begin
       job_remaining_q <= job_remaining_next;
+      if (job_accept) begin
+        job_accum_q <= (output_writer_job.source == SOURCE_W'(SOURCE_ACCUM));
+      end
     end
   end
 
@@ -287,9 +306,12 @@ module lsh_axi_writer
   logic                               read_last_s1;
   logic           [     SOURCE_W-1:0] read_source_s1;
   logic           [       DATA_W-1:0] read_data_s1;
+  logic                               read_accum_s1;
+  logic                               read_poison_s1;
+  logic                               read_zero_s1;
   logic           [ WBUF_COUNT_W-1:0] wbuf_count;
   logic           [       DATA_W-1:0] wbuf_push_data;
-  logic           [         DATA_W:0] wbuf_head;
+  logic           [       DATA_W+1:0] wbuf_head;
 
   lsh_output_fifo #(
       .WIDTH  ($bits(lsh_out_burst_t)),
@@ -318,6 +340,9 @@ module lsh_axi_writer
     end
   end
 
+  assign writer_accum_read_en = read_issue && !wcmd_head.record &&
+      (wcmd_head.source == SOURCE_W'(SOURCE_ACCUM));
+
   assign writer_stage_read_addr = wcmd_head.stage_addr + STAGE_ADDR_W'(wbeat_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,8 +356,10 @@ module lsh_axi_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
+      read_accum_s1 <= 1'b0;
     end else begin
       read_valid_s1 <= read_issue;
+      read_accum_s1 <= writer_accum_read_en;
     end
   end
 
@@ -367,7 +394,7 @@ module lsh_axi_writer
 
   // Staging read data of the burst's source
   always_comb begin
-    read_data_s1 = '0;
+    read_data_s1 = accum_writer_read_data;
     for (int e = 0; e < NUM_SOURCES; e++) begin
       if (read_source_s1 == SOURCE_W'(e)) begin
         read_data_s1 = stage_writer_read_data[e];
@@ -377,15 +404,20 @@ module lsh_axi_writer
 
   assign wbuf_push_data = read_record_s1 ? DATA_W'(compl_beat(record_data_q)) : read_data_s1;
 
+  // From a parity error or an abort of the rebuild write on, its beats go out
+  // with no strobe. Beats already queued for the data channel are written.
+  assign read_poison_s1 = read_accum_s1 && accum_writer_read_error;
+  assign read_zero_s1 = read_accum_s1 && (accum_poison_q || read_poison_s1 || rebuild_writer_abort);
+
   lsh_output_fifo #(
-      .WIDTH  (DATA_W + 1),
+      .WIDTH  (DATA_W + 2),
       .DEPTH  (WBUF_DEPTH),
       .COUNT_W(WBUF_COUNT_W)
   ) u_wbuf_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(read_valid_s1),
-      .push_data ({read_last_s1, wbuf_push_data}),
+      .push_data ({read_zero_s1, read_last_s1, wbuf_push_data}),
       .pop_ready (m_axi_wready),
       .pop_valid (m_axi_wvalid),
       .pop_data  (wbuf_head),
@@ -395,7 +427,7 @@ module lsh_axi_writer
 
   assign m_axi_wdata = wbuf_head[DATA_W-1:0];
   assign m_axi_wlast = wbuf_head[DATA_W];
-  assign m_axi_wstrb = '1;
+  assign m_axi_wstrb = wbuf_head[DATA_W+1] ? '0 : '1;
 
   // ===========================================================================
   // Response channel
@@ -413,6 +445,7 @@ module lsh_axi_writer
   logic                               job_error_q;
 
   assign track_push = '{
+          rebuild: !aw_burst_q.record && (aw_burst_q.source == SOURCE_W'(SOURCE_ACCUM)),
           record: aw_burst_q.record,
           job_last: aw_burst_q.job_last,
           slot_valid: aw_burst_q.slot_valid,
@@ -456,18 +489,81 @@ module lsh_axi_writer
       writer_record_done_valid <= 1'b0;
       writer_record_done_error <= 1'b0;
     end else begin
-      writer_output_done_valid <= b_handshake && !track_head.record && track_head.job_last;
+      writer_output_done_valid <= b_handshake && !track_head.record && !track_head.rebuild &&
+          track_head.job_last;
       writer_record_done_valid <= b_handshake && track_head.record;
       if (b_handshake && track_head.record) begin
         writer_record_done_error <= b_error;
       end
-      if (b_handshake && !track_head.record) begin
+      if (b_handshake && !track_head.record && !track_head.rebuild) begin
         if (track_head.job_last) begin
           job_error_q              <= 1'b0;
           writer_output_done_error <= job_error_q || b_error;
           writer_output_done_jid   <= track_head.jid;
         end else begin
           job_error_q <= job_error_q || b_error;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rebuild write
+  // ===========================================================================
+
+  // The rebuild write is done once it issues no more bursts and every burst
+  // it issued has its response. A write cut short has no last burst, so the
+  // bursts are counted rather than marked.
+  logic                     accum_active_q;
+  logic                     accum_issuing_next;
+  logic                     accum_load;
+  logic                     accum_response;
+  logic [OUTSTANDING_W-1:0] accum_bursts_q;
+  logic [OUTSTANDING_W-1:0] accum_bursts_next;
+  logic                     accum_done;
+  logic                     accum_error_q;
+  logic                     accum_parity_q;
+
+  assign accum_load = load_data && job_accum_q;
+  assign accum_response = b_handshake && track_head.rebuild;
+  assign accum_bursts_next = accum_bursts_q + OUTSTANDING_W'(accum_load) - OUTSTANDING_W'(accum_response);
+  assign accum_issuing_next = job_accum_q && (job_remaining_next != '0);
+  assign accum_done = accum_active_q && !accum_issuing_next && (accum_bursts_next == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accum_active_q           <= 1'b0;
+      accum_bursts_q           <= '0;
+      accum_poison_q           <= 1'b0;
+      accum_error_q            <= 1'b0;
+      accum_parity_q           <= 1'b0;
+      writer_accum_done_valid  <= 1'b0;
+      writer_accum_done_error  <= 1'b0;
+      writer_accum_done_parity <= 1'b0;
+    end else begin
+      accum_bursts_q          <= accum_bursts_next;
+      writer_accum_done_valid <= accum_done;
+      if (accum_done) begin
+        writer_accum_done_error  <= accum_error_q || (accum_response && b_error);
+        writer_accum_done_parity <= accum_parity_q || (read_valid_s1 && read_poison_s1);
+      end
+      if (accum_done) begin
+        accum_active_q <= 1'b0;
+        accum_poison_q <= 1'b0;
+        accum_error_q  <= 1'b0;
+        accum_parity_q <= 1'b0;
+      end else begin
+        if (job_accept && (output_writer_job.source == SOURCE_W'(SOURCE_ACCUM))) begin
+          accum_active_q <= 1'b1;
+        end
+        if (accum_active_q && ((read_valid_s1 && read_poison_s1) || rebuild_writer_abort)) begin
+          accum_poison_q <= 1'b1;
+        end
+        if (accum_active_q && read_valid_s1 && read_poison_s1) begin
+          accum_parity_q <= 1'b1;
+        end
+        if (accum_response && b_error) begin
+          accum_error_q <= 1'b1;
         end
       end
     end

@@ -29,6 +29,7 @@ module lsh_axi_writer_checker
     input logic           [OUTSTANDING_W-1:0] outstanding_q,
     input logic                               writer_output_done_valid,
     input lsh_jid_t                           writer_output_done_jid,
+    input logic                               writer_accum_done_valid,
     input logic                               record_writer_valid,
     input logic                               writer_record_ready
 );
@@ -63,9 +64,6 @@ module lsh_axi_writer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> {1'b0, m_axi_awaddr[PAGE_SHIFT-1:BEAT_SHIFT]} + {1'b0, m_axi_awlen} + 1'b1
           <= (AXI_LEN_W + 1)'(PAGE_BEATS));
-
-  a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1);
 
   a_b_id :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid == '0);
@@ -102,6 +100,8 @@ module lsh_axi_writer_checker
 
   logic [AXI_LEN_W-1:0] len_log_q       [LOG_DEPTH];
   logic                 record_log_q    [LOG_DEPTH];
+  logic                 rebuild_log_q   [LOG_DEPTH];
+  logic                 zero_seen_q;
   logic                 slot_valid_log_q[LOG_DEPTH];
   logic [   SLOT_W-1:0] slot_log_q      [LOG_DEPTH];
   logic [    LOG_W-1:0] aw_ptr_q;
@@ -120,16 +120,18 @@ module lsh_axi_writer_checker
       w_pending_q <= '0;
       b_pending_q <= '0;
       w_beat_q    <= '0;
+      zero_seen_q <= 1'b0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         data_out_q[s] <= '0;
       end
     end else begin
       if (aw_handshake) begin
-        len_log_q[aw_ptr_q]        <= m_axi_awlen;
-        record_log_q[aw_ptr_q]     <= aw_burst_q.record;
+        len_log_q[aw_ptr_q] <= m_axi_awlen;
+        record_log_q[aw_ptr_q] <= aw_burst_q.record;
+        rebuild_log_q[aw_ptr_q]    <= !aw_burst_q.record && (aw_burst_q.source == SOURCE_W'(SOURCE_ACCUM));
         slot_valid_log_q[aw_ptr_q] <= aw_burst_q.slot_valid;
-        slot_log_q[aw_ptr_q]       <= aw_burst_q.jid.slot;
-        aw_ptr_q                   <= aw_ptr_q + 1'b1;
+        slot_log_q[aw_ptr_q] <= aw_burst_q.jid.slot;
+        aw_ptr_q <= aw_ptr_q + 1'b1;
       end
       if (w_handshake) begin
         w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 1'b1;
@@ -140,6 +142,11 @@ module lsh_axi_writer_checker
       if (b_handshake) begin
         b_ptr_q <= b_ptr_q + 1'b1;
       end
+      if (writer_accum_done_valid) begin
+        zero_seen_q <= 1'b0;
+      end else if (w_handshake && m_axi_wstrb == '0) begin
+        zero_seen_q <= 1'b1;
+      end
       w_pending_q <= w_pending_q + COUNT_W'(aw_handshake) - COUNT_W'(w_handshake && m_axi_wlast);
       b_pending_q <= b_pending_q + COUNT_W'(w_handshake && m_axi_wlast) - COUNT_W'(b_handshake);
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -149,6 +156,16 @@ module lsh_axi_writer_checker
       end
     end
   end
+
+  // Only a rebuilt write goes out with no strobe, and from its first such
+  // beat on, every beat of it does
+  a_w_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> m_axi_wstrb == '1 || (m_axi_wstrb == '0 && rebuild_log_q[w_ptr_q]));
+
+  a_w_strobe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && rebuild_log_q[w_ptr_q] && zero_seen_q |-> m_axi_wstrb == '0);
 
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_pending_q != '0);

@@ -11,6 +11,7 @@ module lsh_crc32c
     input  logic              beat_valid,
     input  logic              beat_first,
     input  logic              beat_last,
+    input  logic              beat_adjust,
     input  logic [DATA_W-1:0] beat_data,
     output logic              check_valid,
     output logic              check_match,
@@ -74,6 +75,7 @@ module lsh_crc32c
   logic [CRC_W-1:0] carry_q;
   logic [DATA_W-1:0] shifted_s1;
   logic [CRC_W-1:0] stored_s1;
+  logic adjust_s1;
   logic valid_s1;
   logic first_s1;
   logic last_s1;
@@ -94,6 +96,7 @@ module lsh_crc32c
     if (beat_valid) begin
       carry_q   <= beat_data[DATA_W-1-:CRC_W];
       stored_s1 <= beat_data[DATA_W-1-:CRC_W];
+      adjust_s1 <= beat_adjust;
       if (beat_first) begin
         shifted_s1 <= {beat_data[HEAD_W-1:0] ^ HEAD_W'(CRC_INIT), CRC_W'(0)};
       end else begin
@@ -108,6 +111,7 @@ module lsh_crc32c
 
   logic [CHUNKS-1:0][CRC_W-1:0] partial_s2;
   logic [CRC_W-1:0] stored_s2;
+  logic adjust_s2;
   logic valid_s2;
   logic first_s2;
   logic last_s2;
@@ -127,6 +131,7 @@ module lsh_crc32c
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       stored_s2 <= stored_s1;
+      adjust_s2 <= adjust_s1;
       for (int k = 0; k < CHUNKS; k++) begin
         for (int o = 0; o < CRC_W; o++) begin
           partial_s2[k][o] <= ^(shifted_s1[k*CRC_W+:CRC_W] & DATA_MATRIX[o][k*CRC_W+:CRC_W]);
@@ -143,6 +148,7 @@ module lsh_crc32c
   logic [CRC_W-1:0] state_term;
   logic [CRC_W-1:0] crc_s3;
   logic [CRC_W-1:0] stored_s3;
+  logic adjust_s3;
   logic done_s3;
 
   always_comb begin
@@ -169,6 +175,7 @@ module lsh_crc32c
     end
     if (valid_s2 && last_s2) begin
       stored_s3 <= stored_s2;
+      adjust_s3 <= adjust_s2;
     end
   end
 
@@ -188,10 +195,11 @@ module lsh_crc32c
     end
   end
 
+  // An adjusted part is compared after the CRC of a zero part is added
   always_ff @(posedge clk) begin
     if (done_s3) begin
       crc_s4   <= crc_s3 ^ CRC_XOROUT;
-      match_s4 <= (crc_s3 ^ CRC_XOROUT) == stored_s3;
+      match_s4 <= (crc_s3 ^ CRC_XOROUT ^ (adjust_s3 ? CRC_ZERO_PART : '0)) == stored_s3;
     end
   end
 

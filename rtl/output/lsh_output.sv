@@ -30,6 +30,11 @@ module lsh_output
     input  lsh_job_end_t                   retry_output_end,
     output logic                           output_retry_end_done_valid,
     output logic            [  SLOT_W-1:0] output_retry_end_done_slot,
+    input  logic                           retry_output_rb_valid,
+    output logic                           output_retry_rb_ready,
+    input  lsh_rb_cmd_t                    retry_output_rb,
+    output logic                           output_retry_rb_fault_valid,
+    output logic                           output_retry_rb_fault_begun,
     // intake
     input  logic                           intake_output_reject_valid,
     output logic                           intake_output_reject_ready,
@@ -97,23 +102,62 @@ module lsh_output
   // Staging per source
   // ===========================================================================
 
-  logic                            stage_output_start_valid    [NUM_SOURCES];
-  logic         [      SLOT_W-1:0] stage_output_start_slot     [NUM_SOURCES];
-  logic                            stage_output_job_valid      [NUM_SOURCES];
-  lsh_out_job_t                    stage_output_job            [NUM_SOURCES];
-  logic                            stage_output_job_crc_ok     [NUM_SOURCES];
-  logic                            output_stage_job_take       [NUM_SOURCES];
-  logic                            writer_stage_read_en        [NUM_SOURCES];
+  logic                            stage_output_start_valid     [NUM_SOURCES];
+  logic         [      SLOT_W-1:0] stage_output_start_slot      [NUM_SOURCES];
+  logic                            stage_output_job_valid       [NUM_SOURCES];
+  lsh_out_job_t                    stage_output_job             [NUM_SOURCES];
+  logic                            stage_output_job_crc_ok      [NUM_SOURCES];
+  logic                            stage_output_job_member      [NUM_SOURCES];
+  logic                            output_stage_job_take        [NUM_SOURCES];
+  logic                            stage_output_draining        [NUM_SOURCES];
+  logic                            writer_stage_read_en         [NUM_SOURCES];
   logic         [STAGE_ADDR_W-1:0] writer_stage_read_addr;
-  logic         [      DATA_W-1:0] stage_writer_read_data      [NUM_SOURCES];
-  logic                            writer_stage_release_valid  [NUM_SOURCES];
+  logic         [      DATA_W-1:0] stage_writer_read_data       [NUM_SOURCES];
+  logic                            writer_stage_release_valid   [NUM_SOURCES];
   logic         [ STAGE_BUF_W-1:0] writer_stage_release_buffer;
-  logic                            stage_output_fsm_illegal    [NUM_SOURCES];
-  logic         [      SLOT_W-1:0] stage_output_fsm_slot       [NUM_SOURCES];
+  logic                            stage_read_en                [NUM_SOURCES];
+  logic         [STAGE_ADDR_W-1:0] stage_read_addr              [NUM_SOURCES];
+  logic                            stage_release_valid          [NUM_SOURCES];
+  logic         [ STAGE_BUF_W-1:0] stage_release_buffer         [NUM_SOURCES];
+  logic                            stage_rebuild_member_filled  [NUM_SOURCES];
+  logic                            stage_output_fsm_illegal     [NUM_SOURCES];
+  logic         [      SLOT_W-1:0] stage_output_fsm_slot        [NUM_SOURCES];
+  logic                            rebuild_stage_member_valid;
+  lsh_jid_t                        rebuild_stage_member_jid;
+  logic                            rebuild_stage_member_adjust;
+  logic                            rebuild_stage_hold;
+  logic         [    SOURCE_W-1:0] rebuild_stage_source;
+  logic                            rebuild_stage_read_en;
+  logic         [STAGE_ADDR_W-1:0] rebuild_stage_read_addr;
+  logic                            rebuild_stage_release_valid;
+  logic         [ STAGE_BUF_W-1:0] rebuild_stage_release_buffer;
+
+  // The XOR pass takes over the staging read port of its source. The source
+  // is kept from the writer meanwhile, so the two never read it together.
+  // The pass releases its buffer as it lets the source go.
+  always_comb begin
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (rebuild_stage_hold && (rebuild_stage_source == SOURCE_W'(e))) begin
+        stage_read_en[e]   = rebuild_stage_read_en;
+        stage_read_addr[e] = rebuild_stage_read_addr;
+      end else begin
+        stage_read_en[e]   = writer_stage_read_en[e];
+        stage_read_addr[e] = writer_stage_read_addr;
+      end
+      if (rebuild_stage_release_valid && (rebuild_stage_source == SOURCE_W'(e))) begin
+        stage_release_valid[e]  = 1'b1;
+        stage_release_buffer[e] = rebuild_stage_release_buffer;
+      end else begin
+        stage_release_valid[e]  = writer_stage_release_valid[e];
+        stage_release_buffer[e] = writer_stage_release_buffer;
+      end
+    end
+  end
 
   for (genvar e = 0; e < NUM_SOURCES; e++) begin : g_stage
     lsh_output_stage #(
-        .SOURCE(SOURCE_W'(e))
+        .SOURCE (SOURCE_W'(e)),
+        .MEMBERS(e < NUM_ENGINES)
     ) u_stage (
         .clk                         (clk),
         .rst_n                       (rst_n),
@@ -123,17 +167,23 @@ module lsh_output
         .source_output_unload_last   (source_output_unload_last[e]),
         .source_output_unload_hdr    (source_output_unload_hdr[e]),
         .source_output_unload_discard(source_output_unload_discard[e]),
+        .rebuild_stage_member_valid  (rebuild_stage_member_valid),
+        .rebuild_stage_member_jid    (rebuild_stage_member_jid),
+        .rebuild_stage_member_adjust (rebuild_stage_member_adjust),
+        .stage_rebuild_member_filled (stage_rebuild_member_filled[e]),
         .stage_output_start_valid    (stage_output_start_valid[e]),
         .stage_output_start_slot     (stage_output_start_slot[e]),
         .stage_output_job_valid      (stage_output_job_valid[e]),
         .stage_output_job            (stage_output_job[e]),
         .stage_output_job_crc_ok     (stage_output_job_crc_ok[e]),
+        .stage_output_job_member     (stage_output_job_member[e]),
         .output_stage_job_take       (output_stage_job_take[e]),
-        .writer_stage_read_en        (writer_stage_read_en[e]),
-        .writer_stage_read_addr      (writer_stage_read_addr),
+        .stage_output_draining       (stage_output_draining[e]),
+        .writer_stage_read_en        (stage_read_en[e]),
+        .writer_stage_read_addr      (stage_read_addr[e]),
         .stage_writer_read_data      (stage_writer_read_data[e]),
-        .writer_stage_release_valid  (writer_stage_release_valid[e]),
-        .writer_stage_release_buffer (writer_stage_release_buffer),
+        .writer_stage_release_valid  (stage_release_valid[e]),
+        .writer_stage_release_buffer (stage_release_buffer[e]),
         .stage_output_fsm_illegal    (stage_output_fsm_illegal[e]),
         .stage_output_fsm_slot       (stage_output_fsm_slot[e])
     );
@@ -146,13 +196,21 @@ module lsh_output
   logic         [SOURCE_W-1:0] priority_q;
   logic         [SOURCE_W-1:0] priority_next;
   logic         [SOURCE_W-1:0] select;
+  logic                        select_open                 [NUM_SOURCES];
   logic                        select_valid;
   logic                        select_crc_ok;
+  logic                        select_member;
+  logic                        select_draining;
   lsh_out_job_t                select_job;
   logic                        output_writer_job_valid;
+  lsh_out_job_t                output_writer_job;
   logic                        writer_output_job_ready;
   logic                        take_good;
   logic                        take_bad;
+  logic                        take_member;
+  logic                        rebuild_output_member_ready;
+  logic                        rebuild_writer_job_valid;
+  lsh_out_job_t                rebuild_writer_job;
   logic                        writer_output_done_valid;
   lsh_jid_t                    writer_output_done_jid;
   logic                        writer_output_done_error;
@@ -170,13 +228,21 @@ module lsh_output
     return sum[SOURCE_W-1:0];
   endfunction
 
+  // A source whose staging the XOR pass reads is passed over
+  always_comb begin
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      select_open[e] = stage_output_job_valid[e] &&
+          !(rebuild_stage_hold && (rebuild_stage_source == SOURCE_W'(e)));
+    end
+  end
+
   always_comb begin
     logic [SOURCE_W-1:0] candidate;
     select = priority_q;
     for (int i = NUM_SOURCES - 1; i >= 0; i--) begin
       candidate = source_after(priority_q, SOURCE_W'(i));
       for (int e = 0; e < NUM_SOURCES; e++) begin
-        if ((candidate == SOURCE_W'(e)) && stage_output_job_valid[e]) begin
+        if ((candidate == SOURCE_W'(e)) && select_open[e]) begin
           select = candidate;
         end
       end
@@ -184,27 +250,37 @@ module lsh_output
   end
 
   always_comb begin
-    select_valid  = 1'b0;
-    select_crc_ok = 1'b0;
-    select_job    = '0;
+    select_valid    = 1'b0;
+    select_crc_ok   = 1'b0;
+    select_member   = 1'b0;
+    select_draining = 1'b0;
+    select_job      = '0;
     for (int e = 0; e < NUM_SOURCES; e++) begin
       if (select == SOURCE_W'(e)) begin
-        select_valid  = stage_output_job_valid[e];
-        select_crc_ok = stage_output_job_crc_ok[e];
-        select_job    = stage_output_job[e];
+        select_valid    = select_open[e];
+        select_crc_ok   = stage_output_job_crc_ok[e];
+        select_member   = stage_output_job_member[e];
+        select_draining = stage_output_draining[e];
+        select_job      = stage_output_job[e];
       end
     end
   end
 
   // A CRC mismatch needs no write. Its verdict goes out at once unless the
-  // writer reports a finished job in the same cycle.
-  assign output_writer_job_valid = select_valid && select_crc_ok;
-  assign take_good = output_writer_job_valid && writer_output_job_ready;
+  // writer reports a finished job in the same cycle. A member whose CRC
+  // matches goes to the XOR pass once the writer has read the other buffer
+  // of its source. The rebuilt write goes ahead of staged jobs.
+  assign output_writer_job_valid = rebuild_writer_job_valid || (select_valid && select_crc_ok && !select_member);
+  assign output_writer_job = rebuild_writer_job_valid ? rebuild_writer_job : select_job;
+  assign take_good = select_valid && select_crc_ok && !select_member && writer_output_job_ready &&
+      !rebuild_writer_job_valid;
   assign take_bad = select_valid && !select_crc_ok && !writer_output_done_valid;
+  assign take_member = select_valid && select_crc_ok && select_member && !select_draining &&
+      rebuild_output_member_ready;
 
   always_comb begin
     for (int e = 0; e < NUM_SOURCES; e++) begin
-      output_stage_job_take[e] = (take_good || take_bad) && (select == SOURCE_W'(e));
+      output_stage_job_take[e] = (take_good || take_bad || take_member) && (select == SOURCE_W'(e));
     end
   end
 
@@ -213,29 +289,127 @@ module lsh_output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       priority_q <= '0;
-    end else if (take_good || take_bad) begin
+    end else if (take_good || take_bad || take_member) begin
       priority_q <= priority_next;
     end
   end
+
+  // ===========================================================================
+  // Rebuild accumulator
+  // ===========================================================================
+
+  logic                        writer_accum_read_en;
+  logic         [  DATA_W-1:0] accum_writer_read_data;
+  logic                        accum_writer_read_error;
+  logic                        rebuild_writer_abort;
+  logic                        writer_accum_done_valid;
+  logic                        writer_accum_done_error;
+  logic                        writer_accum_done_parity;
+  logic                        rebuild_output_verdict_valid;
+  lsh_verdict_t                rebuild_output_verdict;
+  logic                        output_rebuild_verdict_take;
+  logic                        rebuild_output_busy_valid;
+  logic         [  SLOT_W-1:0] rebuild_output_busy_slot;
+  logic                        rebuild_output_abandon_valid;
+  logic         [  SLOT_W-1:0] rebuild_output_abandon_slot;
+  logic                        rebuild_output_parity_valid;
+  logic         [  SLOT_W-1:0] rebuild_output_parity_slot;
+  logic                        rebuild_output_fsm_illegal;
+  logic         [  SLOT_W-1:0] rebuild_output_fsm_slot;
+  logic                        stage_rebuild_member_filled_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker
+  logic         [COLUMN_W-1:0] rebuild_stage_read_column;
+  logic                        rebuild_output_owner_fault;
+  logic                        rebuild_output_accum_write;
+  logic                        rebuild_output_xor_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    stage_rebuild_member_filled_any = 1'b0;
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      stage_rebuild_member_filled_any = stage_rebuild_member_filled_any || stage_rebuild_member_filled[e];
+    end
+  end
+
+  lsh_output_rebuild u_rebuild (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .retry_output_rb_valid       (retry_output_rb_valid),
+      .output_retry_rb_ready       (output_retry_rb_ready),
+      .retry_output_rb             (retry_output_rb),
+      .output_retry_rb_fault_valid (output_retry_rb_fault_valid),
+      .output_retry_rb_fault_begun (output_retry_rb_fault_begun),
+      .rebuild_stage_member_valid  (rebuild_stage_member_valid),
+      .rebuild_stage_member_jid    (rebuild_stage_member_jid),
+      .rebuild_stage_member_adjust (rebuild_stage_member_adjust),
+      .stage_rebuild_member_filled (stage_rebuild_member_filled_any),
+      .rebuild_output_member_ready (rebuild_output_member_ready),
+      .output_rebuild_member_take  (take_member),
+      .output_rebuild_member_jid   (select_job.jid),
+      .output_rebuild_member_source(select_job.source),
+      .output_rebuild_member_buffer(select_job.buffer),
+      .rebuild_stage_hold          (rebuild_stage_hold),
+      .rebuild_stage_source        (rebuild_stage_source),
+      .rebuild_stage_read_en       (rebuild_stage_read_en),
+      .rebuild_stage_read_addr     (rebuild_stage_read_addr),
+      .rebuild_stage_read_column   (rebuild_stage_read_column),
+      .stage_rebuild_read_data     (stage_writer_read_data),
+      .rebuild_stage_release_valid (rebuild_stage_release_valid),
+      .rebuild_stage_release_buffer(rebuild_stage_release_buffer),
+      .rebuild_writer_job_valid    (rebuild_writer_job_valid),
+      .rebuild_writer_job          (rebuild_writer_job),
+      .writer_output_job_ready     (writer_output_job_ready),
+      .writer_accum_read_en        (writer_accum_read_en),
+      .writer_accum_read_addr      (writer_stage_read_addr[ACCUM_ADDR_W-1:0]),
+      .accum_writer_read_data      (accum_writer_read_data),
+      .accum_writer_read_error     (accum_writer_read_error),
+      .rebuild_writer_abort        (rebuild_writer_abort),
+      .writer_accum_done_valid     (writer_accum_done_valid),
+      .writer_accum_done_error     (writer_accum_done_error),
+      .writer_accum_done_parity    (writer_accum_done_parity),
+      .rebuild_output_verdict_valid(rebuild_output_verdict_valid),
+      .rebuild_output_verdict      (rebuild_output_verdict),
+      .output_rebuild_verdict_take (output_rebuild_verdict_take),
+      .rebuild_output_busy_valid   (rebuild_output_busy_valid),
+      .rebuild_output_busy_slot    (rebuild_output_busy_slot),
+      .rebuild_output_abandon_valid(rebuild_output_abandon_valid),
+      .rebuild_output_abandon_slot (rebuild_output_abandon_slot),
+      .rebuild_output_parity_valid (rebuild_output_parity_valid),
+      .rebuild_output_parity_slot  (rebuild_output_parity_slot),
+      .rebuild_output_fsm_illegal  (rebuild_output_fsm_illegal),
+      .rebuild_output_fsm_slot     (rebuild_output_fsm_slot),
+      .rebuild_output_owner_fault  (rebuild_output_owner_fault),
+      .rebuild_output_accum_write  (rebuild_output_accum_write),
+      .rebuild_output_xor_done     (rebuild_output_xor_done)
+  );
 
   // ===========================================================================
   // Verdicts and busy slots
   // ===========================================================================
 
   logic [NUM_SLOTS-1:0] slot_busy_q;
+  logic [NUM_SLOTS-1:0] record_slot_busy;
+
+  // Rebuild verdicts wait for a cycle with no other verdict
+  assign output_rebuild_verdict_take = rebuild_output_verdict_valid && !writer_output_done_valid && !take_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       output_retry_verdict_valid <= 1'b0;
       output_retry_verdict       <= '0;
     end else begin
-      output_retry_verdict_valid <= writer_output_done_valid || take_bad;
+      output_retry_verdict_valid <= writer_output_done_valid || take_bad || output_rebuild_verdict_take;
       if (writer_output_done_valid) begin
         output_retry_verdict.jid     <= writer_output_done_jid;
         output_retry_verdict.verdict <= writer_output_done_error ? VERDICT_DMA : VERDICT_OK;
+        output_retry_verdict.begun   <= 1'b0;
       end else if (take_bad) begin
         output_retry_verdict.jid     <= select_job.jid;
         output_retry_verdict.verdict <= VERDICT_CRC;
+        output_retry_verdict.begun   <= 1'b0;
+      end else if (output_rebuild_verdict_take) begin
+        output_retry_verdict <= rebuild_output_verdict;
       end
     end
   end
@@ -243,6 +417,8 @@ module lsh_output
   // A slot is busy from its first unload beat to its verdict. Its record
   // waits meanwhile, so no record can overtake a data write of its job. A
   // discard keeps the slot busy, because the source sends the unload again.
+  // A member unload dropped by a rebuild fault gets no verdict and frees its
+  // slot at once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q <= '0;
@@ -250,8 +426,9 @@ module lsh_output
       for (int s = 0; s < NUM_SLOTS; s++) begin
         logic start;
         logic finish;
-        start  = 1'b0;
-        finish = output_retry_verdict_valid && (output_retry_verdict.jid.slot == SLOT_W'(s));
+        start = 1'b0;
+        finish = (output_retry_verdict_valid && (output_retry_verdict.jid.slot == SLOT_W'(s))) ||
+            (rebuild_output_abandon_valid && (rebuild_output_abandon_slot == SLOT_W'(s)));
         for (int e = 0; e < NUM_SOURCES; e++) begin
           start = start || (stage_output_start_valid[e] && (stage_output_start_slot[e] == SLOT_W'(s)));
         end
@@ -261,6 +438,14 @@ module lsh_output
           slot_busy_q[s] <= 1'b0;
         end
       end
+    end
+  end
+
+  // The owner's record also waits for every response of its rebuilt write
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      record_slot_busy[s] = slot_busy_q[s] ||
+          (rebuild_output_busy_valid && (rebuild_output_busy_slot == SLOT_W'(s)));
     end
   end
 
@@ -291,7 +476,7 @@ module lsh_output
       .intake_output_ring_phase     (intake_output_ring_phase),
       .intake_output_ring_space     (intake_output_ring_space),
       .output_intake_ring_advance   (output_intake_ring_advance),
-      .output_record_slot_busy      (slot_busy_q),
+      .output_record_slot_busy      (record_slot_busy),
       .record_writer_valid          (record_writer_valid),
       .writer_record_ready          (writer_record_ready),
       .record_writer_record         (record_writer_record),
@@ -320,7 +505,7 @@ module lsh_output
       .rst_n                      (rst_n),
       .output_writer_job_valid    (output_writer_job_valid),
       .writer_output_job_ready    (writer_output_job_ready),
-      .output_writer_job          (select_job),
+      .output_writer_job          (output_writer_job),
       .record_writer_valid        (record_writer_valid),
       .writer_record_ready        (writer_record_ready),
       .record_writer_record       (record_writer_record),
@@ -329,9 +514,16 @@ module lsh_output
       .stage_writer_read_data     (stage_writer_read_data),
       .writer_stage_release_valid (writer_stage_release_valid),
       .writer_stage_release_buffer(writer_stage_release_buffer),
+      .writer_accum_read_en       (writer_accum_read_en),
+      .accum_writer_read_data     (accum_writer_read_data),
+      .accum_writer_read_error    (accum_writer_read_error),
+      .rebuild_writer_abort       (rebuild_writer_abort),
       .writer_output_done_valid   (writer_output_done_valid),
       .writer_output_done_jid     (writer_output_done_jid),
       .writer_output_done_error   (writer_output_done_error),
+      .writer_accum_done_valid    (writer_accum_done_valid),
+      .writer_accum_done_error    (writer_accum_done_error),
+      .writer_accum_done_parity   (writer_accum_done_parity),
       .writer_record_done_valid   (writer_record_done_valid),
       .writer_record_done_error   (writer_record_done_error),
       .writer_output_fsm_illegal  (writer_output_fsm_illegal),
@@ -363,11 +555,13 @@ module lsh_output
   // Events are rare, so each source keeps one pending entry and the lowest
   // pending source is sent first. A second event of a source that is still
   // pending replaces the first.
-  localparam int EVENT_SOURCES = NUM_SOURCES + 4;
+  localparam int EVENT_SOURCES = NUM_SOURCES + 6;
   localparam int EVENT_DMA = NUM_SOURCES;
   localparam int EVENT_RING = NUM_SOURCES + 1;
   localparam int EVENT_WRITER = NUM_SOURCES + 2;
   localparam int EVENT_RECORD = NUM_SOURCES + 3;
+  localparam int EVENT_REBUILD = NUM_SOURCES + 4;
+  localparam int EVENT_PARITY = NUM_SOURCES + 5;
 
   logic       [EVENT_SOURCES-1:0] event_raise;
   logic       [       SLOT_W-1:0] event_slot       [EVENT_SOURCES];
@@ -397,6 +591,12 @@ module lsh_output
     event_raise[EVENT_RECORD] = record_output_fsm_illegal;
     event_slot[EVENT_RECORD] = record_output_fsm_slot;
     event_code[EVENT_RECORD] = EV_FSM_ILLEGAL;
+    event_raise[EVENT_REBUILD] = rebuild_output_fsm_illegal;
+    event_slot[EVENT_REBUILD] = rebuild_output_fsm_slot;
+    event_code[EVENT_REBUILD] = EV_FSM_ILLEGAL;
+    event_raise[EVENT_PARITY] = rebuild_output_parity_valid;
+    event_slot[EVENT_PARITY] = rebuild_output_parity_slot;
+    event_code[EVENT_PARITY] = EV_BUF_PARITY;
   end
 
   always_comb begin

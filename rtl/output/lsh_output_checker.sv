@@ -28,17 +28,63 @@ module lsh_output_checker
     input logic                            output_regs_busy,
     input logic                            output_regs_count_valid,
     input logic            [NUM_SLOTS-1:0] slot_busy_q,
+    input logic            [NUM_SLOTS-1:0] record_slot_busy,
     input logic                            record_writer_valid,
-    input lsh_out_record_t                 record_writer_record
+    input lsh_out_record_t                 record_writer_record,
+    input logic                            retry_output_rb_valid,
+    input logic                            output_retry_rb_ready,
+    input lsh_rb_cmd_t                     retry_output_rb,
+    input logic                            output_retry_rb_fault_valid,
+    input logic                            output_retry_rb_fault_begun,
+    input logic                            output_writer_job_valid,
+    input logic                            writer_output_job_ready,
+    input lsh_out_job_t                    output_writer_job,
+    input logic                            take_good,
+    input logic                            take_bad,
+    input logic                            take_member,
+    input logic                            select_member,
+    input logic                            rebuild_stage_read_en,
+    input logic            [ COLUMN_W-1:0] rebuild_stage_read_column,
+    input logic                            rebuild_output_xor_done,
+    input logic                            rebuild_output_abandon_valid,
+    input logic                            rebuild_output_accum_write,
+    input logic                            rebuild_output_owner_fault,
+    input logic                            rebuild_output_fsm_illegal,
+    input logic                            rebuild_output_parity_valid
 );
+
+  // Model of the rebuild commands, kept from the ports. A fault drops the
+  // owner and the final pass in hand, and keeps the member awaited.
+  logic                      command;
+  logic                      owner_valid_q;
+  logic     [    SLOT_W-1:0] owner_slot_q;
+  logic                      empty_q;
+  logic                      member_valid_q;
+  lsh_jid_t                  member_jid_q;
+  logic                      member_adjust_q;
+  logic                      unload_member_q         [NUM_SOURCES];
+  logic                      unload_adjust_q         [NUM_SOURCES];
+  logic                      member_pending_q;
+  lsh_jid_t                  member_pending_jid_q;
+  logic                      member_pending_adjust_q;
+  logic                      final_pending_q;
+  lsh_jid_t                  final_jid_q;
+  logic                      member_verdict;
+  logic                      final_verdict;
+  logic                      member_last;
+  lsh_jid_t                  member_last_jid;
+  logic                      member_last_adjust;
+  logic     [DATA_BEATS-1:0] columns_q;
+
 
   // ===========================================================================
   // Unload stream
   // ===========================================================================
 
   // Unloads completed and not yet answered, by slot
-  logic [NUM_SLOTS-1:0] completed_q;
-  logic [NUM_SLOTS-1:0] completed_set;
+  logic     [ NUM_SLOTS-1:0] completed_q;
+  logic     [ NUM_SLOTS-1:0] completed_set;
+  logic                      unload_first            [NUM_SOURCES];
 
   for (genvar e = 0; e < NUM_SOURCES; e++) begin : g_source
 
@@ -90,6 +136,7 @@ module lsh_output_checker
     end
 
     assign completed_set[e] = valid && ready && last;
+    assign unload_first[e]  = valid && ready && (beat_q == '0);
 
     a_unload_quiet :
     assert property (@(posedge clk) !rst_n |-> !ready);
@@ -136,7 +183,8 @@ module lsh_output_checker
         end
         if (set) begin
           completed_q[s] <= 1'b1;
-        end else if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s)) begin
+        end else if ((output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s)) ||
+                     (rebuild_output_abandon_valid && member_pending_jid_q.slot == SLOT_W'(s))) begin
           completed_q[s] <= 1'b0;
         end
       end
@@ -147,19 +195,21 @@ module lsh_output_checker
   // Verdicts and records
   // ===========================================================================
 
+  // The verdict of a rebuild's final pass answers a command, not an unload
   a_verdict_for_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_retry_verdict_valid |-> slot_busy_q[output_retry_verdict.jid.slot]);
+      output_retry_verdict_valid && !final_verdict |-> slot_busy_q[output_retry_verdict.jid.slot]);
 
   // One verdict per completed unload, and none for a discarded one
   a_verdict_for_completed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_retry_verdict_valid |-> completed_q[output_retry_verdict.jid.slot]);
+      output_retry_verdict_valid && !final_verdict |-> completed_q[output_retry_verdict.jid.slot]);
 
   a_verdict_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_retry_verdict_valid |-> output_retry_verdict.verdict inside {VERDICT_OK, VERDICT_CRC,
-          VERDICT_DMA});
+      output_retry_verdict_valid && !member_verdict && !final_verdict |->
+          output_retry_verdict.verdict inside {VERDICT_OK, VERDICT_CRC, VERDICT_DMA} &&
+          !output_retry_verdict.begun);
 
   a_record_ring_space :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,7 +218,7 @@ module lsh_output_checker
   a_record_slot_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_writer_valid && record_writer_record.slot_valid |->
-          !slot_busy_q[record_writer_record.slot]);
+          !record_slot_busy[record_writer_record.slot]);
 
   a_record_stalls_within_decodes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -217,5 +267,230 @@ module lsh_output_checker
   a_busy_on_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
       output_intake_ring_advance |-> output_regs_busy);
+
+  // ===========================================================================
+  // Rebuild commands and passes
+  // ===========================================================================
+
+  assign command = retry_output_rb_valid && output_retry_rb_ready;
+  assign member_verdict = output_retry_verdict_valid && member_pending_q &&
+      (output_retry_verdict.jid == member_pending_jid_q);
+  assign final_verdict = output_retry_verdict_valid && final_pending_q &&
+      (output_retry_verdict.jid == final_jid_q);
+
+  always_comb begin
+    member_last        = 1'b0;
+    member_last_jid    = '0;
+    member_last_adjust = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (completed_set[e] && unload_member_q[e]) begin
+        member_last        = 1'b1;
+        member_last_jid    = source_output_unload_hdr[e].jid;
+        member_last_adjust = unload_adjust_q[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_valid_q    <= 1'b0;
+      owner_slot_q     <= '0;
+      empty_q          <= 1'b0;
+      member_valid_q   <= 1'b0;
+      member_pending_q <= 1'b0;
+      final_pending_q  <= 1'b0;
+      for (int e = 0; e < NUM_SOURCES; e++) begin
+        unload_member_q[e] <= 1'b0;
+        unload_adjust_q[e] <= 1'b0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (unload_first[e]) begin
+          unload_member_q[e] <= member_valid_q && (source_output_unload_hdr[e].jid == member_jid_q);
+          unload_adjust_q[e] <= member_adjust_q;
+        end
+      end
+      if (member_last) begin
+        member_valid_q          <= 1'b0;
+        member_pending_q        <= 1'b1;
+        member_pending_jid_q    <= member_last_jid;
+        member_pending_adjust_q <= member_last_adjust;
+      end else if (member_verdict || rebuild_output_abandon_valid) begin
+        member_pending_q <= 1'b0;
+      end
+      if (take_member && owner_valid_q) begin
+        empty_q <= 1'b0;
+      end
+      if (final_verdict) begin
+        final_pending_q <= 1'b0;
+      end
+      if (rebuild_output_fsm_illegal) begin
+        owner_valid_q   <= 1'b0;
+        final_pending_q <= 1'b0;
+      end
+      if (command) begin
+        unique case (retry_output_rb.op)
+          RB_OWN: begin
+            owner_valid_q  <= 1'b1;
+            owner_slot_q   <= retry_output_rb.jid.slot;
+            empty_q        <= 1'b1;
+            member_valid_q <= 1'b0;
+          end
+          RB_MEMBER: begin
+            member_valid_q  <= 1'b1;
+            member_jid_q    <= retry_output_rb.jid;
+            member_adjust_q <= retry_output_rb.crc_adjust;
+          end
+          RB_FINAL: begin
+            final_pending_q <= 1'b1;
+            final_jid_q     <= retry_output_rb.jid;
+          end
+          default: begin
+            owner_valid_q  <= 1'b0;
+            member_valid_q <= 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Columns read by the XOR pass in hand
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      columns_q <= '0;
+    end else if (take_member) begin
+      columns_q <= '0;
+    end else if (rebuild_stage_read_en) begin
+      columns_q[rebuild_stage_read_column] <= 1'b1;
+    end
+  end
+
+  a_rb_quiet :
+  assert property (@(posedge clk) !rst_n |-> !output_retry_rb_ready && !output_retry_rb_fault_valid);
+
+  a_rb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_output_rb_valid && !output_retry_rb_ready |=> retry_output_rb_valid && $stable(
+      retry_output_rb
+  ));
+
+  a_rb_member_of_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command && retry_output_rb.op == RB_MEMBER && owner_valid_q |->
+          retry_output_rb.jid.slot == owner_slot_q);
+
+  a_rb_release_of_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command && retry_output_rb.op == RB_RELEASE && owner_valid_q |->
+          retry_output_rb.jid.slot == owner_slot_q);
+
+  // Every final pass is answered, or dropped by a fault, before the next
+  // one and before the owner lets the accumulator go
+  a_final_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command && retry_output_rb.op inside {RB_FINAL, RB_OWN, RB_RELEASE} |-> !final_pending_q);
+
+  // Every member unload is answered, or dropped by a fault, before the next
+  a_member_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) member_last |-> !member_pending_q);
+
+  a_member_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      member_verdict |-> !output_retry_verdict.begun &&
+          output_retry_verdict.verdict inside {VERDICT_OK, VERDICT_CRC, VERDICT_PARITY});
+
+  a_final_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_verdict |-> (output_retry_verdict.begun ?
+          output_retry_verdict.verdict inside {VERDICT_OK, VERDICT_DMA, VERDICT_PARITY} :
+          output_retry_verdict.verdict inside {VERDICT_CRC, VERDICT_PARITY}));
+
+  // A member unload never reaches the writer, and the rebuilt write is the
+  // final pass in hand
+  a_member_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_writer_job_valid && writer_output_job_ready &&
+          output_writer_job.source != SOURCE_W'(SOURCE_ACCUM) |->
+          !(member_pending_q && output_writer_job.jid == member_pending_jid_q) && !(take_good && select_member));
+
+  a_rebuilt_write_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_writer_job_valid && writer_output_job_ready &&
+          output_writer_job.source == SOURCE_W'(SOURCE_ACCUM) |->
+          final_pending_q && output_writer_job.jid == final_jid_q && owner_valid_q);
+
+  a_member_take_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) take_member |-> member_pending_q);
+
+  // The XOR pass reads each column once, and all of them unless a fault
+  // drops it
+  a_xor_column_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_stage_read_en |-> rebuild_stage_read_column < COLUMN_W'(DATA_BEATS) &&
+          !columns_q[ACCUM_ADDR_W'(rebuild_stage_read_column)]);
+
+  a_xor_every_column :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_output_xor_done |-> &columns_q);
+
+  a_accum_owner_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_output_accum_write |-> owner_valid_q);
+
+  a_fault_begun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_retry_rb_fault_begun |-> output_retry_rb_fault_valid);
+
+  a_fault_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_output_fsm_illegal |=> output_retry_rb_fault_valid);
+
+  c_member_match :
+  cover property (@(posedge clk) disable iff (!rst_n) take_member && owner_valid_q);
+
+  c_member_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) take_bad && select_member);
+
+  c_member_adjust :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_member && owner_valid_q && member_pending_adjust_q);
+
+  c_first_member_write :
+  cover property (@(posedge clk) disable iff (!rst_n) take_member && owner_valid_q && empty_q);
+
+  c_xor_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take_member && owner_valid_q && !empty_q ##[1:$] rebuild_output_xor_done);
+
+  c_final_match :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      final_verdict && output_retry_verdict.begun && output_retry_verdict.verdict == VERDICT_OK);
+
+  c_final_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      final_verdict && output_retry_verdict.verdict == VERDICT_CRC);
+
+  c_parity_xor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      member_verdict && output_retry_verdict.verdict == VERDICT_PARITY);
+
+  c_parity_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      final_verdict && !output_retry_verdict.begun && output_retry_verdict.verdict == VERDICT_PARITY);
+
+  c_parity_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      final_verdict && output_retry_verdict.begun && output_retry_verdict.verdict == VERDICT_PARITY);
+
+  c_parity_event :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuild_output_parity_valid);
+
+  c_owner_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuild_output_owner_fault);
+
+  c_pass_fault :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rebuild_output_fsm_illegal && !rebuild_output_owner_fault);
+
+  c_fault_begun :
+  cover property (@(posedge clk) disable iff (!rst_n) output_retry_rb_fault_begun);
 
 endmodule

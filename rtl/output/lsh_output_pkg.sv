@@ -10,10 +10,12 @@ package lsh_output_pkg;
   // Unload sources
   // ===========================================================================
 
-  // The min-sum engines come first and the first-pass engine last
+  // The min-sum engines come first and the first-pass engine last. The
+  // rebuild accumulator is one more source of the writer, after the stages.
   localparam int NUM_SOURCES = NUM_ENGINES + 1;
-  localparam int SOURCE_W = $clog2(NUM_SOURCES);
+  localparam int SOURCE_W = $clog2(NUM_SOURCES + 1);
   localparam int SOURCE_FIRST = NUM_ENGINES;
+  localparam int SOURCE_ACCUM = NUM_SOURCES;
 
   // ===========================================================================
   // Staging and bursts
@@ -42,6 +44,30 @@ package lsh_output_pkg;
   localparam logic [CRC_W-1:0] CRC_POLY = 32'h82F6_3B78;
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam logic [CRC_W-1:0] CRC_XOROUT = 32'hFFFF_FFFF;
+
+  // CRC-32C of 4,220 zero bytes, the check offset of a parity member of an
+  // even number of data members
+  localparam logic [CRC_W-1:0] CRC_ZERO_PART = 32'hA681_64CE;
+
+  // ===========================================================================
+  // Rebuild accumulator
+  // ===========================================================================
+
+  // Bit i of a row falls in parity group i mod ACCUM_PARITY_W
+  localparam int ACCUM_PARITY_W = 32;
+  localparam int ACCUM_SPAN = DATA_W / ACCUM_PARITY_W;
+  localparam int ACCUM_W = DATA_W + ACCUM_PARITY_W;
+  localparam int ACCUM_ADDR_W = $clog2(DATA_BEATS);
+  localparam int COLUMN_W = $clog2(DATA_BEATS + 1);
+
+  function automatic logic [ACCUM_PARITY_W-1:0] accum_parity(input logic [DATA_W-1:0] data);
+    logic [ACCUM_PARITY_W-1:0] parity;
+    parity = '0;
+    for (int span = 0; span < ACCUM_SPAN; span++) begin
+      parity = parity ^ data[span*ACCUM_PARITY_W+:ACCUM_PARITY_W];
+    end
+    return parity;
+  endfunction
 
   // ===========================================================================
   // AXI constants
@@ -78,27 +104,39 @@ package lsh_output_pkg;
 
   // Burst response bookkeeping
   typedef struct packed {
+    logic     rebuild;
     logic     record;
     logic     job_last;
     logic     slot_valid;
     lsh_jid_t jid;
   } lsh_out_track_t;
 
+  // Owner register of the accumulator, with the member jid it waits for
+  typedef struct packed {
+    logic              owner_valid;
+    logic [SLOT_W-1:0] owner_slot;
+    logic              empty;
+    logic              begun;
+    logic              member_valid;
+    lsh_jid_t          member_jid;
+    logic              member_adjust;
+  } lsh_out_owner_t;
+
   // Completion record fields, without the reserved bits
   typedef struct packed {
     logic                    rb_restarted;
     logic [RB_DECODES_W-1:0] rb_decodes;
     logic [RB_MEMBERS_W-1:0] rb_members;
-    logic                   fp_decoded;
-    logic                   fp_ran;
-    logic [STAGE_CNT_W-1:0] stalls;
-    logic [STAGE_CNT_W-1:0] decodes;
-    logic [STAGE_W-1:0]     stage;
-    logic [ITER_W-1:0]      iterations;
-    logic                   phase;
-    lsh_status_e            status;
-    logic [QUEUE_W-1:0]     queue_id;
-    logic [TAG_W-1:0]       tag;
+    logic                    fp_decoded;
+    logic                    fp_ran;
+    logic [STAGE_CNT_W-1:0]  stalls;
+    logic [STAGE_CNT_W-1:0]  decodes;
+    logic [STAGE_W-1:0]      stage;
+    logic [ITER_W-1:0]       iterations;
+    logic                    phase;
+    lsh_status_e             status;
+    logic [QUEUE_W-1:0]      queue_id;
+    logic [TAG_W-1:0]        tag;
   } lsh_out_compl_t;
 
   // Completion record
@@ -111,17 +149,17 @@ package lsh_output_pkg;
 
   // Record awaiting response
   typedef struct packed {
-    logic                   job_end;
-    logic [SLOT_W-1:0]      slot;
-    logic [TAG_W-1:0]       tag;
-    logic [QUEUE_W-1:0]     queue_id;
-    lsh_status_e            status;
-    logic [ITER_W-1:0]      iterations;
-    logic [STAGE_W-1:0]     stage;
-    logic [STAGE_CNT_W-1:0] decodes;
-    logic [STAGE_CNT_W-1:0] stalls;
-    logic                   fp_ran;
-    logic                   fp_decoded;
+    logic                    job_end;
+    logic [SLOT_W-1:0]       slot;
+    logic [TAG_W-1:0]        tag;
+    logic [QUEUE_W-1:0]      queue_id;
+    lsh_status_e             status;
+    logic [ITER_W-1:0]       iterations;
+    logic [STAGE_W-1:0]      stage;
+    logic [STAGE_CNT_W-1:0]  decodes;
+    logic [STAGE_CNT_W-1:0]  stalls;
+    logic                    fp_ran;
+    logic                    fp_decoded;
     logic [RB_MEMBERS_W-1:0] rb_members;
     logic [RB_DECODES_W-1:0] rb_decodes;
     logic                    rb_restarted;
@@ -135,15 +173,15 @@ package lsh_output_pkg;
     beat.rb_decodes   = fields.rb_decodes;
     beat.rb_members   = fields.rb_members;
     beat.fp_decoded   = fields.fp_decoded;
-    beat.fp_ran     = fields.fp_ran;
-    beat.stalls     = fields.stalls;
-    beat.decodes    = fields.decodes;
-    beat.stage      = fields.stage;
-    beat.iterations = fields.iterations;
-    beat.phase      = fields.phase;
-    beat.status     = fields.status;
-    beat.queue      = fields.queue_id;
-    beat.tag        = fields.tag;
+    beat.fp_ran       = fields.fp_ran;
+    beat.stalls       = fields.stalls;
+    beat.decodes      = fields.decodes;
+    beat.stage        = fields.stage;
+    beat.iterations   = fields.iterations;
+    beat.phase        = fields.phase;
+    beat.status       = fields.status;
+    beat.queue        = fields.queue_id;
+    beat.tag          = fields.tag;
     return beat;
   endfunction
 

@@ -6,7 +6,8 @@ module lsh_output_stage
   import lsh_pkg::*;
   import lsh_output_pkg::*;
 #(
-    parameter logic [SOURCE_W-1:0] SOURCE = '0
+    parameter logic [SOURCE_W-1:0] SOURCE  = '0,
+    parameter bit                  MEMBERS = 1'b1
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -17,6 +18,11 @@ module lsh_output_stage
     input  logic                               source_output_unload_last,
     input  lsh_unload_hdr_t                    source_output_unload_hdr,
     input  logic                               source_output_unload_discard,
+    // rebuild member awaited
+    input  logic                               rebuild_stage_member_valid,
+    input  lsh_jid_t                           rebuild_stage_member_jid,
+    input  logic                               rebuild_stage_member_adjust,
+    output logic                               stage_rebuild_member_filled,
     // Job first beat taken
     output logic                               stage_output_start_valid,
     output logic            [      SLOT_W-1:0] stage_output_start_slot,
@@ -24,7 +30,9 @@ module lsh_output_stage
     output logic                               stage_output_job_valid,
     output lsh_out_job_t                       stage_output_job,
     output logic                               stage_output_job_crc_ok,
+    output logic                               stage_output_job_member,
     input  logic                               output_stage_job_take,
+    output logic                               stage_output_draining,
     // staging reads by the writer
     input  logic                               writer_stage_read_en,
     input  logic            [STAGE_ADDR_W-1:0] writer_stage_read_addr,
@@ -51,6 +59,7 @@ module lsh_output_stage
   lsh_jid_t                     buf_jid_q     [STAGE_BUFS];
   logic       [     ADDR_W-1:0] buf_dest_q    [STAGE_BUFS];
   logic                         buf_crc_ok_q  [STAGE_BUFS];
+  logic                         buf_member_q  [STAGE_BUFS];
   logic       [STAGE_BUF_W-1:0] fill_ptr_q;
   logic       [STAGE_BUF_W-1:0] check_ptr_q;
   logic       [STAGE_BUF_W-1:0] issue_ptr_q;
@@ -61,6 +70,9 @@ module lsh_output_stage
   logic                         check_valid;
   logic                         check_match;
   logic                         discard;
+  logic                         fill_member;
+  logic                         fill_member_q;
+  logic                         fill_adjust_q;
 
   // ===========================================================================
   // Unload handshake
@@ -90,6 +102,25 @@ module lsh_output_stage
   // to unloads that the source completed and are kept.
   assign discard = source_output_unload_discard && (beat_q != '0);
 
+  // ===========================================================================
+  // Rebuild members
+  // ===========================================================================
+
+  // An unload whose jid is the member awaited never goes to DRAM. The
+  // match is made at each first beat, so an unload sent again after a
+  // discard is still a member.
+  assign fill_member = MEMBERS && rebuild_stage_member_valid &&
+      (source_output_unload_hdr.jid == rebuild_stage_member_jid);
+
+  always_ff @(posedge clk) begin
+    if (accept_first) begin
+      fill_member_q <= fill_member;
+      fill_adjust_q <= fill_member && rebuild_stage_member_adjust;
+    end
+  end
+
+  assign stage_rebuild_member_filled = accept_last && fill_member_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q     <= '0;
@@ -111,6 +142,7 @@ module lsh_output_stage
   logic                    write_valid_s1;
   logic                    write_first_s1;
   logic                    write_last_s1;
+  logic                    write_adjust_s1;
   logic [STAGE_ADDR_W-1:0] write_addr_s1;
   logic [      DATA_W-1:0] write_data_s1;
 
@@ -131,6 +163,7 @@ module lsh_output_stage
       write_addr_s1 <= STAGE_ADDR_W'(beat_q) +
           ((fill_ptr_q != '0) ? STAGE_ADDR_W'(DATA_BEATS) : STAGE_ADDR_W'(0));
       write_data_s1 <= source_output_unload_data;
+      write_adjust_s1 <= fill_adjust_q;
     end
   end
 
@@ -158,6 +191,7 @@ module lsh_output_stage
       .beat_valid (write_valid_s1),
       .beat_first (write_first_s1),
       .beat_last  (write_last_s1),
+      .beat_adjust(write_adjust_s1),
       .beat_data  (write_data_s1),
       .check_valid(check_valid),
       .check_match(check_match),
@@ -184,6 +218,14 @@ module lsh_output_stage
   assign stage_output_job.source = SOURCE;
   assign stage_output_job.buffer = issue_ptr_q;
   assign stage_output_job_crc_ok = buf_crc_ok_q[issue_ptr_q];
+  assign stage_output_job_member = buf_member_q[issue_ptr_q];
+
+  always_comb begin
+    stage_output_draining = 1'b0;
+    for (int b = 0; b < STAGE_BUFS; b++) begin
+      stage_output_draining = stage_output_draining || (buf_state_q[b] == BUF_DRAIN);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,8 +347,9 @@ module lsh_output_stage
 
     always_ff @(posedge clk) begin
       if (fill_start) begin
-        buf_jid_q[b]  <= source_output_unload_hdr.jid;
-        buf_dest_q[b] <= source_output_unload_hdr.dest_addr;
+        buf_jid_q[b]    <= source_output_unload_hdr.jid;
+        buf_dest_q[b]   <= source_output_unload_hdr.dest_addr;
+        buf_member_q[b] <= fill_member;
       end
       if (check_done) begin
         buf_crc_ok_q[b] <= check_match;

@@ -614,6 +614,13 @@ module lsh_top
   // Output
   // ===========================================================================
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Taken by the retry sequencer once its rebuild ports are wired
+  logic output_retry_rb_ready;
+  logic output_retry_rb_fault_valid;
+  logic output_retry_rb_fault_begun;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   lsh_output u_output (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
@@ -636,6 +643,11 @@ module lsh_top
       .retry_output_end           (retry_output_end),
       .output_retry_end_done_valid(output_retry_end_done_valid),
       .output_retry_end_done_slot (output_retry_end_done_slot),
+      .retry_output_rb_valid      (1'b0),
+      .output_retry_rb_ready      (output_retry_rb_ready),
+      .retry_output_rb            ('0),
+      .output_retry_rb_fault_valid(output_retry_rb_fault_valid),
+      .output_retry_rb_fault_begun(output_retry_rb_fault_begun),
       .intake_output_reject_valid (intake_output_reject_valid),
       .intake_output_reject_ready (intake_output_reject_ready),
       .intake_output_reject       (intake_output_reject),
