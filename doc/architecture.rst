@@ -22,7 +22,7 @@ Assembler      lsh_assembler         sense packets, epoch check, bin accumulatio
 Codeword buf   lsh_cwbuf             32 slots in four column-interleaved banks with parity
 Engine         lsh_engine            lsh_llrmap, lsh_dec_ctrl and lsh_dec_datapath of one engine
 First pass     lsh_bf                column view, hard-decision banks, bit-flipping decode, unload
-Output         lsh_output            unload staging, CRC-32C, AXI4 write master, completion records
+Output         lsh_output            unload staging, CRC-32C, AXI4 write master, records, rebuild
 Top            lsh_top               the ports and the wiring
 ============== ===================== ===========================================================
 
@@ -569,3 +569,86 @@ the one before.
 The output's connections are listed in the tables of sections 3.2, 3.4 and
 3.6. Its own ports to the register block are output_regs_count,
 output_regs_busy and its event port.
+
+The output also holds the rebuild accumulator of section 5.10 of the
+interface specification, in lsh_output_rebuild. The retry sequencer grants
+it to one owner at a time and drives it with the commands below, which move
+when valid and ready are both high. Ready is high while no pass runs.
+
+============================== ===== ============== ==========================================
+Signal                         Dir   Type           Meaning
+============================== ===== ============== ==========================================
+retry_output_rb_valid          in    logic          command
+output_retry_rb_ready          out   logic          no pass in hand
+retry_output_rb                in    lsh_rb_cmd_t   op, jid, crc_adjust, dest_addr
+output_retry_rb_fault_valid    out   logic          pulse: owner register or pass state upset
+output_retry_rb_fault_begun    out   logic          the owner's final write had begun
+============================== ===== ============== ==========================================
+
+The commands act as listed below.
+
+========== ====================================================================
+Command    Effect
+========== ====================================================================
+RB_OWN     owner set to jid.slot, member forgotten, accumulator marked empty
+RB_MEMBER  member jid and crc_adjust latched
+RB_FINAL   check pass of the accumulator, then its write to dest_addr
+RB_RELEASE owner and member cleared
+========== ====================================================================
+
+An unload from either engine whose header jid equals the latched member jid
+is a member unload. The match is made at its first beat in the engine's
+staging, so an unload sent again after a discard is matched again, and the
+member is forgotten at its last beat. A member is staged and checked like
+any unload, with the CRC of a zero part (0xA68164CE) added before the
+compare when crc_adjust is set, but it is never offered to the writer. A
+member whose CRC matches goes to the XOR pass once the writer has read the
+other buffer of its source. The pass then takes that source's staging read
+port, and the round robin passes the source over until the pass ends.
+
+The XOR pass reads one column a cycle from the staging buffer and the
+accumulator, checks the accumulator row's parity, and writes the sum with
+new parity three cycles after the read. The first member after RB_OWN is
+written without reading the accumulator. RB_FINAL reads the 132 rows once
+into a CRC-32C checker of its own. A match hands the accumulator to the
+writer as a fourth source, ahead of any staged job, so its bursts follow
+the rules of any job's data and the owner's record waits for every
+response. Each pass ends with one verdict, listed below.
+
+=========== ================================ ============== =====
+Pass        Outcome                          Verdict        begun
+=========== ================================ ============== =====
+member      CRC mismatch                     VERDICT_CRC    0
+XOR         every column summed              VERDICT_OK     0
+XOR         accumulator parity error         VERDICT_PARITY 0
+XOR         no owner                         VERDICT_CRC    0
+check       CRC mismatch, no owner or empty  VERDICT_CRC    0
+check       accumulator parity error         VERDICT_PARITY 0
+write       every response OKAY              VERDICT_OK     1
+write       an error response                VERDICT_DMA    1
+write       accumulator parity error         VERDICT_PARITY 1
+=========== ================================ ============== =====
+
+A parity error found by the writer, or a fault during the write, poisons
+the rebuilt write. Each later beat of it leaves with no strobe, no further
+burst is issued, and the bursts already issued finish with zero strobes.
+Up to four beats already queued for the data channel are still written.
+Each pass with a parity error logs one BUF_PARITY event with the owner's
+slot.
+
+The accumulator is a lsh_ram_1r1w of 132 words of 288 bits, the 256 data
+bits and 32 parity bits, bit i of the data falling in parity group i mod
+32. It takes 10 fakeregfile_128x64 tiles, two rows of five, at 52% of
+their depth. The owner register is kept in three copies compared in every
+cycle, and the pass state is one-hot over six states (idle, XOR, check,
+offer, write, verdict). A difference between the copies or an illegal pass
+state logs FSM_ILLEGAL with the owner's slot and pulses
+output_retry_rb_fault_valid. The pass in hand is dropped with no verdict.
+Its staging buffer is released, its member's slot is freed, and a rebuilt
+write in hand is poisoned, which sets begun. The output then has no owner
+until the next RB_OWN. The member jid is kept by majority over the copies,
+so a member that unloads after the fault still never reaches DRAM. It is
+answered VERDICT_CRC, as no owner holds the accumulator.
+
+An unload whose jid is not the member's is handled as in release 1.3, and
+with no rebuild command the output runs cycle for cycle as in release 1.3.

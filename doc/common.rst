@@ -97,6 +97,7 @@ engine Q FIFO                    40 x 4,645   fakeregfile_64x64  73    63%
 engine code table                320 x 32     fakeregfile_128x64 3     83%
 engine schedule table            2,048 x 7    fakeregfile_128x64 16    100%
 output staging                   264 x 256    fakeregfile_128x64 12    69%
+output rebuild accumulator       132 x 288    fakeregfile_128x64 10    52%
 ================================ ============ ================== ===== ======
 
 The fakeram7 candidates of lsh_ram_1rw and their footprints, halo included,
