@@ -148,18 +148,20 @@ class CoupledBlock:
     def programmed(self, wordline):
         return self.first_wordline <= wordline < self.first_wordline + self.wordlines
 
-    def program(self, rng, code, job_pages, cws=(0,)):
+    def program(self, rng, code, job_pages, cws=(0,), infos=None):
         """Write every page of the block's wordlines for codewords cws.
 
-        job_pages are the pages that jobs decode; they hold encoded codewords.
+        job_pages are the pages that jobs decode; they hold encoded codewords,
+        of the information given by infos[(page, cw)] where it has one.
         """
+        infos = infos or {}
         job_pages = set(job_pages)
         for cw in cws:
             self.cws.add(cw)
             for w in range(self.first_wordline, self.first_wordline + self.wordlines):
                 for page in self.wordline_pages(w):
                     if page in job_pages:
-                        info = lsh_code.make_info(rng)
+                        info = infos[(page, cw)] if (page, cw) in infos else lsh_code.make_info(rng)
                         self.info[(page, cw)] = info
                         self.bits[(page, cw)] = lsh_code.encode(code, info)
                     else:

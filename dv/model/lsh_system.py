@@ -2,6 +2,7 @@
 # lsh_system.py : end-to-end transaction model of the block
 # =============================================================================
 
+import dataclasses
 from collections import namedtuple
 from dataclasses import dataclass, field
 
@@ -26,6 +27,8 @@ STROBES_OF_CODE = (0, 2, 4, 6)
 NEIGHBOR_STROBE = 7
 NEIGHBOR_MAX_STROBE_CODE = 1
 NUM_PAGES = 4096
+STRIPE_MAPS = 4
+STRIPE_ENTRIES = 16
 RECORD_BYTES = 32
 RESULT_BYTES = lsh_code.INFO_BYTES
 
@@ -41,6 +44,10 @@ SENSE_ERROR = 8
 BUF_PARITY = 9
 CTRL_FAULT = 10
 DMA_ERROR = 11
+REBUILT = 12
+REBUILD_MEMBER = 13
+REBUILD_CRC = 14
+BAD_STRIPE = 15
 
 STATUS_NAMES = {
     OK: "OK",
@@ -55,6 +62,10 @@ STATUS_NAMES = {
     BUF_PARITY: "BUF_PARITY",
     CTRL_FAULT: "CTRL_FAULT",
     DMA_ERROR: "DMA_ERROR",
+    REBUILT: "REBUILT",
+    REBUILD_MEMBER: "REBUILD_MEMBER",
+    REBUILD_CRC: "REBUILD_CRC",
+    BAD_STRIPE: "BAD_STRIPE",
 }
 
 # register map
@@ -69,6 +80,7 @@ REG_QUANTUM = 0x01C
 REG_QUEUE_ENABLE = 0x020
 REG_QUEUE_ABORT = 0x024
 REG_ABORT_DONE = 0x028
+REG_REBUILD_WDOG = 0x02C
 REG_IRQ_STATUS = 0x030
 REG_IRQ_ENABLE = 0x034
 REG_IRQ_COALESCE = 0x038
@@ -83,18 +95,21 @@ REG_QCFG = 0x100
 REG_QCOUNT = 0x200
 REG_QSTALL = 0x400
 REG_QFPFAIL = 0x480
+REG_QREBUILT = 0x500
+REG_QRBFAIL = 0x580
 WIN_LLR = 0x1000
 WIN_PROFILE = 0x1400
 WIN_RETRY = 0x1800
 WIN_RETRY_LEN = 0x1900
 WIN_NEIGHBOR = 0x1A00
+WIN_STRIPE = 0x1B00
 WIN_SCHED = 0x2000
 WIN_FP_PROFILE = 0x1500
 WIN_CODE_PAIR = 0x4000
 WIN_CODE_LAYER = 0x4800
 
 ID_VALUE = 0x4C534831
-VERSION_VALUE = 0x00010300
+VERSION_VALUE = 0x00010400
 STATUS_FP_UNUSABLE = 0x8
 OP_RECOVER = 1
 OP_FIRST_PASS = 2
@@ -188,6 +203,29 @@ class NeighborPair:
         return ((self.offset & 0xFF) ^ 0x80) - 0x80
 
 
+@dataclass
+class StripeEntry:
+    """STRIPE entry of one (channel, die) of a map."""
+
+    channel: int
+    die: int
+    parity: int = 0
+    valid: int = 1
+
+    def word(self):
+        return (self.channel & 0xF) | ((self.die & 0xF) << 4) | (self.parity << 8) | (self.valid << 9)
+
+    def place(self):
+        return (self.channel, self.die)
+
+
+def stripe_map(places, parity_index, size=STRIPE_ENTRIES):
+    """A map of valid entries on places, one of them the parity entry."""
+    entries = [StripeEntry(c, d, int(n == parity_index)) for n, (c, d) in enumerate(places)]
+    entries += [StripeEntry(0, 0, 0, 0) for _ in range(size - len(entries))]
+    return entries
+
+
 def soft_llr(reads, scale, bias=0):
     """Channel values of bins 0..reads for a read count, positive for bin 0."""
     values = []
@@ -244,6 +282,7 @@ class Tables:
     retry: list
     fp_profiles: list = None
     neighbor: list = None
+    stripe: list = None
 
     def copy(self):
         return Tables(
@@ -256,6 +295,7 @@ class Tables:
             [list(r) for r in self.retry],
             None if self.fp_profiles is None else [lsh_bf.Profile(p.cap, list(p.thetas)) for p in self.fp_profiles],
             None if self.neighbor is None else [[NeighborPair(**vars(e)) for e in row] for row in self.neighbor],
+            None if self.stripe is None else [[StripeEntry(**vars(e)) for e in row] for row in self.stripe],
         )
 
     def pair(self, ptype, nptype):
@@ -268,6 +308,13 @@ class Tables:
         for ptype, row in enumerate(self.neighbor or []):
             for nptype, pair in enumerate(row):
                 writes.append((WIN_NEIGHBOR + 4 * (4 * ptype + nptype), pair.word()))
+        return writes
+
+    def stripe_writes(self):
+        writes = []
+        for index, entries in enumerate(self.stripe or []):
+            for e, entry in enumerate(entries):
+                writes.append((WIN_STRIPE + 4 * (STRIPE_ENTRIES * index + e), entry.word()))
         return writes
 
     def column_view(self):
@@ -305,6 +352,7 @@ class Tables:
                 writes.append((WIN_RETRY + 4 * (16 * ptype + s), stage.word()))
             writes.append((WIN_RETRY_LEN + 4 * ptype, len(stages)))
         writes += self.neighbor_writes()
+        writes += self.stripe_writes()
         for p, profile in enumerate(self.profiles):
             for i in range(1, 33):
                 for band in range(4):
@@ -368,9 +416,10 @@ class Descriptor:
     cw: int
     dest: int
     opcode: int = 1
-    reserved_lo: int = 0
     reserved_hi: int = 0
     noagg: int = 0
+    rebuild: int = 0
+    smap: int = 0
 
     def pack(self):
         value = self.opcode & 0xF
@@ -378,19 +427,25 @@ class Descriptor:
         value |= (self.profile & 0x7) << 9
         value |= (self.ptype & 0x3) << 12
         value |= (self.noagg & 0x1) << 14
-        value |= (self.reserved_lo & 0x1) << 15
+        value |= (self.rebuild & 0x1) << 15
         value |= (self.tag & 0xFFFF) << 16
         value |= (self.channel & 0xF) << 32
         value |= (self.die & 0xF) << 36
         value |= (self.block & 0xFFFF) << 40
         value |= (self.page & 0xFFF) << 56
         value |= (self.cw & 0xF) << 68
-        value |= (self.reserved_hi & 0xFFFF) << 72
+        value |= (self.smap & 0x3) << 72
+        value |= (self.reserved_hi & 0x3FFF) << 74
         value |= (self.dest & ((1 << 40) - 1)) << 88
         return value
 
     def legal(self):
-        return self.opcode in (OP_RECOVER, OP_FIRST_PASS) and self.reserved_lo == 0 and self.reserved_hi == 0 and self.dest % 32 == 0
+        return (
+            self.opcode in (OP_RECOVER, OP_FIRST_PASS)
+            and self.reserved_hi == 0
+            and (self.rebuild or self.smap == 0)
+            and self.dest % 32 == 0
+        )
 
     def address_key(self):
         return (self.channel, self.die, self.block, self.page, self.cw, self.ptype)
@@ -401,6 +456,10 @@ class Descriptor:
         if self.noagg or not 0 <= page < NUM_PAGES:
             return None
         return page
+
+    def on_die(self, channel, die):
+        """The same block, page, codeword and page type on another die."""
+        return dataclasses.replace(self, channel=channel, die=die)
 
     def cache_index(self):
         return (self.block & 0xFFF) ^ (self.channel << 8) ^ (self.die << 4)
@@ -442,10 +501,17 @@ class Job:
     reads: list = field(default_factory=list)
     runs: list = field(default_factory=list)
     results: list = field(default_factory=list)
+    stripe: dict = field(default_factory=dict)
+    members: int = 0
+    mdecodes: int = 0
+    restarted: bool = False
+    member_runs: list = field(default_factory=list)
+    member_walks: list = field(default_factory=list)
+    forbidden: list = field(default_factory=list)
 
     @property
     def writes_data(self):
-        return self.status in (OK, DMA_ERROR)
+        return self.status in (OK, DMA_ERROR, REBUILT)
 
 
 class HistoryCache:
@@ -714,6 +780,11 @@ def run_job(job, tables, cache):
     job.results = []
     job.fp_ran = job.fp_decoded = False
     job.fp_result = None
+    job.members = job.mdecodes = 0
+    job.restarted = False
+    job.member_runs = []
+    job.member_walks = []
+    job.forbidden = []
 
     # stage F takes read run 0 and the walk follows from run 1
     first = 0
@@ -763,14 +834,161 @@ def run_job(job, tables, cache):
                 cache.write(desc, index, tracked_update(tracked, stage, result.histogram))
                 return job
             if last:
-                job.status = CRC_MISMATCH
-                cache.invalidate(desc)
-                return job
+                return walk_failed(job, tables, cache, CRC_MISMATCH, run + 1)
         elif last:
-            job.status = UNCORRECTABLE
-            cache.invalidate(desc)
-            return job
+            return walk_failed(job, tables, cache, UNCORRECTABLE, run + 1)
     raise AssertionError("retry walk ended without a status")
+
+
+# =============================================================================
+# Cross-die rebuild
+# =============================================================================
+
+# CRC-32C of 4,220 zero bytes, the parity member's adjust for an even N
+CRC_OF_ZEROS = 0xA68164CE
+
+
+@dataclass
+class MemberCells:
+    """Cells of one stripe member, with the coupled block of a member that has one."""
+
+    volts: np.ndarray
+    info: np.ndarray = None
+    nand: object = None
+    setting: str = ""
+
+
+# outcome of one member walk, kept with its job
+MemberWalk = namedtuple("MemberWalk", "channel die parity runs matched")
+
+
+def stripe_fault(entries, desc):
+    """The first rule of a stripe map that the job breaks, or None when it can be used."""
+    valid = [e for e in entries if e.valid]
+    places = [e.place() for e in valid]
+    if len(set(places)) != len(places):
+        return "repeated"
+    if sum(e.parity for e in valid) != 1:
+        return "parity_count"
+    own = [e for e in valid if e.place() == (desc.channel, desc.die)]
+    if not own:
+        return "own_missing"
+    if own[0].parity:
+        return "own_parity"
+    if sum(1 for e in valid if not e.parity) < 2:
+        return "no_other_data"
+    return None
+
+
+def stripe_members(entries, desc):
+    """(members in map order, N) of a usable map, or None."""
+    if stripe_fault(entries, desc) is not None:
+        return None
+    valid = [e for e in entries if e.valid]
+    members = [e for e in valid if e.place() != (desc.channel, desc.die)]
+    return members, sum(1 for e in valid if not e.parity)
+
+
+def crc_field(info_bits):
+    block = lsh_code.bits_to_bytes(info_bits[: lsh_code.K_BITS])
+    return lsh_code.crc32c(block[: lsh_code.CRC_OFFSET]), int.from_bytes(block[lsh_code.CRC_OFFSET :], "little")
+
+
+def member_crc_ok(info_bits, parity, data_members):
+    """CRC rule of a member, with the adjust of a parity member over an even N."""
+    crc, stored = crc_field(info_bits)
+    if parity and data_members % 2 == 0:
+        crc ^= CRC_OF_ZEROS
+    return crc == stored
+
+
+def member_view(job, entry):
+    """A job on the member's die that reads the member's cells."""
+    cells = job.stripe.get(entry.place())
+    if cells is None:
+        raise ValueError(f"job {job.desc.tag} has no cells for member {entry.place()}")
+    return Job(desc=job.desc.on_die(entry.channel, entry.die), volts=cells.volts, info=cells.info, nand=cells.nand)
+
+
+def walk_member(member, entry, data_count, tables, cache, run):
+    """One member walk from the member's own cache entry, first stage in run.
+
+    Returns the MemberWalk, its reads, the information of the match (None
+    without one) and the iterations of its last decode. The cache entry is
+    written on a match and cleared otherwise.
+    """
+    stages = tables.retry[member.desc.ptype]
+    profile = tables.profiles[member.desc.profile]
+    hit = cache.lookup(member.desc)
+    start, tracked = (min(hit[0], len(stages) - 1), hit[1]) if hit else (0, 0)
+    runs = []
+    reads = []
+    iters = 0
+    for step in range(len(stages)):
+        index = (start + step) % len(stages)
+        stage = stages[index]
+        offsets, stage_list, neighbor = stage_reads(member, tables, stage, run + step, tracked)
+        reads += stage_list
+        bins = stage_bins(member, run + step, offsets, neighbor)
+        llr = tables.llr[stage.table_index(member.desc.ptype)]
+        result = lsh_decoder.decode(tables.code, llr, bins, profile)
+        iters = result.iterations
+        runs.append((index, result.converged, result.iterations))
+        if not result.converged:
+            continue
+        if not lsh_code.is_codeword(tables.code, result.hard):
+            raise AssertionError("decoder reports convergence on a non-codeword")
+        info = result.hard[: lsh_code.K_BITS]
+        if member_crc_ok(info, entry.parity, data_count):
+            cache.write(member.desc, index, tracked_update(tracked, stage, result.histogram))
+            return MemberWalk(entry.channel, entry.die, entry.parity, runs, True), reads, info, iters
+    cache.invalidate(member.desc)
+    return MemberWalk(entry.channel, entry.die, entry.parity, runs, False), reads, None, iters
+
+
+def walk_failed(job, tables, cache, status, run):
+    """End of a walk without a match, and the rebuild of a job that asks for one."""
+    job.status = status
+    cache.invalidate(job.desc)
+    if job.desc.rebuild:
+        rebuild(job, tables, cache, run)
+    return job
+
+
+def rebuild(job, tables, cache, run):
+    """Member walks in map order and the accumulator's final check."""
+    desc = job.desc
+    if tables.stripe is None:
+        raise ValueError("a rebuild runs with no STRIPE table")
+    entries = tables.stripe[desc.smap]
+    found = stripe_members(entries, desc)
+    if found is None:
+        job.status = BAD_STRIPE
+        job.forbidden = sorted({e.place() for e in entries} - {(desc.channel, desc.die)})
+        return job
+    members, data_count = found
+    accumulator = None
+    for entry in members:
+        member = member_view(job, entry)
+        walk, reads, info, iters = walk_member(member, entry, data_count, tables, cache, run)
+        job.members += 1
+        job.mdecodes += len(walk.runs)
+        job.reads += reads
+        job.member_runs += [(run + n, entry.channel, entry.die) for n in range(len(walk.runs))]
+        job.member_walks.append(walk)
+        # iters names the job's last decode, a member decode included
+        job.iters = iters
+        run += len(walk.runs)
+        if not walk.matched:
+            job.status = REBUILD_MEMBER
+            return job
+        accumulator = info.copy() if accumulator is None else accumulator ^ info
+    if not lsh_code.crc_ok(accumulator):
+        job.status = REBUILD_CRC
+        return job
+    job.data = accumulator
+    job.status = DMA_ERROR if job.dma_error else REBUILT
+    return job
 
 
 def end_waiting(job, tables, cache, status):
@@ -900,7 +1118,7 @@ def queue_counters(jobs):
             continue
         done, fail, iters, retries = counters.get(job.desc.queue, (0, 0, 0, 0))
         done += 1
-        fail += int(job.status != OK)
+        fail += int(job.status not in (OK, REBUILT))
         iters += job.iters
         retries += max(0, job.decodes - 1)
         counters[job.desc.queue] = (done, fail, iters, retries)
@@ -914,6 +1132,19 @@ def queue_fp_failed(jobs):
         if job.status is None or job.optional:
             continue
         counters[job.desc.queue] = counters.get(job.desc.queue, 0) + int(job.fp_ran and not job.fp_decoded)
+    return counters
+
+
+def queue_rebuilds(jobs):
+    """(QREBUILT, QRBFAIL) of every queue that has a counted record."""
+    counters = {}
+    for job in jobs:
+        if job.status is None or job.optional:
+            continue
+        rebuilt, failed = counters.get(job.desc.queue, (0, 0))
+        rebuilt += int(job.status == REBUILT)
+        failed += int(job.status in (REBUILD_MEMBER, REBUILD_CRC))
+        counters[job.desc.queue] = (rebuilt, failed)
     return counters
 
 
@@ -962,13 +1193,15 @@ class Program:
 
 
 MAX_CODEWORDS = 1536
+MAX_RUNS = 80
 
 
 def page_rows(codewords):
-    """(key, wordline, cells row, volts) of every page of the jobs' coupled blocks.
+    """(key, wordline, cells row, volts) of every page of the jobs' coupled blocks and stripes.
 
     A job's own page keeps the row of the job, and the other pages follow
-    the jobs in block order.
+    the jobs in block order, then the coupled blocks of stripe members and
+    last the other member pages.
     """
     own = {}
     for n, job in enumerate(codewords):
@@ -977,6 +1210,17 @@ def page_rows(codewords):
     for job in codewords:
         if job.nand is not None and all(job.nand is not b for b in blocks):
             blocks.append(job.nand)
+    loose = {}
+    for job in codewords:
+        for (channel, die), cells in job.stripe.items():
+            if cells.nand is not None:
+                if all(cells.nand is not b for b in blocks):
+                    blocks.append(cells.nand)
+                continue
+            key = job.desc.on_die(channel, die).address_key()
+            if key in loose and loose[key] is not cells.volts:
+                raise ValueError(f"two stripes hold different cells for page {key}")
+            loose[key] = cells.volts
     rows = []
     next_row = len(codewords)
     for block in blocks:
@@ -986,6 +1230,12 @@ def page_rows(codewords):
             else:
                 rows.append((key, wordline, next_row, volts))
                 next_row += 1
+    held = {key for key, _, _, _ in rows}
+    for key, volts in loose.items():
+        if key in own or key in held:
+            raise ValueError(f"member page {key} is also held as a job or block page")
+        rows.append((key, 0, next_row, volts))
+        next_row += 1
     return rows
 
 
@@ -1059,6 +1309,12 @@ def write_vectors(out_dir, jobs, program, note=""):
                 handle.write(f"{n} {run} {strobe} {offset}\n")
         handle.write("-1 0 0 0\n")
 
+    for n, job in enumerate(jobs):
+        if any(read[0] >= MAX_RUNS for read in job.reads):
+            raise ValueError(f"job {n} reads in more than {MAX_RUNS} stage runs")
+    if any(job.desc.rebuild for job in jobs):
+        write_rebuild(out_dir, jobs)
+
     with open(os.path.join(out_dir, "copies.txt"), "w") as handle:
         for n, job in enumerate(jobs):
             copy = job.copy if job.copy is not None else (-1, 0, COPY_NONE)
@@ -1087,8 +1343,43 @@ def write_vectors(out_dir, jobs, program, note=""):
                 first_pass = f" first pass ran {int(job.fp_ran)} decoded {int(job.fp_decoded)}"
                 if r is not None:
                     first_pass += f" converged {int(r.converged)} iterations {r.iterations}"
+            rebuilt = ""
+            if job.desc.rebuild:
+                rebuilt = f" map {job.desc.smap} members {job.members} mdecodes {job.mdecodes}"
+                rebuilt += "".join(
+                    f" [{w.channel},{w.die}{'p' if w.parity else ''} {w.runs}]" for w in job.member_walks
+                )
             handle.write(
                 f"job {n} q{job.desc.queue} p{job.desc.profile} t{job.desc.ptype} {job.setting} "
                 f"{STATUS_NAMES.get(job.status, 'none')} iters {job.iters} stage {job.stage} "
-                f"decodes {job.decodes} stalls {job.stalls} runs {job.runs}{first_pass}\n"
+                f"decodes {job.decodes} stalls {job.stalls} runs {job.runs}{first_pass}{rebuilt}\n"
             )
+
+
+def rebuild_differs(job):
+    """A rebuilt result that is not the job's own written codeword."""
+    return job.status in (REBUILT, DMA_ERROR) and job.data is not None and bool((job.data != job.info).any())
+
+
+def write_rebuild(out_dir, jobs):
+    """Record fields of the rebuild jobs, and the (channel, die) of each member run.
+
+    A run of -1 names a map entry that the job must never read, written for
+    a job whose map cannot be used.
+    """
+    import os
+
+    with open(os.path.join(out_dir, "rebuild.txt"), "w") as handle:
+        for n, job in enumerate(jobs):
+            if job.desc.rebuild:
+                handle.write(
+                    f"{n} {job.members} {job.mdecodes} {int(job.restarted)} {int(rebuild_differs(job))}\n"
+                )
+        handle.write("-1 0 0 0 0\n")
+    with open(os.path.join(out_dir, "members.txt"), "w") as handle:
+        for n, job in enumerate(jobs):
+            for run, channel, die in job.member_runs:
+                handle.write(f"{n} {run} {channel} {die}\n")
+            for channel, die in job.forbidden:
+                handle.write(f"{n} -1 {channel} {die}\n")
+        handle.write("-1 0 0 0\n")

@@ -104,7 +104,7 @@ class TopTest:
             cw=int(self.rng.integers(0, 16)),
             dest=dest,
         )
-        for key in ("opcode", "reserved_lo", "reserved_hi"):
+        for key in ("opcode", "reserved_hi", "smap"):
             if key in extra:
                 setattr(desc, key, extra.pop(key))
         if "dest_offset" in extra:
@@ -468,8 +468,8 @@ def test_intake_errors(test):
     bad = [
         dict(opcode=0),
         dict(opcode=4),
-        dict(reserved_lo=1),
-        dict(reserved_hi=0x100),
+        dict(smap=1),
+        dict(reserved_hi=0x40),
         dict(dest_offset=16),
     ]
     jobs = []
@@ -1980,7 +1980,7 @@ def test_fp_counters(test):
 
     p.comment("opcode-2 descriptors that end without a first pass")
     rejected = [
-        test.reject(test.new_job(0, 0, 0, None, opcode=fp, reserved_lo=1), m.BAD_DESCRIPTOR),
+        test.reject(test.new_job(0, 0, 0, None, opcode=fp, smap=2), m.BAD_DESCRIPTOR),
         test.reject(test.new_job(5, 0, 0, None, opcode=fp), m.QUEUE_DISABLED),
         test.reject(test.new_job(1, 0, 0, None, opcode=fp, dest_offset=16), m.BAD_DESCRIPTOR),
     ]

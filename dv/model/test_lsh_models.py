@@ -773,8 +773,8 @@ def test_descriptor_noagg_bit():
     desc = lsh_system.Descriptor(0, 0, 0, 0, 0, 0, 0, 5, 0, 0, noagg=1)
     assert desc.pack() == (1 | (1 << 14) | (5 << 56)) and desc.legal()
     assert desc.aggressor_page(lsh_system.NeighborPair(3)) is None
-    bad = lsh_system.Descriptor(0, 0, 0, 0, 0, 0, 0, 5, 0, 0, reserved_lo=1)
-    assert bad.pack() == (1 | (1 << 15) | (5 << 56)) and not bad.legal()
+    bad = lsh_system.Descriptor(0, 0, 0, 0, 0, 0, 0, 5, 0, 0, smap=1)
+    assert bad.pack() == (1 | (1 << 72) | (5 << 56)) and not bad.legal()
     desc.noagg = 0
     assert desc.aggressor_page(lsh_system.NeighborPair(3)) == 8
     assert desc.aggressor_page(lsh_system.NeighborPair(-6)) is None
@@ -859,6 +859,175 @@ def test_release_tables_write_no_neighbor_window():
     assert all(not (0x1A00 <= a < 0x1A40) for a, _ in tables.banked_writes())
     tables.neighbor = PAGE_MAP.pairs()
     assert sum(1 for a, _ in tables.banked_writes() if 0x1A00 <= a < 0x1A40) == 16
+
+
+# =============================================================================
+# Cross-die rebuild
+# =============================================================================
+
+DEAD_CELLS = lsh_system.CellSetting("dead", 0.6, 14)
+MEMBER_CELLS = lsh_system.CellSetting("fresh", 0.0, 0)
+
+
+def places_of(entries):
+    return [e.place() for e in entries]
+
+
+def test_stripe_map_rules():
+    S = lsh_system.StripeEntry
+    desc = lsh_system.Descriptor(0, 0, 0, 0, 2, 1, 0x40, 5, 0, 0, rebuild=1)
+    good = [S(0, 0), S(2, 1), S(5, 0, 1), S(7, 3, 1, 0), S(2, 1, 0, 0), S(3, 3)]
+    members, data = lsh_system.stripe_members(good, desc)
+    assert places_of(members) == [(0, 0), (5, 0), (3, 3)] and data == 3
+    assert [m.parity for m in members] == [0, 1, 0]
+    broken = {
+        "parity_count": [S(0, 0), S(2, 1), S(3, 3)],
+        "repeated": [S(0, 0), S(2, 1), S(0, 0, 1)],
+        "own_missing": [S(0, 0), S(3, 3), S(5, 0, 1), S(2, 1, 0, 0)],
+        "own_parity": [S(0, 0), S(3, 3), S(2, 1, 1)],
+        "no_other_data": [S(2, 1), S(5, 0, 1)],
+    }
+    for reason, entries in broken.items():
+        assert lsh_system.stripe_fault(entries, desc) == reason, reason
+        assert lsh_system.stripe_members(entries, desc) is None
+    assert lsh_system.stripe_fault(broken["parity_count"] + [S(4, 4, 1), S(6, 6, 1)], desc) == "parity_count"
+    word = S(0xA, 0x5, 1).word()
+    assert word == 0xA | (0x5 << 4) | (1 << 8) | (1 << 9) and S(1, 2, 0, 0).word() == 0x21
+
+
+def test_stripe_window_only_when_programmed():
+    tables = lsh_system.Tables(table(), lsh_system.default_llr_tables(), [flat_profile(4)], [[lsh_system.Stage(0, 0, 0, 0)]] * 4)
+    assert all(not (0x1B00 <= a < 0x1C00) for a, _ in tables.banked_writes())
+    tables.stripe = [lsh_system.stripe_map([(1, 1), (2, 2)], 1) for _ in range(4)]
+    writes = [(a, d) for a, d in tables.banked_writes() if 0x1B00 <= a < 0x1C00]
+    assert len(writes) == 64 and writes[1] == (0x1B04, 0x322) and writes[2] == (0x1B08, 0)
+
+
+def test_descriptor_rebuild_fields():
+    desc = lsh_system.Descriptor(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, rebuild=1, smap=3)
+    assert desc.pack() == 1 | (1 << 15) | (3 << 72) and desc.legal()
+    desc.rebuild = 0
+    assert not desc.legal()
+    desc.smap = 0
+    desc.reserved_hi = 1
+    assert desc.pack() == 1 | (1 << 74) and not desc.legal()
+    moved = desc.on_die(3, 9)
+    assert (moved.channel, moved.die, moved.block) == (3, 9, desc.block) and desc.die == 0
+
+
+def test_crc_of_zero_bytes():
+    assert lsh_code.crc32c(bytes(lsh_code.CRC_OFFSET)) == lsh_system.CRC_OF_ZEROS
+
+
+def test_parity_member_crc_rule():
+    rng = np.random.default_rng(21)
+    for count in range(1, 7):
+        infos = [lsh_code.make_info(rng) for _ in range(count)]
+        parity = np.bitwise_xor.reduce(np.array(infos), axis=0)
+        assert lsh_system.member_crc_ok(parity, 1, count), count
+        assert not lsh_system.member_crc_ok(parity, 1, count + 1), count
+        assert lsh_code.crc_ok(parity) == (count % 2 == 1)
+        assert all(lsh_system.member_crc_ok(info, 0, count) for info in infos)
+
+
+def affine_error(rng):
+    """A nonzero information part whose XOR into a matching word keeps its CRC matching."""
+    payload = np.zeros(lsh_code.CRC_OFFSET, dtype=np.uint8)
+    payload[int(rng.integers(0, lsh_code.CRC_OFFSET))] = 1 << int(rng.integers(0, 8))
+    field = lsh_code.crc32c(payload.tobytes()) ^ lsh_system.CRC_OF_ZEROS
+    return lsh_code.bytes_to_bits(payload.tobytes() + field.to_bytes(4, "little"))
+
+
+def test_miscorrected_member_keeps_a_matching_crc():
+    rng = np.random.default_rng(22)
+    for count in (2, 3, 4):
+        infos = [lsh_code.make_info(rng) for _ in range(count)]
+        parity = np.bitwise_xor.reduce(np.array(infos), axis=0)
+        error = affine_error(rng)
+        assert not lsh_code.crc_ok(error)
+        wrong = infos[1] ^ error
+        assert lsh_system.member_crc_ok(wrong, 0, count)
+        accumulator = np.bitwise_xor.reduce(np.array([wrong] + infos[2:] + [parity]), axis=0)
+        assert lsh_code.crc_ok(accumulator)
+        assert (accumulator ^ infos[0] == error).all()
+        wrong_parity = parity ^ error
+        assert lsh_system.member_crc_ok(wrong_parity, 1, count)
+
+
+def rebuild_job(rng, code, places, own, dead=()):
+    """A job on places[own] with dead cells, and a stripe whose last entry is the parity member."""
+    infos = [lsh_code.make_info(rng) for _ in places[:-1]]
+    infos.append(np.bitwise_xor.reduce(np.array(infos), axis=0))
+    channel, die = places[own]
+    desc = lsh_system.Descriptor(1, 0, 0, 5, channel, die, 0x321, 17, 2, 0, rebuild=1)
+    job = lsh_system.Job(desc=desc, info=infos[own])
+    job.volts = DEAD_CELLS.sample(rng, lsh_code.encode(code, infos[own]))
+    for n, place in enumerate(places):
+        if n != own:
+            setting = DEAD_CELLS if n in dead else MEMBER_CELLS
+            cells = setting.sample(rng, lsh_code.encode(code, infos[n]))
+            job.stripe[place] = lsh_system.MemberCells(cells, infos[n])
+    return job
+
+
+def rebuild_tables(places):
+    tables = lsh_system.Tables(
+        table(),
+        lsh_system.default_llr_tables(),
+        [flat_profile(12)],
+        [[lsh_system.Stage(0, 0, 0, 0), lsh_system.Stage(0, 3, 4, 3)]] * 4,
+    )
+    tables.stripe = [lsh_system.stripe_map(places, len(places) - 1)] * 4
+    return tables
+
+
+def test_rebuild_end_to_end():
+    rng = np.random.default_rng(23)
+    places = [(0, 0), (4, 2), (1, 1), (9, 7)]
+    tables = rebuild_tables(places)
+    job = rebuild_job(rng, tables.code, places, 2)
+    cache = lsh_system.HistoryCache()
+    cache.write(job.desc, 1, 4)
+    lsh_system.run_job(job, tables, cache)
+    assert job.status == lsh_system.REBUILT and (job.data == job.info).all()
+    assert job.decodes == 2 and job.stage == 0 and [r[0] for r in job.runs] == [1, 0]
+    assert job.members == 3 and job.mdecodes == 3 and not job.restarted
+    assert [(w.channel, w.die, w.parity) for w in job.member_walks] == [(0, 0, 0), (4, 2, 0), (9, 7, 1)]
+    assert [(r, c, d) for r, c, d in job.member_runs] == [(2, 0, 0), (3, 4, 2), (4, 9, 7)]
+    assert [r[0] for r in job.reads] == [0] * 7 + [1] + [2, 3, 4]
+    assert cache.lookup(job.desc) is None
+    for place in places[:2] + places[3:]:
+        assert cache.lookup(job.desc.on_die(*place)) == (0, 0)
+    assert not lsh_system.rebuild_differs(job)
+    assert lsh_system.queue_counters([job]) == {1: (1, 0, job.iters, 1)}
+    assert lsh_system.queue_rebuilds([job]) == {1: (1, 0)}
+
+
+def test_rebuild_member_failure_and_bad_map():
+    rng = np.random.default_rng(24)
+    places = [(0, 0), (4, 2), (1, 1), (9, 7)]
+    tables = rebuild_tables(places)
+    job = rebuild_job(rng, tables.code, places, 0, dead=(2,))
+    cache = lsh_system.HistoryCache()
+    cache.write(job.desc.on_die(1, 1), 0, 0)
+    lsh_system.run_job(job, tables, cache)
+    assert job.status == lsh_system.REBUILD_MEMBER and job.data is None
+    assert job.members == 2 and job.mdecodes == 3 and len(job.member_runs) == 3
+    assert cache.lookup(job.desc.on_die(1, 1)) is None and cache.lookup(job.desc.on_die(4, 2)) == (0, 0)
+    assert lsh_system.queue_counters([job])[1][1] == 1 and lsh_system.queue_rebuilds([job]) == {1: (0, 1)}
+
+    tables.stripe[1] = lsh_system.stripe_map(places, 0)
+    own_parity = rebuild_job(rng, tables.code, places, 0)
+    own_parity.desc.smap = 1
+    lsh_system.run_job(own_parity, tables, lsh_system.HistoryCache())
+    assert own_parity.status == lsh_system.BAD_STRIPE and own_parity.members == 0
+    assert all(r[0] < 2 for r in own_parity.reads) and own_parity.member_runs == []
+    assert own_parity.forbidden == [(1, 1), (4, 2), (9, 7)]
+
+    plain = rebuild_job(rng, tables.code, places, 1)
+    plain.desc.rebuild = 0
+    lsh_system.run_job(plain, tables, lsh_system.HistoryCache())
+    assert plain.status == lsh_system.UNCORRECTABLE and plain.members == 0 and len(plain.reads) == 8
 
 
 # =============================================================================
