@@ -51,6 +51,8 @@ module lsh_nand_bfm
   int unsigned random_state;
   int unsigned sense_random;
   int key_job[longint unsigned];
+  int member_key_job[longint unsigned];
+  int member_reads_total;
   int job_run[MAX_JOBS];
   int job_last_strobe[MAX_JOBS];
   int job_epoch[MAX_JOBS];
@@ -68,11 +70,14 @@ module lsh_nand_bfm
     sense_random  = (SEED ^ (seed * 32'd40503)) | 32'h2;
     pending_count = 0;
     packets_sent  = 0;
+    member_reads_total = 0;
     for (int s = 0; s < NUM_SLOTS; s++) slot_owner[s] = -1;
   end
 
   function automatic void build_map();
+    logic [127:0] desc;
     key_job.delete();
+    member_key_job.delete();
     for (int j = 0; j < num_jobs; j++) begin
       job_run[j] = -1;
       job_last_strobe[j] = -1;
@@ -82,6 +87,18 @@ module lsh_nand_bfm
       job_restart[j] = 1'b0;
       job_last_packet[j] = 0;
       if (job_codeword[j] >= 0) key_job[desc_key(job_desc[j])] = j;
+      desc = job_desc[j];
+      for (int r = 0; r < MAX_RUNS; r++) begin
+        if (member_run(j, r))
+          member_key_job[page_key(
+              run_place(j, r) / 16,
+              run_place(j, r) % 16,
+              int'(desc[55:40]),
+              int'(desc[67:56]),
+              int'(desc[71:68]),
+              int'(desc[13:12])
+          )] = j;
+      end
     end
   endfunction
 
@@ -163,9 +180,17 @@ module lsh_nand_bfm
         errors++;
         return;
       end
+    end else if (member_key_job.exists(key) && slot_owner[slot] == member_key_job[key] &&
+                 job_slot[member_key_job[key]] == slot) begin
+      // a member read names another die, so it is matched by its slot
+      job = member_key_job[key];
     end else begin
       if (!key_job.exists(key)) begin
-        $error("read command for an address no job holds: %h", command);
+        if (slot_owner[slot] >= 0 &&
+            forbidden_place.exists(256 * slot_owner[slot] + 16 * int'(command[3:0]) + int'(command[7:4])))
+          $error("job %0d read channel %0d die %0d of a stripe map it cannot use: %h",
+                 slot_owner[slot], command[3:0], command[7:4], command);
+        else $error("read command for an address no job holds: %h", command);
         errors++;
         return;
       end
@@ -199,9 +224,21 @@ module lsh_nand_bfm
     end
     job_last_strobe[job] = strobe;
 
+    // every read of a run names the die of the run, the job's own or a member's
+    if (job_run[job] >= 0 && job_run[job] < MAX_RUNS) begin
+      if (member_run(job, job_run[job])) member_reads_seen[job]++;
+      if (member_run(job, job_run[job])) member_reads_total++;
+      if (16 * int'(command[3:0]) + int'(command[7:4]) != run_place(job, job_run[job])) begin
+        $error("job %0d run %0d reads channel %0d die %0d, the model reads channel %0d die %0d",
+               job, job_run[job], command[3:0], command[7:4], run_place(job, job_run[job]) / 16,
+               run_place(job, job_run[job]) % 16);
+        errors++;
+      end
+    end
+
     // neighbor read fields against the model's page and page type
     if (strobe == NEIGHBOR_STROBE && job_run[job] >= 0 && job_run[job] < MAX_RUNS) begin
-      if (command[3:0] != job_desc[job][35:32] || command[7:4] != job_desc[job][39:36] ||
+      if (16 * int'(command[3:0]) + int'(command[7:4]) != run_place(job, job_run[job]) ||
           command[23:8] != job_desc[job][55:40] || command[39:36] != job_desc[job][71:68]) begin
         $error("job %0d neighbor read leaves its channel, die, block or codeword: %h", job,
                command);
@@ -263,6 +300,14 @@ module lsh_nand_bfm
     read.offset = offset;
     read.codeword = job_codeword[job];
     if (strobe == NEIGHBOR_STROBE && page_cells(key) >= 0) read.codeword = page_cells(key);
+    if (strobe != NEIGHBOR_STROBE && member_run(job, job_run[job])) begin
+      read.codeword = page_cells(key);
+      if (read.codeword < 0) begin
+        $error("job %0d member read of a page the NAND model does not hold: %h", job, command);
+        errors++;
+        read.codeword = 0;
+      end
+    end
     read.tag = command[60:53];
     read.ready_cycle = cycle +
         longint'(random_range(random_state, nand_latency_min, nand_latency_max));

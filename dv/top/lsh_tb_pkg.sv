@@ -14,7 +14,7 @@ package lsh_tb_pkg;
   localparam int MAX_CODEWORDS = 1536;
   localparam int COLUMNS = 148;
   localparam int INFO_COLUMNS = 132;
-  localparam int MAX_RUNS = 16;
+  localparam int MAX_RUNS = 80;
   localparam int MAX_READS = 8;
   localparam int NEIGHBOR_STROBE = 7;
   localparam int RESULT_BYTES = 4224;
@@ -77,6 +77,17 @@ package lsh_tb_pkg;
   logic [255:0] expected_data[MAX_JOBS*INFO_COLUMNS];
   logic [255:0] original_data[MAX_JOBS*INFO_COLUMNS];
 
+  // rebuild record fields, and the (channel, die) of each member run as
+  // 16 channel + die, keyed by MAX_RUNS job + run; a job's forbidden places
+  // are keyed by 256 job + place
+  int job_members[MAX_JOBS];
+  int job_mdecodes[MAX_JOBS];
+  int job_restarted[MAX_JOBS];
+  bit job_rebuild_differs[MAX_JOBS];
+  int member_run_place[int];
+  bit forbidden_place[int];
+  bit rebuild_vectors;
+
   // page map: cells row and wordline of every page the NAND model holds
   int page_row[longint unsigned];
   int page_wordline[longint unsigned];
@@ -103,6 +114,7 @@ package lsh_tb_pkg;
   // progress seen by the models
   longint cycle;
   int reads_seen[MAX_JOBS];
+  int member_reads_seen[MAX_JOBS];
   bit record_landed[MAX_JOBS];
   bit data_written[MAX_JOBS];
   int data_bursts_open[MAX_JOBS];
@@ -199,6 +211,20 @@ package lsh_tb_pkg;
     return int'(job_desc[job][8:4]);
   endfunction
 
+  function automatic bit desc_rebuild(int job);
+    return job_desc[job][15];
+  endfunction
+
+  // (channel, die) of a job's stage run as 16 channel + die
+  function automatic int run_place(int job, int run);
+    if (member_run_place.exists(job * MAX_RUNS + run)) return member_run_place[job*MAX_RUNS+run];
+    return 16 * int'(job_desc[job][35:32]) + int'(job_desc[job][39:36]);
+  endfunction
+
+  function automatic bit member_run(int job, int run);
+    return member_run_place.exists(job * MAX_RUNS + run);
+  endfunction
+
   // ===========================================================================
   // Loading
   // ===========================================================================
@@ -225,6 +251,11 @@ package lsh_tb_pkg;
       job_void[j] = 1'b0;
       void_reads[j] = 0;
       reads_seen[j] = 0;
+      member_reads_seen[j] = 0;
+      job_members[j] = 0;
+      job_mdecodes[j] = 0;
+      job_restarted[j] = 0;
+      job_rebuild_differs[j] = 1'b0;
       record_landed[j] = 1'b0;
       data_written[j] = 1'b0;
       data_bursts_open[j] = 0;
@@ -335,9 +366,56 @@ package lsh_tb_pkg;
     end
     $fclose(file);
 
+    load_rebuild(dir);
+
     $readmemh({dir, "/cells.hex"}, cells);
     $readmemh({dir, "/data.hex"}, expected_data);
     $readmemh({dir, "/orig.hex"}, original_data);
+  endfunction
+
+  // Rebuild fields and member runs, written only for tests with rebuild jobs
+  function automatic void load_rebuild(string dir);
+    int file;
+    int count;
+    int job;
+    int values[4];
+    string path;
+
+    member_run_place.delete();
+    forbidden_place.delete();
+    path = {dir, "/rebuild.txt"};
+    file = $fopen(path, "r");
+    rebuild_vectors = file != 0;
+    if (file == 0) begin
+      for (int n = 0; n < num_jobs; n++)
+        if (desc_rebuild(n)) $fatal(1, "job %0d asks for a rebuild and %s is missing", n, path);
+      return;
+    end
+    forever begin
+      count = $fscanf(file, "%d %d %d %d %d", job, values[0], values[1], values[2], values[3]);
+      if (count != 5) $fatal(1, "bad line in %s", path);
+      if (job < 0) break;
+      if (job >= num_jobs) $fatal(1, "rebuild fields for job %0d of %0d in %s", job, num_jobs, path);
+      job_members[job] = values[0];
+      job_mdecodes[job] = values[1];
+      job_restarted[job] = values[2];
+      job_rebuild_differs[job] = values[3] != 0;
+    end
+    $fclose(file);
+
+    path = {dir, "/members.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      count = $fscanf(file, "%d %d %d %d", job, values[0], values[1], values[2]);
+      if (count != 4) $fatal(1, "bad line in %s", path);
+      if (job < 0) break;
+      if (job >= num_jobs || values[0] >= MAX_RUNS)
+        $fatal(1, "member run %0d of job %0d out of range in %s", values[0], job, path);
+      if (values[0] < 0) forbidden_place[256*job+16*values[1]+values[2]] = 1'b1;
+      else member_run_place[job*MAX_RUNS+values[0]] = 16 * values[1] + values[2];
+    end
+    $fclose(file);
   endfunction
 
 endpackage

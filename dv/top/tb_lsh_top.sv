@@ -515,6 +515,7 @@ module tb_lsh_top;
 
   int records_consumed;
   int records_base;
+  int status_seen[16];
 
   // the block may hold at most ring size - 1 records that software has not taken
   always @(posedge clk) begin
@@ -554,8 +555,10 @@ module tb_lsh_top;
     logic [255:0] line;
     logic [31:0] stored_crc;
     int mismatches;
+    int differs;
     dest = desc_dest(job);
     mismatches = 0;
+    differs = 0;
     for (int c = 0; c < INFO_COLUMNS; c++) begin
       line = u_dram.peek(dest + 32 * longint'(c));
       if (line != expected_data[job*INFO_COLUMNS+c]) begin
@@ -570,10 +573,16 @@ module tb_lsh_top;
         mismatches++;
       end
       if (line != original_data[job*INFO_COLUMNS+c]) begin
-        fail($sformatf("job %0d reported OK but column %0d is not the written codeword", job, c));
-        break;
+        differs++;
+        if (!job_rebuild_differs[job]) begin
+          fail($sformatf("job %0d reported OK but column %0d is not the written codeword", job, c));
+          break;
+        end
       end
     end
+    // a member that miscorrected with a matching CRC leaves other data, as the model gives
+    if (job_rebuild_differs[job] && differs == 0)
+      fail($sformatf("job %0d rebuilt its own codeword, the model rebuilds other data", job));
     line = u_dram.peek(dest + 32 * 64'(INFO_COLUMNS - 1));
     stored_crc = line[255:224];
     if (crc32c_of_result(dest) != stored_crc)
@@ -587,7 +596,7 @@ module tb_lsh_top;
     status = int'(record[27:24]);
     if (verbose)
       $display(
-          "%0d: record at %0d: job %0d status %0d iters %0d stage %0d decodes %0d stalls %0d",
+          "%0d: record at %0d: job %0d status %0d iters %0d stage %0d decodes %0d stalls %0d members %0d mdecodes %0d",
           cycle,
           ring_cons,
           job,
@@ -595,9 +604,12 @@ module tb_lsh_top;
           record[37:32],
           record[43:40],
           record[48:44],
-          record[53:49]
+          record[53:49],
+          record[60:56],
+          record[69:61]
       );
-    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:56] != 0)
+    status_seen[status]++;
+    if (record[23:21] != 0 || record[30:28] != 0 || record[39:38] != 0 || record[255:71] != 0)
       fail($sformatf("record with reserved bits set: %h", record));
     if (record[53:49] > record[48:44])
       fail($sformatf("record with %0d stalls in %0d decodes: %h", record[53:49], record[48:44], record));
@@ -611,6 +623,8 @@ module tb_lsh_top;
     end
     job_seen[job] = 1'b1;
     if (job_void[job]) fail($sformatf("record for job %0d, which must get none", job));
+    if (!desc_rebuild(job) && record[70:56] != 0)
+      fail($sformatf("job %0d without rebuild has rebuild fields set: %h", job, record));
     if ((job_fp_ran[job] != FP_EITHER && int'(record[54]) != job_fp_ran[job]) ||
         (job_fp_decoded[job] != FP_EITHER && int'(record[55]) != job_fp_decoded[job]))
       fail($sformatf(
@@ -651,8 +665,20 @@ module tb_lsh_top;
            job_decodes[job],
            job_stalls[job]
            ));
+    if (int'(record[60:56]) != job_members[job] || int'(record[69:61]) != job_mdecodes[job] ||
+        int'(record[70]) != job_restarted[job])
+      fail($sformatf(
+           "job %0d record members %0d mdecodes %0d restarted %0d, model %0d %0d %0d",
+           job,
+           record[60:56],
+           record[69:61],
+           record[70],
+           job_members[job],
+           job_mdecodes[job],
+           job_restarted[job]
+           ));
     // a stage that ran to its decode has every read back, copies aside
-    if ((status inside {0, 1, 2, 11}) && u_nand.job_outstanding[job] != 0)
+    if ((status inside {0, 1, 2, 11, 12, 13, 14, 15}) && u_nand.job_outstanding[job] != 0)
       fail($sformatf(
            "job %0d ended with status %0d while %0d of its reads were still in flight",
            job,
@@ -667,7 +693,8 @@ module tb_lsh_top;
       ok_since_mark++;
       check_result_data(job);
     end
-    if (status != 0 && status != 11 && data_written[job])
+    if (status == 12) check_result_data(job);
+    if (!(status inside {0, 11, 12}) && data_written[job])
       fail($sformatf("job %0d ended with status %0d but wrote data", job, status));
   endfunction
 
@@ -1201,6 +1228,20 @@ module tb_lsh_top;
           count = $sscanf(line, "WAIT_RECORDS %d %d", a, b);
           for (int j = a; j < a + b; j++) while (!job_seen[j]) @(posedge clk);
         end
+        "STATUS_COUNT": begin
+          count = $sscanf(line, "STATUS_COUNT %d %d", a, b);
+          if (count != 2) $fatal(1, "%s line %0d: STATUS_COUNT needs two numbers", path, line_number);
+          if (status_seen[a] != b)
+            fail($sformatf("%0d records of status %0d, expected %0d", status_seen[a], a, b));
+        end
+        "MEMBER_READS": begin
+          count = $sscanf(line, "MEMBER_READS %d %d", a, b);
+          if (count != 2) $fatal(1, "%s line %0d: MEMBER_READS needs two numbers", path, line_number);
+          if (a >= 0 && member_reads_seen[a] != b)
+            fail($sformatf("job %0d issued %0d member reads, expected %0d", a, member_reads_seen[a], b));
+          if (a < 0 && u_nand.member_reads_total != b)
+            fail($sformatf("%0d member reads in all, expected %0d", u_nand.member_reads_total, b));
+        end
         "RCMD_HOLD": begin
           count = $sscanf(line, "RCMD_HOLD %d", a);
           rcmd_hold = a != 0;
@@ -1253,6 +1294,7 @@ module tb_lsh_top;
     reset_offer_edges = 0;
     errors = 0;
     completions = 0;
+    for (int s = 0; s < 16; s++) status_seen[s] = 0;
     required_sent = 0;
     required_seen = 0;
     backpressure = 0;
