@@ -53,6 +53,7 @@ module lsh_nand_bfm
   int key_job[longint unsigned];
   int member_key_job[longint unsigned];
   int member_reads_total;
+  int member_neighbor_reads_total;
   int job_run[MAX_JOBS];
   int job_last_strobe[MAX_JOBS];
   int job_epoch[MAX_JOBS];
@@ -71,6 +72,7 @@ module lsh_nand_bfm
     pending_count = 0;
     packets_sent  = 0;
     member_reads_total = 0;
+    member_neighbor_reads_total = 0;
     for (int s = 0; s < NUM_SLOTS; s++) slot_owner[s] = -1;
   end
 
@@ -226,8 +228,11 @@ module lsh_nand_bfm
 
     // every read of a run names the die of the run, the job's own or a member's
     if (job_run[job] >= 0 && job_run[job] < MAX_RUNS) begin
-      if (member_run(job, job_run[job])) member_reads_seen[job]++;
-      if (member_run(job, job_run[job])) member_reads_total++;
+      if (member_run(job, job_run[job])) begin
+        member_reads_seen[job]++;
+        member_reads_total++;
+        if (strobe == NEIGHBOR_STROBE) member_neighbor_reads_total++;
+      end
       if (16 * int'(command[3:0]) + int'(command[7:4]) != run_place(job, job_run[job])) begin
         $error("job %0d run %0d reads channel %0d die %0d, the model reads channel %0d die %0d",
                job, job_run[job], command[3:0], command[7:4], run_place(job, job_run[job]) / 16,

@@ -1242,6 +1242,12 @@ module tb_lsh_top;
           if (a < 0 && u_nand.member_reads_total != b)
             fail($sformatf("%0d member reads in all, expected %0d", u_nand.member_reads_total, b));
         end
+        "MEMBER_NEIGHBOR_READS": begin
+          count = $sscanf(line, "MEMBER_NEIGHBOR_READS %d", a);
+          if (u_nand.member_neighbor_reads_total != a)
+            fail($sformatf("%0d neighbor reads of member runs, expected %0d",
+                           u_nand.member_neighbor_reads_total, a));
+        end
         "RCMD_HOLD": begin
           count = $sscanf(line, "RCMD_HOLD %d", a);
           rcmd_hold = a != 0;
