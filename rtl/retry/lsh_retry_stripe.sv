@@ -67,20 +67,9 @@ module lsh_retry_stripe
   assign {map_write_map, map_write_entry} = regs_all_tbl_wr.index[STRIPE_INDEX_W-1:0];
   assign map_write_data = lsh_stripe_entry_t'(regs_all_tbl_wr.data[STRIPE_DATA_W-1:0]);
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    for (genvar m = 0; m < NUM_STRIPE_MAPS; m++) begin : g_map
-      for (genvar e = 0; e < STRIPE_ENTRIES; e++) begin : g_entry
-        logic entry_load;
-
-        assign entry_load = map_write && (regs_all_tbl_wr.bank == 1'(b)) &&
-            (map_write_map == STRIPE_MAP_W'(m)) && (map_write_entry == STRIPE_ENTRY_W'(e));
-
-        always_ff @(posedge clk) begin
-          if (entry_load) begin
-            map_q[b][m][e] <= map_write_data;
-          end
-        end
-      end
+  always_ff @(posedge clk) begin
+    if (map_write) begin
+      map_q[regs_all_tbl_wr.bank][map_write_map][map_write_entry] <= map_write_data;
     end
   end
 
@@ -270,7 +259,6 @@ module lsh_retry_stripe
   logic                 valid_grant_q2;
   logic [  QUEUE_W-1:0] queue_grant_q2;
   logic [NUM_SLOTS-1:0] slots_grant_q2;
-  logic [   SLOT_W-1:0] last_slot_grant_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,9 +270,8 @@ module lsh_retry_stripe
 
   always_ff @(posedge clk) begin
     if (queue_waiting != '0) begin
-      queue_grant_q2     <= queue_pick;
-      slots_grant_q2     <= queue_pick_slots;
-      last_slot_grant_q2 <= last_slot_q[queue_pick];
+      queue_grant_q2 <= queue_pick;
+      slots_grant_q2 <= queue_pick_slots;
     end
   end
 
@@ -292,9 +279,14 @@ module lsh_retry_stripe
   // Grant, stage 3: slot after the slot granted last in that queue
   // ===========================================================================
 
+  logic [ SLOT_W-1:0] slot_last;
+  logic [ SLOT_W-1:0] slot_pick;
   logic               valid_grant_q3;
   logic [QUEUE_W-1:0] queue_grant_q3;
   logic [ SLOT_W-1:0] slot_grant_q3;
+
+  assign slot_last = last_slot_q[queue_grant_q2];
+  assign slot_pick = SLOT_W'(pick_after(PICK_N'(slots_grant_q2), PICK_W'(slot_last)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,7 +299,7 @@ module lsh_retry_stripe
   always_ff @(posedge clk) begin
     if (valid_grant_q2) begin
       queue_grant_q3 <= queue_grant_q2;
-      slot_grant_q3  <= SLOT_W'(pick_after(PICK_N'(slots_grant_q2), PICK_W'(last_slot_grant_q2)));
+      slot_grant_q3  <= slot_pick;
     end
   end
 
