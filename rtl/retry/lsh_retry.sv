@@ -18,8 +18,9 @@ module lsh_retry
     input  logic                         regs_all_tbl_wr_valid,
     input  lsh_tbl_wr_t                  regs_all_tbl_wr,
     input  logic        [          31:0] regs_retry_watchdog,
+    input  logic        [          31:0] regs_retry_rebuild_watchdog,
     input  logic                         regs_retry_commit,
-    output logic        [SLOT_CNT_W-1:0] retry_regs_bank_use   [2],
+    output logic        [SLOT_CNT_W-1:0] retry_regs_bank_use        [2],
     output logic                         retry_regs_event_valid,
     output lsh_event_t                   retry_regs_event,
 
@@ -72,7 +73,14 @@ module lsh_retry
     input  logic                      retry_output_end_ready,
     output lsh_job_end_t              retry_output_end,
     input  logic                      output_retry_end_done_valid,
-    input  logic         [SLOT_W-1:0] output_retry_end_done_slot
+    input  logic         [SLOT_W-1:0] output_retry_end_done_slot,
+
+    // Rebuild commands and accumulator faults
+    output logic        retry_output_rb_valid,
+    output lsh_rb_cmd_t retry_output_rb,
+    input  logic        output_retry_rb_ready,
+    input  logic        output_retry_rb_fault_valid,
+    input  logic        output_retry_rb_fault_begun
 );
 
   // ===========================================================================
@@ -107,8 +115,9 @@ module lsh_retry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        slot_q[s]       <= '0;
-        slot_q[s].phase <= PH_IDLE;
+        slot_q[s]          <= '0;
+        slot_q[s].phase    <= PH_IDLE;
+        slot_q[s].rb_state <= RBS_NONE;
       end
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -208,12 +217,8 @@ module lsh_retry
   lsh_expect_t                                        issue_expect;
   logic                                               ready_pick_fire;
 
-  // A stage starts only with no read of the slot outstanding and its old
-  // expectation cleared, so no packet of an older epoch is ever in flight.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      start_request[s] = slot_q[s].phase == PH_START && slot_q[s].outstanding == '0
-          && !slot_q[s].clear_pending && !slot_q[s].stop_pending && !slot_q[s].lookup_pending;
       slot_first_pass[s] = first_pass_of(slot_q[s]);
       slot_bank[s] = slot_q[s].bank;
       slot_page_type[s] = slot_q[s].page_type;
@@ -223,9 +228,22 @@ module lsh_retry
     end
   end
 
+  // A member stage reads the member's channel and die. The slot is the one
+  // whose job word the issue reads in this cycle.
+  owner_ctx_t              owner;
+  logic                    issue_emit_hold;
+  logic                    member_read;
+  logic                    rebuild_job_ren;
+  logic       [SLOT_W-1:0] rebuild_job_raddr;
+  logic                    member_counted;
+  logic                    member_matched;
+
+  assign member_read = owner.valid && owner.slot == issue_stage_slot
+      && slot_q[owner.slot].rb_state == RBS_MEMBER;
+
   always_comb begin
-    issue_desc.channel   = job_rdata.channel;
-    issue_desc.die       = job_rdata.die;
+    issue_desc.channel   = member_read ? owner.channel : job_rdata.channel;
+    issue_desc.die       = member_read ? owner.die : job_rdata.die;
     issue_desc.block     = job_rdata.block;
     issue_desc.page      = job_rdata.page;
     issue_desc.codeword  = job_rdata.codeword;
@@ -265,6 +283,7 @@ module lsh_retry
       .issue_fault_unsent            (issue_fault_unsent),
       .issue_expect_valid            (issue_expect_valid),
       .issue_expect                  (issue_expect),
+      .issue_emit_hold               (issue_emit_hold),
       .m_axis_rcmd_tdata             (m_axis_rcmd_tdata),
       .m_axis_rcmd_tvalid            (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready            (m_axis_rcmd_tready)
@@ -274,136 +293,109 @@ module lsh_retry
   // Work picks: ready, stop, clear, end and release
   // ===========================================================================
 
-  logic [NUM_SLOTS-1:0] ready_request;
-  logic [NUM_SLOTS-1:0] stop_request;
-  logic [NUM_SLOTS-1:0] clear_request;
-  logic [NUM_SLOTS-1:0] end_request;
-  logic [NUM_SLOTS-1:0] release_request;
-  logic                 ready_pick_valid;
-  logic [   SLOT_W-1:0] ready_pick_slot;
-  logic                 stop_pick_valid;
-  logic [   SLOT_W-1:0] stop_pick_slot;
-  logic                 stop_pick_fire;
-  logic                 clear_pick_valid;
-  logic [   SLOT_W-1:0] clear_pick_slot;
-  logic                 clear_pick_fire;
-  logic                 end_pick_valid;
-  logic [   SLOT_W-1:0] end_pick_slot;
-  logic                 end_pick_fire;
-  logic                 release_pick_valid;
-  logic [   SLOT_W-1:0] release_pick_slot;
+  logic            [SLOT_W-1:0] ready_pick_slot;
+  logic            [SLOT_W-1:0] stop_pick_slot;
+  logic                         stop_pick_fire;
+  logic            [SLOT_W-1:0] clear_pick_slot;
+  logic                         clear_pick_fire;
+  logic            [SLOT_W-1:0] end_pick_slot;
+  logic                         end_pick_fire;
+  logic                         release_pick_valid;
+  logic            [SLOT_W-1:0] release_pick_slot;
 
-  always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      ready_request[s] = slot_q[s].phase == PH_QUEUED && slot_q[s].ready_pending
-          && !slot_q[s].stop_pending;
-      stop_request[s] = slot_q[s].engine_held && !slot_q[s].stop_sent
-          && (slot_q[s].stop_pending || slot_q[s].phase == PH_RECOVER);
-      clear_request[s] = slot_q[s].clear_pending;
-      end_request[s] = slot_q[s].end_pending;
-      release_request[s] = slot_q[s].phase == PH_ENDED && slot_q[s].record_done
-          && !slot_q[s].end_pending && !slot_q[s].clear_pending && slot_q[s].outstanding == '0
-          && !slot_q[s].quarantined;
-    end
-  end
-
-  lsh_sched_rr #(
-      .N(NUM_SLOTS)
-  ) u_ready_rr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (ready_request),
-      .advance    (ready_pick_fire),
-      .grant_valid(ready_pick_valid),
-      .grant_index(ready_pick_slot)
-  );
-
-  lsh_sched_rr #(
-      .N(NUM_SLOTS)
-  ) u_stop_rr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (stop_request),
-      .advance    (stop_pick_fire),
-      .grant_valid(stop_pick_valid),
-      .grant_index(stop_pick_slot)
-  );
-
-  lsh_sched_rr #(
-      .N(NUM_SLOTS)
-  ) u_clear_rr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (clear_request),
-      .advance    (clear_pick_fire),
-      .grant_valid(clear_pick_valid),
-      .grant_index(clear_pick_slot)
-  );
-
-  lsh_sched_rr #(
-      .N(NUM_SLOTS)
-  ) u_end_rr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (end_request),
-      .advance    (end_pick_fire),
-      .grant_valid(end_pick_valid),
-      .grant_index(end_pick_slot)
-  );
-
-  lsh_sched_rr #(
-      .N(NUM_SLOTS)
-  ) u_release_rr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (release_request),
-      .advance    (release_pick_valid),
-      .grant_valid(release_pick_valid),
-      .grant_index(release_pick_slot)
-  );
-
-  assign ready_pick_fire = ready_pick_valid;
-  assign stop_pick_fire = stop_pick_valid;
-  assign clear_pick_fire = clear_pick_valid && !issue_expect_valid;
-  assign end_pick_fire = end_pick_valid && (!retry_output_end_valid || retry_output_end_ready);
-
-  // The ready path takes the job-table port first.
-  assign job_ren = ready_pick_fire || issue_desc_ren;
-  assign job_raddr = ready_pick_fire ? ready_pick_slot : issue_desc_raddr;
-
-  // ===========================================================================
-  // Engine results, one per cycle, the first-pass engine last
-  // ===========================================================================
-
-  logic            result_valid;
+  logic                         result_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The cycle count is used by the scheduler only.
-  lsh_dec_result_t result;
+  lsh_dec_result_t              result;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            result_taken_valid;
+  logic                         result_taken_valid;
 
-  always_comb begin
-    result_valid = 1'b0;
-    result       = engine_retry_result[0];
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      retry_engine_result_ready[e] = engine_retry_result_valid[e] && !result_valid;
-      if (engine_retry_result_valid[e] && !result_valid) begin
-        result_valid = 1'b1;
-        result       = engine_retry_result[e];
-      end
-    end
-    retry_bf_result_ready = bf_retry_result_valid && !result_valid;
-    if (bf_retry_result_valid && !result_valid) begin
-      result_valid = 1'b1;
-      result       = bf_retry_result;
-    end
-  end
+  lsh_retry_picks #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_picks (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .slot_q                   (slot_q),
+      .owner                    (owner),
+      .issue_expect_valid       (issue_expect_valid),
+      .retry_output_end_valid   (retry_output_end_valid),
+      .retry_output_end_ready   (retry_output_end_ready),
+      .start_request            (start_request),
+      .ready_pick_slot          (ready_pick_slot),
+      .ready_pick_fire          (ready_pick_fire),
+      .stop_pick_slot           (stop_pick_slot),
+      .stop_pick_fire           (stop_pick_fire),
+      .clear_pick_slot          (clear_pick_slot),
+      .clear_pick_fire          (clear_pick_fire),
+      .end_pick_slot            (end_pick_slot),
+      .end_pick_fire            (end_pick_fire),
+      .release_pick_valid       (release_pick_valid),
+      .release_pick_slot        (release_pick_slot),
+      .engine_retry_result_valid(engine_retry_result_valid),
+      .retry_engine_result_ready(retry_engine_result_ready),
+      .engine_retry_result      (engine_retry_result),
+      .bf_retry_result_valid    (bf_retry_result_valid),
+      .retry_bf_result_ready    (retry_bf_result_ready),
+      .bf_retry_result          (bf_retry_result),
+      .result_valid             (result_valid),
+      .result                   (result),
+      .result_taken_valid       (result_taken_valid)
+  );
 
-  // Converged min-sum decode for the verdict and the offset direction
-  assign result_taken_valid = result_valid && !first_pass_of(slot_q[result.jid.slot])
-      && result.converged && !result.stalled
-      && !result.aborted && !result.fault && !result.parity_error
-      && slot_q[result.jid.slot].engine_held && slot_q[result.jid.slot].epoch == result.jid.epoch;
+  // The ready path takes the job-table port first, then the stage issue and
+  // the rebuild reads.
+  assign job_ren = ready_pick_fire || issue_desc_ren || rebuild_job_ren;
+  assign job_raddr = ready_pick_fire ? ready_pick_slot
+      : issue_desc_ren ? issue_desc_raddr : rebuild_job_raddr;
+
+  // ===========================================================================
+  // Rebuild: map checks, grant and the accumulator owner
+  // ===========================================================================
+
+  rebuild_step_t                     rebuild_step;
+  logic          [    NUM_SLOTS-1:0] rebuild_clear;
+  logic                              rebuild_write_valid;
+  logic          [       SLOT_W-1:0] rebuild_write_slot;
+  logic          [      STAGE_W-1:0] rebuild_write_stage;
+  logic          [READ_OFFSET_W-1:0] rebuild_write_offset;
+  logic                              rebuild_rekey_valid;
+  logic          [       SLOT_W-1:0] rebuild_rekey_slot;
+  logic          [              3:0] rebuild_rekey_channel;
+  logic          [              3:0] rebuild_rekey_die;
+
+  lsh_retry_rebuild u_rebuild (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_all_tbl_wr_valid(regs_all_tbl_wr_valid),
+      .regs_all_tbl_wr      (regs_all_tbl_wr),
+      .slot_q               (slot_q),
+      .job_port_busy        (ready_pick_fire || issue_desc_ren),
+      .rebuild_job_ren      (rebuild_job_ren),
+      .rebuild_job_raddr    (rebuild_job_raddr),
+      .job_rdata_channel    (job_rdata.channel),
+      .job_rdata_die        (job_rdata.die),
+      .job_rdata_dest_addr  (job_rdata.dest_addr),
+      .member_counted       (member_counted),
+      .member_matched       (member_matched),
+      .issue_pick_valid     (issue_pick_valid),
+      .issue_pick_slot      (issue_pick_slot),
+      .end_pick_fire        (end_pick_fire),
+      .end_pick_slot        (end_pick_slot),
+      .rebuild_step         (rebuild_step),
+      .owner                (owner),
+      .issue_emit_hold      (issue_emit_hold),
+      .rebuild_write_valid  (rebuild_write_valid),
+      .rebuild_write_slot   (rebuild_write_slot),
+      .rebuild_write_stage  (rebuild_write_stage),
+      .rebuild_write_offset (rebuild_write_offset),
+      .rebuild_rekey_valid  (rebuild_rekey_valid),
+      .rebuild_rekey_slot   (rebuild_rekey_slot),
+      .rebuild_rekey_channel(rebuild_rekey_channel),
+      .rebuild_rekey_die    (rebuild_rekey_die),
+      .retry_output_rb_valid(retry_output_rb_valid),
+      .retry_output_rb      (retry_output_rb),
+      .output_retry_rb_ready(output_retry_rb_ready)
+  );
 
   // ===========================================================================
   // History cache
@@ -443,6 +435,15 @@ module lsh_retry
       .end_pick_fp_decoded    (slot_q[end_pick_slot].fp_decoded),
       .end_pick_stage         (slot_q[end_pick_slot].last_stage),
       .end_pick_tracked_offset(slot_q[end_pick_slot].tracked_offset),
+      .rebuild_clear          (rebuild_clear),
+      .rebuild_write_valid    (rebuild_write_valid),
+      .rebuild_write_slot     (rebuild_write_slot),
+      .rebuild_write_stage    (rebuild_write_stage),
+      .rebuild_write_offset   (rebuild_write_offset),
+      .rebuild_rekey_valid    (rebuild_rekey_valid),
+      .rebuild_rekey_slot     (rebuild_rekey_slot),
+      .rebuild_rekey_channel  (rebuild_rekey_channel),
+      .rebuild_rekey_die      (rebuild_rekey_die),
       .hcache_lookup_valid    (hcache_lookup_valid),
       .hcache_lookup_slot     (hcache_lookup_slot),
       .hcache_lookup_hit      (hcache_lookup_hit),
@@ -463,7 +464,11 @@ module lsh_retry
   logic [  NUM_SLOTS-1:0] fault_event;
   logic [  NUM_SLOTS-1:0] lost;
   logic [STAGE_CNT_W-1:0] admit_length;
+  logic [  NUM_SLOTS-1:0] slot_member_counted;
+  logic [  NUM_SLOTS-1:0] slot_member_matched;
+  logic [ WATCHDOG_W-1:0] rebuild_deadline;
 
+  assign rebuild_deadline = now_q + regs_retry_rebuild_watchdog;
   assign admit_length = length_q[sched_retry_admit.bank][sched_retry_admit.desc.page_type];
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
@@ -518,207 +523,85 @@ module lsh_retry
         .output_retry_end_done_valid(output_retry_end_done_valid),
         .output_retry_end_done_slot (output_retry_end_done_slot),
         .release_pick_valid         (release_pick_valid),
-        .release_pick_slot          (release_pick_slot)
+        .release_pick_slot          (release_pick_slot),
+        .rebuild_deadline           (rebuild_deadline),
+        .owner                      (owner),
+        .rebuild_step               (rebuild_step),
+        .output_retry_rb_fault_valid(output_retry_rb_fault_valid),
+        .output_retry_rb_fault_begun(output_retry_rb_fault_begun),
+        .member_counted             (slot_member_counted[s]),
+        .member_matched             (slot_member_matched[s])
     );
   end
+
+  // The walk of a rebuild job failed in this cycle.
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      rebuild_clear[s] = slot_next[s].rb_entered && !slot_q[s].rb_entered;
+    end
+  end
+
+  assign member_counted = |slot_member_counted;
+  assign member_matched = |slot_member_matched;
 
   // ===========================================================================
   // Messages out
   // ===========================================================================
 
-  // Ready job
-  logic       ready_send_q;
-  ready_ctx_t ready_ctx_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_send_q <= 1'b0;
-      ready_ctx_q  <= '0;
-    end else begin
-      ready_send_q <= ready_pick_fire;
-      if (ready_pick_fire) begin
-        ready_ctx_q.first_pass <= first_pass_of(slot_q[ready_pick_slot]);
-        ready_ctx_q.jid.epoch  <= slot_q[ready_pick_slot].epoch;
-        ready_ctx_q.jid.slot   <= ready_pick_slot;
-        ready_ctx_q.queue_id   <= slot_q[ready_pick_slot].job_queue;
-        ready_ctx_q.profile    <= slot_q[ready_pick_slot].profile;
-        ready_ctx_q.page_type  <= slot_q[ready_pick_slot].page_type;
-        ready_ctx_q.llr_table  <= slot_q[ready_pick_slot].llr_table;
-        ready_ctx_q.bank       <= slot_q[ready_pick_slot].bank;
-      end
-    end
-  end
-
-  always_comb begin
-    retry_sched_ready.first_pass = ready_ctx_q.first_pass;
-    retry_sched_ready.jid        = ready_ctx_q.jid;
-    retry_sched_ready.queue      = ready_ctx_q.queue_id;
-    retry_sched_ready.profile    = ready_ctx_q.profile;
-    retry_sched_ready.page_type  = ready_ctx_q.page_type;
-    retry_sched_ready.llr_table  = ready_ctx_q.llr_table;
-    retry_sched_ready.bank       = ready_ctx_q.bank;
-    retry_sched_ready.dest_addr  = job_rdata.dest_addr;
-  end
-
-  assign retry_sched_ready_valid = ready_send_q;
-
-  // Stop pulse
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_engine_stop_valid <= 1'b0;
-      retry_engine_stop_jid   <= '0;
-      retry_sched_stop_valid  <= 1'b0;
-      retry_sched_stop_slot   <= '0;
-    end else begin
-      retry_engine_stop_valid <= stop_pick_fire;
-      retry_sched_stop_valid  <= stop_pick_fire;
-      if (stop_pick_fire) begin
-        retry_engine_stop_jid.epoch <= slot_q[stop_pick_slot].epoch;
-        retry_engine_stop_jid.slot  <= stop_pick_slot;
-        retry_sched_stop_slot       <= stop_pick_slot;
-      end
-    end
-  end
-
-  // Stage expectation or clear
-  always_comb begin
-    retry_assembler_expect_valid = issue_expect_valid || clear_pick_fire;
-    if (issue_expect_valid) begin
-      retry_assembler_expect = issue_expect;
-    end else begin
-      retry_assembler_expect.jid.epoch       = slot_q[clear_pick_slot].epoch;
-      retry_assembler_expect.jid.slot        = clear_pick_slot;
-      retry_assembler_expect.neighbor_preset = 1'b0;
-      retry_assembler_expect.strobe_mask     = '0;
-    end
-  end
-
-  // Job end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_output_end_valid <= 1'b0;
-      retry_output_end       <= '0;
-    end else begin
-      if (end_pick_fire) begin
-        retry_output_end_valid      <= 1'b1;
-        retry_output_end.jid.epoch  <= slot_q[end_pick_slot].epoch;
-        retry_output_end.jid.slot   <= end_pick_slot;
-        retry_output_end.tag        <= slot_q[end_pick_slot].tag;
-        retry_output_end.queue      <= slot_q[end_pick_slot].job_queue;
-        retry_output_end.status     <= slot_q[end_pick_slot].end_status;
-        retry_output_end.iterations <= slot_q[end_pick_slot].iterations;
-        retry_output_end.stage      <= slot_q[end_pick_slot].last_stage;
-        retry_output_end.decodes    <= slot_q[end_pick_slot].decodes;
-        retry_output_end.stalls     <= slot_q[end_pick_slot].stalls;
-        retry_output_end.fp_ran     <= slot_q[end_pick_slot].fp_ran;
-        retry_output_end.fp_decoded <= slot_q[end_pick_slot].fp_decoded;
-      end else if (retry_output_end_ready) begin
-        retry_output_end_valid <= 1'b0;
-      end
-    end
-  end
-
-  // slot release
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_sched_release_valid <= 1'b0;
-      retry_sched_release_slot  <= '0;
-    end else begin
-      retry_sched_release_valid <= release_pick_valid;
-      if (release_pick_valid) begin
-        retry_sched_release_slot <= release_pick_slot;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Bank use
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        retry_regs_bank_use[b] <= '0;
-      end
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        retry_regs_bank_use[b] <= bank_count(b[0]);
-      end
-    end
-  end
-
-  function automatic logic [SLOT_CNT_W-1:0] bank_count(input logic bank);
-    logic [SLOT_CNT_W-1:0] count;
-    count = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      count = count + SLOT_CNT_W'(slot_q[s].phase != PH_IDLE && slot_q[s].bank == bank
-          && !slot_q[s].quarantined);
-    end
-    return count;
-  endfunction
+  lsh_retry_messages u_messages (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .slot_q                      (slot_q),
+      .ready_pick_fire             (ready_pick_fire),
+      .ready_pick_slot             (ready_pick_slot),
+      .stop_pick_fire              (stop_pick_fire),
+      .stop_pick_slot              (stop_pick_slot),
+      .clear_pick_fire             (clear_pick_fire),
+      .clear_pick_slot             (clear_pick_slot),
+      .end_pick_fire               (end_pick_fire),
+      .end_pick_slot               (end_pick_slot),
+      .release_pick_valid          (release_pick_valid),
+      .release_pick_slot           (release_pick_slot),
+      .job_rdata_dest_addr         (job_rdata.dest_addr),
+      .issue_expect_valid          (issue_expect_valid),
+      .issue_expect                (issue_expect),
+      .owner                       (owner),
+      .retry_sched_ready_valid     (retry_sched_ready_valid),
+      .retry_sched_ready           (retry_sched_ready),
+      .retry_engine_stop_valid     (retry_engine_stop_valid),
+      .retry_engine_stop_jid       (retry_engine_stop_jid),
+      .retry_sched_stop_valid      (retry_sched_stop_valid),
+      .retry_sched_stop_slot       (retry_sched_stop_slot),
+      .retry_assembler_expect_valid(retry_assembler_expect_valid),
+      .retry_assembler_expect      (retry_assembler_expect),
+      .retry_output_end_valid      (retry_output_end_valid),
+      .retry_output_end_ready      (retry_output_end_ready),
+      .retry_output_end            (retry_output_end),
+      .retry_sched_release_valid   (retry_sched_release_valid),
+      .retry_sched_release_slot    (retry_sched_release_slot),
+      .retry_regs_bank_use         (retry_regs_bank_use)
+  );
 
   // ===========================================================================
   // Events
   // ===========================================================================
 
-  // FSM faults first, then watchdog expiries, then lost reads
-  localparam int NUM_EVENT_KINDS = 3;
-  localparam lsh_event_e EVENT_CODE[NUM_EVENT_KINDS] = '{EV_FSM_ILLEGAL, EV_WATCHDOG, EV_READ_LOST};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the testbench only
+  logic [NUM_SLOTS-1:0] event_pending_q[3];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic       [NUM_SLOTS-1:0] event_pending_q  [NUM_EVENT_KINDS];
-  logic       [NUM_SLOTS-1:0] event_raise      [NUM_EVENT_KINDS];
-  logic       [NUM_SLOTS-1:0] event_take       [NUM_EVENT_KINDS];
-  logic                       event_any;
-  lsh_event_e                 event_code;
-  logic       [   SLOT_W-1:0] event_slot;
-  lsh_event_e                 event_out_code_q;
-  logic       [   SLOT_W-1:0] event_out_slot_q;
-
-  // A dead issue state is logged with its last slot, even when it holds none.
-  assign event_raise[0] = fault_event | (NUM_SLOTS'(issue_fault_valid) << issue_fault_slot);
-  assign event_raise[1] = expire;
-  assign event_raise[2] = lost;
-
-  always_comb begin
-    event_any  = 1'b0;
-    event_code = EV_NONE;
-    event_slot = '0;
-    for (int k = NUM_EVENT_KINDS - 1; k >= 0; k--) begin
-      for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-        if (event_pending_q[k][s]) begin
-          event_any  = 1'b1;
-          event_code = EVENT_CODE[k];
-          event_slot = SLOT_W'(s);
-        end
-      end
-    end
-    for (int k = 0; k < NUM_EVENT_KINDS; k++) begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        event_take[k][s] = event_any && event_code == EVENT_CODE[k] && event_slot == SLOT_W'(s);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < NUM_EVENT_KINDS; k++) begin
-        event_pending_q[k] <= '0;
-      end
-      retry_regs_event_valid <= 1'b0;
-      event_out_slot_q       <= '0;
-      event_out_code_q       <= EV_NONE;
-    end else begin
-      for (int k = 0; k < NUM_EVENT_KINDS; k++) begin
-        event_pending_q[k] <= (event_pending_q[k] & ~event_take[k]) | event_raise[k];
-      end
-      retry_regs_event_valid <= event_any;
-      if (event_any) begin
-        event_out_slot_q <= event_slot;
-        event_out_code_q <= event_code;
-      end
-    end
-  end
-
-  assign retry_regs_event = '{unit: UNIT_RETRY, slot: event_out_slot_q, code: event_out_code_q};
+  lsh_retry_events u_events (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fault_event           (fault_event),
+      .issue_fault_valid     (issue_fault_valid),
+      .issue_fault_slot      (issue_fault_slot),
+      .expire                (expire),
+      .lost                  (lost),
+      .event_pending_q       (event_pending_q),
+      .retry_regs_event_valid(retry_regs_event_valid),
+      .retry_regs_event      (retry_regs_event)
+  );
 
 endmodule

@@ -38,6 +38,18 @@ module lsh_retry_hcache
     input logic        [      STAGE_W-1:0] end_pick_stage,
     input logic        [READ_OFFSET_W-1:0] end_pick_tracked_offset,
 
+    // Rebuild entries: the job's own entry cleared as its walk fails, and a
+    // member's entry written on its match under the member's key
+    input logic [    NUM_SLOTS-1:0] rebuild_clear,
+    input logic                     rebuild_write_valid,
+    input logic [       SLOT_W-1:0] rebuild_write_slot,
+    input logic [      STAGE_W-1:0] rebuild_write_stage,
+    input logic [READ_OFFSET_W-1:0] rebuild_write_offset,
+    input logic                     rebuild_rekey_valid,
+    input logic [       SLOT_W-1:0] rebuild_rekey_slot,
+    input logic [              3:0] rebuild_rekey_channel,
+    input logic [              3:0] rebuild_rekey_die,
+
     // Lookup answers
     output logic                      hcache_lookup_valid,
     output logic [        SLOT_W-1:0] hcache_lookup_slot,
@@ -76,6 +88,10 @@ module lsh_retry_hcache
   logic                             slot_lower_q      [NUM_SLOTS];
   logic        [HCACHE_INDEX_W-1:0] admit_index;
   hcache_tag_t                      admit_tag;
+  logic                             rekey_pending_q;
+  logic        [        SLOT_W-1:0] rekey_slot_q;
+  logic        [               3:0] rekey_channel_q;
+  logic        [               3:0] rekey_die_q;
 
   assign admit_index = sched_retry_admit.desc.block[HCACHE_INDEX_W-1:0]
       ^ {sched_retry_admit.desc.channel, sched_retry_admit.desc.die, 4'b0000};
@@ -84,6 +100,24 @@ module lsh_retry_hcache
   assign admit_tag.die = sched_retry_admit.desc.die;
   assign admit_tag.block_high = sched_retry_admit.desc.block[15:12];
   assign admit_tag.page_type = sched_retry_admit.desc.page_type;
+
+  // A member takes the key of the descriptor's block with its own channel
+  // and die. The channel and die bits of the index are swapped in place.
+  logic        [HCACHE_INDEX_W-1:0] rekey_index;
+  hcache_tag_t                      rekey_tag;
+  logic                             rekey_fire;
+
+  assign rekey_index = slot_index_q[rekey_slot_q] ^ {
+    slot_tag_q[rekey_slot_q].channel ^ rekey_channel_q,
+    slot_tag_q[rekey_slot_q].die ^ rekey_die_q,
+    4'b0000
+  };
+
+  always_comb begin
+    rekey_tag         = slot_tag_q[rekey_slot_q];
+    rekey_tag.channel = rekey_channel_q;
+    rekey_tag.die     = rekey_die_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,6 +132,10 @@ module lsh_retry_hcache
       if (sched_retry_admit_valid) begin
         slot_index_q[sched_retry_admit.slot] <= admit_index;
         slot_tag_q[sched_retry_admit.slot]   <= admit_tag;
+      end
+      if (rekey_fire) begin
+        slot_index_q[rekey_slot_q] <= rekey_index;
+        slot_tag_q[rekey_slot_q]   <= rekey_tag;
       end
       if (issue_stage_valid) begin
         slot_strobe_code_q[issue_stage_slot] <= issue_stage_strobe_code;
@@ -188,9 +226,62 @@ module lsh_retry_hcache
   logic          [READ_OFFSET_W-1:0] update_new_offset;
   hcache_entry_t                     update_entry;
 
+  // A member whose walk failed clears its entry at the job end, under the
+  // member's key that the slot still holds.
   assign update_take = end_pick_fire && !end_pick_fp_decoded
       && (end_pick_status == ST_OK || end_pick_status == ST_UNCORRECTABLE
-          || end_pick_status == ST_CRC_MISMATCH);
+          || end_pick_status == ST_CRC_MISMATCH || end_pick_status == ST_REBUILD_MEMBER);
+
+  // Rebuild updates wait for a cycle with no job-end update.
+  logic                     member_write_pending_q;
+  logic [       SLOT_W-1:0] member_write_slot_q;
+  logic [      STAGE_W-1:0] member_write_stage_q;
+  logic [READ_OFFSET_W-1:0] member_write_offset_q;
+  logic [    NUM_SLOTS-1:0] clear_pending_q;
+  logic                     clear_grant_valid;
+  logic [       SLOT_W-1:0] clear_grant_slot;
+  logic                     member_write_fire;
+  logic                     clear_fire;
+
+  lsh_sched_rr #(
+      .N(NUM_SLOTS)
+  ) u_clear_rr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (clear_pending_q),
+      .advance    (clear_fire),
+      .grant_valid(clear_grant_valid),
+      .grant_index(clear_grant_slot)
+  );
+
+  assign member_write_fire = member_write_pending_q && !update_take;
+  assign clear_fire = clear_grant_valid && !update_take && !member_write_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_write_pending_q <= 1'b0;
+      member_write_slot_q    <= '0;
+      member_write_stage_q   <= '0;
+      member_write_offset_q  <= '0;
+      clear_pending_q        <= '0;
+    end else begin
+      if (rebuild_write_valid) begin
+        member_write_pending_q <= 1'b1;
+        member_write_slot_q    <= rebuild_write_slot;
+        member_write_stage_q   <= rebuild_write_stage;
+        member_write_offset_q  <= rebuild_write_offset;
+      end else if (member_write_fire) begin
+        member_write_pending_q <= 1'b0;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (rebuild_clear[s]) begin
+          clear_pending_q[s] <= 1'b1;
+        end else if (clear_fire && clear_grant_slot == SLOT_W'(s)) begin
+          clear_pending_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,12 +291,42 @@ module lsh_retry_hcache
       update_stage_q  <= '0;
       update_offset_q <= '0;
     end else begin
-      update_valid_q <= update_take;
+      update_valid_q <= update_take || member_write_fire || clear_fire;
       if (update_take) begin
         update_write_q  <= end_pick_status == ST_OK;
         update_slot_q   <= end_pick_slot;
         update_stage_q  <= end_pick_stage;
         update_offset_q <= end_pick_tracked_offset;
+      end else if (member_write_fire) begin
+        update_write_q  <= 1'b1;
+        update_slot_q   <= member_write_slot_q;
+        update_stage_q  <= member_write_stage_q;
+        update_offset_q <= member_write_offset_q;
+      end else if (clear_fire) begin
+        update_write_q <= 1'b0;
+        update_slot_q  <= clear_grant_slot;
+      end
+    end
+  end
+
+  // A new member key waits for every update of the slot under the old one.
+  assign rekey_fire = rekey_pending_q && !member_write_pending_q
+      && !clear_pending_q[rekey_slot_q] && !(update_valid_q && update_slot_q == rekey_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rekey_pending_q <= 1'b0;
+      rekey_slot_q    <= '0;
+      rekey_channel_q <= '0;
+      rekey_die_q     <= '0;
+    end else begin
+      if (rebuild_rekey_valid) begin
+        rekey_pending_q <= 1'b1;
+        rekey_slot_q    <= rebuild_rekey_slot;
+        rekey_channel_q <= rebuild_rekey_channel;
+        rekey_die_q     <= rebuild_rekey_die;
+      end else if (rekey_fire) begin
+        rekey_pending_q <= 1'b0;
       end
     end
   end
@@ -289,6 +410,8 @@ module lsh_retry_hcache
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
+          lookup_pending_q[s] <= 1'b1;
+        end else if (rekey_fire && rekey_slot_q == SLOT_W'(s)) begin
           lookup_pending_q[s] <= 1'b1;
         end else if (lookup_fire && lookup_grant_slot == SLOT_W'(s)) begin
           lookup_pending_q[s] <= 1'b0;

@@ -50,6 +50,9 @@ module lsh_retry_issue
     output logic                            issue_expect_valid,
     output lsh_expect_t                     issue_expect,
 
+    // A member stage's reads wait for its member command to the output.
+    input logic issue_emit_hold,
+
     // Read commands
     output logic [RCMD_W-1:0] m_axis_rcmd_tdata,
     output logic              m_axis_rcmd_tvalid,
@@ -252,7 +255,7 @@ module lsh_retry_issue
     stage_read_mask[NEIGHBOR_STROBE] = stage_neighbor_read;
   end
 
-  assign command_push = (issue_state_q == ISSUE_EMIT) && command_ready;
+  assign command_push = (issue_state_q == ISSUE_EMIT) && command_ready && !issue_emit_hold;
 
   always_comb begin
     issue_state_next = issue_state_q;

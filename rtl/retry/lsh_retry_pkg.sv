@@ -77,6 +77,20 @@ package lsh_retry_pkg;
   localparam logic [PHASE_W-1:0] PH_RECOVER = 8'b10000000;
 
   // ===========================================================================
+  // One-hot rebuild states
+  // ===========================================================================
+
+  // A slot outside a member walk parks in PH_START and issues no stage, so
+  // the phase recovery of a parked job starts nothing.
+  localparam int RB_STATE_W = 6;
+  localparam logic [RB_STATE_W-1:0] RBS_NONE = 6'b000001;
+  localparam logic [RB_STATE_W-1:0] RBS_CHECK = 6'b000010;
+  localparam logic [RB_STATE_W-1:0] RBS_WAIT = 6'b000100;
+  localparam logic [RB_STATE_W-1:0] RBS_SETUP = 6'b001000;
+  localparam logic [RB_STATE_W-1:0] RBS_MEMBER = 6'b010000;
+  localparam logic [RB_STATE_W-1:0] RBS_FINAL = 6'b100000;
+
+  // ===========================================================================
   // Slot state
   // ===========================================================================
 
@@ -120,6 +134,14 @@ package lsh_retry_pkg;
     logic [PTYPE_W-1:0]       page_type;
     logic                     bank;
     logic [WATCHDOG_W-1:0]    deadline;
+    logic                     rebuild;
+    logic [STRIPE_MAP_W-1:0]  stripe_map;
+    logic [RB_STATE_W-1:0]    rb_state;
+    logic                     rb_entered;
+    logic                     rb_check_sent;
+    logic                     rb_restart;
+    logic                     rb_own_pending;
+    logic                     rb_restarted;
   } slot_state_t;
 
   // First-pass flag by majority of the flag and its two copies
@@ -128,6 +150,40 @@ package lsh_retry_pkg;
     return (state.first_pass && (state.first_pass_copy != '0)) || (state.first_pass_copy == '1);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Rebuild owner and slot steps
+  // ===========================================================================
+
+  // Owner of the accumulator, with the member walk in hand
+  typedef struct packed {
+    logic                    valid;
+    logic [SLOT_W-1:0]       slot;
+    logic [STAGE_CNT_W-1:0]  member_decodes;
+    logic                    last_member;
+    logic                    member_active;
+    logic                    final_sent;
+    logic                    command_busy;
+    logic [3:0]              channel;
+    logic [3:0]              die;
+    logic [RB_MEMBERS_W-1:0] members;
+    logic [RB_DECODES_W-1:0] decodes;
+    logic                    restarted;
+  } owner_ctx_t;
+
+  // Steps that the rebuild sequencer gives a slot
+  typedef struct packed {
+    logic              check_fire;
+    logic [SLOT_W-1:0] check_slot;
+    logic              check_done_valid;
+    logic [SLOT_W-1:0] check_done_slot;
+    logic              check_done_usable;
+    logic              grant_fire;
+    logic [SLOT_W-1:0] grant_slot;
+    logic              own_sent;
+    logic              member_start;
+    logic              final_sent;
+  } rebuild_step_t;
 
   // ===========================================================================
   // History cache entry

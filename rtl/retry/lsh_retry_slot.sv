@@ -5,6 +5,7 @@
 module lsh_retry_slot
   import lsh_pkg::*;
   import lsh_retry_pkg::*;
+  import lsh_retry_slot_pkg::*;
 #(
     parameter int SLOT = 0
 ) (
@@ -77,130 +78,22 @@ module lsh_retry_slot
     input logic              output_retry_end_done_valid,
     input logic [SLOT_W-1:0] output_retry_end_done_slot,
     input logic              release_pick_valid,
-    input logic [SLOT_W-1:0] release_pick_slot
+    input logic [SLOT_W-1:0] release_pick_slot,
+
+    // Rebuild
+    input  logic          [WATCHDOG_W-1:0] rebuild_deadline,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The counts for the record are not used here.
+    input  owner_ctx_t                     owner,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  rebuild_step_t                  rebuild_step,
+    input  logic                           output_retry_rb_fault_valid,
+    input  logic                           output_retry_rb_fault_begun,
+    output logic                           member_counted,
+    output logic                           member_matched
 );
 
   localparam logic [SLOT_W-1:0] SLOT_ID = SLOT_W'(SLOT);
-
-  // ===========================================================================
-  // Slot-state functions
-  // ===========================================================================
-
-  function automatic slot_state_t end_job(input slot_state_t state, input lsh_status_e status);
-    slot_state_t next;
-    next = state;
-    if (!state.ended) begin
-      if (state.phase == PH_SENSE) begin
-        next.clear_pending = 1'b1;
-      end
-      next.phase         = PH_ENDED;
-      next.ended         = 1'b1;
-      next.end_pending   = 1'b1;
-      next.record_done   = 1'b0;
-      next.ready_pending = 1'b0;
-      next.armed         = 1'b0;
-      next.end_status    = status;
-    end
-    return next;
-  endfunction
-
-  // A control fault restarts the stage once and ends the job the second time.
-  function automatic slot_state_t fault_job(input slot_state_t state);
-    slot_state_t next;
-    next = state;
-    if (state.ended) begin
-      next.phase = PH_ENDED;
-    end else if (state.fault_seen || state.stop_pending) begin
-      next = end_job(state, state.stop_pending ? state.stop_status : ST_CTRL_FAULT);
-    end else begin
-      if (state.phase == PH_SENSE) begin
-        next.clear_pending = 1'b1;
-      end
-      next.fault_seen    = 1'b1;
-      next.ready_pending = 1'b0;
-      next.phase         = PH_START;
-    end
-    return next;
-  endfunction
-
-  // Next stage after a decode
-  function automatic slot_state_t next_stage(input slot_state_t state, input lsh_status_e status);
-    slot_state_t next;
-    next = state;
-    if (state.stop_pending) begin
-      next = end_job(state, state.stop_status);
-    end else if (state.decodes >= state.length) begin
-      next = end_job(state, status);
-    end else begin
-      if (STAGE_CNT_W'(state.stage) + 1'b1 >= state.length) begin
-        next.stage = '0;
-      end else begin
-        next.stage = state.stage + 1'b1;
-      end
-      next.phase = PH_START;
-    end
-    return next;
-  endfunction
-
-  // A failed first pass starts the walk at the start stage, with all its
-  // reads and a new epoch.
-  function automatic slot_state_t walk_after_first_pass(input slot_state_t state);
-    slot_state_t next;
-    next = state;
-    next.first_pass = 1'b0;
-    next.iterations = '0;
-    if (state.stop_pending) begin
-      next = end_job(next, state.stop_status);
-    end else begin
-      next.phase = PH_START;
-    end
-    return next;
-  endfunction
-
-  function automatic slot_state_t stop_job(input slot_state_t state, input lsh_status_e status);
-    slot_state_t next;
-    next = state;
-    if (!state.ended && !state.stop_pending && state.phase != PH_IDLE) begin
-      next.stop_pending = 1'b1;
-      next.stop_status  = status;
-    end
-    return next;
-  endfunction
-
-  // Called-back job
-  function automatic slot_state_t resume_job(input slot_state_t state);
-    slot_state_t next;
-    next = state;
-    if (state.stop_pending) begin
-      next = end_job(state, state.stop_status);
-    end else begin
-      next.phase = PH_START;
-    end
-    return next;
-  endfunction
-
-  // A dead phase is rebuilt from the units that hold the job, and a held job
-  // is called back or waits for its verdict, so no job runs twice. A second
-  // fault stops the job as a queue abort would.
-  function automatic slot_state_t recover_job(input slot_state_t state);
-    slot_state_t next;
-    next = state;
-    if (state.ended) begin
-      next.phase = PH_ENDED;
-    end else if (state.engine_held || state.output_held) begin
-      next.ready_pending = 1'b0;
-      if (state.fault_seen || state.stop_pending) begin
-        next = stop_job(state, ST_CTRL_FAULT);
-        next.phase = state.output_held ? PH_VERDICT : PH_QUEUED;
-      end else begin
-        next.fault_seen = 1'b1;
-        next.phase = state.output_held ? PH_VERDICT : PH_RECOVER;
-      end
-    end else begin
-      next = fault_job(state);
-    end
-    return next;
-  endfunction
 
   // ===========================================================================
   // Phase check
@@ -224,21 +117,38 @@ module lsh_retry_slot
   assign first_pass_vote = first_pass_of(state_q);
   assign phase_illegal = phase_dead || first_pass_split;
 
+  logic rebuild_illegal;
+
+  lsh_fsm_check #(
+      .WIDTH(RB_STATE_W)
+  ) u_rebuild_check (
+      .state  (state_q.rb_state),
+      .illegal(rebuild_illegal)
+  );
+
   // ===========================================================================
   // Decisions, in the order the events apply
   // ===========================================================================
 
   slot_state_t state;
   logic        deadline_hit;
+  logic        owned_here;
+  logic        member_walk;
+  logic        final_pass;
+
 
   assign deadline_hit = now_q == state_q.deadline;
+  assign owned_here   = owner.valid && owner.slot == SLOT_ID;
 
   always_comb begin
     state = state_q;
 
+    member_counted = 1'b0;
+    member_matched = 1'b0;
+
     expire = state.armed && deadline_hit && !phase_illegal;
     lost = state.lost_armed && deadline_hit && state.ended && state.outstanding != '0;
-    fault_event = phase_illegal
+    fault_event = phase_illegal || rebuild_illegal
         || (issue_fault_valid && issue_fault_slot == SLOT_ID
             && (state.phase == PH_ISSUE || issue_fault_unsent != '0));
 
@@ -253,11 +163,17 @@ module lsh_retry_slot
       state.clear_pending = 1'b1;
     end
 
-    // Pending stop with no holder
-    if (state.stop_pending && !state.ended) begin
+    // dead rebuild state
+    if (rebuild_illegal) begin
+      state = recover_rebuild(state, owned_here, owner.final_sent, owner.member_active);
+    end
+
+    // Pending stop or restart with no holder
+    if ((state.stop_pending || state.rb_restart) && !state.ended) begin
       if (state.phase == PH_START || state.phase == PH_SENSE
           || (state.phase == PH_QUEUED && state.ready_pending)) begin
-        state = end_job(state, state.stop_status);
+        state = state.stop_pending ? end_job(state, state.stop_status) :
+            restart_rebuild(state, rebuild_deadline);
       end
     end
 
@@ -299,6 +215,14 @@ module lsh_retry_slot
       state.fp_ran         = 1'b0;
       state.fp_decoded     = 1'b0;
       state.deadline       = now_q + regs_retry_watchdog;
+      state.rebuild        = sched_retry_admit.desc.rebuild;
+      state.stripe_map     = sched_retry_admit.desc.stripe_map;
+      state.rb_state       = RBS_NONE;
+      state.rb_entered     = 1'b0;
+      state.rb_check_sent  = 1'b0;
+      state.rb_restart     = 1'b0;
+      state.rb_own_pending = 1'b0;
+      state.rb_restarted   = 1'b0;
       if (sched_retry_admit_abort) begin
         state = end_job(state, ST_ABORTED);
       end
@@ -363,7 +287,9 @@ module lsh_retry_slot
         && (state.phase == PH_QUEUED || state.phase == PH_RECOVER)) begin
       state.engine_held = 1'b0;
       if (result.aborted && state.phase == PH_RECOVER) begin
-        state = resume_job(state);
+        state = resume_job(state, rebuild_deadline);
+      end else if (result.aborted && !state.stop_pending && state.rb_restart) begin
+        state = restart_rebuild(state, rebuild_deadline);
       end else if (result.aborted) begin
         state = end_job(state, state.stop_pending ? state.stop_status : ST_ABORTED);
       end else if (result.fault) begin
@@ -392,6 +318,17 @@ module lsh_retry_slot
         end else begin
           state = walk_after_first_pass(state);
         end
+      end else if (state.rb_state == RBS_MEMBER) begin
+        // Member decodes are counted apart from the walk's decodes, stage and
+        // stalls, and only the iteration count names the last decode.
+        member_counted   = 1'b1;
+        state.iterations = result.iterations;
+        if (result.converged && !result.stalled) begin
+          state.phase       = PH_VERDICT;
+          state.output_held = 1'b1;
+        end else begin
+          state = member_next(state, owner.member_decodes + 1'b1, rebuild_deadline);
+        end
       end else begin
         // A stalled decode has failed, whatever its converged flag says.
         state.decodes    = state.decodes + 1'b1;
@@ -408,10 +345,45 @@ module lsh_retry_slot
     end
 
     // verdict of a converged decode
+    member_walk = state.rb_state == RBS_MEMBER;
+    final_pass  = state.rb_state == RBS_FINAL;
     if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_ID
         && output_retry_verdict.jid.epoch == state.epoch && state.phase == PH_VERDICT) begin
       state.output_held = 1'b0;
-      if (state.first_pass) begin
+      if (member_walk && state.rb_restart) begin
+        state = restart_rebuild(state, rebuild_deadline);
+      end else if (member_walk && state.stop_pending) begin
+        state = end_job(state, state.stop_status);
+      end else if (member_walk) begin
+        unique case (output_retry_verdict.verdict)
+          VERDICT_OK: begin
+            member_matched = 1'b1;
+            state.phase    = PH_START;
+            state.rb_state = owner.last_member ? RBS_FINAL : RBS_SETUP;
+          end
+          VERDICT_PARITY: state = rebuild_parity(state, rebuild_deadline);
+          default: state = member_next(state, owner.member_decodes, rebuild_deadline);
+        endcase
+      end else if (final_pass && output_retry_verdict.begun) begin
+        // A final write that began completes with its own status.
+        unique case (output_retry_verdict.verdict)
+          VERDICT_OK:     state = end_job(state, state.rb_restart ? ST_CTRL_FAULT : ST_REBUILT);
+          VERDICT_DMA:    state = end_job(state, state.rb_restart ? ST_CTRL_FAULT : ST_DMA_ERROR);
+          VERDICT_PARITY: state = end_job(state, state.rb_restart ? ST_CTRL_FAULT : ST_BUF_PARITY);
+          default:        state = end_job(state, state.rb_restart ? ST_CTRL_FAULT : ST_REBUILD_CRC);
+        endcase
+      end else if (final_pass && state.stop_pending) begin
+        state = end_job(state, state.stop_status);
+      end else if (final_pass && state.rb_restart) begin
+        state = restart_rebuild(state, rebuild_deadline);
+      end else if (final_pass) begin
+        unique case (output_retry_verdict.verdict)
+          VERDICT_OK:     state = end_job(state, ST_REBUILT);
+          VERDICT_DMA:    state = end_job(state, ST_DMA_ERROR);
+          VERDICT_PARITY: state = rebuild_parity(state, rebuild_deadline);
+          default:        state = end_job(state, ST_REBUILD_CRC);
+        endcase
+      end else if (state.first_pass) begin
         unique case (output_retry_verdict.verdict)
           VERDICT_OK: begin
             state.fp_decoded = 1'b1;
@@ -436,11 +408,75 @@ module lsh_retry_slot
     if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
         && state.phase == PH_RECOVER) begin
       state.engine_held = 1'b0;
-      state = resume_job(state);
+      state = resume_job(state, rebuild_deadline);
     end else if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
         && state.phase == PH_QUEUED && state.stop_pending) begin
       state.engine_held = 1'b0;
       state = end_job(state, state.stop_status);
+    end else if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
+        && state.phase == PH_QUEUED && state.rb_restart) begin
+      state.engine_held = 1'b0;
+      state = restart_rebuild(state, rebuild_deadline);
+    end
+
+    // Map check
+    if (rebuild_step.check_fire && rebuild_step.check_slot == SLOT_ID) begin
+      state.rb_check_sent = 1'b1;
+    end
+    if (rebuild_step.check_done_valid && rebuild_step.check_done_slot == SLOT_ID
+        && state.rb_state == RBS_CHECK && !state.ended) begin
+      state.rb_check_sent = 1'b0;
+      if (rebuild_step.check_done_usable) begin
+        state.rb_state = RBS_WAIT;
+      end else begin
+        state = end_job(state, ST_BAD_STRIPE);
+      end
+    end
+
+    // Accumulator grant and owner steps
+    if (rebuild_step.grant_fire && rebuild_step.grant_slot == SLOT_ID) begin
+      state.rb_state       = RBS_SETUP;
+      state.rb_own_pending = 1'b1;
+      state.armed          = 1'b1;
+      state.deadline       = rebuild_deadline;
+    end
+    if (owned_here && rebuild_step.own_sent) begin
+      state.rb_own_pending = 1'b0;
+    end
+    if (owned_here && rebuild_step.member_start) begin
+      state.rb_state       = RBS_MEMBER;
+      state.phase          = PH_START;
+      state.lookup_pending = 1'b1;
+      state.stage          = '0;
+      state.tracked_offset = '0;
+    end
+    if (owned_here && rebuild_step.final_sent) begin
+      state.phase       = PH_VERDICT;
+      state.output_held = 1'b1;
+    end
+
+    // Output fault on the owner's accumulator
+    // The output sends no verdict for the pass it abandons. A fault of a
+    // pass whose write began ends the job, and any other restarts it at
+    // once or at the member stage's next free point.
+    if (owned_here && output_retry_rb_fault_valid && !state.ended) begin
+      if (output_retry_rb_fault_begun) begin
+        state.output_held = 1'b0;
+        state = end_job(state, ST_CTRL_FAULT);
+      end else if (state.output_held) begin
+        state.output_held = 1'b0;
+        if (state.stop_pending || state.fault_seen || state.rb_restarted) begin
+          state = end_job(state, state.stop_pending ? state.stop_status : ST_CTRL_FAULT);
+        end else begin
+          state.fault_seen = 1'b1;
+          state = restart_rebuild(state, rebuild_deadline);
+        end
+      end else if (state.fault_seen || state.rb_restarted) begin
+        state = stop_job(state, ST_CTRL_FAULT);
+      end else if (!state.stop_pending) begin
+        state.fault_seen = 1'b1;
+        state.rb_restart = 1'b1;
+      end
     end
 
     // watchdog and queue abort
