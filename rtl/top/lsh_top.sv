@@ -101,10 +101,7 @@ module lsh_top
   logic            [NUM_QUEUES-1:0] sched_regs_abort_done;
   logic            [SLOT_CNT_W-1:0] sched_regs_slots_used;
   logic            [          31:0] regs_retry_watchdog;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Taken by the retry sequencer once its rebuild ports are wired
   logic            [          31:0] regs_retry_rebuild_watchdog;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                             regs_retry_commit;
   logic            [SLOT_CNT_W-1:0] retry_regs_bank_use          [          2];
   logic            [NUM_QUEUES-1:0] regs_intake_queue_enable;
@@ -194,6 +191,11 @@ module lsh_top
   lsh_job_end_t                     retry_output_end;
   logic                             output_retry_end_done_valid;
   logic            [    SLOT_W-1:0] output_retry_end_done_slot;
+  logic                             retry_output_rb_valid;
+  lsh_rb_cmd_t                      retry_output_rb;
+  logic                             output_retry_rb_ready;
+  logic                             output_retry_rb_fault_valid;
+  logic                             output_retry_rb_fault_begun;
 
   // Codeword buffer
   logic                             assembler_cwbuf_req_valid;
@@ -427,6 +429,7 @@ module lsh_top
       .regs_all_tbl_wr_valid       (regs_all_tbl_wr_valid),
       .regs_all_tbl_wr             (regs_all_tbl_wr),
       .regs_retry_watchdog         (regs_retry_watchdog),
+      .regs_retry_rebuild_watchdog (regs_retry_rebuild_watchdog),
       .regs_retry_commit           (regs_retry_commit),
       .retry_regs_bank_use         (retry_regs_bank_use),
       .retry_regs_event_valid      (retry_regs_event_valid),
@@ -466,7 +469,12 @@ module lsh_top
       .output_retry_end_done_slot  (output_retry_end_done_slot),
       .bf_retry_result_valid       (bf_retry_result_valid),
       .retry_bf_result_ready       (retry_bf_result_ready),
-      .bf_retry_result             (bf_retry_result)
+      .bf_retry_result             (bf_retry_result),
+      .retry_output_rb_valid       (retry_output_rb_valid),
+      .retry_output_rb             (retry_output_rb),
+      .output_retry_rb_ready       (output_retry_rb_ready),
+      .output_retry_rb_fault_valid (output_retry_rb_fault_valid),
+      .output_retry_rb_fault_begun (output_retry_rb_fault_begun)
   );
 
   // ===========================================================================
@@ -614,13 +622,6 @@ module lsh_top
   // Output
   // ===========================================================================
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Taken by the retry sequencer once its rebuild ports are wired
-  logic output_retry_rb_ready;
-  logic output_retry_rb_fault_valid;
-  logic output_retry_rb_fault_begun;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   lsh_output u_output (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
@@ -643,9 +644,9 @@ module lsh_top
       .retry_output_end           (retry_output_end),
       .output_retry_end_done_valid(output_retry_end_done_valid),
       .output_retry_end_done_slot (output_retry_end_done_slot),
-      .retry_output_rb_valid      (1'b0),
+      .retry_output_rb_valid      (retry_output_rb_valid),
       .output_retry_rb_ready      (output_retry_rb_ready),
-      .retry_output_rb            ('0),
+      .retry_output_rb            (retry_output_rb),
       .output_retry_rb_fault_valid(output_retry_rb_fault_valid),
       .output_retry_rb_fault_begun(output_retry_rb_fault_begun),
       .intake_output_reject_valid (intake_output_reject_valid),
