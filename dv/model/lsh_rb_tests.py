@@ -151,7 +151,7 @@ class RebuildTest(top.TopTest):
         """A job on entry own of a map, with cells for every other entry, whose model outcome meets accept.
 
         cells gives the Cells of chosen entries, the others draw a setting
-        of settings. coupled = (wordline, own coupling, member coupling)
+        of settings. own_setting may be a list to draw from. coupled = (wordline, own coupling, member coupling)
         programs every entry as a coupled block of two wordlines. A job on
         a place that the map does not hold gives that place and own None.
         """
@@ -176,7 +176,7 @@ class RebuildTest(top.TopTest):
             rebuild=1,
             smap=smap,
         )
-        for key, value in list(fields.items()):
+        for key in list(fields):
             if hasattr(desc, key):
                 setattr(desc, key, fields.pop(key))
         if not desc.rebuild:
@@ -215,6 +215,8 @@ class RebuildTest(top.TopTest):
 
         job.stripe = {}
         job.info = infos[own]
+        if isinstance(own_setting, list):
+            own_setting = own_setting[int(self.rng.integers(0, len(own_setting)))]
         if coupled is not None:
             self.program_coupled(job, entries, own, own_setting, cells, settings, coupled, infos)
             return
@@ -287,7 +289,7 @@ class RebuildTest(top.TopTest):
             rebuild=rebuild,
             smap=smap,
         )
-        for key, value in list(fields.items()):
+        for key in list(fields):
             if hasattr(desc, key):
                 setattr(desc, key, fields.pop(key))
         job = m.Job(desc=desc, setting=setting.name, **fields)
@@ -379,8 +381,8 @@ def wear_jobs(test, sizes, count, ok_share=0.1, plain_share=0.05):
             job = test.plain_job(queue, profile, ptype, FRESH, test.random_places(1)[0], opcode=opcode)
             test.run(job)
         elif roll < plain_share + ok_share:
-            setting = MEMBER_MIX[int(test.rng.integers(0, len(MEMBER_MIX)))][0]
-            job = test.stripe_job(queue, profile, ptype, smap, own, accept=status_is(m.OK), own_setting=setting,
+            settings = [setting for setting, _ in MEMBER_MIX]
+            job = test.stripe_job(queue, profile, ptype, smap, own, accept=status_is(m.OK), own_setting=settings,
                                   opcode=opcode)
         else:
             job = test.stripe_job(queue, profile, ptype, smap, own, opcode=opcode)
