@@ -17,7 +17,7 @@ Unit           Top module            Function
 Registers      lsh_regs              AXI4-Lite slave, banked table windows, counters, event log
 Intake         lsh_intake            descriptor checks, 32 queues in one SRAM, ring indices, coalescing
 Scheduler      lsh_sched             free slots, admission, ready lists, engine dispatch
-Retry          lsh_retry             job table, stage walk, read commands, job end, slot release
+Retry          lsh_retry             job table, stage walk, read commands, job end, slot release, rebuild
 Assembler      lsh_assembler         sense packets, epoch check, bin accumulation
 Codeword buf   lsh_cwbuf             32 slots in four column-interleaved banks with parity
 Engine         lsh_engine            lsh_llrmap, lsh_dec_ctrl and lsh_dec_datapath of one engine
@@ -246,6 +246,48 @@ in the slot, so the job context carries a table index and the engines take
 it as it is. After a neighbor-stage success the tracked offset compares the
 folded bins one cycle after the result arrives.
 
+A job with rebuild set whose walk fails keeps its slot and moves on through
+the slot's rebuild state, a one-hot register beside the phase with the
+states none, check, wait, setup, member and final. A slot whose map is
+checked, that waits, that sets up a member or that has yet to send
+RB_FINAL stays in PH_START, where the stage issue passes it over, so a stop
+or a phase recovery finds it as it finds a job between stages. RB_FINAL
+puts it in PH_VERDICT until the verdict. The failing walk clears the job's
+own history-cache entry. The job's channel and die are then read from the
+job table, on the port's third place after the ready path and the stage
+issue, and sent with the slot's bank and map to the map check of
+lsh_retry_stripe. A map that cannot be used ends the job BAD_STRIPE.
+Otherwise the slot waits with its watchdog held, and lsh_retry_stripe
+grants the accumulator to one waiting slot at a time.
+
+lsh_retry_rebuild holds the one owner context: the owner's slot, the
+members still to walk, whether N is even, the member in hand with its
+channel, die and crc_adjust, the member walk's counted decodes and the
+counts of the record. At the grant the owner sends RB_OWN, arms its
+watchdog with REBUILD_WDOG and checks its map once more, which gives the
+members and N, so no answer is kept for a waiting slot. Each member starts
+by giving the slot's history-cache key the member's channel and die and
+looking its entry up, and then walks the retry table with the slot's
+phases, as the walk does. The key changes only after every update of the
+slot under the old key, and a member starts only once the slot's last
+lookup has been answered. The stage issue puts the member's channel and die
+in place of the job word's, and holds the stage's first read until
+RB_MEMBER with the stage's epoch has left. A member decode is counted in
+the owner context and leaves the walk's decodes, stage and stalls as they
+are, while its iteration count becomes the job's. A member verdict of OK
+writes the member's entry and starts the next member, or sends RB_FINAL
+with the job's dest once none is left. The owner's job end sends
+RB_RELEASE, and the next grant waits until that command has left.
+
+A fault pulse from the output, an accumulator parity error before the
+final write began and a dead rebuild state of the owner restart the
+rebuild from its first member once no other unit holds the job. The
+restart takes the job's fault or parity allowance, and a job restarts at
+most once, which keeps its member decodes within 2 x L x M. It arms
+REBUILD_WDOG again and sends RB_OWN. A dead rebuild state of a waiting
+slot sends it back to its map check. A fault pulse that names a final
+write that began ends the job CTRL_FAULT.
+
 The port table of the retry sequencer is given below.
 
 ============================== ===== ============================== =====================================
@@ -270,6 +312,12 @@ retry_output_end_ready         in    logic
 retry_output_end               out   lsh_job_end_t
 output_retry_end_done_valid    in    logic                          pulse: record written
 output_retry_end_done_slot     in    [SLOT_W-1:0]
+regs_retry_rebuild_watchdog    in    [31:0]                         REBUILD_WDOG
+retry_output_rb_valid          out   logic                          rebuild command
+retry_output_rb                out   lsh_rb_cmd_t                   RB_OWN, RB_MEMBER, RB_FINAL, RB_RELEASE
+output_retry_rb_ready          in    logic
+output_retry_rb_fault_valid    in    logic                          pulse: the output's owner or pass upset
+output_retry_rb_fault_begun    in    logic                          the final write had begun
 ============================== ===== ============================== =====================================
 
 3.5 Assembler and codeword buffer
