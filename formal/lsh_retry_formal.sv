@@ -15,6 +15,7 @@ module lsh_retry_formal
     input logic                 regs_all_tbl_wr_valid,
     input lsh_tbl_wr_t          regs_all_tbl_wr,
     input logic        [  31:0] regs_retry_watchdog,
+    input logic        [  31:0] regs_retry_rebuild_watchdog,
     input logic                 regs_retry_commit,
 
     // Scheduler
@@ -46,6 +47,9 @@ module lsh_retry_formal
     input logic                      retry_output_end_ready,
     input logic                      output_retry_end_done_valid,
     input logic         [SLOT_W-1:0] output_retry_end_done_slot,
+    input logic                      output_retry_rb_ready,
+    input logic                      output_retry_rb_fault_valid,
+    input logic                      output_retry_rb_fault_begun,
 
     // upset of one slot's phase register or of the issue state
     input logic [NUM_SLOTS-1:0] upset_phase,
@@ -94,6 +98,11 @@ module lsh_retry_formal
   lsh_dec_result_t [   SOURCES-1:0] source_result;
   logic                             retry_output_end_valid;
   lsh_job_end_t                     retry_output_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // No job of the proof enters a rebuild, so no command goes out.
+  logic                             retry_output_rb_valid;
+  lsh_rb_cmd_t                      retry_output_rb;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     assign engine_retry_result_valid[e] = engine_result_valid_in[e];
@@ -115,6 +124,7 @@ module lsh_retry_formal
       .regs_all_tbl_wr_valid       (regs_all_tbl_wr_valid),
       .regs_all_tbl_wr             (regs_all_tbl_wr),
       .regs_retry_watchdog         (regs_retry_watchdog),
+      .regs_retry_rebuild_watchdog (regs_retry_rebuild_watchdog),
       .regs_retry_commit           (regs_retry_commit),
       .retry_regs_bank_use         (retry_regs_bank_use),
       .retry_regs_event_valid      (retry_regs_event_valid),
@@ -154,7 +164,12 @@ module lsh_retry_formal
       .retry_output_end_ready      (retry_output_end_ready),
       .retry_output_end            (retry_output_end),
       .output_retry_end_done_valid (output_retry_end_done_valid),
-      .output_retry_end_done_slot  (output_retry_end_done_slot)
+      .output_retry_end_done_slot  (output_retry_end_done_slot),
+      .retry_output_rb_valid       (retry_output_rb_valid),
+      .retry_output_rb             (retry_output_rb),
+      .output_retry_rb_ready       (output_retry_rb_ready),
+      .output_retry_rb_fault_valid (output_retry_rb_fault_valid),
+      .output_retry_rb_fault_begun (output_retry_rb_fault_begun)
   );
 
   // ===========================================================================
@@ -173,7 +188,7 @@ module lsh_retry_formal
   localparam int SLOT_BITS = $bits(slot_state_t);
   localparam int PHASE_LSB = phase_lsb();
   localparam int UPSET_WIDTH = 8;
-  localparam int UPSET_LSB[4] = '{556, 415, 274, 133};
+  localparam int UPSET_LSB[4] = '{612, 457, 302, 147};
 
   function automatic int phase_lsb();
     slot_state_t                 probe;
@@ -352,9 +367,11 @@ module lsh_retry_formal
       assume (rst_n);
     end
 
-    // the scheduler admits into a slot it has seen released
+    // the scheduler admits into a slot it has seen released, and the proof
+    // runs jobs with rebuild clear
     if (sched_retry_admit_valid) begin
       assume (!owned_q[sched_retry_admit.slot]);
+      assume (!sched_retry_admit.desc.rebuild);
     end
 
     // the output writes one record per job end it took
@@ -570,6 +587,17 @@ module lsh_retry_formal
                   + COUNT_W'(u_retry.slot_q[s].fp_ran));
           assert (start_count[s] <= COUNT_W'(stage_limit[s]) + COUNT_W'(2)
                   + COUNT_W'(u_retry.slot_q[s].fp_ran));
+        end
+      end
+
+      // No slot leaves the walk for a rebuild, and the accumulator stays free.
+      assert (!u_retry.owner.valid && !u_retry.retry_output_rb_valid);
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        assert (u_retry.slot_q[s].rb_state == RBS_NONE && !u_retry.slot_q[s].rb_restart
+                && !u_retry.slot_q[s].rb_own_pending && !u_retry.slot_q[s].rb_entered
+                && !u_retry.slot_q[s].rb_restarted);
+        if (u_retry.slot_q[s].owned) begin
+          assert (!u_retry.slot_q[s].rebuild);
         end
       end
 

@@ -11,7 +11,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry.sv lsh_retry_formal.sv
+read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_retry_slot_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry_stripe.sv lsh_retry_rebuild.sv lsh_retry_picks.sv lsh_retry_messages.sv lsh_retry_events.sv lsh_retry.sv lsh_retry_formal.sv
 hierarchy -top lsh_retry_formal
 proc
 setundef -undriven -anyseq lsh_retry_formal
@@ -23,10 +23,10 @@ abstract -state lsh_retry_formal/w:u_retry.u_issue.u_table_ram.g_flops.rdata_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
 abstract -state lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_0 -rtlilslice 563:556 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_1 -rtlilslice 422:415 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_2 -rtlilslice 281:274 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_3 -rtlilslice 140:133 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_0 -rtlilslice 619:612 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_1 -rtlilslice 464:457 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_2 -rtlilslice 309:302 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_3 -rtlilslice 154:147 lsh_retry_formal/w:u_retry.slot_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.u_issue.issue_state_q
 abstract -state -enable upset_issue lsh_retry_formal/w:u_retry.u_issue.issue_state_q
 prep -top lsh_retry_formal
@@ -34,11 +34,17 @@ prep -top lsh_retry_formal
 [files]
 rtl/common/lsh_pkg.sv
 rtl/retry/lsh_retry_pkg.sv
+rtl/retry/lsh_retry_slot_pkg.sv
 rtl/common/lsh_fsm_check.sv
 rtl/common/lsh_ram_1r1w.sv
 rtl/sched/lsh_sched_rr.sv
 rtl/retry/lsh_retry_issue.sv
 formal/lsh_retry_hcache_free.sv
 rtl/retry/lsh_retry_slot.sv
+rtl/retry/lsh_retry_stripe.sv
+rtl/retry/lsh_retry_rebuild.sv
+rtl/retry/lsh_retry_picks.sv
+rtl/retry/lsh_retry_messages.sv
+rtl/retry/lsh_retry_events.sv
 rtl/retry/lsh_retry.sv
 formal/lsh_retry_formal.sv
