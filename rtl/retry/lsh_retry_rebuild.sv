@@ -104,7 +104,6 @@ module lsh_retry_rebuild
       .grant_take           (stripe_grant_take)
   );
 
-
   // ===========================================================================
   // Owner context
   // ===========================================================================
@@ -113,7 +112,6 @@ module lsh_retry_rebuild
   logic        [        SLOT_W-1:0] rebuild_check_slot;
   logic                             rebuild_final_sent;
   logic                             rebuild_member_start;
-
   logic                             owner_valid_q;
   logic        [        SLOT_W-1:0] owner_slot_q;
   logic                             members_valid_q;
