@@ -196,7 +196,8 @@ Bits        Field      Meaning
 =========== ========== ===================================================
 
 Decodes, stage and stalls count only the min-sum decodes of the job's own
-retry walk, also for a job that went on to a rebuild. Members, mdecodes and
+retry walk, also for a job that went on to a rebuild, while iters is that
+of the job's last decode, a member decode included. Members, mdecodes and
 restarted are zero for a job that did not enter a rebuild (section 5.10).
 When fp_decoded is 1, iters holds the iterations of the first-pass decode
 and stage, decodes and stalls are zero. fp_ran is 1 also for a first pass
