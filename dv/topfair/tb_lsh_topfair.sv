@@ -61,6 +61,16 @@ module tb_lsh_topfair;
     capped_allowance = first_pass_mode ? 2 : 1;
   end
 
+  // With +rebuild the heavy jobs are rebuilt after their walks, and the
+  // measured run must hold member decodes, which are far below the cap.
+  bit rebuild_mode;
+  int member_decodes;
+
+  initial begin
+    rebuild_mode   = $test$plusargs("rebuild");
+    member_decodes = 0;
+  end
+
   initial begin
     string vectors;
     int file;
@@ -347,6 +357,7 @@ module tb_lsh_topfair;
 
     mixed_decodes++;
     if (!measuring()) return;
+    if (class_index == HEAVY && 2 * cycles < capped_cycles) member_decodes++;
 
     // sliding window over the last window_jobs decode ends
     slot = measured % window_jobs;
@@ -575,6 +586,10 @@ module tb_lsh_topfair;
           $sformatf(
           "a queue had no ready job at %0d dispatches of the measured run", backlog_failures));
     if (capped_cycles == 0) problems.push_back("no capped decode ended");
+    if (rebuild_mode) begin
+      $display("FAIR member decodes of the heavy queue in the measured run: %0d", member_decodes);
+      if (member_decodes == 0) problems.push_back("no member decode in the measured run");
+    end
     if (over_bound > 0)
       problems.push_back($sformatf(
                          "light-queue latency %0d over isolated worst %0d plus capped decode %0d",

@@ -41,3 +41,13 @@ top_fairness_stall_FILES := dv/topfair/tb_lsh_topfair.f
 top_fairness_stall_TOP   := tb_lsh_topfair
 top_fairness_stall_ARGS  := +vectors=$(FAIR_VECTORS)/top_fairness_stall +seed=43
 top_fairness_stall_DEPS  := $(FAIR_VECTORS)/top_fairness_stall/program.txt
+
+# =============================================================================
+# Every heavy job rebuilt from its stripe after its walk fails
+# =============================================================================
+
+TESTS += top_rb_fairness
+top_rb_fairness_FILES := dv/topfair/tb_lsh_topfair.f
+top_rb_fairness_TOP   := tb_lsh_topfair
+top_rb_fairness_ARGS  := +vectors=$(FAIR_VECTORS)/top_rb_fairness +seed=44 +rebuild
+top_rb_fairness_DEPS  := $(FAIR_VECTORS)/top_rb_fairness/program.txt
