@@ -43,6 +43,7 @@ EV_UPSET_OWNER = 7
 EV_UPSET_OWNER_FINAL = 8
 EV_UPSET_RETRY = 9
 EV_UPSET_PASS = 10
+EV_UPSET_RETRY_FINAL = 11
 
 # job index that marks the end of the program
 END_MARK_JOB = 2558
@@ -457,6 +458,9 @@ def test_rb_faults(test):
     case("the rebuild state upset in both passes: CTRL_FAULT",
          test.rebuild_job(0, 1, cuts=[(0, True), (1, True)], stop=m.CTRL_FAULT),
          [(EV_UPSET_RETRY, 0, 0, 0, 0), (EV_UPSET_RETRY, 2, 0, 0, 0)], [retry_fsm, retry_fsm])
+    case("the rebuild state upset in the final write: CTRL_FAULT at once",
+         test.rebuild_job(1, 2, final=m.CTRL_FAULT), [(EV_UPSET_RETRY_FINAL, 0, 0, 0, 0)], [retry_fsm],
+         checked=True)
     test.finish()
     test.note = rb.rebuild_note(test)
 

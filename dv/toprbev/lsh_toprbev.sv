@@ -40,6 +40,7 @@ module lsh_toprbev
   localparam int EV_UPSET_OWNER_FINAL = 8;
   localparam int EV_UPSET_RETRY = 9;
   localparam int EV_UPSET_PASS = 10;
+  localparam int EV_UPSET_RETRY_FINAL = 11;
 
   localparam int MAX_EVENTS = 64;
   localparam int MAX_GROUPS = 16;
@@ -255,13 +256,15 @@ module lsh_toprbev
   // verdict, and the slot's deadline, moved to a few cycles ahead so that the
   // rebuild watchdog expires at a chosen point
   localparam logic [5:0] RBS_MEMBER = 6'b010000;
+  localparam logic [5:0] RBS_FINAL = 6'b100000;
   localparam logic [5:0] RBS_ILLEGAL = 6'b110000;
   localparam int EXPIRY_CYCLES = 4;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_retry_slot
     always @(negedge clk) begin
-      if (request == EV_UPSET_RETRY && request_bit == s &&
-          6'(u_retry.slot_q[s].rb_state) == RBS_MEMBER) begin
+      if (request_bit == s && (request == EV_UPSET_RETRY &&
+          6'(u_retry.slot_q[s].rb_state) == RBS_MEMBER || request == EV_UPSET_RETRY_FINAL &&
+          6'(u_retry.slot_q[s].rb_state) == RBS_FINAL)) begin
         for (int b = 0; b < 6; b++) u_retry.slot_q[s].rb_state[b] = RBS_ILLEGAL[b];
         request = 0;
       end
@@ -327,7 +330,7 @@ module lsh_toprbev
       end
       EV_UPSET_OWNER, EV_UPSET_OWNER_FINAL: deposit(EV_UPSET_OWNER, 0, 0);
       EV_UPSET_PASS: deposit(EV_UPSET_PASS, 0, 0);
-      EV_UPSET_RETRY: deposit(EV_UPSET_RETRY, 0, job_slot(job));
+      EV_UPSET_RETRY, EV_UPSET_RETRY_FINAL: deposit(kind, 0, job_slot(job));
       EV_WDOG_XOR, EV_WDOG_FINAL: deposit(EV_WDOG_XOR, 0, job_slot(job));
       default: fail($sformatf("unknown event kind %0d", kind));
     endcase
