@@ -466,9 +466,17 @@ module lsh_retry
   logic [STAGE_CNT_W-1:0] admit_length;
   logic [  NUM_SLOTS-1:0] slot_member_counted;
   logic [  NUM_SLOTS-1:0] slot_member_matched;
-  logic [ WATCHDOG_W-1:0] rebuild_deadline;
+  logic [ WATCHDOG_W-1:0] rebuild_deadline_q;
 
-  assign rebuild_deadline = now_q + regs_retry_rebuild_watchdog;
+  // The rebuild deadline is formed a cycle ahead, from the next count, to
+  // keep the adder out of the slots' next-state paths.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_deadline_q <= '0;
+    end else begin
+      rebuild_deadline_q <= now_q + regs_retry_rebuild_watchdog + 1'b1;
+    end
+  end
   assign admit_length = length_q[sched_retry_admit.bank][sched_retry_admit.desc.page_type];
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
@@ -524,7 +532,7 @@ module lsh_retry
         .output_retry_end_done_slot (output_retry_end_done_slot),
         .release_pick_valid         (release_pick_valid),
         .release_pick_slot          (release_pick_slot),
-        .rebuild_deadline           (rebuild_deadline),
+        .rebuild_deadline           (rebuild_deadline_q),
         .owner                      (owner),
         .rebuild_step               (rebuild_step),
         .output_retry_rb_fault_valid(output_retry_rb_fault_valid),

@@ -172,8 +172,7 @@ module lsh_retry_slot
     if ((state.stop_pending || state.rb_restart) && !state.ended) begin
       if (state.phase == PH_START || state.phase == PH_SENSE
           || (state.phase == PH_QUEUED && state.ready_pending)) begin
-        state = state.stop_pending ? end_job(state, state.stop_status) :
-            restart_rebuild(state, rebuild_deadline);
+        state = state.stop_pending ? end_job(state, state.stop_status) : restart_rebuild(state);
       end
     end
 
@@ -287,9 +286,9 @@ module lsh_retry_slot
         && (state.phase == PH_QUEUED || state.phase == PH_RECOVER)) begin
       state.engine_held = 1'b0;
       if (result.aborted && state.phase == PH_RECOVER) begin
-        state = resume_job(state, rebuild_deadline);
+        state = resume_job(state);
       end else if (result.aborted && !state.stop_pending && state.rb_restart) begin
-        state = restart_rebuild(state, rebuild_deadline);
+        state = restart_rebuild(state);
       end else if (result.aborted) begin
         state = end_job(state, state.stop_pending ? state.stop_status : ST_ABORTED);
       end else if (result.fault) begin
@@ -327,7 +326,7 @@ module lsh_retry_slot
           state.phase       = PH_VERDICT;
           state.output_held = 1'b1;
         end else begin
-          state = member_next(state, owner.member_decodes + 1'b1, rebuild_deadline);
+          state = member_next(state, owner.member_decodes + 1'b1);
         end
       end else begin
         // A stalled decode has failed, whatever its converged flag says.
@@ -351,7 +350,7 @@ module lsh_retry_slot
         && output_retry_verdict.jid.epoch == state.epoch && state.phase == PH_VERDICT) begin
       state.output_held = 1'b0;
       if (member_walk && state.rb_restart) begin
-        state = restart_rebuild(state, rebuild_deadline);
+        state = restart_rebuild(state);
       end else if (member_walk && state.stop_pending) begin
         state = end_job(state, state.stop_status);
       end else if (member_walk) begin
@@ -361,8 +360,8 @@ module lsh_retry_slot
             state.phase    = PH_START;
             state.rb_state = owner.last_member ? RBS_FINAL : RBS_SETUP;
           end
-          VERDICT_PARITY: state = rebuild_parity(state, rebuild_deadline);
-          default: state = member_next(state, owner.member_decodes, rebuild_deadline);
+          VERDICT_PARITY: state = rebuild_parity(state);
+          default: state = member_next(state, owner.member_decodes);
         endcase
       end else if (final_pass && output_retry_verdict.begun) begin
         // A final write that began completes with its own status.
@@ -375,12 +374,12 @@ module lsh_retry_slot
       end else if (final_pass && state.stop_pending) begin
         state = end_job(state, state.stop_status);
       end else if (final_pass && state.rb_restart) begin
-        state = restart_rebuild(state, rebuild_deadline);
+        state = restart_rebuild(state);
       end else if (final_pass) begin
         unique case (output_retry_verdict.verdict)
           VERDICT_OK:     state = end_job(state, ST_REBUILT);
           VERDICT_DMA:    state = end_job(state, ST_DMA_ERROR);
-          VERDICT_PARITY: state = rebuild_parity(state, rebuild_deadline);
+          VERDICT_PARITY: state = rebuild_parity(state);
           default:        state = end_job(state, ST_REBUILD_CRC);
         endcase
       end else if (state.first_pass) begin
@@ -408,7 +407,7 @@ module lsh_retry_slot
     if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
         && state.phase == PH_RECOVER) begin
       state.engine_held = 1'b0;
-      state = resume_job(state, rebuild_deadline);
+      state = resume_job(state);
     end else if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
         && state.phase == PH_QUEUED && state.stop_pending) begin
       state.engine_held = 1'b0;
@@ -416,7 +415,7 @@ module lsh_retry_slot
     end else if (sched_retry_drop_valid && sched_retry_drop_slot == SLOT_ID
         && state.phase == PH_QUEUED && state.rb_restart) begin
       state.engine_held = 1'b0;
-      state = restart_rebuild(state, rebuild_deadline);
+      state = restart_rebuild(state);
     end
 
     // Map check
@@ -437,8 +436,6 @@ module lsh_retry_slot
     if (rebuild_step.grant_fire && rebuild_step.grant_slot == SLOT_ID) begin
       state.rb_state       = RBS_SETUP;
       state.rb_own_pending = 1'b1;
-      state.armed          = 1'b1;
-      state.deadline       = rebuild_deadline;
     end
     if (owned_here && rebuild_step.own_sent) begin
       state.rb_own_pending = 1'b0;
@@ -469,7 +466,7 @@ module lsh_retry_slot
           state = end_job(state, state.stop_pending ? state.stop_status : ST_CTRL_FAULT);
         end else begin
           state.fault_seen = 1'b1;
-          state = restart_rebuild(state, rebuild_deadline);
+          state = restart_rebuild(state);
         end
       end else if (state.fault_seen || state.rb_restarted) begin
         state = stop_job(state, ST_CTRL_FAULT);
@@ -510,6 +507,12 @@ module lsh_retry_slot
     if (lost) begin
       state.lost_armed  = 1'b0;
       state.quarantined = 1'b1;
+    end
+    // REBUILD_WDOG is armed at the grant and at a restart, both of which
+    // set the owner command due.
+    if (state.rb_own_pending && !state_q.rb_own_pending) begin
+      state.armed    = 1'b1;
+      state.deadline = rebuild_deadline;
     end
     if (state.ended && !state_q.ended) begin
       state.lost_armed = 1'b1;

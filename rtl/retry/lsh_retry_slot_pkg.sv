@@ -113,9 +113,9 @@ package lsh_retry_slot_pkg;
     return next;
   endfunction
 
-  // Restart from the first member, called only while no unit holds the job
-  function automatic slot_state_t restart_rebuild(input slot_state_t state,
-                                                  input logic [WATCHDOG_W-1:0] restart_deadline);
+  // Restart from the first member, called only while no unit holds the job.
+  // The slot arms its watchdog as the owner command falls due.
+  function automatic slot_state_t restart_rebuild(input slot_state_t state);
     slot_state_t next;
     next = state;
     if (state.phase == PH_SENSE) begin
@@ -127,20 +127,17 @@ package lsh_retry_slot_pkg;
     next.rb_restart     = 1'b0;
     next.rb_own_pending = 1'b1;
     next.rb_restarted   = 1'b1;
-    next.armed          = 1'b1;
-    next.deadline       = restart_deadline;
     return next;
   endfunction
 
   // Called-back job
-  function automatic slot_state_t resume_job(input slot_state_t state,
-                                             input logic [WATCHDOG_W-1:0] restart_deadline);
+  function automatic slot_state_t resume_job(input slot_state_t state);
     slot_state_t next;
     next = state;
     if (state.stop_pending) begin
       next = end_job(state, state.stop_status);
     end else if (state.rb_restart) begin
-      next = restart_rebuild(state, restart_deadline);
+      next = restart_rebuild(state);
     end else begin
       next.phase = PH_START;
     end
@@ -170,14 +167,13 @@ package lsh_retry_slot_pkg;
 
   // Next stage of a member walk, count being its counted decodes
   function automatic slot_state_t member_next(input slot_state_t state,
-                                              input logic [STAGE_CNT_W-1:0] count,
-                                              input logic [WATCHDOG_W-1:0] restart_deadline);
+                                              input logic [STAGE_CNT_W-1:0] count);
     slot_state_t next;
     next = state;
     if (state.stop_pending) begin
       next = end_job(state, state.stop_status);
     end else if (state.rb_restart) begin
-      next = restart_rebuild(state, restart_deadline);
+      next = restart_rebuild(state);
     end else if (count >= state.length) begin
       next = end_job(state, ST_REBUILD_MEMBER);
     end else begin
@@ -192,8 +188,7 @@ package lsh_retry_slot_pkg;
   endfunction
 
   // Accumulator parity error found before the final write began
-  function automatic slot_state_t rebuild_parity(input slot_state_t state,
-                                                 input logic [WATCHDOG_W-1:0] restart_deadline);
+  function automatic slot_state_t rebuild_parity(input slot_state_t state);
     slot_state_t next;
     next = state;
     if (state.stop_pending) begin
@@ -202,7 +197,7 @@ package lsh_retry_slot_pkg;
       next = end_job(state, ST_BUF_PARITY);
     end else begin
       next.parity_seen = 1'b1;
-      next = restart_rebuild(next, restart_deadline);
+      next = restart_rebuild(next);
     end
     return next;
   endfunction
