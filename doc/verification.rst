@@ -1041,3 +1041,123 @@ against two capped first passes plus its load (10,014), and in sched_fp_fair
 the capped queue's worst share of a 128-decode window is 54.7%, as under
 the earlier rule.
 
+9 Cross-die rebuild
+===================
+
+9.1 Stimulus
+------------
+
+The rebuild tests run on the top-level testbench of dv/top, and
+dv/model/lsh_rb_tests.py writes their vectors. A stripe is the same block,
+page and codeword on every (channel, die) of its map. The data entries
+hold random information parts with matching CRC-32C fields, and the parity
+entry holds their XOR, so its codeword is the XOR of theirs. The job's own
+cells take the dead setting, which no stage of the retry table recovers,
+and every other entry draws a setting of use case 1 (fresh, worn,
+retained, worn and retained, long retention). An entry is drawn again until
+its walk from stage 0 matches, unless the test gives its cells. The member
+pages join the page map of the NAND model, so a read at any offset on any
+member senses the cells of that member.
+
+The model numbers the stage runs of a job in issue order, stage F and the
+walk first and then each member walk. For every rebuild job it writes the
+members, mdecodes and restarted fields of its record and the (channel,
+die) of each member run, and for a job whose map cannot be used the
+entries it must never read. The NAND model takes a read of a member page
+as a read of the job whose slot issued it. Every read is checked against
+the (channel, die) of its run, its offset, its strobe order and its epoch,
+and a read that names an entry of a map that cannot be used fails with a
+message of its own.
+
+Beside the checks of the other top-level tests, the testbench checks the
+rebuild fields of every record, which must be zero for a job without the
+rebuild bit, and the data of every REBUILT job against the model with its
+CRC-32C in memory. A REBUILT job must write the codeword of its own page,
+unless the model rebuilds other data, which it must then write. Each test
+ends with the count of records of each status, the member reads of each
+rebuild job and of the whole run, the neighbor reads of member runs, and
+QREBUILT, QRBFAIL, DONE, FAIL, ITERS and RETRIES of every queue, all from
+the model.
+
+Every job and every member has a history-cache index of its own, except
+where a test shares one on purpose, so the order in which jobs end changes
+no walk. The model takes the iters field of a job that entered a rebuild
+from its last decode, a member decode included, as section 3.5 of the
+Interface Specification gives it, and decodes, stage and stalls from its
+own walk.
+
+9.2 Tests
+---------
+
+The tests are listed below. Each runs in both simulators. On a block
+without the rebuild, every descriptor of them with the rebuild bit set is
+refused or its job ends UNCORRECTABLE, so every test fails there.
+
+================== ======================================================================
+Test               Stimulus and checks
+================== ======================================================================
+top_rb_wear        24 jobs of both opcodes on 8 queues and page types 0 to 2, with 25% stall
+                   cycles on every channel and reads of 40 to 1,500 cycles. The first phase
+                   has stripes of 16, 8, 4 and 3 entries, and the second, after the maps are
+                   committed to the other bank, 5, 6, 11 and 13. About 85% of the jobs are
+                   on dead cells and rebuilt, a map chosen with a weight of its member
+                   count, 10% have rebuild set and end OK in their walk with no member
+                   read, and 5% have rebuild clear.
+top_rb_wear_long   the same over four phases of 30 jobs, every stripe size from 3 to 16
+                   (``make test LONG=1``)
+top_rb_outcomes    REBUILD_MEMBER with a dead data member and with a dead parity member,
+                   the members after it not read; a data member whose cells read as
+                   another codeword with a CRC mismatch at stage 0 of page type 2, which
+                   matches at stage 1; a data member whose cells read as its codeword XOR
+                   a codeword that keeps the CRC matching, so the job ends REBUILT with
+                   the lost codeword XOR that codeword; REBUILT with 2, 3, 4 and 5 data
+                   entries; a parity member written for the rule of the other parity of N,
+                   which converges at every stage without a match, for N of 2 and 3; a
+                   rebuilt write answered SLVERR
+top_rb_maps        one map for each rule a map can break (no parity entry, two, a
+                   repeated place, the job's place missing, the job's entry marked
+                   parity, no other data entry, which is also the stripe of two), each
+                   ending BAD_STRIPE after the walk with no member read, one of them
+                   with opcode 2; a map whose invalid entries carry the parity bit or
+                   repeat a place, which are ignored; rebuild set with a walk that
+                   succeeds on a broken map, rebuild clear on a usable map, and a
+                   descriptor with smap set and rebuild clear
+top_rb_members     members that fail the hard stage and match at stages with strobes; a
+                   member on a block that jobs in flight share; coupled members that
+                   match at neighbor stages with the aggressor read on their own die, and
+                   a job with noagg set whose members read no aggressor
+================== ======================================================================
+
+In top_rb_members the jobs of the shared block run in a fixed order,
+because a member and a job of the same (channel, die, block) and page
+type share one cache entry. A first job ends alone and leaves its entry at
+stage 1. A second job is admitted, reads that entry and is held at its
+reads. The rebuild whose member lies on the block then starts that member
+from the same entry and rewrites it at its match, a third job starts from
+the member's entry, and only then is the second job released, so that its
+entry is the one that a last job finds. Each of these starts shows in the
+offsets of the first reads.
+
+9.5 Results
+-----------
+
+The runs below were made on the first RTL of the rebuild. Where both
+simulators ran a test to its end, they gave the same cycle counts.
+
+================== ========= ========= ==========================================================
+Test               Main      Verilator Jobs and member walks
+================== ========= ========= ==========================================================
+top_rb_wear        pass      pass      24 jobs, 21 REBUILT and 3 OK, 198 member walks with 224
+                                       decodes and 860 member reads, 922,882 cycles
+top_rb_outcomes    fail      fail      11 jobs, 6 REBUILT, 4 REBUILD_MEMBER and 1 DMA_ERROR, every
+                                       record, read and write equal to the model in the main
+                                       simulator; the retry checker's a_rb_walk_decodes fails
+                                       after the record of job 0, where Verilator stops, and
+                                       again during job 10
+top_rb_maps        pass      pass      12 jobs, 7 BAD_STRIPE with no member read, 2 REBUILT
+top_rb_members     pass      pass      10 jobs, 6 REBUILT, 24 member walks, 7 neighbor reads of
+                                       member runs, the shared entry at stage 1 with a tracked
+                                       offset of -4, then -8 after the member's match
+top_rb_wear_long   pass      not run   120 jobs, 96 REBUILT and 24 OK, 1,016 member walks with
+                                       1,186 decodes, 4,884,849 cycles
+================== ========= ========= ==========================================================
