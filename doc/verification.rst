@@ -1041,6 +1041,7 @@ against two capped first passes plus its load (10,014), and in sched_fp_fair
 the capped queue's worst share of a 128-decode window is 54.7%, as under
 the earlier rule.
 
+
 9 Cross-die rebuild
 ===================
 
@@ -1137,6 +1138,123 @@ from the same entry and rewrites it at its match, a third job starts from
 the member's entry, and only then is the second job released, so that its
 entry is the one that a last job finds. Each of these starts shows in the
 offsets of the first reads.
+
+9.3 Stops, faults and grants
+----------------------------
+
+The tests of this section place timed events in a rebuild. A module bound
+into lsh_top (dv/toprbev) reads the events that
+dv/model/lsh_rb_event_tests.py writes with the vectors, and places each at
+a point of one job's rebuild: the start of the job's n-th member XOR pass,
+its n-th member verdict of OK, or the first data burst of its final write.
+There it writes QUEUE_ABORT, flips bits of the accumulator RAM, or deposits
+an illegal encoding into the output's owner register, the output's pass
+state or the retry sequencer's rebuild state. A REBUILD_WDOG expiry in an
+XOR pass or in the final write is placed by moving the owner slot's
+deadline to a few cycles ahead at that point, because no register value
+places it reliably. Other cases hold the owner's
+member reads in the NAND model, so that the owner stays in a member stage
+while the program stops it or lets other jobs fail their walks and wait.
+
+The model gives every record. A restart walks every member again, and the
+members of these tests are fresh cells that match at the first stage of
+page type 2 (a hard read at offset 0), so the second pass reads what the
+first one read whatever the history cache holds. The record of a restarted
+job counts the member walks and decodes of both passes. A job that ends
+CTRL_FAULT or BUF_PARITY after its final write has begun has written part
+of its data, so the bound module checks its record in place of the
+testbench. Plain jobs of other queues run beside every case and must end
+as the model gives, and the event log must hold exactly the events of the
+case.
+
+The tests are listed below. Each runs in both simulators.
+
+================== ======================================================================
+Test               Stimulus and checks
+================== ======================================================================
+top_rb_grant       two groups of waiters behind an owner held at its first member read:
+                   two waiters of queue 3 beside waiters of three other queues, then
+                   three of queue 3 beside six of five other queues; queue 3 is granted
+                   alone before each group, so its last granted slot is known
+top_rb_stops       abort of a waiting job (no member read); WATCHDOG shorter than a
+                   wait, which must not expire while the job waits; abort and
+                   REBUILD_WDOG expiry of the owner in a member stage, during a member's
+                   XOR pass and during the final write (which completes REBUILT); with
+                   WATCHDOG off, a member read that never returns ends its owner
+                   TIMEOUT by REBUILD_WDOG, and both waiters are then granted and
+                   rebuilt while that read is still held
+top_rb_faults      one accumulator parity error (REBUILT, restarted), one in each pass
+                   (BUF_PARITY) and one in the final write (BUF_PARITY at once); the
+                   owner register upset once, twice and in the final write (CTRL_FAULT
+                   at once); the output's pass state upset once; the retry sequencer's
+                   rebuild state upset once, twice and in the final write (CTRL_FAULT
+                   at once); two flips of one parity group in one accumulator row,
+                   which parity misses and the final CRC check ends REBUILD_CRC
+top_rb_tables      every banked table rewritten with another map and another first-stage
+                   offset and committed under traffic while the owner is held at a
+                   member read, a STRIPE write refused with SLVERR while the owner holds
+                   that bank, jobs of the new bank rebuilt beside it; a queue disabled
+                   while it holds a waiting job, which still completes, and a
+                   descriptor for that queue completed QUEUE_DISABLED
+top_rb_latency     three jobs alone on each of stripes of 4, 8 and 16 entries
+================== ======================================================================
+
+A grant shows on m_axis_rcmd as the first member read of the job granted.
+The bound module keeps the queue granted last and the slot last granted for
+each queue, from the grants it has seen, and takes the slots of the jobs
+from their read commands. At each grant of a group it forms the round robin
+of section 5.10 of the Interface Specification over the waiters not yet
+granted and compares it with the job seen. It also checks the bound of
+that section: a job waits behind at most one rebuild of each other queue
+for each waiter of its own queue granted before it. A group whose queue
+holds two waiters without a known last slot fails the check.
+
+9.4 Figures
+-----------
+
+top_rb_fairness (dv/topfair) runs use case 2 with every job of the heavy
+queue rebuilt. A heavy job walks a table of eight hard reads that its cells
+fail at the cap of 16 iterations, and is then rebuilt from a stripe of
+three entries whose two members match at the first stage. The eight-stage
+walk keeps the heavy queue backlogged: member decodes join the heavy ready
+list behind the walk decodes, and the single accumulator holds the other
+failed heavy jobs meanwhile. The heavy jobs in the block walk side by side,
+so the first walks end only after about 1,030 decodes, and the measured
+run of two windows of 256 decodes starts after 1,280. The test fails
+unless the measured run holds member decodes. The figures of both
+simulators are listed below.
+
+=============================================== ====================== ===================
+Quantity                                        Target                 Measured
+=============================================== ====================== ===================
+light share of engine cycles, 257 windows of    45% to 55%             49.4% to 50.9%
+256 decodes
+member decodes in the measured run              1 or more              15
+dispatches without a ready job of either queue  none                   none of 511
+light worst latency, NAND time excluded         isolated worst plus    2,773 cycles
+                                                one capped decode
+                                                (6,701 cycles)
+=============================================== ====================== ===================
+
+top_rb_latency measures each rebuild from its grant, the first member read
+on m_axis_rcmd, to its completion record, with read latencies of 50 to 400
+cycles. The NAND time is the time during which a member read of the job is
+outstanding. The members are fresh cells that match at their first stage.
+The means of three jobs alone on each stripe size are listed below, at 425
+MHz. Verilator gave the same figures, to one cycle of NAND time.
+
+======== ======= ======================= =======================
+Entries  Members With NAND time          Without NAND time
+======== ======= ======================= =======================
+4        3       4,470 cycles (10.5 us)  3,566 cycles (8.4 us)
+8        7       10,634 cycles (25.0 us) 8,016 cycles (18.9 us)
+16       15      22,145 cycles (52.1 us) 16,513 cycles (38.9 us)
+======== ======= ======================= =======================
+
+Without NAND time the figures grow by about 1,070 cycles a member, which
+holds the load of 148 columns, a decode of two or three iterations, the
+unload and the XOR pass of 132 columns. The rest, about 350 cycles, is the
+final check and write of the accumulator and the record.
 
 9.5 Results
 -----------
