@@ -1209,6 +1209,10 @@ that section: a job waits behind at most one rebuild of each other queue
 for each waiter of its own queue granted before it. A group whose queue
 holds two waiters without a known last slot fails the check.
 
+The five tests pass in both simulators on the first RTL of the rebuild. In
+top_rb_grant all 14 waiters were granted in the order of the round robin,
+the last one after eight rebuilds and the one in progress.
+
 9.4 Figures
 -----------
 
