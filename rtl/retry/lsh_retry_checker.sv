@@ -935,7 +935,7 @@ module lsh_retry_checker
         total_decodes_q <= total_decodes_q + BOUND_W'(member_counted);
         total_starts_q  <= total_starts_q + BOUND_W'(member_stage_pick);
       end
-      if (rebuild_step.member_start || rebuild_step.own_sent) begin
+      if (rebuild_step.grant_fire || rebuild_step.member_start || rebuild_step.own_sent) begin
         walk_decodes_q <= '0;
         walk_starts_q  <= '0;
       end else begin

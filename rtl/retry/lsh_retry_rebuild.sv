@@ -354,6 +354,7 @@ module lsh_retry_rebuild
         owner_slot_q    <= stripe_grant_slot;
         members_count_q <= '0;
         decodes_count_q <= '0;
+        member_decodes_q <= '0;
       end
       if (own_load) begin
         members_valid_q  <= 1'b0;
