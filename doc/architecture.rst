@@ -697,6 +697,10 @@ write in hand is poisoned, which sets begun. The output then has no owner
 until the next RB_OWN. The member jid is kept by majority over the copies,
 so a member that unloads after the fault still never reaches DRAM. It is
 answered VERDICT_CRC, as no owner holds the accumulator.
+A member still awaited at a fault or an RB_OWN becomes the void member,
+whose late unload is answered VERDICT_CRC with no write and no XOR, and it
+is forgotten at that unload, at a member command with its jid, or at
+another unload of its slot while no owner holds that slot.
 
 An unload whose jid is not the member's is handled as in release 1.3, and
 with no rebuild command the output runs cycle for cycle as in release 1.3.

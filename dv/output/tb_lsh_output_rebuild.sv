@@ -1192,6 +1192,188 @@ module tb_lsh_output_rebuild;
   endtask
 
   // ===========================================================================
+  // Late members
+  // ===========================================================================
+
+  // A member left behind by a restart or a fault unloads late, with the
+  // job's dest in its header. It must be answered CRC, leave dest
+  // untouched and stay out of the accumulator, so the new pass rebuilds
+  // the lost part from its own members only.
+  task automatic expect_dropped(input lsh_jid_t jid, input logic [ADDR_W-1:0] dest);
+    expect_verdict(jid, VERDICT_CRC, 1'b0);
+    if (!area_untouched(dest)) fail("late member wrote the job's destination");
+  endtask
+
+  task automatic owner_upset();
+    u_dut.u_rebuild.owner_b_q.owner_slot[1] = !u_dut.u_rebuild.owner_b_q.owner_slot[1];
+    expect_fault(1'b0);
+    expect_event(EV_FSM_ILLEGAL, OWNER);
+  endtask
+
+  // Late member after RB_OWN, before the new pass's first member, when it
+  // would be written as the first member
+  task automatic late_before_member();
+    stripe_t stripe;
+    logic [ADDR_W-1:0] dest;
+    lsh_jid_t stale;
+    begin_scenario("late member before the first member");
+    stripe = make_stripe(2);
+    dest   = next_dest();
+    command(RB_OWN, next_jid());
+    stale = next_jid();
+    command(RB_MEMBER, stale, 1'b0);
+    command(RB_OWN, next_jid());
+    unload(0, stale, dest, stripe.data[0]);
+    expect_dropped(stale, dest);
+    member(1, stripe.data[0], 1'b0);
+    member(0, stripe.parity, 1'b1);
+    final_pass(accumulated('{stripe.data[0], stripe.parity}), dest);
+    end_job(owner_jid(), ST_REBUILT);
+    command(RB_RELEASE, owner_jid());
+    settle();
+  endtask
+
+  // Late member after the new pass's first RB_MEMBER, first before that
+  // member unloads, then after a second restart once it was summed
+  task automatic late_after_member();
+    stripe_t stripe;
+    logic [ADDR_W-1:0] dest;
+    lsh_jid_t stale;
+    lsh_jid_t jid;
+    begin_scenario("late member after the first member");
+    stripe = make_stripe(3);
+    dest   = next_dest();
+    command(RB_OWN, next_jid());
+    stale = next_jid();
+    command(RB_MEMBER, stale, 1'b0);
+    command(RB_OWN, next_jid());
+    jid = next_jid();
+    command(RB_MEMBER, jid, 1'b0);
+    unload(1, stale, dest, stripe.data[1]);
+    expect_dropped(stale, dest);
+    unload(0, jid, member_dest(), stripe.data[0]);
+    expect_verdict(jid, image_matches(stripe.data[0], 1'b0) ? VERDICT_OK : VERDICT_CRC, 1'b0);
+
+    stale = next_jid();
+    command(RB_MEMBER, stale, 1'b0);
+    command(RB_OWN, next_jid());
+    member(0, stripe.data[1], 1'b0);
+    unload(1, stale, dest, stripe.data[0]);
+    expect_dropped(stale, dest);
+    member(1, stripe.data[0], 1'b0);
+    member(0, stripe.parity, 1'b0);
+    final_pass(accumulated('{stripe.data[1], stripe.data[0], stripe.parity}), dest);
+    end_job(owner_jid(), ST_REBUILT);
+    command(RB_RELEASE, owner_jid());
+    settle();
+  endtask
+
+  // A member staged before the restart and taken after it. A plain job on
+  // the same engine holds its buffer in the writer meanwhile.
+  task automatic staged_before_restart();
+    stripe_t stripe;
+    logic [ADDR_W-1:0] dest;
+    lsh_jid_t stale;
+    int waited;
+    begin_scenario("member staged before a restart");
+    stripe = make_stripe(2);
+    dest   = next_dest();
+    command(RB_OWN, next_jid());
+    stale = next_jid();
+    command(RB_MEMBER, stale, 1'b0);
+    w_ready_pct = 0;
+    plain_job(0, '{epoch: 3'd2, slot: SLOT_W'(12)}, next_dest(), make_data_image());
+    unload(0, stale, dest, stripe.data[0]);
+    waited = 0;
+    while (!sources_idle()) begin
+      @(negedge clk);
+      if (++waited > WAIT_LIMIT) fail("member never staged");
+    end
+    repeat (40) @(negedge clk);
+    if (verdicts.size() != 0) fail("member taken while its source drains");
+    command(RB_OWN, next_jid());
+    w_ready_pct = 80;
+    expect_dropped(stale, dest);
+    member(1, stripe.parity, 1'b1);
+    member(0, stripe.data[0], 1'b0);
+    final_pass(accumulated('{stripe.parity, stripe.data[0]}), dest);
+    end_job(owner_jid(), ST_REBUILT);
+    command(RB_RELEASE, owner_jid());
+    settle();
+  endtask
+
+  // Late member after an owner fault, then a restart whose first member is
+  // already awaited when it arrives
+  task automatic late_after_fault();
+    stripe_t stripe;
+    logic [ADDR_W-1:0] dest;
+    lsh_jid_t stale;
+    lsh_jid_t jid;
+    begin_scenario("late member after a fault");
+    stripe = make_stripe(2);
+    dest   = next_dest();
+    command(RB_OWN, next_jid());
+    stale = next_jid();
+    command(RB_MEMBER, stale, 1'b0);
+    repeat (5) @(negedge clk);
+    owner_upset();
+    command(RB_OWN, next_jid());
+    jid = next_jid();
+    command(RB_MEMBER, jid, 1'b1);
+    unload(0, stale, dest, stripe.data[0]);
+    expect_dropped(stale, dest);
+    unload(1, jid, member_dest(), stripe.parity);
+    expect_verdict(jid, image_matches(stripe.parity, 1'b1) ? VERDICT_OK : VERDICT_CRC, 1'b0);
+    member(0, stripe.data[0], 1'b0);
+    final_pass(accumulated('{stripe.parity, stripe.data[0]}), dest);
+    end_job(owner_jid(), ST_REBUILT);
+    command(RB_RELEASE, owner_jid());
+    settle();
+  endtask
+
+  // A fault ends the job, and its late member arrives while another slot
+  // owns the accumulator. A void whose member never unloads is cleared by
+  // the next unload of its slot, so the same jid is a plain job later.
+  task automatic late_after_end();
+    stripe_t stripe;
+    logic [ADDR_W-1:0] dest;
+    lsh_jid_t stale;
+    lsh_jid_t other;
+    begin_scenario("late member after the job ended");
+    stripe = make_stripe(2);
+    dest   = next_dest();
+    command(RB_OWN, next_jid());
+    stale = next_jid();
+    command(RB_MEMBER, stale, 1'b0);
+    repeat (5) @(negedge clk);
+    owner_upset();
+    end_job(stale, ST_CTRL_FAULT);
+    command(RB_RELEASE, stale);
+    other = '{epoch: 3'd6, slot: SLOT_W'(9)};
+    command(RB_OWN, other);
+    command(RB_MEMBER, other, 1'b0);
+    unload(1, stale, dest, stripe.data[0]);
+    expect_dropped(stale, dest);
+    unload(0, other, member_dest(), stripe.data[0]);
+    expect_verdict(other, image_matches(stripe.data[0], 1'b0) ? VERDICT_OK : VERDICT_CRC, 1'b0);
+    end_job(other, ST_REBUILD_MEMBER);
+    command(RB_RELEASE, other);
+    settle();
+
+    command(RB_OWN, next_jid());
+    stale = next_jid();
+    command(RB_MEMBER, stale, 1'b0);
+    repeat (5) @(negedge clk);
+    owner_upset();
+    end_job(stale, ST_CTRL_FAULT);
+    command(RB_RELEASE, stale);
+    plain_job(1, next_jid(), next_dest(), make_data_image());
+    settle();
+    plain_job(0, stale, next_dest(), stripe.data[1]);
+    settle();
+  endtask
+
+  // ===========================================================================
   // Test program
   // ===========================================================================
 
@@ -1232,6 +1414,11 @@ module tb_lsh_output_rebuild;
     pass_upsets();
     write_upset();
     release_unchanged();
+    late_before_member();
+    late_after_member();
+    staged_before_restart();
+    late_after_fault();
+    late_after_end();
 
     $display("%0d scenarios, %0d plain jobs, %0d cycles", scenarios, plain_done, cycle);
     $display("TEST PASSED");

@@ -125,6 +125,9 @@ module lsh_output
   logic                            rebuild_stage_member_valid;
   lsh_jid_t                        rebuild_stage_member_jid;
   logic                            rebuild_stage_member_adjust;
+  logic                            rebuild_stage_void_valid;
+  lsh_jid_t                        rebuild_stage_void_jid;
+  lsh_jid_t                        output_rebuild_unload_jid    [NUM_SOURCES];
   logic                            rebuild_stage_hold;
   logic         [    SOURCE_W-1:0] rebuild_stage_source;
   logic                            rebuild_stage_read_en;
@@ -170,6 +173,8 @@ module lsh_output
         .rebuild_stage_member_valid  (rebuild_stage_member_valid),
         .rebuild_stage_member_jid    (rebuild_stage_member_jid),
         .rebuild_stage_member_adjust (rebuild_stage_member_adjust),
+        .rebuild_stage_void_valid    (rebuild_stage_void_valid),
+        .rebuild_stage_void_jid      (rebuild_stage_void_jid),
         .stage_rebuild_member_filled (stage_rebuild_member_filled[e]),
         .stage_output_start_valid    (stage_output_start_valid[e]),
         .stage_output_start_slot     (stage_output_start_slot[e]),
@@ -316,7 +321,6 @@ module lsh_output
   logic         [  SLOT_W-1:0] rebuild_output_parity_slot;
   logic                        rebuild_output_fsm_illegal;
   logic         [  SLOT_W-1:0] rebuild_output_fsm_slot;
-  logic                        stage_rebuild_member_filled_any;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker
   logic         [COLUMN_W-1:0] rebuild_stage_read_column;
@@ -326,9 +330,8 @@ module lsh_output
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    stage_rebuild_member_filled_any = 1'b0;
     for (int e = 0; e < NUM_SOURCES; e++) begin
-      stage_rebuild_member_filled_any = stage_rebuild_member_filled_any || stage_rebuild_member_filled[e];
+      output_rebuild_unload_jid[e] = source_output_unload_hdr[e].jid;
     end
   end
 
@@ -343,7 +346,11 @@ module lsh_output
       .rebuild_stage_member_valid  (rebuild_stage_member_valid),
       .rebuild_stage_member_jid    (rebuild_stage_member_jid),
       .rebuild_stage_member_adjust (rebuild_stage_member_adjust),
-      .stage_rebuild_member_filled (stage_rebuild_member_filled_any),
+      .rebuild_stage_void_valid    (rebuild_stage_void_valid),
+      .rebuild_stage_void_jid      (rebuild_stage_void_jid),
+      .stage_rebuild_member_filled (stage_rebuild_member_filled),
+      .stage_rebuild_start_valid   (stage_output_start_valid),
+      .output_rebuild_unload_jid   (output_rebuild_unload_jid),
       .rebuild_output_member_ready (rebuild_output_member_ready),
       .output_rebuild_member_take  (take_member),
       .output_rebuild_member_jid   (select_job.jid),

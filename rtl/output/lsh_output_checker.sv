@@ -43,6 +43,7 @@ module lsh_output_checker
     input logic                            take_bad,
     input logic                            take_member,
     input logic                            select_member,
+    input lsh_out_job_t                    select_job,
     input logic                            rebuild_stage_read_en,
     input logic            [ COLUMN_W-1:0] rebuild_stage_read_column,
     input logic                            rebuild_output_xor_done,
@@ -54,26 +55,40 @@ module lsh_output_checker
 );
 
   // Model of the rebuild commands, kept from the ports. A fault drops the
-  // owner and the final pass in hand, and keeps the member awaited.
+  // owner and the final pass in hand. A fault or an RB_OWN makes the member
+  // still awaited void, and a void member is dropped when it unloads.
   logic                      command;
   logic                      owner_valid_q;
   logic     [    SLOT_W-1:0] owner_slot_q;
   logic                      empty_q;
   logic                      member_valid_q;
+  logic                      member_live_q;
   lsh_jid_t                  member_jid_q;
   logic                      member_adjust_q;
+  logic                      void_valid_q;
+  lsh_jid_t                  void_jid_q;
   logic                      unload_member_q         [NUM_SOURCES];
   logic                      unload_adjust_q         [NUM_SOURCES];
   logic                      member_pending_q;
   lsh_jid_t                  member_pending_jid_q;
   logic                      member_pending_adjust_q;
+  logic                      void_pending_q;
+  lsh_jid_t                  void_pending_jid_q;
   logic                      final_pending_q;
   lsh_jid_t                  final_jid_q;
   logic                      member_verdict;
+  logic                      void_verdict;
   logic                      final_verdict;
   logic                      member_last;
   lsh_jid_t                  member_last_jid;
   logic                      member_last_adjust;
+  logic                      member_done;
+  logic                      void_last;
+  lsh_jid_t                  void_last_jid;
+  logic                      void_passed;
+  logic                      take_owned;
+  logic                      pass_dropped_q;
+  lsh_jid_t                  pass_jid_q;
   logic     [DATA_BEATS-1:0] columns_q;
 
 
@@ -184,7 +199,7 @@ module lsh_output_checker
         if (set) begin
           completed_q[s] <= 1'b1;
         end else if ((output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s)) ||
-                     (rebuild_output_abandon_valid && member_pending_jid_q.slot == SLOT_W'(s))) begin
+                     (rebuild_output_abandon_valid && pass_jid_q.slot == SLOT_W'(s))) begin
           completed_q[s] <= 1'b0;
         end
       end
@@ -207,7 +222,7 @@ module lsh_output_checker
 
   a_verdict_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_retry_verdict_valid && !member_verdict && !final_verdict |->
+      output_retry_verdict_valid && !member_verdict && !void_verdict && !final_verdict |->
           output_retry_verdict.verdict inside {VERDICT_OK, VERDICT_CRC, VERDICT_DMA} &&
           !output_retry_verdict.begun);
 
@@ -275,21 +290,44 @@ module lsh_output_checker
   assign command = retry_output_rb_valid && output_retry_rb_ready;
   assign member_verdict = output_retry_verdict_valid && member_pending_q &&
       (output_retry_verdict.jid == member_pending_jid_q);
+  assign void_verdict = output_retry_verdict_valid && void_pending_q &&
+      (output_retry_verdict.jid == void_pending_jid_q);
   assign final_verdict = output_retry_verdict_valid && final_pending_q &&
       (output_retry_verdict.jid == final_jid_q);
+
+  // Only the live member of the owner may enter the accumulator
+  assign take_owned = take_member && owner_valid_q && member_live_q &&
+      (select_job.jid == member_jid_q);
 
   always_comb begin
     member_last        = 1'b0;
     member_last_jid    = '0;
     member_last_adjust = 1'b0;
+    void_last          = 1'b0;
+    void_last_jid      = '0;
+    void_passed        = 1'b0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (completed_set[e] && unload_member_q[e]) begin
-        member_last        = 1'b1;
-        member_last_jid    = source_output_unload_hdr[e].jid;
-        member_last_adjust = unload_adjust_q[e];
+        if (void_valid_q && source_output_unload_hdr[e].jid == void_jid_q) begin
+          void_last     = 1'b1;
+          void_last_jid = source_output_unload_hdr[e].jid;
+        end else begin
+          member_last        = 1'b1;
+          member_last_jid    = source_output_unload_hdr[e].jid;
+          member_last_adjust = unload_adjust_q[e];
+        end
+      end
+    end
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (unload_first[e] && source_output_unload_hdr[e].jid.slot == void_jid_q.slot &&
+          source_output_unload_hdr[e].jid != void_jid_q) begin
+        void_passed = 1'b1;
       end
     end
   end
+
+  // The member awaited has finished its unload
+  assign member_done = member_last && member_last_jid == member_jid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,8 +335,12 @@ module lsh_output_checker
       owner_slot_q     <= '0;
       empty_q          <= 1'b0;
       member_valid_q   <= 1'b0;
+      member_live_q    <= 1'b0;
+      void_valid_q     <= 1'b0;
       member_pending_q <= 1'b0;
+      void_pending_q   <= 1'b0;
       final_pending_q  <= 1'b0;
+      pass_dropped_q   <= 1'b0;
       for (int e = 0; e < NUM_SOURCES; e++) begin
         unload_member_q[e] <= 1'b0;
         unload_adjust_q[e] <= 1'b0;
@@ -306,27 +348,59 @@ module lsh_output_checker
     end else begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (unload_first[e]) begin
-          unload_member_q[e] <= member_valid_q && (source_output_unload_hdr[e].jid == member_jid_q);
+          unload_member_q[e] <= (member_valid_q && (source_output_unload_hdr[e].jid == member_jid_q)) ||
+              (void_valid_q && (source_output_unload_hdr[e].jid == void_jid_q));
           unload_adjust_q[e] <= member_adjust_q;
         end
       end
+
+      // Members completed and answered
+      if (member_done) begin
+        member_valid_q <= 1'b0;
+      end
       if (member_last) begin
-        member_valid_q          <= 1'b0;
         member_pending_q        <= 1'b1;
         member_pending_jid_q    <= member_last_jid;
         member_pending_adjust_q <= member_last_adjust;
-      end else if (member_verdict || rebuild_output_abandon_valid) begin
+      end else if (member_verdict ||
+                   (rebuild_output_abandon_valid && pass_jid_q == member_pending_jid_q)) begin
         member_pending_q <= 1'b0;
       end
-      if (take_member && owner_valid_q) begin
+      if (void_last) begin
+        void_valid_q       <= 1'b0;
+        void_pending_q     <= 1'b1;
+        void_pending_jid_q <= void_last_jid;
+      end else if (void_verdict || (rebuild_output_abandon_valid && pass_jid_q == void_pending_jid_q)) begin
+        void_pending_q <= 1'b0;
+      end
+      if (void_passed && !(owner_valid_q && owner_slot_q == void_jid_q.slot)) begin
+        void_valid_q <= 1'b0;
+      end
+
+      // Pass in hand
+      if (take_member) begin
+        pass_jid_q     <= select_job.jid;
+        pass_dropped_q <= !take_owned;
+      end else if (rebuild_output_xor_done || rebuild_output_abandon_valid) begin
+        pass_dropped_q <= 1'b0;
+      end
+      if (take_owned) begin
         empty_q <= 1'b0;
       end
       if (final_verdict) begin
         final_pending_q <= 1'b0;
       end
+
+      // Faults and commands
       if (rebuild_output_fsm_illegal) begin
         owner_valid_q   <= 1'b0;
         final_pending_q <= 1'b0;
+        member_valid_q  <= 1'b0;
+        member_live_q   <= 1'b0;
+        if (member_valid_q && !member_done) begin
+          void_valid_q <= 1'b1;
+          void_jid_q   <= member_jid_q;
+        end
       end
       if (command) begin
         unique case (retry_output_rb.op)
@@ -335,11 +409,20 @@ module lsh_output_checker
             owner_slot_q   <= retry_output_rb.jid.slot;
             empty_q        <= 1'b1;
             member_valid_q <= 1'b0;
+            member_live_q  <= 1'b0;
+            if (member_valid_q && !member_done) begin
+              void_valid_q <= 1'b1;
+              void_jid_q   <= member_jid_q;
+            end
           end
           RB_MEMBER: begin
             member_valid_q  <= 1'b1;
+            member_live_q   <= 1'b1;
             member_jid_q    <= retry_output_rb.jid;
             member_adjust_q <= retry_output_rb.crc_adjust;
+            if (void_jid_q == retry_output_rb.jid) begin
+              void_valid_q <= 1'b0;
+            end
           end
           RB_FINAL: begin
             final_pending_q <= 1'b1;
@@ -348,6 +431,7 @@ module lsh_output_checker
           default: begin
             owner_valid_q  <= 1'b0;
             member_valid_q <= 1'b0;
+            member_live_q  <= 1'b0;
           end
         endcase
       end
@@ -394,6 +478,9 @@ module lsh_output_checker
   a_member_answered :
   assert property (@(posedge clk) disable iff (!rst_n) member_last |-> !member_pending_q);
 
+  a_void_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) void_last |-> !void_pending_q);
+
   a_member_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
       member_verdict |-> !output_retry_verdict.begun &&
@@ -413,6 +500,20 @@ module lsh_output_checker
           output_writer_job.source != SOURCE_W'(SOURCE_ACCUM) |->
           !(member_pending_q && output_writer_job.jid == member_pending_jid_q) && !(take_good && select_member));
 
+  // A void member, or one staged before a restart, never reaches the
+  // writer or the accumulator, and is answered CRC
+  a_void_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_writer_job_valid && writer_output_job_ready && void_pending_q |->
+          output_writer_job.jid != void_pending_jid_q);
+
+  a_void_not_summed :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_dropped_q |-> !rebuild_output_accum_write);
+
+  a_void_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      void_verdict |-> output_retry_verdict.verdict == VERDICT_CRC && !output_retry_verdict.begun);
+
   a_rebuilt_write_final :
   assert property (@(posedge clk) disable iff (!rst_n)
       output_writer_job_valid && writer_output_job_ready &&
@@ -420,7 +521,7 @@ module lsh_output_checker
           final_pending_q && output_writer_job.jid == final_jid_q && owner_valid_q);
 
   a_member_take_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) take_member |-> member_pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n) take_member |-> member_pending_q || void_pending_q);
 
   // The XOR pass reads each column once, and all of them unless a fault
   // drops it
@@ -444,21 +545,20 @@ module lsh_output_checker
       rebuild_output_fsm_illegal |=> output_retry_rb_fault_valid);
 
   c_member_match :
-  cover property (@(posedge clk) disable iff (!rst_n) take_member && owner_valid_q);
+  cover property (@(posedge clk) disable iff (!rst_n) take_owned);
 
   c_member_mismatch :
   cover property (@(posedge clk) disable iff (!rst_n) take_bad && select_member);
 
   c_member_adjust :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      take_member && owner_valid_q && member_pending_adjust_q);
+  cover property (@(posedge clk) disable iff (!rst_n) take_owned && member_pending_adjust_q);
 
   c_first_member_write :
-  cover property (@(posedge clk) disable iff (!rst_n) take_member && owner_valid_q && empty_q);
+  cover property (@(posedge clk) disable iff (!rst_n) take_owned && empty_q);
 
   c_xor_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
-      take_member && owner_valid_q && !empty_q ##[1:$] rebuild_output_xor_done);
+      take_owned && !empty_q ##[1:$] rebuild_output_xor_done);
 
   c_final_match :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -492,5 +592,8 @@ module lsh_output_checker
 
   c_fault_begun :
   cover property (@(posedge clk) disable iff (!rst_n) output_retry_rb_fault_begun);
+
+  c_void_member :
+  cover property (@(posedge clk) disable iff (!rst_n) void_verdict && owner_valid_q);
 
 endmodule

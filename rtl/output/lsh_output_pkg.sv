@@ -111,15 +111,21 @@ package lsh_output_pkg;
     lsh_jid_t jid;
   } lsh_out_track_t;
 
-  // Owner register of the accumulator, with the member jid it waits for
+  // Owner register of the accumulator, with the member jid it waits for.
+  // member_valid is cleared at the member's last beat, and member_live at a
+  // restart, a fault or a release. The void member is one that a restart or
+  // a fault left behind, and its late unload is dropped.
   typedef struct packed {
     logic              owner_valid;
     logic [SLOT_W-1:0] owner_slot;
     logic              empty;
     logic              begun;
     logic              member_valid;
+    logic              member_live;
     lsh_jid_t          member_jid;
     logic              member_adjust;
+    logic              void_valid;
+    lsh_jid_t          void_jid;
   } lsh_out_owner_t;
 
   // Completion record fields, without the reserved bits

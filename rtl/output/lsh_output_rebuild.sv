@@ -18,7 +18,11 @@ module lsh_output_rebuild
     output logic                            rebuild_stage_member_valid,
     output lsh_jid_t                        rebuild_stage_member_jid,
     output logic                            rebuild_stage_member_adjust,
-    input  logic                            stage_rebuild_member_filled,
+    output logic                            rebuild_stage_void_valid,
+    output lsh_jid_t                        rebuild_stage_void_jid,
+    input  logic                            stage_rebuild_member_filled [NUM_SOURCES],
+    input  logic                            stage_rebuild_start_valid   [NUM_SOURCES],
+    input  lsh_jid_t                        output_rebuild_unload_jid   [NUM_SOURCES],
     // staged member whose CRC matched
     output logic                            rebuild_output_member_ready,
     input  logic                            output_rebuild_member_take,
@@ -92,6 +96,13 @@ module lsh_output_rebuild
   // Three copies, written together and compared in every cycle. Any
   // difference is a fault. The member awaited is then kept by majority, so
   // a late unload of that member still never reaches DRAM.
+  //
+  // A fault or an RB_OWN turns the member still awaited into the void
+  // member, since the retry sequencer restarts without waiting for its
+  // unload, which is then dropped. The void outlives RB_RELEASE, because a
+  // fault can end the job first. It is cleared by its own unload, by a
+  // member command with its jid, or by another unload of its slot once no
+  // owner holds that slot.
   (* keep *)lsh_out_owner_t owner_a_q;
   (* keep *)lsh_out_owner_t owner_b_q;
   (* keep *)lsh_out_owner_t owner_c_q;
@@ -104,6 +115,9 @@ module lsh_output_rebuild
   logic           command;
   logic           member_start;
   logic           member_owned;
+  logic           member_filled;
+  logic           void_filled;
+  logic           void_passed;
   logic           final_start;
   logic           handoff;
 
@@ -114,25 +128,61 @@ module lsh_output_rebuild
   assign command = retry_output_rb_valid && output_retry_rb_ready;
   assign final_start = command && (retry_output_rb.op == RB_FINAL);
   assign member_start = output_rebuild_member_take;
-  assign member_owned = owner_vote.owner_valid &&
+  // Only the live member of the owner is summed. A member staged before a
+  // restart is no longer live, and is dropped like a void one.
+  assign member_owned = owner_vote.owner_valid && owner_vote.member_live &&
+      (output_rebuild_member_jid == owner_vote.member_jid) &&
       (output_rebuild_member_jid.slot == owner_vote.owner_slot);
 
+  // Member unloads finished and unloads begun
   always_comb begin
-    owner_next = owner_vote;
-    if (fault) begin
-      owner_next               = '0;
-      owner_next.member_valid  = owner_vote.member_valid;
-      owner_next.member_jid    = owner_vote.member_jid;
-      owner_next.member_adjust = owner_vote.member_adjust;
+    member_filled = 1'b0;
+    void_filled   = 1'b0;
+    void_passed   = 1'b0;
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      if (stage_rebuild_member_filled[e] && (output_rebuild_unload_jid[e] == owner_vote.member_jid)) begin
+        member_filled = 1'b1;
+      end
+      if (stage_rebuild_member_filled[e] && (output_rebuild_unload_jid[e] == owner_vote.void_jid)) begin
+        void_filled = 1'b1;
+      end
+      if (stage_rebuild_start_valid[e] && (output_rebuild_unload_jid[e].slot == owner_vote.void_jid.slot) &&
+          (output_rebuild_unload_jid[e] != owner_vote.void_jid)) begin
+        void_passed = 1'b1;
+      end
     end
-    if (stage_rebuild_member_filled) begin
+  end
+
+  always_comb begin
+    logic     void_keep;
+    logic     void_next;
+    lsh_jid_t void_keep_jid;
+    lsh_jid_t void_next_jid;
+    owner_next = owner_vote;
+    if (member_filled) begin
       owner_next.member_valid = 1'b0;
+    end
+    if (void_filled || (void_passed &&
+        !(owner_vote.owner_valid && (owner_vote.owner_slot == owner_vote.void_jid.slot)))) begin
+      owner_next.void_valid = 1'b0;
     end
     if (member_start && member_owned) begin
       owner_next.empty = 1'b0;
     end
     if (handoff) begin
       owner_next.begun = 1'b1;
+    end
+
+    // Void kept, and void after a fault or an RB_OWN
+    void_keep     = owner_next.void_valid;
+    void_keep_jid = owner_next.void_jid;
+    void_next     = owner_next.void_valid || owner_next.member_valid;
+    void_next_jid = owner_next.member_valid ? owner_next.member_jid : owner_next.void_jid;
+
+    if (fault) begin
+      owner_next            = '0;
+      owner_next.void_valid = void_next;
+      owner_next.void_jid   = void_next_jid;
     end
     if (command) begin
       unique case (retry_output_rb.op)
@@ -141,14 +191,22 @@ module lsh_output_rebuild
           owner_next.owner_valid = 1'b1;
           owner_next.owner_slot  = retry_output_rb.jid.slot;
           owner_next.empty       = 1'b1;
+          owner_next.void_valid  = void_next;
+          owner_next.void_jid    = void_next_jid;
         end
         RB_MEMBER: begin
           owner_next.member_valid  = 1'b1;
+          owner_next.member_live   = 1'b1;
           owner_next.member_jid    = retry_output_rb.jid;
           owner_next.member_adjust = retry_output_rb.crc_adjust;
+          if (void_keep_jid == retry_output_rb.jid) begin
+            owner_next.void_valid = 1'b0;
+          end
         end
         RB_RELEASE: begin
-          owner_next = '0;
+          owner_next            = '0;
+          owner_next.void_valid = void_keep;
+          owner_next.void_jid   = void_keep_jid;
         end
         default: begin
         end
@@ -171,6 +229,8 @@ module lsh_output_rebuild
   assign rebuild_stage_member_valid  = owner_vote.member_valid;
   assign rebuild_stage_member_jid    = owner_vote.member_jid;
   assign rebuild_stage_member_adjust = owner_vote.member_adjust;
+  assign rebuild_stage_void_valid    = owner_vote.void_valid;
+  assign rebuild_stage_void_jid      = owner_vote.void_jid;
 
   // ===========================================================================
   // Pass state

@@ -22,6 +22,8 @@ module lsh_output_stage
     input  logic                               rebuild_stage_member_valid,
     input  lsh_jid_t                           rebuild_stage_member_jid,
     input  logic                               rebuild_stage_member_adjust,
+    input  logic                               rebuild_stage_void_valid,
+    input  lsh_jid_t                           rebuild_stage_void_jid,
     output logic                               stage_rebuild_member_filled,
     // Job first beat taken
     output logic                               stage_output_start_valid,
@@ -70,6 +72,8 @@ module lsh_output_stage
   logic                         check_valid;
   logic                         check_match;
   logic                         discard;
+  logic                         fill_live;
+  logic                         fill_void;
   logic                         fill_member;
   logic                         fill_member_q;
   logic                         fill_adjust_q;
@@ -106,16 +110,17 @@ module lsh_output_stage
   // Rebuild members
   // ===========================================================================
 
-  // An unload whose jid is the member awaited never goes to DRAM. The
-  // match is made at each first beat, so an unload sent again after a
-  // discard is still a member.
-  assign fill_member = MEMBERS && rebuild_stage_member_valid &&
-      (source_output_unload_hdr.jid == rebuild_stage_member_jid);
+  // An unload whose jid is the member awaited, or the void member, never
+  // goes to DRAM. The match is made at each first beat, so an unload sent
+  // again after a discard is still a member.
+  assign fill_live = rebuild_stage_member_valid && (source_output_unload_hdr.jid == rebuild_stage_member_jid);
+  assign fill_void = rebuild_stage_void_valid && (source_output_unload_hdr.jid == rebuild_stage_void_jid);
+  assign fill_member = MEMBERS && (fill_live || fill_void);
 
   always_ff @(posedge clk) begin
     if (accept_first) begin
       fill_member_q <= fill_member;
-      fill_adjust_q <= fill_member && rebuild_stage_member_adjust;
+      fill_adjust_q <= MEMBERS && fill_live && rebuild_stage_member_adjust;
     end
   end
 
