@@ -2,13 +2,16 @@
 # =============================================================================
 # draw.py : draws one-line RTL faults into the mutant table
 # =============================================================================
-"""Draw mutant lines of one unit with shuf and append them to mutants.csv.
+"""Draw mutant lines with shuf and append them to mutants.csv.
 
 Example:
     dv/mutants/draw.py --unit common --list rtl/common/common.f \
         --test fifo_dup --count 3 --seed 7 --kind control
 
-A later draw may be limited to lines of one feature with --range.
+A later draw may be limited to lines of one feature with --range, or to
+else-if heads with --else-if. A draw across the units leaves out --unit, so
+each row takes the folder of its file under rtl/ as its unit, and names the
+test of each unit or file with --test UNIT=TEST or --test FILE=TEST.
 """
 
 import argparse
@@ -37,6 +40,10 @@ SKIP_PREFIXES = (
     "package", "endpackage", "genvar", "(*", "`", "always", "initial",
     "end", "begin", "else begin", "case", "default: begin", ")", "generate",
 )
+
+# An else-if head starts with the end of the branch above it, so the skip of
+# "end" must not take it
+ELSE_IF_HEAD = re.compile(r"^end\s+else\s+if\s*\(")
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|\?|valid|ready|\ben\b|_en\b|\bren\b|\bwen\b|\bwe\b|state|"
@@ -86,7 +93,9 @@ def only_parameters(code):
 
 def is_candidate(text):
     code = code_part(text).strip()
-    if not code or code.startswith(SKIP_PREFIXES) or code.startswith("for (genvar"):
+    if not code or code.startswith("for (genvar"):
+        return False
+    if code.startswith(SKIP_PREFIXES) and not ELSE_IF_HEAD.match(code):
         return False
     if only_parameters(code):
         return False
@@ -237,15 +246,34 @@ OPERATORS = [
 ]
 
 
+def condition_span(code):
+    """Start and end of the condition of an if head, or None."""
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    close_at = balanced_end(code, match.end() - 1)
+    return (match.end(), close_at) if close_at > 0 else None
+
+
 def faults_of(lines, number):
-    """Every operator's version of line number (1-based) that differs."""
+    """Every operator's version of line number (1-based) that differs.
+
+    On an if head only faults inside the condition are kept, so a head never
+    loses its begin or the branch above it.
+    """
     text = lines[number - 1].rstrip("\n")
     code = code_part(text).strip()
+    span = condition_span(code)
     results = []
     for name, operator in OPERATORS:
         new = operator(code, lines, number)
-        if new and new != code:
-            results.append((name, new))
+        if not new or new == code:
+            continue
+        if span:
+            tail = len(code) - span[1]
+            if new[:span[0]] != code[:span[0]] or new[len(new) - tail:] != code[span[1]:]:
+                continue
+        results.append((name, new))
     return results
 
 
@@ -286,15 +314,33 @@ def shuf_draw(candidates, count, seed):
     return [line for line in output.splitlines() if line]
 
 
+def unit_of(path, unit):
+    if unit:
+        return unit
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 and parts[0] == "rtl" else parts[0]
+
+
+def test_of(path, unit, tests):
+    """The test named for the file, else for its unit, else for every row."""
+    for key in (path, unit, ""):
+        if key in tests:
+            return tests[key]
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--unit", required=True)
+    parser.add_argument("--unit", help="unit of every row, else the folder under rtl/")
     parser.add_argument("--list", action="append", required=True,
-                        help="file list of the unit's shipped RTL")
-    parser.add_argument("--test", required=True, help="test that must catch the faults")
+                        help="file list of the shipped RTL drawn from")
+    parser.add_argument("--test", action="append", required=True,
+                        help="test that must catch the faults, or UNIT=TEST or FILE=TEST")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--kind", choices=["control", "data", "any"], default="any")
+    parser.add_argument("--else-if", action="store_true",
+                        help="draw only else-if heads (end else if)")
     parser.add_argument("--exclude", action="append", default=[],
                         help="source file left out of the draw")
     parser.add_argument("--range", action="append", default=[],
@@ -310,6 +356,11 @@ def main():
     for file_list in args.list:
         files += [f for f in read_file_list(file_list)
                   if f not in files and f not in args.exclude]
+
+    tests = {}
+    for entry in args.test:
+        key, _, test = entry.rpartition("=")
+        tests[key] = test
 
     ranges = {}
     for entry in args.range:
@@ -330,8 +381,17 @@ def main():
                 continue
             if args.kind != "any" and line_kind(text) != args.kind:
                 continue
+            if args.else_if and not ELSE_IF_HEAD.match(code_part(text).strip()):
+                continue
             if faults_of(sources[path], number):
                 candidates.append(f"{path}:{number}")
+
+    # Every candidate needs its test before the draw, so no row is left
+    # without one
+    untested = sorted({path for path in (entry.rsplit(":", 1)[0] for entry in candidates)
+                       if not test_of(path, unit_of(path, args.unit), tests)})
+    if untested:
+        sys.exit("no test for " + " ".join(untested))
 
     if len(candidates) < args.count:
         sys.exit(f"only {len(candidates)} candidate lines for {args.count} faults")
@@ -343,15 +403,16 @@ def main():
         faults = faults_of(lines, int(number))
         chooser = random.Random(f"{args.seed}:{entry}")
         _, new_text = chooser.choice(faults)
+        unit = unit_of(path, args.unit)
         rows.append({
             "id": f"{next_id:03d}",
-            "unit": args.unit,
+            "unit": unit,
             "control_or_data": line_kind(lines[int(number) - 1]),
             "file": path,
             "line": number,
             "old_text": code_part(lines[int(number) - 1]).strip(),
             "new_text": new_text,
-            "test": args.test,
+            "test": test_of(path, unit, tests),
         })
         next_id += 1
 

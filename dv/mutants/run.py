@@ -37,10 +37,10 @@ endpackage
 """
 
 # A whole statement that assigns a variable, a continuous assignment, and the
-# head of an if with a begin
+# head of an if or else-if with a begin
 STATEMENT_RE = re.compile(r"^[A-Za-z_][\w.]*(\s*\[[^\]]*\])*(\.[\w.]+)?\s*(<=|=)(?!=).*;$")
 ASSIGN_RE = re.compile(r"^assign\s+([^=;]+?)\s*=(?!=)\s*(.+);$")
-IF_RE = re.compile(r"^if\s*\((.+)\)\s*begin$")
+IF_RE = re.compile(r"^((?:end\s+else\s+)?if)\s*\((.+)\)\s*begin$")
 
 # =============================================================================
 # Table and test lookup
@@ -145,8 +145,8 @@ def apply_mutant(row, copy_root):
 def guarded_text(row):
     """The old and new text of a row as one line that +mutant=N switches.
 
-    None where the line is not a whole statement, continuous assignment or if
-    head, so the mutant needs a build of its own.
+    None where the line is not a whole statement, continuous assignment, if
+    head or else-if head, so the mutant needs a build of its own.
     """
     old = row["old_text"]
     new = row["new_text"]
@@ -160,8 +160,9 @@ def guarded_text(row):
                 f": ({old_assign.group(2)});")
     old_if = IF_RE.match(old)
     new_if = IF_RE.match(new)
-    if old_if and new_if:
-        return f"if ({select} ? ({new_if.group(1)}) : ({old_if.group(1)})) begin"
+    if old_if and new_if and old_if.group(1) == new_if.group(1):
+        return (f"{old_if.group(1)} ({select} ? ({new_if.group(2)}) : ({old_if.group(2)})) "
+                "begin")
     if STATEMENT_RE.match(old) and STATEMENT_RE.match(new) and not old.startswith("assign"):
         return f"if {select} {new} else {old}"
     return None
