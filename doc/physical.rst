@@ -229,6 +229,38 @@ cycles), and the diagonal of its revoke order matrix is always zero. These
 were left, because holding the charges in units of 128 cycles would change
 the arithmetic that the deficit proofs and checkers read.
 
+2.2 Margin against a tighter clock
+----------------------------------
+
+Synthesis aims at the clock and gives back area on the paths that meet it,
+so the slack of a run stays small at any clock it can meet (37 ps at
+2,353 ps and 27 ps at 1,853 ps below) and is not a margin. The margin of
+lsh_retry at full size was therefore found by synthesizing it alone against
+shorter clocks, with the port delays held in ps. The last two rows move the
+inputs 268 ps later and the outputs 268 ps earlier, the depth of the
+estimated clock tree, because a layout run times its ports from a flop
+behind its own tree and synthesis times them from the ideal edge. The RTL
+is that of release 1.3 with the rebuild fields added to the package, on
+which the whole block met with 1 ps (1,137,024 cells, 193,677 flops). The
+runs are listed below.
+
+========== ========== =========== ========== ==========================================
+Clock (ps) Input (ps) Output (ps) Slack (ps) Latest path
+========== ========== =========== ========== ==========================================
+2,353      706        706         37         sched_retry_admit to the slot state
+1,853      706        706         27         sched_retry_admit_valid to the slot state
+1,753      706        706         -42        clear pick to retry_assembler_expect, the
+                                             admission path at -4
+2,053      974        438         32         sched_retry_admit to the slot state
+1,853      974        438         3          clear pick to retry_assembler_expect, the
+                                             admission path at 4
+========== ========== =========== ========== ==========================================
+
+The admission path from sched_retry_admit through the slot's next state
+therefore has at least 500 ps of margin at 2,353 ps on either timing of the
+ports. It is the latest path of most runs because the admission is applied
+first and every later event of the slot's cycle is decided on its result.
+
 3 Layout
 ========
 
@@ -287,8 +319,9 @@ with the neighbor stage, and lsh_sched, split into its engine and list
 parts, takes 48,650 at 16 queues. Each still routed in about 3 minutes.
 The full sizes of both were synthesized alone on release 1.3 with make
 synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry, which met with 12 ps and
-0 ps to spare. The full size of lsh_dec_datapath was not synthesized on its
-own, nor that of lsh_llrmap.
+0 ps to spare, and lsh_retry met with 37 ps on the RTL of section 2.2,
+where its margin is given. The full size of lsh_dec_datapath was not
+synthesized on its own, nor that of lsh_llrmap.
 
 3.2 Results
 -----------
