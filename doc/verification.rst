@@ -9,6 +9,9 @@ The block is verified by module-based SystemVerilog testbenches with
 bus-functional models, against one transaction-level reference model in
 dv/model. Unit tests sit beside each unit in dv, and the top-level tests in
 dv/top, dv/topcfg, dv/topfair and dv/topsoak drive every port of lsh_top.
+Every top-level build binds the checker of every unit, the deficit and
+first-pass list checkers of the scheduler included, and the topcfg and
+topsoak builds also bind the port checker lsh_top_checker.
 
 2 Coverage
 ==========

@@ -6,4 +6,5 @@ rtl/sched/lsh_sched_wdrr_checker.sv
 rtl/sched/lsh_sched_fp_checker.sv
 rtl/sched/lsh_sched_fp_wdrr_checker.sv
 dv/sched/lsh_sched_bind.sv
+dv/sched/lsh_sched_arbiters_bind.sv
 dv/sched/tb_lsh_sched.sv

@@ -6,8 +6,12 @@ dv/regs/lsh_regs_bind.sv
 rtl/intake/lsh_intake_checker.sv
 dv/intake/lsh_intake_bind.sv
 rtl/sched/lsh_sched_checker.sv
+rtl/sched/lsh_sched_wdrr_checker.sv
+rtl/sched/lsh_sched_fp_checker.sv
+rtl/sched/lsh_sched_fp_wdrr_checker.sv
 rtl/retry/lsh_retry_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
+dv/sched/lsh_sched_arbiters_bind.sv
 rtl/assembler/lsh_assembler_checker.sv
 dv/assembler/lsh_assembler_bind.sv
 rtl/cwbuf/lsh_cwbuf_checker.sv
