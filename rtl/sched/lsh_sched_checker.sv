@@ -33,12 +33,18 @@ module lsh_sched_checker
     input logic                          sched_engine_revoke_valid    [NUM_ENGINES],
     input logic                          engine_sched_revoke_ack_valid[NUM_ENGINES],
     input logic                          engine_sched_revoke_ack_hit  [NUM_ENGINES],
+    input logic                          engine_sched_start_valid     [NUM_ENGINES],
     input logic                          revoke_hit_valid             [NUM_ENGINES],
     input logic                          revoke_wait,
     input logic                          revoke_for_stop,
     input logic                          revoke_restore_valid,
     input logic         [   QUEUE_W-1:0] revoke_restore_queue,
     input logic         [    SLOT_W-1:0] revoke_restore_slot,
+    input logic                          revoke_restore_cancel,
+    input logic                          dispatch_fire,
+    input logic         [    SLOT_W-1:0] pop_slot,
+    input logic                          retry_sched_stop_valid,
+    input logic         [    SLOT_W-1:0] retry_sched_stop_slot,
     input logic         [   QUEUE_W-1:0] engine_active_queue          [NUM_ENGINES],
     input logic         [   QUEUE_W-1:0] engine_loaded_queue          [NUM_ENGINES],
     input logic         [   QUEUE_W-1:0] slot_queue_q                 [  NUM_SLOTS],
@@ -194,6 +200,89 @@ module lsh_sched_checker
   )] == $past(
       revoke_restore_slot
   ));
+
+  // ===========================================================================
+  // Stops on the way to an engine
+  // ===========================================================================
+
+  // A min-sum job is on its way from its pop to its handshake, and the engine
+  // takes no stop for it before the cycle after the handshake. A stop that
+  // names it there must be carried out by a revoke while the job is loaded.
+  logic [NUM_SLOTS-1:0] on_way;
+  logic [NUM_SLOTS-1:0] handed_over;
+  logic [NUM_SLOTS-1:0] stop_named;
+  logic [NUM_SLOTS-1:0] on_way_q;
+  logic [NUM_SLOTS-1:0] on_way_stopped_q;
+
+  always_comb begin
+    on_way = on_way_q;
+    if (dispatch_fire) begin
+      on_way[pop_slot] = 1'b1;
+    end
+    handed_over = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e]) begin
+        handed_over[sched_engine_dispatch[e].jid.slot] = 1'b1;
+      end
+    end
+    stop_named = '0;
+    if (retry_sched_stop_valid) begin
+      stop_named[retry_sched_stop_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      on_way_q         <= '0;
+      on_way_stopped_q <= '0;
+    end else begin
+      on_way_q         <= on_way & ~handed_over;
+      on_way_stopped_q <= (on_way_stopped_q | stop_named) & on_way & ~handed_over;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_way_stop
+    logic              handshake;
+    logic [SLOT_W-1:0] handshake_slot;
+    logic              stopped_on_way;
+    logic              loaded_stopped_q;
+    logic [SLOT_W-1:0] loaded_stopped_slot_q;
+
+    assign handshake = sched_engine_dispatch_valid[e] && engine_sched_dispatch_ready[e];
+    assign handshake_slot = sched_engine_dispatch[e].jid.slot;
+    assign stopped_on_way = on_way_stopped_q[handshake_slot] || stop_named[handshake_slot];
+
+    // A new handshake replaces the mark, because the job before it has then
+    // left the idle bank.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loaded_stopped_q      <= 1'b0;
+        loaded_stopped_slot_q <= '0;
+      end else if (handshake) begin
+        loaded_stopped_q      <= stopped_on_way;
+        loaded_stopped_slot_q <= handshake_slot;
+      end else if (revoke_hit_valid[e]) begin
+        loaded_stopped_q <= 1'b0;
+      end
+    end
+
+    a_way_stop_before_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_stopped_q |-> !engine_sched_start_valid[e]);
+
+    a_way_stop_revoke_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_stopped_q && engine_sched_revoke_ack_valid[e] |-> engine_sched_revoke_ack_hit[e]);
+
+    // The revoked entry goes back cancelled, so it leaves its list as a drop.
+    a_way_stop_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_stopped_q && revoke_hit_valid[e]
+          |-> revoke_restore_cancel && revoke_restore_slot == loaded_stopped_slot_q);
+
+    c_way_stop_revoked :
+    cover property (@(posedge clk) disable iff (!rst_n) loaded_stopped_q && revoke_hit_valid[e]);
+  end
 
   // ===========================================================================
   // First-pass dispatch beside the engines
