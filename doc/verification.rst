@@ -1044,3 +1044,71 @@ against two capped first passes plus its load (10,014), and in sched_fp_fair
 the capped queue's worst share of a 128-decode window is 54.7%, as under
 the earlier rule.
 
+9 Stops on the way to an engine
+===============================
+
+9.1 Assertions
+--------------
+
+A stop that meets a min-sum job between its pop from the ready list and its
+handshake with an engine reaches neither the list nor the engine, which
+takes stops from the cycle after the handshake. The scheduler keeps the stop
+with the job and revokes the job once the engine holds it, before its decode
+can start (Interface Specification, 5.8). The scheduler checker follows each
+min-sum job by its slot from the pop to the handshake and marks it when a
+stop names it in that time. The properties below hold from that handshake
+until a revoke takes the job back.
+
+========================== ===================================================
+Property                   Rule
+========================== ===================================================
+a_way_stop_before_start    the engine reports no decode start
+a_way_stop_revoke_hit      every revoke answer of the engine takes the loaded
+                           job back
+a_way_stop_dropped         the revoked job returns to its list cancelled, so
+                           it leaves as a drop
+c_way_stop_revoked         cover: a marked job taken back by a revoke
+========================== ===================================================
+
+The engine model of tb_sched_retry without +phases decodes a job from its
+dispatch. It gives a job back to a revoke in the first 8 cycles of that
+decode, in place of the engine's load of at least 148 cycles, because the
+revoke would otherwise miss and the first assertion fire.
+
+9.2 Top-level test
+------------------
+
+top_stop_window aims the registered stops of the retry sequencer at the
+window, by a watchdog expiry and by an abort of the job's queue, for
+min-sum and first-pass jobs. It sends 16 jobs one at a time, each on a queue
+of its own, with a first stage of one hard read and a NAND latency fixed at
+200 cycles, so that every job of a kind is popped as many cycles after its
+admission as the one before it. The stop probe (dv/top/lsh_top_stop_probe.sv,
+bound into lsh_sched) gives the testbench the cycle of each job's pop,
+hand-over and stop.
+
+The first two jobs of each kind measure the delays. The first is aborted 60
+cycles after its pop, and the second has its watchdog set to expire 60
+cycles after its pop, so both stops land in the load. The other six are
+aimed at the cycles of the pop, the context read and the hand-over, three by
+the watchdog and three by an abort. The test fails when a stop lands outside
+the window of its job, when a measured delay differs from the first one, or
+when a record differs from the model, which ends every job ABORTED or
+TIMEOUT with no decode and no first pass. The delays measured are listed
+below.
+
+======================================== ========== ==========
+Delay                                    Min-sum    First pass
+======================================== ========== ==========
+admission to pop                         365        366
+abort write to stop                      6          6
+admission plus WATCHDOG to stop          2          2
+pop to hand-over                         2          2
+======================================== ========== ==========
+
+All 12 aimed stops landed in the cycle they were aimed at, in both
+simulators. With the revoke for such a stop left out of lsh_sched_engines,
+on a copy of the RTL, the run fails at its first aimed min-sum job, which
+ends OK with one decode and writes its data, and a_way_stop_before_start
+fires. With sched_bf_dispatch_stop held low, the first-pass jobs aimed at the
+window end OK with fp_ran set.

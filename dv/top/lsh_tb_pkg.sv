@@ -118,6 +118,14 @@ package lsh_tb_pkg;
   longint unload_cycle[MAX_JOBS];
   bit probe_present = 1'b0;
 
+  // pops from a ready list, hand-overs to an engine and stops, as cycles
+  // seen in the scheduler by the stop probe, -1 before
+  longint pop_cycle[MAX_JOBS];
+  longint handover_cycle[MAX_JOBS];
+  longint stop_cycle[MAX_JOBS];
+  bit popped_first_pass[MAX_JOBS];
+  bit stop_probe_present = 1'b0;
+
   // offers held through reset and its two release edges: a descriptor (a
   // job index, -1 for none) and a SLVERR write response
   int desc_reset_offer = -1;
@@ -231,6 +239,10 @@ package lsh_tb_pkg;
       admit_cycle[j] = -1;
       result_cycle[j] = -1;
       unload_cycle[j] = -1;
+      pop_cycle[j] = -1;
+      handover_cycle[j] = -1;
+      stop_cycle[j] = -1;
+      popped_first_pass[j] = 1'b0;
       copy_run[j] = -1;
       copy_strobe[j] = 0;
       copy_mode[j] = COPY_NONE;

@@ -30,6 +30,8 @@ module tb_lsh_top;
   localparam logic [15:0] REG_ERRLOG = 16'h0060;
   localparam logic [15:0] REG_VERSION = 16'h0004;
   localparam logic [15:0] REG_QUANTUM = 16'h001C;
+  localparam logic [15:0] REG_WATCHDOG = 16'h0018;
+  localparam logic [15:0] REG_QUEUE_ABORT = 16'h0024;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h0034;
   localparam logic [31:0] ID_VALUE = 32'h4C53_4831;
 
@@ -909,6 +911,94 @@ module tb_lsh_top;
   endtask
 
   // ===========================================================================
+  // Stops aimed at the pop of a job
+  // ===========================================================================
+
+  // Cycles from the admission to the pop of a min-sum (0) and a first-pass
+  // (1) job, and from an abort write or a watchdog deadline to the stop the
+  // retry sequencer sends, each -1 until a job has measured it. Every job
+  // aimed at its pop must run alone, with the NAND latency fixed, so that its
+  // pop comes as long after its admission as that of the measuring job.
+  longint aim_pop[2];
+  longint aim_abort_delay;
+  longint aim_watchdog_delay;
+  longint abort_written[MAX_JOBS];
+  longint watchdog_set[MAX_JOBS];
+
+  function automatic int aim_kind(int job);
+    return job_desc[job][3:0] == 4'd2 ? 1 : 0;
+  endfunction
+
+  function automatic void need_stop_probes(string command);
+    if (!probe_present || !stop_probe_present)
+      $fatal(1, "%s needs the job probe and the stop probe in the file list", command);
+  endfunction
+
+  task automatic aimed_abort(int job, int queue);
+    abort_written[job] = cycle;
+    host_write(REG_QUEUE_ABORT, 32'(1) << queue, 0);
+  endtask
+
+  task automatic aimed_watchdog(int job, longint value);
+    if (value <= 0) $fatal(1, "watchdog aim of job %0d gives %0d cycles", job, value);
+    watchdog_set[job] = value;
+    host_write(REG_WATCHDOG, 32'(value), 0);
+  endtask
+
+  // The delays of a stopped job: every later measure must agree.
+  function automatic void measure_stop(int job);
+    longint pop_delay;
+    longint stop_delay;
+    int kind;
+    if (admit_cycle[job] < 0 || pop_cycle[job] < 0 || stop_cycle[job] < 0) begin
+      fail($sformatf("job %0d: admission %0d, pop %0d, stop %0d, one of them not seen", job,
+                     admit_cycle[job], pop_cycle[job], stop_cycle[job]));
+      return;
+    end
+    kind = aim_kind(job);
+    if (int'(popped_first_pass[job]) != kind)
+      fail($sformatf("job %0d left the wrong kind of ready list", job));
+    pop_delay = pop_cycle[job] - admit_cycle[job];
+    if (aim_pop[kind] < 0) aim_pop[kind] = pop_delay;
+    else if (pop_delay != aim_pop[kind])
+      fail($sformatf("job %0d popped %0d cycles after its admission, an earlier job %0d", job,
+                     pop_delay, aim_pop[kind]));
+    if (watchdog_set[job] > 0) begin
+      stop_delay = stop_cycle[job] - admit_cycle[job] - watchdog_set[job];
+      if (aim_watchdog_delay < 0) aim_watchdog_delay = stop_delay;
+      else if (stop_delay != aim_watchdog_delay)
+        fail($sformatf("job %0d stopped %0d cycles after its watchdog deadline, an earlier job %0d",
+                       job, stop_delay, aim_watchdog_delay));
+    end else if (abort_written[job] >= 0) begin
+      stop_delay = stop_cycle[job] - abort_written[job];
+      if (aim_abort_delay < 0) aim_abort_delay = stop_delay;
+      else if (stop_delay != aim_abort_delay)
+        fail($sformatf("job %0d stopped %0d cycles after its abort write, an earlier job %0d", job,
+                       stop_delay, aim_abort_delay));
+    end else begin
+      fail($sformatf("job %0d has no aimed abort or watchdog to measure", job));
+      return;
+    end
+    $display("job %0d: pop %0d cycles after admission, stop %0d cycles after its cause", job,
+             pop_delay, stop_delay);
+  endfunction
+
+  // The engine takes no stop for a job before the cycle after its hand-over.
+  function automatic void check_stop_window(int job);
+    if (pop_cycle[job] < 0 || handover_cycle[job] < 0 || stop_cycle[job] < 0) begin
+      fail($sformatf("job %0d: pop %0d, hand-over %0d, stop %0d, one of them not seen", job,
+                     pop_cycle[job], handover_cycle[job], stop_cycle[job]));
+      return;
+    end
+    if (stop_cycle[job] < pop_cycle[job] || stop_cycle[job] > handover_cycle[job])
+      fail($sformatf("job %0d stopped at cycle %0d, outside its pop at %0d and hand-over at %0d",
+                     job, stop_cycle[job], pop_cycle[job], handover_cycle[job]));
+    else
+      $display("job %0d: stop %0d cycles after its pop, hand-over %0d cycles after it", job,
+               stop_cycle[job] - pop_cycle[job], handover_cycle[job] - pop_cycle[job]);
+  endfunction
+
+  // ===========================================================================
   // Program
   // ===========================================================================
 
@@ -1107,6 +1197,48 @@ module tb_lsh_top;
           host_write(16'h0018, 32'(measured_cycles + longint'(a)), 0);
         end
         "READS_EQ": begin
+        "ABORT_AT_POP": begin
+          count = $sscanf(line, "ABORT_AT_POP %d %d %d", a, b, c);
+          need_stop_probes("ABORT_AT_POP");
+          while (pop_cycle[a] < 0) @(posedge clk);
+          repeat (c) @(posedge clk);
+          aimed_abort(a, b);
+        end
+        "ABORT_AIM": begin
+          longint aim;
+          count = $sscanf(line, "ABORT_AIM %d %d %d", a, b, c);
+          need_stop_probes("ABORT_AIM");
+          if (aim_pop[aim_kind(a)] < 0 || aim_abort_delay < 0)
+            $fatal(1, "ABORT_AIM %0d before its pop and the abort delay were measured", a);
+          while (admit_cycle[a] < 0) @(posedge clk);
+          aim = admit_cycle[a] + aim_pop[aim_kind(a)] + longint'(c) - aim_abort_delay;
+          if (cycle > aim) fail($sformatf("abort of job %0d due at cycle %0d, now %0d", a, aim, cycle));
+          while (cycle < aim) @(posedge clk);
+          aimed_abort(a, b);
+        end
+        "WATCHDOG_AT_POP": begin
+          count = $sscanf(line, "WATCHDOG_AT_POP %d %d", a, b);
+          need_stop_probes("WATCHDOG_AT_POP");
+          if (aim_pop[aim_kind(a)] < 0) $fatal(1, "WATCHDOG_AT_POP %0d before its pop was measured", a);
+          aimed_watchdog(a, aim_pop[aim_kind(a)] + longint'(b));
+        end
+        "WATCHDOG_AIM": begin
+          count = $sscanf(line, "WATCHDOG_AIM %d %d", a, b);
+          need_stop_probes("WATCHDOG_AIM");
+          if (aim_pop[aim_kind(a)] < 0 || aim_watchdog_delay < 0)
+            $fatal(1, "WATCHDOG_AIM %0d before its pop and the watchdog delay were measured", a);
+          aimed_watchdog(a, aim_pop[aim_kind(a)] + longint'(b) - aim_watchdog_delay);
+        end
+        "STOP_MEASURE": begin
+          count = $sscanf(line, "STOP_MEASURE %d", a);
+          need_stop_probes("STOP_MEASURE");
+          measure_stop(a);
+        end
+        "STOP_WINDOW": begin
+          count = $sscanf(line, "STOP_WINDOW %d", a);
+          need_stop_probes("STOP_WINDOW");
+          check_stop_window(a);
+        end
           count = $sscanf(line, "READS_EQ %d %d", a, b);
           if (reads_seen[a] != b)
             fail($sformatf("job %0d issued %0d reads, expected %0d by now", a, reads_seen[a], b));
@@ -1271,6 +1403,13 @@ module tb_lsh_top;
     verbose = $test$plusargs("verbose");
     host_random = 32'h5eed_0000 ^ seed | 1;
     load_vectors(vectors);
+    aim_pop = '{-1, -1};
+    aim_abort_delay = -1;
+    aim_watchdog_delay = -1;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      abort_written[j] = -1;
+      watchdog_set[j]  = -1;
+    end
     for (int j = 0; j < MAX_JOBS; j++) job_seen[j] = 1'b0;
     u_nand.build_map();
     u_nand.clear_slots();

@@ -35,4 +35,6 @@ dv/top/lsh_nand_bfm.sv
 dv/top/lsh_dram_bfm.sv
 dv/top/lsh_top_probe.sv
 dv/top/lsh_top_probe_bind.sv
+dv/top/lsh_top_stop_probe.sv
+dv/top/lsh_top_stop_probe_bind.sv
 dv/top/tb_lsh_top.sv

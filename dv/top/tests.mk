@@ -337,3 +337,20 @@ top_nbr_rescue_FILES := dv/top/tb_lsh_top.f
 top_nbr_rescue_TOP   := tb_lsh_top
 top_nbr_rescue_ARGS  := +vectors=$(TOP_VECTORS)/top_nbr_rescue +seed=72
 top_nbr_rescue_DEPS  := $(TOP_VECTORS)/top_nbr_rescue/program.txt
+
+# =============================================================================
+# Stops between the pop and the hand-over, with the job and stop probes
+# =============================================================================
+
+STOP_VECTORS := $(BUILD)/vectors/topstop
+
+$(STOP_VECTORS)/%/program.txt: dv/model/lsh_stop_tests.py $(TOP_MODEL)
+	$(PYTHON) dv/model/lsh_stop_tests.py $* $(@D)
+
+# abort and watchdog stops in the cycles of the pop, the context read and the
+# hand-over, min-sum and first-pass jobs
+TESTS += top_stop_window
+top_stop_window_FILES := dv/top/tb_lsh_top_cex.f
+top_stop_window_TOP   := tb_lsh_top
+top_stop_window_ARGS  := +vectors=$(STOP_VECTORS)/top_stop_window +seed=38
+top_stop_window_DEPS  := $(STOP_VECTORS)/top_stop_window/program.txt
