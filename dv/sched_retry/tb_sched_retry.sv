@@ -749,6 +749,11 @@ module tb_sched_retry;
   // a decode in its last cycles is too late and the decode reports normally.
   localparam int LATE_STOP = 3;
 
+  // Without +phases a job decodes from its dispatch, but the engine loads it
+  // first, so a revoke in its first cycles still takes it back. Every decode
+  // runs longer than this.
+  localparam int LOAD_CYCLES = 8;
+
   logic         engine_busy        [ENGINES];
   lsh_job_ctx_t engine_job         [ENGINES];
   int           engine_due         [ENGINES];
@@ -764,11 +769,6 @@ module tb_sched_retry;
   int           share_queue        [       $];
   int           share_cycles       [       $];
   int           phases;
-  // Without +phases a job decodes from its dispatch, but the engine loads it
-  // first, so a revoke in its first cycles still takes it back. Every decode
-  // runs longer than this.
-  localparam int LOAD_CYCLES = 8;
-
   bit           sched_hold         [NUM_SLOTS];
   int           revokes_seen;
 
@@ -871,6 +871,18 @@ module tb_sched_retry;
           revokes_seen++;
         end
 
+        // revoke of a job still loading without +phases
+        if (phases == 0 && sched_engine_revoke_valid[e] && engine_busy[e]
+            && !engine_retry_result_valid[e] && cycle < engine_start[e] + LOAD_CYCLES) begin
+          int tag;
+          tag = slot_tag[engine_job[e].jid.slot];
+          job_dispatches[tag]--;
+          engine_busy[e] <= 1'b0;
+          engine_sched_revoke_ack_hit[e] <= 1'b1;
+          sched_hold[engine_job[e].jid.slot] = 1'b1;
+          revokes_seen++;
+        end
+
         // loaded job starts once the decode before it has reported
         if (phases != 0 && loaded_busy[e] && !loaded_stop[e] && !engine_busy[e]
             && cycle >= loaded_ready[e] && !engine_sched_end_valid[e]
@@ -886,18 +898,6 @@ module tb_sched_retry;
         end
 
         // stops
-        // revoke of a job still loading without +phases
-        if (phases == 0 && sched_engine_revoke_valid[e] && engine_busy[e]
-            && !engine_retry_result_valid[e] && cycle < engine_start[e] + LOAD_CYCLES) begin
-          int tag;
-          tag = slot_tag[engine_job[e].jid.slot];
-          job_dispatches[tag]--;
-          engine_busy[e] <= 1'b0;
-          engine_sched_revoke_ack_hit[e] <= 1'b1;
-          sched_hold[engine_job[e].jid.slot] = 1'b1;
-          revokes_seen++;
-        end
-
         if (phases != 0 && retry_engine_stop_valid && loaded_busy[e] && !loaded_stop[e]
             && loaded_job[e].jid == retry_engine_stop_jid && !sched_engine_revoke_valid[e]) begin
           loaded_stop[e] <= 1'b1;

@@ -1196,7 +1196,6 @@ module tb_lsh_top;
           count = $sscanf(line, "WATCHDOG_REL %d", a);
           host_write(16'h0018, 32'(measured_cycles + longint'(a)), 0);
         end
-        "READS_EQ": begin
         "ABORT_AT_POP": begin
           count = $sscanf(line, "ABORT_AT_POP %d %d %d", a, b, c);
           need_stop_probes("ABORT_AT_POP");
@@ -1239,6 +1238,7 @@ module tb_lsh_top;
           need_stop_probes("STOP_WINDOW");
           check_stop_window(a);
         end
+        "READS_EQ": begin
           count = $sscanf(line, "READS_EQ %d %d", a, b);
           if (reads_seen[a] != b)
             fail($sformatf("job %0d issued %0d reads, expected %0d by now", a, reads_seen[a], b));
@@ -1396,13 +1396,6 @@ module tb_lsh_top;
     rcmd_hold = 1'b0;
     last_record_cycle = 0;
     watchdog_limit = DEFAULT_WATCHDOG;
-
-    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "+vectors=DIR is required");
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
-    verbose = $test$plusargs("verbose");
-    host_random = 32'h5eed_0000 ^ seed | 1;
-    load_vectors(vectors);
     aim_pop = '{-1, -1};
     aim_abort_delay = -1;
     aim_watchdog_delay = -1;
@@ -1410,6 +1403,13 @@ module tb_lsh_top;
       abort_written[j] = -1;
       watchdog_set[j]  = -1;
     end
+
+    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "+vectors=DIR is required");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    verbose = $test$plusargs("verbose");
+    host_random = 32'h5eed_0000 ^ seed | 1;
+    load_vectors(vectors);
     for (int j = 0; j < MAX_JOBS; j++) job_seen[j] = 1'b0;
     u_nand.build_map();
     u_nand.clear_slots();
