@@ -135,6 +135,13 @@ module tb_sched_retry;
   logic                             engine_sched_end_valid       [   ENGINES];
   logic            [   CYCLE_W-1:0] engine_sched_end_cycles      [   ENGINES];
 
+  // No first pass runs here. The scheduler's side of lsh_bf is tied off,
+  // because an open input takes a random value in Verilator, and a checker
+  // then sees a first-pass end that never happened.
+  logic                             sched_bf_dispatch_valid;
+  lsh_job_ctx_t                     sched_bf_dispatch;
+  logic                             sched_bf_dispatch_stop;
+
   logic                             regs_all_tbl_wr_valid;
   lsh_tbl_wr_t                      regs_all_tbl_wr;
   logic            [          31:0] regs_retry_watchdog;
@@ -208,7 +215,15 @@ module tb_sched_retry;
       .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
       .engine_sched_start_valid     (engine_sched_start_valid),
       .engine_sched_end_valid       (engine_sched_end_valid),
-      .engine_sched_end_cycles      (engine_sched_end_cycles)
+      .engine_sched_end_cycles      (engine_sched_end_cycles),
+      .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
+      .bf_sched_dispatch_ready      (1'b0),
+      .sched_bf_dispatch            (sched_bf_dispatch),
+      .sched_bf_dispatch_stop       (sched_bf_dispatch_stop),
+      .bf_sched_start_valid         (1'b0),
+      .bf_sched_end_valid           (1'b0),
+      .bf_sched_end_cycles          ('0),
+      .bf_sched_end_jid             ('0)
   );
 
   lsh_retry #(
