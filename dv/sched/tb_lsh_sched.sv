@@ -51,6 +51,7 @@ module tb_lsh_sched;
   localparam int MODE_STOP_DISPATCH = 9;
   localparam int MODE_FP_WINDOW = 10;
   localparam int MODE_FP_END_ORDER = 11;
+  localparam int MODE_FORCE = 12;
 
   // ===========================================================================
   // Clock, reset and failure
@@ -569,6 +570,79 @@ module tb_lsh_sched;
   end
 
   // ===========================================================================
+  // Dispatch rule at the pick
+  // ===========================================================================
+
+  // A queue decoding on one engine is not dispatched into the idle bank of an
+  // engine that decodes another queue. The rule is judged on the decodes at
+  // the pick, which are kept with the popped slot, because a decode can start
+  // on the other engine before the hand-over.
+  bit engine_busy      [  ENGINES];
+  int engine_busy_queue[  ENGINES];
+  bit pick_busy        [NUM_SLOTS] [ENGINES];
+  int pick_busy_queue  [NUM_SLOTS] [ENGINES];
+  int barred_picks;
+
+  always @(posedge clk) begin
+    if (rst_n && u_sched.dispatch_fire) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        pick_busy[u_sched.pop_slot][e]       = engine_busy[e];
+        pick_busy_queue[u_sched.pop_slot][e] = engine_busy_queue[e];
+      end
+    end
+  end
+
+  function automatic bit open_at_pick(input int slot, input int engine, input int queue);
+    for (int other = 0; other < ENGINES; other++) begin
+      if (other != engine && pick_busy[slot][other] && pick_busy_queue[slot][other] == queue
+          && pick_busy[slot][engine] && pick_busy_queue[slot][engine] != queue) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Picks made while some queue was barred from the engine
+  function automatic bit any_barred_at_pick(input int slot, input int engine);
+    for (int other = 0; other < ENGINES; other++) begin
+      if (!open_at_pick(slot, engine, pick_busy_queue[slot][other])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Picks after a revoke
+  // ===========================================================================
+
+  // A revoke forces one pick of its target queue. The force mode counts the
+  // targets that are eligible again before the next pick, where a force left
+  // standing would take that pick as well.
+  int forced_picks;
+  int forced_again;
+  bit force_watch;
+  int force_watch_queue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_watch <= 1'b0;
+    end else begin
+      if (force_watch && u_sched.u_engines.queue_eligible[force_watch_queue]) begin
+        forced_again++;
+        force_watch <= 1'b0;
+      end
+      if (u_sched.dispatch_fire) begin
+        force_watch <= 1'b0;
+        if (u_sched.u_engines.force_valid
+            && u_sched.u_engines.queue_eligible[u_sched.u_engines.force_queue]) begin
+          forced_picks++;
+          force_watch       <= 1'b1;
+          force_watch_queue <= int'(u_sched.u_engines.force_queue);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Engine models with a loaded and a decoding job
   // ===========================================================================
 
@@ -608,6 +682,7 @@ module tb_lsh_sched;
     int active_tag;
     int active_start;
     int active_end_at;
+    int active_queue;
     bit start_now;
 
     assign engine_sched_dispatch_ready[e] = rst_n && !loaded_valid && e < engines_used
@@ -642,6 +717,8 @@ module tb_lsh_sched;
     end
 
     assign engine_sched_start_valid[e] = start_now;
+    assign engine_busy[e] = active_valid;
+    assign engine_busy_queue[e] = active_queue;
 
     always @(posedge clk or negedge rst_n) begin
       seed_stream(STREAM_ENGINE + e);
@@ -698,6 +775,7 @@ module tb_lsh_sched;
           end
           active_valid <= 1'b1;
           active_tag   <= loaded_tag;
+          active_queue <= job_queue[loaded_tag];
           active_start <= cycle;
           active_end_at = cycle + job_cycles[loaded_tag];
           job_start_at[loaded_tag] = cycle;
@@ -738,6 +816,11 @@ module tb_lsh_sched;
             fail($sformatf("dispatch context of job %0d", tag));
           end
           if (job_done[tag] != 0) fail($sformatf("dispatch of finished job %0d", tag));
+          if (!open_at_pick(sched_engine_dispatch[e].jid.slot, e, job_queue[tag])) begin
+            fail($sformatf("job %0d of queue %0d dispatched behind another queue's decode",
+                           tag, job_queue[tag]));
+          end
+          if (any_barred_at_pick(sched_engine_dispatch[e].jid.slot, e)) barred_picks++;
           queue_waiting[job_queue[tag]]--;
           if (job_stopped[tag]) stops_on_the_way++;
           loaded_valid    <= 1'b1;
@@ -1407,6 +1490,9 @@ module tb_lsh_sched;
     revoke_hits     = 0;
     drops           = 0;
     idle_wait_worst = 0;
+    barred_picks    = 0;
+    forced_picks    = 0;
+    forced_again    = 0;
     fp_drops        = 0;
     fp_decodes      = 0;
     fp_side_by_side = 0;
@@ -1430,8 +1516,9 @@ module tb_lsh_sched;
         mode_name == "fp_mix" ? MODE_FP_MIX : mode_name == "fp_s1" ? MODE_FP_S1 :
         mode_name == "stop_dispatch" ? MODE_STOP_DISPATCH :
         mode_name == "fp_window" ? MODE_FP_WINDOW :
-        mode_name == "fp_end_order" ? MODE_FP_END_ORDER : MODE_RACE;
-    fp_mode = mode >= MODE_FP_ORDER && mode != MODE_STOP_DISPATCH;
+        mode_name == "fp_end_order" ? MODE_FP_END_ORDER :
+        mode_name == "force" ? MODE_FORCE : MODE_RACE;
+    fp_mode = mode >= MODE_FP_ORDER && mode != MODE_STOP_DISPATCH && mode != MODE_FORCE;
     model_on = 1'b0;
     void'($urandom(seed));
 
@@ -1457,6 +1544,11 @@ module tb_lsh_sched;
     end
     if (mode == MODE_FP_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(4);
     if (mode == MODE_IDLE) regs_sched_qcfg[1].weight = 8'd4;
+    // Two light queues with credit for more than one decode after a top-up
+    if (mode == MODE_FORCE) begin
+      regs_sched_qcfg[1].weight = 8'd4;
+      regs_sched_qcfg[2].weight = 8'd4;
+    end
     if (mode == MODE_FP_ORDER) begin
       regs_sched_qcfg[1].weight = 8'd2;
       regs_sched_qcfg[2].weight = 8'd3;
@@ -1475,7 +1567,7 @@ module tb_lsh_sched;
         job_queue[tag] = int'($urandom_range(0, 3));
       end else if (mode == MODE_FP_ORDER) begin
         job_queue[tag] = int'($urandom_range(0, 2));
-      end else if (mode == MODE_IDLE) begin
+      end else if (mode == MODE_IDLE || mode == MODE_FORCE) begin
         job_queue[tag] = int'($urandom_range(0, 2));
       end else if (mode == MODE_S1 || mode == MODE_FP_S1) begin
         job_queue[tag] = (tag % 10 == 5) ? 1 : 0;
@@ -1563,6 +1655,7 @@ module tb_lsh_sched;
              stimulus_digest[STREAM_ENGINE+1]);
     $display("idle bank: worst wait %0d cycles on engine %0d with a ready job open to it",
              idle_wait_worst, idle_wait_engine);
+    $display("dispatch rule: %0d picks with a queue barred from the engine", barred_picks);
     if (idle_wait_worst > IDLE_WAIT_LIMIT)
       fail("idle bank left empty while a job it may take waits");
     if (fp_mode) begin
@@ -1603,6 +1696,11 @@ module tb_lsh_sched;
     if (mode == MODE_STOP_DISPATCH) begin
       $display("stop dispatch: %0d jobs handed to an engine after their stop", stops_on_the_way);
       if (stops_on_the_way == 0) fail("no stop met a job on its way to an engine");
+    end
+    if (mode == MODE_FORCE) begin
+      $display("force: %0d forced picks, %0d targets eligible again before the next pick",
+               forced_picks, forced_again);
+      if (forced_again == 0) fail("no revoke target eligible again before the next pick");
     end
     if (mode == MODE_RACE && (revoke_hits == 0 || revokes == revoke_hits)) begin
       fail("revoke races not reached");

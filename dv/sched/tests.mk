@@ -86,3 +86,9 @@ TESTS += sched_fp_end_order
 sched_fp_end_order_FILES := dv/sched/sched.f
 sched_fp_end_order_TOP   := tb_lsh_sched
 sched_fp_end_order_ARGS  := +mode=fp_end_order +engines=2 +jobs=600 +seed=12
+
+# picks after a revoke whose queue keeps credit for another decode
+TESTS += sched_revoke_force
+sched_revoke_force_FILES := dv/sched/sched.f
+sched_revoke_force_TOP   := tb_lsh_sched
+sched_revoke_force_ARGS  := +mode=force +engines=2 +jobs=900 +seed=14

@@ -37,7 +37,10 @@ module lsh_sched_wdrr_checker
     input logic                           replenish,
     input logic                           grant_valid,
     input logic        [ NUM_ENGINES-1:0] engine_free,
-    input logic                           pick_enable
+    input logic                           pick_enable,
+    input logic                           force_valid,
+    input logic        [     QUEUE_W-1:0] force_queue,
+    input logic        [  NUM_QUEUES-1:0] eligible
 );
 
   localparam longint CappedDecodeMax = longint'(MAX_ITER) * ITER_CYCLES + FILL_CYCLES;
@@ -108,6 +111,19 @@ module lsh_sched_wdrr_checker
     c_idle_bank_topup :
     cover property (@(posedge clk) disable iff (!rst_n) starved && replenish);
   end
+
+  // ===========================================================================
+  // Pick after a revoke
+  // ===========================================================================
+
+  // A revoke gives its queue the next pick, and only that one. A force left
+  // standing would hand the queue every pick while it stays eligible.
+  logic forced_pick;
+
+  assign forced_pick = pick_enable && grant_valid && force_valid && eligible[force_queue];
+
+  a_force_one_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) forced_pick |=> !force_valid);
 
   // ===========================================================================
   // Engine records
