@@ -204,6 +204,12 @@ def alone(test, job):
     logged(test, sense(m.sense_events(job)))
 
 
+def alone_in_order(test, job, place):
+    """As alone, then check where the neighbor packet of the held-back run crossed the sense port."""
+    alone(test, job)
+    test.program.add("NBR_ORDER", test.jobs.index(job), job.late[0], place)
+
+
 # =============================================================================
 # Packet order, copies and stray strobe-7 packets
 # =============================================================================
@@ -220,16 +226,16 @@ def test_packets(test):
     p.add("NAND", 100, 100)
 
     p.comment("neighbor packet first: the hard read of a one-victim stage is held back")
-    alone(test, victim_where(test, 0, 0, 2, ok_at(0), late=(0, 0, LATE)))
+    alone_in_order(test, victim_where(test, 0, 0, 2, ok_at(0), late=(0, 0, LATE)), "first")
 
     p.comment("neighbor packet last, after three victim reads")
-    alone(test, victim_where(test, 1, 1, 0, ok_at(0), late=(0, 7, LATE)))
+    alone_in_order(test, victim_where(test, 1, 1, 0, ok_at(0), late=(0, 7, LATE)), "last")
 
     p.comment("neighbor packet between the hard read and the held-back second strobe")
-    alone(test, victim_where(test, 2, 2, 1, ok_at(0), late=(0, 2, LATE)))
+    alone_in_order(test, victim_where(test, 2, 2, 1, ok_at(0), late=(0, 2, LATE)), "between")
 
     p.comment("neighbor packet last in a one-victim stage")
-    alone(test, victim_where(test, 3, 3, 2, ok_at(0), late=(0, 7, LATE)))
+    alone_in_order(test, victim_where(test, 3, 3, 2, ok_at(0), late=(0, 7, LATE)), "last")
 
     p.add("NAND", 20, 400)
 
@@ -865,7 +871,8 @@ def test_fsm_upsets(test):
     The slot upset lands as soon as the first job senses, with its neighbor
     read held back. The assembler upset is armed after that job has ended and
     before the second job is sent, whose hard read is held back, so the first
-    packet to reach the assembler is that job's neighbor packet.
+    packet to reach the assembler is that job's neighbor packet, which the
+    upset module checks at the upset.
     """
     import lsh_upset_tests as upset
 
@@ -876,7 +883,7 @@ def test_fsm_upsets(test):
     first_gap = 20000
     second_gap = 20000
     test.upset(upset.SLOT, upset.SLOT_STATES["sense"], gap=first_gap)
-    test.upset(upset.ASSEMBLER, upset.ASSEMBLER_STATES["body"], gap=second_gap)
+    test.upset(upset.ASSEMBLER, upset.ASSEMBLER_STATES["body"], sub=upset.NEIGHBOR, gap=second_gap)
     test.upset(upset.ASSEMBLER, 0)
     test.upset(upset.SLOT, 0)
 
@@ -905,6 +912,43 @@ def test_fsm_upsets(test):
 
 
 # =============================================================================
+# Slot phases of neighbor stages under traffic, in the control-upset build
+# =============================================================================
+
+PHASE_JOBS = 100
+PHASE_QUEUES = list(range(8))
+PHASE_SHARE = 0.75
+
+
+def phase_traffic(test, count, queues):
+    return neighbor_traffic(test, count, queues, share=PHASE_SHARE)
+
+
+def test_phase_upsets(test):
+    """Busy slot phases and stage-issue states, twice, each upset in a neighbor stage."""
+    import lsh_upset_tests as upset
+
+    neighbor_tables(test)
+    slot = upset.SLOT_STATES
+    for _ in range(2):
+        for name in ("start", "issue", "sense", "queued", "verdict"):
+            if name == "queued":
+                # the recovery phase that follows is upset as the job's second fault
+                test.upset(upset.SLOT, slot[name], sub=upset.NEIGHBOR, gap=0)
+                test.upset(upset.SLOT, slot["recover"], sub=upset.NEIGHBOR)
+            else:
+                test.upset(upset.SLOT, slot[name], sub=upset.NEIGHBOR)
+        for name in ("table", "expect", "emit"):
+            test.upset(upset.ISSUE, upset.ISSUE_STATES[name], sub=upset.NEIGHBOR)
+    test.upset(upset.SLOT, slot["idle"])
+    test.upset(upset.ISSUE, upset.ISSUE_STATES["idle"])
+    test.run_traffic(PHASE_JOBS, PHASE_QUEUES, traffic=phase_traffic)
+    neighbor = [j for j in test.jobs if test.tables.retry[j.desc.ptype][0].nbr]
+    decoded = sum(1 for j in neighbor if j.status == m.OK and j.stage == 0)
+    test.note = f"{len(neighbor)} of {len(test.jobs)} jobs start at a neighbor stage, {decoded} of them end OK there"
+
+
+# =============================================================================
 # Registries
 # =============================================================================
 
@@ -922,6 +966,7 @@ NBR_TESTS = {
 # tests of the control-upset build, run by main below
 UPSET_TESTS = {
     "topnbr_upset": (test_fsm_upsets, 78),
+    "topnbr_phases": (test_phase_upsets, 79),
 }
 
 

@@ -64,6 +64,10 @@ POINTER_COPIES = {"wr_ptr_copy_a": 0, "wr_ptr_copy_b": 1, "rd_ptr_copy_a": 2, "r
 # a hold on this job index tells the upset module that the run has ended
 END_MARK_JOB = 2559
 
+# sub of a slot or stage-issue upset that waits for a neighbor stage, and of
+# an assembler upset whose packet must be a neighbor read
+NEIGHBOR = 1
+
 DRAIN_INTERVAL = 2000
 CYCLES_PER_JOB = 1800
 
@@ -102,11 +106,11 @@ class UpsetTest(top.TopTest):
         self.aborts.append(len(self.jobs) - 1)
         return job
 
-    def run_traffic(self, count, queues, nand=(40, 800), abort_every=0, limit=12):
+    def run_traffic(self, count, queues, nand=(40, 800), abort_every=0, limit=12, traffic=None):
         p = self.program
         abort_queues = ABORT_QUEUES if abort_every else []
         self.setup(queues=queues + abort_queues, ring_log2=4)
-        top.mixed_jobs(self, count, queues)
+        (traffic or top.mixed_jobs)(self, count, queues)
         p.add("BP", 1)
         p.add("NAND", *nand)
         p.add("LIMIT", limit)
@@ -150,6 +154,14 @@ class UpsetTest(top.TopTest):
             for job in self.aborts:
                 handle.write(f"{job}\n")
             handle.write("-1\n")
+        # No upset test commits other tables, so the final ones hold for every job.
+        with open(os.path.join(out_dir, "neighbor_stages.txt"), "w") as handle:
+            for n, job in enumerate(self.jobs):
+                stages = self.tables.retry[job.desc.ptype]
+                mask = sum(1 << k for k, stage in enumerate(stages) if stage.nbr)
+                if mask:
+                    handle.write(f"{n} {mask}\n")
+            handle.write("-1 0\n")
 
 
 # =============================================================================

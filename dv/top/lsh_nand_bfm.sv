@@ -61,6 +61,11 @@ module lsh_nand_bfm
   int packets_sent;
   longint job_last_packet[MAX_JOBS];
 
+  // strobes of each run's packets, four bits each, in the order their first
+  // beats crossed the port
+  logic [31:0] run_strobes[MAX_JOBS][MAX_RUNS];
+  int run_packets[MAX_JOBS][MAX_RUNS];
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -81,6 +86,10 @@ module lsh_nand_bfm
       job_outstanding[j] = 0;
       job_restart[j] = 1'b0;
       job_last_packet[j] = 0;
+      for (int r = 0; r < MAX_RUNS; r++) begin
+        run_strobes[j][r] = '0;
+        run_packets[j][r] = 0;
+      end
       if (job_codeword[j] >= 0) key_job[desc_key(job_desc[j])] = j;
     end
   endfunction
@@ -385,6 +394,7 @@ module lsh_nand_bfm
     end else if (!(sense_tvalid && !sense_tready)) begin
       // beat taken
       if (sense_tvalid) begin
+        if (current_beat == 0 && !current_stale && !current.copy) packet_crossed(current);
         current_beat++;
         if (current_beat == current_beats) begin
           current_active = 1'b0;
@@ -410,6 +420,55 @@ module lsh_nand_bfm
       end
     end
   end
+
+  // ===========================================================================
+  // Packet order
+  // ===========================================================================
+
+  function automatic void packet_crossed(read_t read);
+    int count;
+    if (read.run < 0 || read.run >= MAX_RUNS) return;
+    count = run_packets[read.job][read.run];
+    if (count < 8) run_strobes[read.job][read.run][4*count+:4] = 4'(read.strobe);
+    run_packets[read.job][read.run] = count + 1;
+  endfunction
+
+  // Place of the neighbor packet among the packets of one run: first, between or last
+  function automatic void check_neighbor_place(int job, int run, string place);
+    int reads;
+    int count;
+    int position;
+    int neighbors;
+    bit placed;
+    string order;
+    if (job < 0 || job >= num_jobs || run < 0 || run >= MAX_RUNS)
+      $fatal(1, "neighbor packet place asked for job %0d run %0d", job, run);
+    reads = 0;
+    for (int s = 0; s < MAX_READS; s++) if (read_offset[job][run][s] != NO_OFFSET) reads++;
+    count = run_packets[job][run];
+    position = -1;
+    neighbors = 0;
+    order = "";
+    for (int n = 0; n < count && n < 8; n++) begin
+      order = {order, $sformatf(" %0d", run_strobes[job][run][4*n+:4])};
+      if (int'(run_strobes[job][run][4*n+:4]) == NEIGHBOR_STROBE) begin
+        position = n;
+        neighbors++;
+      end
+    end
+    case (place)
+      "first":   placed = position == 0;
+      "between": placed = position > 0 && position < count - 1;
+      "last":    placed = position == count - 1;
+      default:   $fatal(1, "unknown neighbor packet place %s", place);
+    endcase
+    $display("job %0d run %0d: packets crossed the sense port with strobes%s", job, run, order);
+    if (count != reads || neighbors != 1 || !placed) begin
+      $error("job %0d run %0d: %0d packets of %0d reads, %0d of strobe %0d, neighbor not %s", job,
+             run, count, reads, neighbors, NEIGHBOR_STROBE, place);
+      errors++;
+    end
+  endfunction
 
   function automatic void start_packet();
     int index;

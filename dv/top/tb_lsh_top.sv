@@ -1026,6 +1026,7 @@ module tb_lsh_top;
     logic [31:0] data;
     logic [1:0] response;
     int line_number;
+    string place;
 
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
@@ -1336,6 +1337,12 @@ module tb_lsh_top;
         "RCMD_HOLD": begin
           count = $sscanf(line, "RCMD_HOLD %d", a);
           rcmd_hold = a != 0;
+        end
+        "NBR_ORDER": begin
+          count = $sscanf(line, "NBR_ORDER %d %d %s", a, b, place);
+          if (count != 3)
+            $fatal(1, "%s line %0d: NBR_ORDER needs a job, a run and a place", path, line_number);
+          u_nand.check_neighbor_place(a, b, place);
         end
         "END":   break;
         default: $fatal(1, "%s line %0d: unknown command %s", path, line_number, command);

@@ -71,3 +71,10 @@ topnbr_upset_FILES := dv/topupset/tb_lsh_topupset.f
 topnbr_upset_TOP   := tb_lsh_top
 topnbr_upset_ARGS  := +vectors=$(NBR_UPSET_VECTORS)/topnbr_upset +seed=78 +watchdog=1500000
 topnbr_upset_DEPS  := $(NBR_UPSET_VECTORS)/topnbr_upset/program.txt
+
+# slot phases and stage-issue states upset in neighbor stages, under traffic
+TESTS += topnbr_phases
+topnbr_phases_FILES := dv/topupset/tb_lsh_topupset.f
+topnbr_phases_TOP   := tb_lsh_top
+topnbr_phases_ARGS  := +vectors=$(NBR_UPSET_VECTORS)/topnbr_phases +seed=79 +watchdog=1500000 +neighbor_phases
+topnbr_phases_DEPS  := $(NBR_UPSET_VECTORS)/topnbr_phases/program.txt

@@ -40,6 +40,10 @@ module lsh_topupset
     input logic [           31:0] s_axil_rdata,
     input logic                   s_axil_rvalid,
     input logic                   s_axil_rready,
+    input logic [            2:0] s_axis_sense_tuser,
+    input logic                   s_axis_sense_tlast,
+    input logic                   s_axis_sense_tvalid,
+    input logic                   s_axis_sense_tready,
     input logic [           63:0] m_axis_rcmd_tdata,
     input logic                   m_axis_rcmd_tvalid,
     input logic                   m_axis_rcmd_tready,
@@ -76,6 +80,9 @@ module lsh_topupset
   localparam int P_RD_A = 2;
   localparam int P_RD_B = 3;
   localparam int P_COUNT = 4;
+
+  // sub of an upset aimed at a neighbor stage or checked against a neighbor packet
+  localparam int SUB_NEIGHBOR = 1;
 
   // jobs in hand after an upset
   localparam int HAND_NONE = 0;
@@ -188,6 +195,24 @@ module lsh_topupset
     $fclose(file);
   endfunction
 
+  // neighbor stages of each job's retry table, one bit a stage
+  logic [15:0] neighbor_stages[MAX_JOBS];
+
+  function automatic void load_neighbor_stages(string path);
+    int file;
+    int job;
+    int mask;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      if ($fscanf(file, "%d %d", job, mask) != 2) $fatal(1, "%s ends without -1", path);
+      if (job < 0) break;
+      if (job >= MAX_JOBS) $fatal(1, "job %0d out of range in %s", job, path);
+      neighbor_stages[job] = 16'(mask);
+    end
+    $fclose(file);
+  endfunction
+
   // ===========================================================================
   // Jobs in hand
   // ===========================================================================
@@ -213,6 +238,74 @@ module lsh_topupset
 
   function automatic void relax_in_flight();
     for (int j = 0; j < num_jobs; j++) if (job_sent[j] && !record_landed[j]) relax(j);
+  endfunction
+
+  // Stage F reads no neighbor, whatever stage the slot names beside it.
+  function automatic bit in_neighbor_stage(int slot);
+    int job;
+    job = slot_job(slot);
+    return job >= 0 && !lsh_retry_pkg::first_pass_of(u_retry.slot_q[slot]) &&
+        neighbor_stages[job][u_retry.slot_q[slot].stage];
+  endfunction
+
+  // upsets that landed in a neighbor stage, by slot phase and in the stage issue
+  int neighbor_phase_hits[lsh_retry_pkg::PHASE_W];
+  int neighbor_issue_hits;
+
+  // ===========================================================================
+  // Sense beats at the port
+  // ===========================================================================
+
+  // strobe of the packet of each of the last three beats taken, newest first,
+  // and whether the beat ended its packet
+  logic [2:0] beat_strobe[3];
+  bit beat_last[3];
+  int beats_taken;
+  logic [2:0] open_strobe;
+  bit packet_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_taken = 0;
+      packet_open = 1'b0;
+    end else if (s_axis_sense_tvalid && s_axis_sense_tready) begin
+      if (!packet_open) open_strobe = s_axis_sense_tuser;
+      packet_open = !s_axis_sense_tlast;
+      for (int n = 2; n > 0; n--) begin
+        beat_strobe[n] = beat_strobe[n-1];
+        beat_last[n]   = beat_last[n-1];
+      end
+      beat_strobe[0] = open_strobe;
+      beat_last[0] = s_axis_sense_tlast;
+      beats_taken++;
+    end
+  end
+
+  // The assembler holds at most one beat taken from the port and not yet in
+  // its packet state, and two while it holds tready low. In its body state the
+  // last beat it took in did not end a packet, so the packet in hand is one of
+  // those of the last beats taken that ended none.
+  function automatic void check_neighbor_packet();
+    int window;
+    int candidates;
+    int others;
+    string strobes;
+    window = s_axis_sense_tready ? 2 : 3;
+    candidates = 0;
+    others = 0;
+    strobes = "";
+    for (int n = 0; n < window && n < beats_taken; n++) begin
+      if (beat_last[n]) continue;
+      candidates++;
+      strobes = {strobes, $sformatf(" %0d", beat_strobe[n])};
+      if (int'(beat_strobe[n]) != lsh_tb_pkg::NEIGHBOR_STROBE) others++;
+    end
+    if (candidates == 0) fail($sformatf("assembler upset at cycle %0d with no packet open", cycle));
+    else if (others != 0)
+      fail($sformatf("assembler upset at cycle %0d in a packet of strobe%s, not a neighbor packet",
+                     cycle, strobes));
+    else $display("%0d: the packet in the assembler at its upset carried strobe %0d", cycle,
+                  lsh_tb_pkg::NEIGHBOR_STROBE);
   endfunction
 
   // ===========================================================================
@@ -241,16 +334,24 @@ module lsh_topupset
     logic [lsh_retry_pkg::PHASE_W-1:0] wanted;
     logic [lsh_retry_pkg::PHASE_W-1:0] value;
     int job;
+    bit neighbor;
     if (rst_n && request_target == T_SLOT) begin
       wanted = 1 << request_state;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         job = slot_job(s);
+        neighbor = request_state != 0 && in_neighbor_stage(s);
         // A job already upset is taken only after a wait, or at once when the
         // upset follows another one without a gap.
         if (u_retry.slot_q[s].phase == wanted && (request_state == 0 || (job >= 0 &&
-            (!relaxed[job] || request_reuse || cycle - request_cycle > REUSE_CYCLES)))) begin
+            (!relaxed[job] || request_reuse || cycle - request_cycle > REUSE_CYCLES))) &&
+            (request_sub != SUB_NEIGHBOR || neighbor)) begin
           value = lsh_retry_pkg::PHASE_W'(illegal_of(8'(wanted), lsh_retry_pkg::PHASE_W, request_zero));
           u_retry.slot_q[s].phase = value;
+          if (neighbor) begin
+            neighbor_phase_hits[request_state]++;
+            $display("%0d: slot %0d upset in stage %0d of job %0d, a neighbor stage", cycle, s,
+                     u_retry.slot_q[s].stage, job);
+          end
           if (request_state == 0) deposited(UNIT_RETRY, EV_FSM_ILLEGAL, s, HAND_NONE);
           else begin
             relax(job);
@@ -267,10 +368,19 @@ module lsh_topupset
   always @(negedge clk) begin
     logic [3:0] wanted;
     int job;
+    bit neighbor;
     if (rst_n && request_target == T_ISSUE) begin
       wanted = 4'd1 << request_state;
-      if (u_retry.u_issue.issue_state_q == wanted) begin
+      neighbor = request_state != 0 && in_neighbor_stage(int'(u_retry.u_issue.issue_slot_q));
+      if (u_retry.u_issue.issue_state_q == wanted &&
+          (request_sub != SUB_NEIGHBOR || neighbor)) begin
         u_retry.u_issue.issue_state_q = 4'(illegal_of(8'(wanted), 4, request_zero));
+        if (neighbor) begin
+          neighbor_issue_hits++;
+          $display("%0d: stage issue upset in stage %0d of slot %0d, a neighbor stage", cycle,
+                   u_retry.slot_q[u_retry.u_issue.issue_slot_q].stage,
+                   u_retry.u_issue.issue_slot_q);
+        end
         if (request_state == 0) deposited(UNIT_RETRY, EV_FSM_ILLEGAL, -1, HAND_NONE);
         else begin
           job = slot_job(int'(u_retry.u_issue.issue_slot_q));
@@ -288,6 +398,7 @@ module lsh_topupset
     if (rst_n && request_target == T_ASSEMBLER) begin
       wanted = 2'd1 << request_state;
       if (u_assembler.state_q == wanted) begin
+        if (request_sub == SUB_NEIGHBOR) check_neighbor_packet();
         u_assembler.state_q = 2'(illegal_of(8'(wanted), 2, request_zero));
         if (request_state == 0) deposited(UNIT_ASSEMBLER, EV_FSM_ILLEGAL, -1, HAND_NONE);
         else begin
@@ -490,10 +601,14 @@ module lsh_topupset
       results_seen[j] = 0;
       stalls_seen[j] = 0;
       decodes_at_hard_read[j] = -1;
+      neighbor_stages[j] = '0;
     end
+    for (int p = 0; p < lsh_retry_pkg::PHASE_W; p++) neighbor_phase_hits[p] = 0;
+    neighbor_issue_hits = 0;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "+vectors=DIR is required");
     load_upsets({vectors, "/upsets.txt"});
     load_aborts({vectors, "/aborts.txt"});
+    load_neighbor_stages({vectors, "/neighbor_stages.txt"});
 
     // the first descriptor starts the sequence
     while (desc_tail == 0 || !rst_n) @(posedge clk);
@@ -849,6 +964,7 @@ module lsh_topupset
   // ===========================================================================
 
   initial begin
+    string phase_counts;
     wait (job_hold[END_MARK_JOB]);
     $display("upsets: %0d of %0d done, %0d jobs relaxed, %0d ended CTRL_FAULT", done_count,
              num_upsets, relaxed_count, fault_records);
@@ -872,6 +988,31 @@ module lsh_topupset
       fail($sformatf("job %0d in hand of an upset has no record", j));
     foreach (logged_unit[n])
     fail($sformatf("event %0d of unit %0d was not read from ERRLOG", logged_code[n], logged_unit[n]));
+
+    phase_counts = $sformatf("start %0d, issue %0d, sense %0d, queued %0d, recover %0d",
+                             phase_hits(lsh_retry_pkg::PH_START),
+                             phase_hits(lsh_retry_pkg::PH_ISSUE),
+                             phase_hits(lsh_retry_pkg::PH_SENSE),
+                             phase_hits(lsh_retry_pkg::PH_QUEUED),
+                             phase_hits(lsh_retry_pkg::PH_RECOVER));
+    $display("neighbor-stage upsets: slot phase %s, verdict %0d, stage issue %0d", phase_counts,
+             phase_hits(lsh_retry_pkg::PH_VERDICT), neighbor_issue_hits);
+    if ($test$plusargs("neighbor_phases")) begin
+      require_neighbor_phase("issue", lsh_retry_pkg::PH_ISSUE);
+      require_neighbor_phase("queued", lsh_retry_pkg::PH_QUEUED);
+      require_neighbor_phase("verdict", lsh_retry_pkg::PH_VERDICT);
+    end
   end
+
+  function automatic int phase_hits(logic [lsh_retry_pkg::PHASE_W-1:0] phase);
+    for (int p = 0; p < lsh_retry_pkg::PHASE_W; p++) if (phase[p]) return neighbor_phase_hits[p];
+    return 0;
+  endfunction
+
+  function automatic void require_neighbor_phase(string name,
+                                                 logic [lsh_retry_pkg::PHASE_W-1:0] phase);
+    if (phase_hits(phase) == 0)
+      fail($sformatf("no upset of the %s phase landed in a neighbor stage", name));
+  endfunction
 
 endmodule
