@@ -757,24 +757,26 @@ the table choice of a neighbor stage are checked by the top-level tests.
 6 Mutants
 =========
 
-The mutant table dv/mutants/mutants.csv holds 42 deliberate test bugs, one
+The mutant table dv/mutants/mutants.csv holds 46 deliberate test bugs, one
 line each. Rows 001 to 031 were drawn once with shuf across the units by
 dv/mutants/draw.py, half in control logic and half in data paths. Later
-draws by the same script only added rows, each limited with --range to the
-lines of one feature. Rows 032 to 035 are on the stall rule in
-rtl/engine/lsh_dec_stop.sv (seed 41), rows 036 to 040 on the first-pass
-engine and the first-pass lines of the scheduler and retry sequencer, and
-rows 041 to 045 on the lines that the neighbor stage added or changed in
-the assembler, the register block and the retry sequencer (seed 47, lines
-changed only in whitespace left out). Each row gives the old text, the new
-text and the test that must catch it.
+draws by the same script only added rows. The draws of rows 032 to 045 were
+each limited with --range to the lines of one feature. Rows 032 to 035 are
+on the stall rule in rtl/engine/lsh_dec_stop.sv (seed 41), rows 036 to 040
+on the first-pass engine and the first-pass lines of the scheduler and
+retry sequencer, and rows 041 to 045 on the lines that the neighbor stage
+added or changed in the assembler, the register block and the retry
+sequencer (seed 47, lines changed only in whitespace left out). Rows 046 to
+049 are on else-if heads, drawn across the units in one draw (seed 53,
+section 6.2). Each row gives the old text, the new text and the test that
+must catch it.
 
 ``make mutants`` applies each row to a copy of the RTL and runs its test in
 Verilator. The rows of one test share one copy, in which each mutated line
 is switched by +mutant=N, and that copy must pass its test with no row
 selected before any row runs on it. A row whose line is not a whole
-statement, continuous assignment or if head (017, 038, 041 and 044) builds
-alone. Mutant builds collect no coverage. A row is killed only by a failed
+statement, continuous assignment, if head or else-if head (017, 038, 041
+and 044) builds alone. Mutant builds collect no coverage. A row is killed only by a failed
 check of its test, a bound checker's assertion included, or by the
 testbench's cycle watchdog. A build error or a wall-clock time-out is not a
 kill. A row whose line has moved is found again by its text. One row is run
@@ -820,7 +822,58 @@ Row  Unit      Kind    Fault                                       Test         
 045  retry     control a neighbor read issued without an aggressor sched_retry_neighbor expectation mask and preset
 ==== ========= ======= =========================================== ==================== ===============================
 
-6.2 Outcomes
+6.2 Else-if rows
+----------------
+
+The draws of rows 001 to 045 skipped every line that begins with end, and
+with it every else-if head (end else if), so none of the 244 else-if heads
+of the shipped RTL could be drawn. An else-if head is now a candidate line,
+and on an if or else-if head the script keeps only faults that fall inside
+the condition, so the head keeps its begin and the branch above it. The
+commands of the earlier draws therefore no longer give their rows, because
+the candidate lists have changed.
+
+Rows 046 to 049 come from one draw with --else-if over rtl/top/lsh_top.f.
+The files about to change were left out with --exclude: lsh_retry.sv,
+lsh_retry_slot.sv and every file of the output unit, the register block
+and the intake. The tests were named per unit on the command line before
+the draw, with stall_random, engine_hard, retry_hcache_neighbor and
+sched_fp_order for the files of the stall rule, the engine's update and
+unload, the history cache and the first-pass scheduler. Three rows fell in the assembler's packet classes and one in the revoke
+logic of the scheduler. They are listed below with the check that failed
+on each.
+
+==== ========= =========================================== ================== ===============================
+Row  Unit      Fault                                       Test               Failed check
+==== ========= =========================================== ================== ===============================
+046  assembler duplicate test inverted, so a first packet  assembler_random   event with none expected
+               of a strobe is taken as a repeat
+047  assembler epoch test inverted, so packets of the      assembler_random   event with none expected
+               current stage are taken as stale
+048  sched     a revoke's force cleared only by a pick     sched_revoke_force a_force_one_pick of the
+               made while its queue is not eligible                           deficit checker
+049  assembler written test inverted, so a stage's first   assembler_random   buffer parity event
+               packet merges into an unwritten row
+==== ========= =========================================== ================== ===============================
+
+Row 048 was drawn for sched_retry and survived it, because in that test no
+revoke's queue still had credit at the pick after its forced one. With the
+fault the force stays up, so that queue takes every pick while it is
+eligible. Two checks were added. The deficit checker asserts
+a_force_one_pick, by which a revoke gives its queue the next pick and no
+more. tb_lsh_sched checks at every min-sum dispatch the rule of section 5.7
+of doc/interface.rst that a queue decoding on one engine is not dispatched
+into the idle bank of an engine that decodes another queue, judged on the
+decodes at the pick. The new test sched_revoke_force (+mode=force, seed 14)
+runs queues 1 and 2 at weight 4, so a revoke's queue is often eligible
+again before the next pick, and fails when this never happens. On the
+source it counted 21 forced picks in both simulators, 5 of them followed
+by such a case in the main simulator and 3 in Verilator.
+Row 048 now names sched_revoke_force, which fails at a_force_one_pick. A
+build of the row with the checker as it was before fails the same test at
+the dispatch rule.
+
+6.3 Outcomes
 ------------
 
 The outcome of each row is listed below.
@@ -831,7 +884,7 @@ Outcome   Rows                              Means
 killed    001 to 005, 008 to 011, 014 to    the named test fails on the mutant
           018, 020, 023, 025, 027, 030,
           031, 033 to 035, 037, 038,
-          040 to 045
+          040 to 049
 proved    007, 012, 013, 022, 028, 029,     equivalent to the source by eqy (022 at 96-bit
           032, 036, 039                     rows, 032 in the decode control's environment,
                                             036 from reset)
@@ -839,15 +892,24 @@ waived    024, 026                          reset values that no port can show, 
                                             dv/known_issues.txt
 ========= ================================= ===================================================
 
-6.3 Runs on this RTL
+6.4 Runs on this RTL
 --------------------
 
-Every row was run on the RTL of the neighbor stage through the make targets
-that ``make mutants`` calls, each against its named test in Verilator, and
-each gave the outcome above. Rows 041 to 045 were all killed, and every
-earlier row gave its former outcome. The report step of
+Rows 001 to 045 were run on the RTL of the neighbor stage through the make
+targets that ``make mutants`` calls, each against its named test in
+Verilator, and each gave the outcome above. Rows 041 to 045 were all
+killed, and every earlier row gave its former outcome. The report step of
 ``make mutant-checks`` passed on these outcomes. The proofs of rows 007,
 012, 013, 032 and 039 were made again on this RTL and passed.
+
+Rows 046 to 049 were run alone on the same RTL with
+``dv/mutants/run.py --sim verilator --ids``, on the shared copies of their
+tests, and the report step passed on their four outcomes. The shared copy
+of sched_retry, built again with the new deficit checker, first failed with
+no row selected as reset was released. tb_sched_retry left the scheduler's
+first-pass inputs open, Verilator gave them random values, and the earlier
+build had drawn them as zero. Those inputs are now tied off. The earlier rows
+were not run again with the tie-offs and the new checks of section 6.2.
 
 The proofs of rows 022, 028 and 029 were not made on that RTL, because at
 the pace of the loaded machine they would have needed about two hours. The

@@ -151,7 +151,7 @@ workload, which is a 3-bit soft-read mix.
 | Branch coverage of the shipped RTL | 90% | 97.0% (2,017 of 2,080), same data | `make coverage` |
 | Test-plan cover points hit | all | 118 of 119 in the same data, the first-pass points of the checkers included; the one missed (c_upset_ptr_engine1) is hit only by topupset_engine, whose data was missing; on this RTL the new cover points of the neighbor stage and the scheduler were each seen hit in their own unit runs, and make coverage was not run | `make coverage` |
 | Formal proofs at 4 slots and 4 queues | every proof decided | 5 of 5 pass on this RTL in the rehearsal of CI below; sched_wdrr and sched_fp_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived, four or more on the first pass, and four or more on the neighbor lines of the retry sequencer, assembler and register block | 31 killed, 9 proved equivalent, 2 waived of 42 rows; the 5 rows on the first pass: 3 killed, 2 proved; the 5 rows on the neighbor lines: 5 killed; every row ran on this RTL, and the proofs of 007, 012, 013, 022, 028, 029, 032 and 039 passed on it in the rehearsal of CI below, with that of 036 still running when the rehearsal was left (section 6.3 of doc/verification.rst) | `make mutants` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived, four or more on the first pass, and four or more on the neighbor lines of the retry sequencer, assembler and register block | 35 killed, 9 proved equivalent, 2 waived of 46 rows; the 5 rows on the first pass: 3 killed, 2 proved; the 5 rows on the neighbor lines: 5 killed; the 4 rows on else-if heads: 4 killed, one of them by the new test sched_revoke_force; every row ran on this RTL, and the proofs of 007, 012, 013, 022, 028, 029, 032 and 039 passed on it in the rehearsal of CI below, with that of 036 still running when the rehearsal was left (section 6.4 of doc/verification.rst) | `make mutants` |
 | Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
