@@ -445,6 +445,19 @@ testbench keeps at most four jobs of each traffic queue outstanding, so
 these jobs are sent all through the run. At the end QUEUE_ENABLE must read
 back every queue, and ABORT_DONE and QUEUE_ABORT must read 0.
 
+topnbr_phases sends 100 jobs over eight queues, 75 of them coupled victims
+of page types 0 to 2, whose stage 0 is a neighbor stage, and the others
+plain jobs of page type 3. Each of its slot and stage-issue upsets waits
+until the slot in hand is in a neighbor stage. The upset module takes that
+from the slot's stage and the neighbor stages of the job's retry table,
+which the model writes beside the vectors, and never counts a stage F. The
+run fails unless the issue, queued and verdict phases have each been upset
+in a neighbor stage. In topnbr_upset the module checks at the assembler
+upset that the packet in hand carried strobe 7 in TUSER. The packet is found
+among the last beats accepted at s_axis_sense that did not end a packet, two
+while tready is high and three while it is low, because the assembler holds
+at most two beats that have not yet reached its packet state.
+
 Every run checks the points below.
 
 * The unit of the upset logs exactly one FSM_ILLEGAL or PTR_REPAIRED event
@@ -490,6 +503,10 @@ Retry       u_retry.slot_q[s].phase                      start, issue, sense, qu
                                                          recover, verdict, ended, idle
                                                          (twice)
 Retry       u_retry.u_issue.issue_state_q                table, expect, emit, idle      topupset_retry   pass
+Retry       u_retry.slot_q[s].phase in a neighbor stage  start, issue, sense, queued,   topnbr_phases    pass
+                                                         recover, verdict (twice)
+Retry       u_retry.u_issue.issue_state_q in a neighbor  table, expect, emit (twice)    topnbr_phases    pass
+            stage
 Assembler   u_assembler.state_q                          body, head                     topupset_front   pass
 Engine      u_ctrl.dec_state_q (decode)                  run, drain, report, idle       topupset_engine  pass
 Engine      u_llrmap.state_q (load)                      read, tail, drain, idle        topupset_engine  pass
@@ -542,19 +559,23 @@ topupset_bf      pass             pass             160 jobs (120 of opcode 2), 2
                                                    1 CTRL_FAULT (the second fault of one job)
 topupset_bf_walk pass             pass             70 jobs (44 of opcode 2), 6 upsets, no
                                                    CTRL_FAULT
+topnbr_phases    pass             pass             100 jobs (75 starting at a neighbor stage),
+                                                   20 upsets, 3 CTRL_FAULT
 ================ ================ ================ ==============================================
 
 In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of
-its queued slot and the recovery upset that follows it. In topupset_engine
-job 13 was in hand of the run and drain upsets of engine 0's decode, and job
-26 of the same two upsets of engine 1's decode, and both ended with
-CTRL_FAULT, as specified. In the same run the load of engine 0 drained 38
-times and that of engine 1 22 times, and 54 of the 55 aborts reached their
-engine while the load was reading rows. Job 116, whose load fault sent it
-back to its ready list as its queue was aborted, ended ABORTED at its load
-with no counted decode, as the model gives. No job ended with
-CTRL_FAULT in topupset_front or topupset_output, so every job of those runs
-matched the model.
+its queued slot and the recovery upset that follows it. In topnbr_phases
+jobs 11 and 47 ended CTRL_FAULT in the same way, and job 32 after the upset
+of its slot in the issue phase and a stage-issue upset of the restarted
+stage. In topupset_engine job 13 was in hand of the run and drain upsets of
+engine 0's decode, and job 26 of the same two upsets of engine 1's decode,
+and both ended with CTRL_FAULT, as specified. In the same run the load of
+engine 0 drained 38 times and that of engine 1 22 times, and 54 of the 55
+aborts reached their engine while the load was reading rows. Job 116, whose
+load fault sent it back to its ready list as its queue was aborted, ended
+ABORTED at its load with no counted decode, as the model gives. No job ended
+with CTRL_FAULT in topupset_front or topupset_output, so every job of those
+runs matched the model.
 
 5 Decoding accuracy
 ===================

@@ -156,7 +156,7 @@ workload, which is a 3-bit soft-read mix.
 | Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
 | Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
 | Mixed-feature soak, 100 jobs with every fault kind under traffic | every record as the model allows, counters equal to the records, no hang | pass in both simulators (seeds 51 and 58) | `make sim T=top_soak_mixed SIM=main`, and `T=top_soak_mixed_s58` |
-| Control upsets under two-engine and first-pass traffic | only the job in hand changed | 9 of 9 tests pass on the release 1.2 RTL (main simulator, in its rehearsal of CI); on this RTL topupset_engine passes in both simulators and topnbr_upset is added | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output, _regs, _unload, _cwbuf, _bf, _bf_walk |
+| Control upsets under two-engine and first-pass traffic | only the job in hand changed | 9 of 9 tests pass on the release 1.2 RTL (main simulator, in its rehearsal of CI); on this RTL topupset_engine and topupset_retry pass in both simulators, and topnbr_upset and topnbr_phases (slot phases upset in neighbor stages) are added and pass in both | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output, _regs, _unload, _cwbuf, _bf, _bf_walk, and `T=topnbr_upset`, `T=topnbr_phases` |
 | Synthesis, whole block with the first-pass engine, slow corner | 2.353 ns met | met, 24 ps spare, 1,137,222 cells, 193,677 flops, on this release's RTL | `make synth` |
 | Macros, whole block, each array at half its tile depth or more | none set | 671 macros, 340,631 um² of footprint, on this release's RTL | `make synth` |
 | Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
