@@ -9,6 +9,9 @@ The block is verified by module-based SystemVerilog testbenches with
 bus-functional models, against one transaction-level reference model in
 dv/model. Unit tests sit beside each unit in dv, and the top-level tests in
 dv/top, dv/topcfg, dv/topfair and dv/topsoak drive every port of lsh_top.
+Every top-level build binds the checker of every unit, the deficit and
+first-pass list checkers of the scheduler included, and the topcfg and
+topsoak builds also bind the port checker lsh_top_checker.
 
 2 Coverage
 ==========
@@ -442,6 +445,19 @@ testbench keeps at most four jobs of each traffic queue outstanding, so
 these jobs are sent all through the run. At the end QUEUE_ENABLE must read
 back every queue, and ABORT_DONE and QUEUE_ABORT must read 0.
 
+topnbr_phases sends 100 jobs over eight queues, 75 of them coupled victims
+of page types 0 to 2, whose stage 0 is a neighbor stage, and the others
+plain jobs of page type 3. Each of its slot and stage-issue upsets waits
+until the slot in hand is in a neighbor stage. The upset module takes that
+from the slot's stage and the neighbor stages of the job's retry table,
+which the model writes beside the vectors, and never counts a stage F. The
+run fails unless the issue, queued and verdict phases have each been upset
+in a neighbor stage. In topnbr_upset the module checks at the assembler
+upset that the packet in hand carried strobe 7 in TUSER. The packet is found
+among the last beats accepted at s_axis_sense that did not end a packet, two
+while tready is high and three while it is low, because the assembler holds
+at most two beats that have not yet reached its packet state.
+
 Every run checks the points below.
 
 * The unit of the upset logs exactly one FSM_ILLEGAL or PTR_REPAIRED event
@@ -487,6 +503,10 @@ Retry       u_retry.slot_q[s].phase                      start, issue, sense, qu
                                                          recover, verdict, ended, idle
                                                          (twice)
 Retry       u_retry.u_issue.issue_state_q                table, expect, emit, idle      topupset_retry   pass
+Retry       u_retry.slot_q[s].phase in a neighbor stage  start, issue, sense, queued,   topnbr_phases    pass
+                                                         recover, verdict (twice)
+Retry       u_retry.u_issue.issue_state_q in a neighbor  table, expect, emit (twice)    topnbr_phases    pass
+            stage
 Assembler   u_assembler.state_q                          body, head                     topupset_front   pass
 Engine      u_ctrl.dec_state_q (decode)                  run, drain, report, idle       topupset_engine  pass
 Engine      u_llrmap.state_q (load)                      read, tail, drain, idle        topupset_engine  pass
@@ -539,19 +559,23 @@ topupset_bf      pass             pass             160 jobs (120 of opcode 2), 2
                                                    1 CTRL_FAULT (the second fault of one job)
 topupset_bf_walk pass             pass             70 jobs (44 of opcode 2), 6 upsets, no
                                                    CTRL_FAULT
+topnbr_phases    pass             pass             100 jobs (75 starting at a neighbor stage),
+                                                   20 upsets, 3 CTRL_FAULT
 ================ ================ ================ ==============================================
 
 In topupset_retry jobs 3 and 48 ended CTRL_FAULT, each after the upset of
-its queued slot and the recovery upset that follows it. In topupset_engine
-job 13 was in hand of the run and drain upsets of engine 0's decode, and job
-26 of the same two upsets of engine 1's decode, and both ended with
-CTRL_FAULT, as specified. In the same run the load of engine 0 drained 38
-times and that of engine 1 22 times, and 54 of the 55 aborts reached their
-engine while the load was reading rows. Job 116, whose load fault sent it
-back to its ready list as its queue was aborted, ended ABORTED at its load
-with no counted decode, as the model gives. No job ended with
-CTRL_FAULT in topupset_front or topupset_output, so every job of those runs
-matched the model.
+its queued slot and the recovery upset that follows it. In topnbr_phases
+jobs 11 and 47 ended CTRL_FAULT in the same way, and job 32 after the upset
+of its slot in the issue phase and a stage-issue upset of the restarted
+stage. In topupset_engine job 13 was in hand of the run and drain upsets of
+engine 0's decode, and job 26 of the same two upsets of engine 1's decode,
+and both ended with CTRL_FAULT, as specified. In the same run the load of
+engine 0 drained 38 times and that of engine 1 22 times, and 54 of the 55
+aborts reached their engine while the load was reading rows. Job 116, whose
+load fault sent it back to its ready list as its queue was aborted, ended
+ABORTED at its load with no counted decode, as the model gives. No job ended
+with CTRL_FAULT in topupset_front or topupset_output, so every job of those
+runs matched the model.
 
 5 Decoding accuracy
 ===================
@@ -754,24 +778,26 @@ the table choice of a neighbor stage are checked by the top-level tests.
 6 Mutants
 =========
 
-The mutant table dv/mutants/mutants.csv holds 42 deliberate test bugs, one
+The mutant table dv/mutants/mutants.csv holds 46 deliberate test bugs, one
 line each. Rows 001 to 031 were drawn once with shuf across the units by
 dv/mutants/draw.py, half in control logic and half in data paths. Later
-draws by the same script only added rows, each limited with --range to the
-lines of one feature. Rows 032 to 035 are on the stall rule in
-rtl/engine/lsh_dec_stop.sv (seed 41), rows 036 to 040 on the first-pass
-engine and the first-pass lines of the scheduler and retry sequencer, and
-rows 041 to 045 on the lines that the neighbor stage added or changed in
-the assembler, the register block and the retry sequencer (seed 47, lines
-changed only in whitespace left out). Each row gives the old text, the new
-text and the test that must catch it.
+draws by the same script only added rows. The draws of rows 032 to 045 were
+each limited with --range to the lines of one feature. Rows 032 to 035 are
+on the stall rule in rtl/engine/lsh_dec_stop.sv (seed 41), rows 036 to 040
+on the first-pass engine and the first-pass lines of the scheduler and
+retry sequencer, and rows 041 to 045 on the lines that the neighbor stage
+added or changed in the assembler, the register block and the retry
+sequencer (seed 47, lines changed only in whitespace left out). Rows 046 to
+049 are on else-if heads, drawn across the units in one draw (seed 53,
+section 6.2). Each row gives the old text, the new text and the test that
+must catch it.
 
 ``make mutants`` applies each row to a copy of the RTL and runs its test in
 Verilator. The rows of one test share one copy, in which each mutated line
 is switched by +mutant=N, and that copy must pass its test with no row
 selected before any row runs on it. A row whose line is not a whole
-statement, continuous assignment or if head (017, 038, 041 and 044) builds
-alone. Mutant builds collect no coverage. A row is killed only by a failed
+statement, continuous assignment, if head or else-if head (017, 038, 041
+and 044) builds alone. Mutant builds collect no coverage. A row is killed only by a failed
 check of its test, a bound checker's assertion included, or by the
 testbench's cycle watchdog. A build error or a wall-clock time-out is not a
 kill. A row whose line has moved is found again by its text. One row is run
@@ -817,7 +843,58 @@ Row  Unit      Kind    Fault                                       Test         
 045  retry     control a neighbor read issued without an aggressor sched_retry_neighbor expectation mask and preset
 ==== ========= ======= =========================================== ==================== ===============================
 
-6.2 Outcomes
+6.2 Else-if rows
+----------------
+
+The draws of rows 001 to 045 skipped every line that begins with end, and
+with it every else-if head (end else if), so none of the 244 else-if heads
+of the shipped RTL could be drawn. An else-if head is now a candidate line,
+and on an if or else-if head the script keeps only faults that fall inside
+the condition, so the head keeps its begin and the branch above it. The
+commands of the earlier draws therefore no longer give their rows, because
+the candidate lists have changed.
+
+Rows 046 to 049 come from one draw with --else-if over rtl/top/lsh_top.f.
+The files about to change were left out with --exclude: lsh_retry.sv,
+lsh_retry_slot.sv and every file of the output unit, the register block
+and the intake. The tests were named per unit on the command line before
+the draw, with stall_random, engine_hard, retry_hcache_neighbor and
+sched_fp_order for the files of the stall rule, the engine's update and
+unload, the history cache and the first-pass scheduler. Three rows fell in the assembler's packet classes and one in the revoke
+logic of the scheduler. They are listed below with the check that failed
+on each.
+
+==== ========= =========================================== ================== ===============================
+Row  Unit      Fault                                       Test               Failed check
+==== ========= =========================================== ================== ===============================
+046  assembler duplicate test inverted, so a first packet  assembler_random   event with none expected
+               of a strobe is taken as a repeat
+047  assembler epoch test inverted, so packets of the      assembler_random   event with none expected
+               current stage are taken as stale
+048  sched     a revoke's force cleared only by a pick     sched_revoke_force a_force_one_pick of the
+               made while its queue is not eligible                           deficit checker
+049  assembler written test inverted, so a stage's first   assembler_random   buffer parity event
+               packet merges into an unwritten row
+==== ========= =========================================== ================== ===============================
+
+Row 048 was drawn for sched_retry and survived it, because in that test no
+revoke's queue still had credit at the pick after its forced one. With the
+fault the force stays up, so that queue takes every pick while it is
+eligible. Two checks were added. The deficit checker asserts
+a_force_one_pick, by which a revoke gives its queue the next pick and no
+more. tb_lsh_sched checks at every min-sum dispatch the rule of section 5.7
+of doc/interface.rst that a queue decoding on one engine is not dispatched
+into the idle bank of an engine that decodes another queue, judged on the
+decodes at the pick. The new test sched_revoke_force (+mode=force, seed 14)
+runs queues 1 and 2 at weight 4, so a revoke's queue is often eligible
+again before the next pick, and fails when this never happens. On the
+source it counted 21 forced picks in both simulators, 5 of them followed
+by such a case in the main simulator and 3 in Verilator.
+Row 048 now names sched_revoke_force, which fails at a_force_one_pick. A
+build of the row with the checker as it was before fails the same test at
+the dispatch rule.
+
+6.3 Outcomes
 ------------
 
 The outcome of each row is listed below.
@@ -828,7 +905,7 @@ Outcome   Rows                              Means
 killed    001 to 005, 008 to 011, 014 to    the named test fails on the mutant
           018, 020, 023, 025, 027, 030,
           031, 033 to 035, 037, 038,
-          040 to 045
+          040 to 049
 proved    007, 012, 013, 022, 028, 029,     equivalent to the source by eqy (022 at 96-bit
           032, 036, 039                     rows, 032 in the decode control's environment,
                                             036 from reset)
@@ -836,15 +913,24 @@ waived    024, 026                          reset values that no port can show, 
                                             dv/known_issues.txt
 ========= ================================= ===================================================
 
-6.3 Runs on this RTL
+6.4 Runs on this RTL
 --------------------
 
-Every row was run on the RTL of the neighbor stage through the make targets
-that ``make mutants`` calls, each against its named test in Verilator, and
-each gave the outcome above. Rows 041 to 045 were all killed, and every
-earlier row gave its former outcome. The report step of
+Rows 001 to 045 were run on the RTL of the neighbor stage through the make
+targets that ``make mutants`` calls, each against its named test in
+Verilator, and each gave the outcome above. Rows 041 to 045 were all
+killed, and every earlier row gave its former outcome. The report step of
 ``make mutant-checks`` passed on these outcomes. The proofs of rows 007,
 012, 013, 032 and 039 were made again on this RTL and passed.
+
+Rows 046 to 049 were run alone on the same RTL with
+``dv/mutants/run.py --sim verilator --ids``, on the shared copies of their
+tests, and the report step passed on their four outcomes. The shared copy
+of sched_retry, built again with the new deficit checker, first failed with
+no row selected as reset was released. tb_sched_retry left the scheduler's
+first-pass inputs open, Verilator gave them random values, and the earlier
+build had drawn them as zero. Those inputs are now tied off. The earlier rows
+were not run again with the tie-offs and the new checks of section 6.2.
 
 The proofs of rows 022, 028 and 029 were not made on that RTL, because at
 the pace of the loaded machine they would have needed about two hours. The
@@ -1041,12 +1127,81 @@ against two capped first passes plus its load (10,014), and in sched_fp_fair
 the capped queue's worst share of a 128-decode window is 54.7%, as under
 the earlier rule.
 
+9 Stops on the way to an engine
+===============================
 
-9 Cross-die rebuild
-===================
+9.1 Assertions
+--------------
 
-9.1 Stimulus
-------------
+A stop that meets a min-sum job between its pop from the ready list and its
+handshake with an engine reaches neither the list nor the engine, which
+takes stops from the cycle after the handshake. The scheduler keeps the stop
+with the job and revokes the job once the engine holds it, before its decode
+can start (Interface Specification, 5.8). The scheduler checker follows each
+min-sum job by its slot from the pop to the handshake and marks it when a
+stop names it in that time. The properties below hold from that handshake
+until a revoke takes the job back.
+
+========================== ===================================================
+Property                   Rule
+========================== ===================================================
+a_way_stop_before_start    the engine reports no decode start
+a_way_stop_revoke_hit      every revoke answer of the engine takes the loaded
+                           job back
+a_way_stop_dropped         the revoked job returns to its list cancelled, so
+                           it leaves as a drop
+c_way_stop_revoked         cover: a marked job taken back by a revoke
+========================== ===================================================
+
+The engine model of tb_sched_retry without +phases decodes a job from its
+dispatch. It gives a job back to a revoke in the first 8 cycles of that
+decode, in place of the engine's load of at least 148 cycles, because the
+revoke would otherwise miss and the first assertion fire.
+
+9.2 Top-level test
+------------------
+
+top_stop_window aims the registered stops of the retry sequencer at the
+window, by a watchdog expiry and by an abort of the job's queue, for
+min-sum and first-pass jobs. It sends 16 jobs one at a time, each on a queue
+of its own, with a first stage of one hard read and a NAND latency fixed at
+200 cycles, so that every job of a kind is popped as many cycles after its
+admission as the one before it. The stop probe (dv/top/lsh_top_stop_probe.sv,
+bound into lsh_sched) gives the testbench the cycle of each job's pop,
+hand-over and stop.
+
+The first two jobs of each kind measure the delays. The first is aborted 60
+cycles after its pop, and the second has its watchdog set to expire 60
+cycles after its pop, so both stops land in the load. The other six are
+aimed at the cycles of the pop, the context read and the hand-over, three by
+the watchdog and three by an abort. The test fails when a stop lands outside
+the window of its job, when a measured delay differs from the first one, or
+when a record differs from the model, which ends every job ABORTED or
+TIMEOUT with no decode and no first pass. The delays measured are listed
+below.
+
+======================================== ========== ==========
+Delay                                    Min-sum    First pass
+======================================== ========== ==========
+admission to pop                         365        366
+abort write to stop                      6          6
+admission plus WATCHDOG to stop          2          2
+pop to hand-over                         2          2
+======================================== ========== ==========
+
+All 12 aimed stops landed in the cycle they were aimed at, in both
+simulators. With the revoke for such a stop left out of lsh_sched_engines,
+on a copy of the RTL, the run fails at its first aimed min-sum job, which
+ends OK with one decode and writes its data, and a_way_stop_before_start
+fires. With sched_bf_dispatch_stop held low, the first-pass jobs aimed at the
+window end OK with fp_ran set.
+
+
+10 Cross-die rebuild
+====================
+
+10.1 Stimulus
+-------------
 
 The rebuild tests run on the top-level testbench of dv/top, and
 dv/model/lsh_rb_tests.py writes their vectors. A stripe is the same block,
@@ -1087,8 +1242,8 @@ from its last decode, a member decode included, as section 3.5 of the
 Interface Specification gives it, and decodes, stage and stalls from its
 own walk.
 
-9.2 Tests
----------
+10.2 Tests
+----------
 
 The tests are listed below. Each runs in both simulators. On a block
 without the rebuild, every descriptor of them with the rebuild bit set is
@@ -1139,8 +1294,8 @@ the member's entry, and only then is the second job released, so that its
 entry is the one that a last job finds. Each of these starts shows in the
 offsets of the first reads.
 
-9.3 Stops, faults and grants
-----------------------------
+10.3 Stops, faults and grants
+-----------------------------
 
 The tests of this section place timed events in a rebuild. A module bound
 into lsh_top (dv/toprbev) reads the events that
@@ -1213,8 +1368,8 @@ The five tests pass in both simulators on the first RTL of the rebuild. In
 top_rb_grant all 14 waiters were granted in the order of the round robin,
 the last one after eight rebuilds and the one in progress.
 
-9.4 Figures
------------
+10.4 Figures
+------------
 
 top_rb_fairness (dv/topfair) runs use case 2 with every job of the heavy
 queue rebuilt. A heavy job walks a table of eight hard reads that its cells
@@ -1260,8 +1415,8 @@ holds the load of 148 columns, a decode of two or three iterations, the
 unload and the XOR pass of 132 columns. The rest, about 350 cycles, is the
 final check and write of the accumulator and the record.
 
-9.5 Results
------------
+10.5 Results
+------------
 
 The runs below were made on the first RTL of the rebuild. Where both
 simulators ran a test to its end, they gave the same cycle counts.

@@ -135,6 +135,13 @@ module tb_sched_retry;
   logic                             engine_sched_end_valid       [   ENGINES];
   logic            [   CYCLE_W-1:0] engine_sched_end_cycles      [   ENGINES];
 
+  // No first pass runs here. The scheduler's side of lsh_bf is tied off,
+  // because an open input takes a random value in Verilator, and a checker
+  // then sees a first-pass end that never happened.
+  logic                             sched_bf_dispatch_valid;
+  lsh_job_ctx_t                     sched_bf_dispatch;
+  logic                             sched_bf_dispatch_stop;
+
   logic                             regs_all_tbl_wr_valid;
   lsh_tbl_wr_t                      regs_all_tbl_wr;
   logic            [          31:0] regs_retry_watchdog;
@@ -208,7 +215,15 @@ module tb_sched_retry;
       .engine_sched_revoke_ack_hit  (engine_sched_revoke_ack_hit),
       .engine_sched_start_valid     (engine_sched_start_valid),
       .engine_sched_end_valid       (engine_sched_end_valid),
-      .engine_sched_end_cycles      (engine_sched_end_cycles)
+      .engine_sched_end_cycles      (engine_sched_end_cycles),
+      .sched_bf_dispatch_valid      (sched_bf_dispatch_valid),
+      .bf_sched_dispatch_ready      (1'b0),
+      .sched_bf_dispatch            (sched_bf_dispatch),
+      .sched_bf_dispatch_stop       (sched_bf_dispatch_stop),
+      .bf_sched_start_valid         (1'b0),
+      .bf_sched_end_valid           (1'b0),
+      .bf_sched_end_cycles          ('0),
+      .bf_sched_end_jid             ('0)
   );
 
   lsh_retry #(
@@ -749,6 +764,11 @@ module tb_sched_retry;
   // a decode in its last cycles is too late and the decode reports normally.
   localparam int LATE_STOP = 3;
 
+  // Without +phases a job decodes from its dispatch, but the engine loads it
+  // first, so a revoke in its first cycles still takes it back. Every decode
+  // runs longer than this.
+  localparam int LOAD_CYCLES = 8;
+
   logic         engine_busy        [ENGINES];
   lsh_job_ctx_t engine_job         [ENGINES];
   int           engine_due         [ENGINES];
@@ -863,6 +883,18 @@ module tb_sched_retry;
           loaded_busy[e] <= 1'b0;
           engine_sched_revoke_ack_hit[e] <= 1'b1;
           sched_hold[loaded_job[e].jid.slot] = 1'b1;
+          revokes_seen++;
+        end
+
+        // revoke of a job still loading without +phases
+        if (phases == 0 && sched_engine_revoke_valid[e] && engine_busy[e]
+            && !engine_retry_result_valid[e] && cycle < engine_start[e] + LOAD_CYCLES) begin
+          int tag;
+          tag = slot_tag[engine_job[e].jid.slot];
+          job_dispatches[tag]--;
+          engine_busy[e] <= 1'b0;
+          engine_sched_revoke_ack_hit[e] <= 1'b1;
+          sched_hold[engine_job[e].jid.slot] = 1'b1;
           revokes_seen++;
         end
 
