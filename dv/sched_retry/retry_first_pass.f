@@ -4,4 +4,6 @@ rtl/sched/lsh_sched_rr.sv
 -f rtl/retry/retry.f
 rtl/retry/lsh_retry_checker.sv
 dv/sched_retry/lsh_retry_bind.sv
+rtl/retry/lsh_retry_stripe_checker.sv
+dv/retry_stripe/lsh_retry_stripe_bind.sv
 dv/sched_retry/tb_retry_first_pass.sv

@@ -5,4 +5,6 @@
 rtl/sched/lsh_sched_checker.sv
 rtl/retry/lsh_retry_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
+rtl/retry/lsh_retry_stripe_checker.sv
+dv/retry_stripe/lsh_retry_stripe_bind.sv
 dv/sched_retry/tb_sched_retry.sv

@@ -8,6 +8,8 @@ dv/intake/lsh_intake_bind.sv
 rtl/sched/lsh_sched_checker.sv
 rtl/retry/lsh_retry_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
+rtl/retry/lsh_retry_stripe_checker.sv
+dv/retry_stripe/lsh_retry_stripe_bind.sv
 rtl/assembler/lsh_assembler_checker.sv
 dv/assembler/lsh_assembler_bind.sv
 rtl/cwbuf/lsh_cwbuf_checker.sv

@@ -11,6 +11,8 @@ rtl/sched/lsh_sched_fp_checker.sv
 rtl/sched/lsh_sched_fp_wdrr_checker.sv
 rtl/retry/lsh_retry_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
+rtl/retry/lsh_retry_stripe_checker.sv
+dv/retry_stripe/lsh_retry_stripe_bind.sv
 dv/sched/lsh_sched_arbiters_bind.sv
 rtl/assembler/lsh_assembler_checker.sv
 dv/assembler/lsh_assembler_bind.sv
