@@ -386,8 +386,9 @@ PNR_top             := lsh_top LSH_REDUCED_TOP LANES=16
 
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(1))
 
-# The engine's parts are synthesized from the engine's own file list, so
-# that a change to another unit leaves their runs standing
+# The engine's parts and the units that need no other unit's modules are
+# synthesized from their own file lists, so that a change to another unit
+# leaves their runs standing
 PNR_F_engine_ctrl     := pnr/engine.f
 PNR_F_engine_tables   := pnr/engine.f
 PNR_F_engine_llrmap   := pnr/engine.f
@@ -397,6 +398,9 @@ PNR_F_engine_records  := pnr/engine.f
 PNR_F_engine_update   := pnr/engine.f
 PNR_F_engine          := pnr/engine.f
 PNR_F_bf              := rtl/bf/bf.f
+PNR_F_sched           := pnr/sched.f
+PNR_F_assembler       := pnr/assembler.f
+PNR_F_cwbuf           := pnr/cwbuf.f
 PNR_F = $(or $(PNR_F_$(1)),$(TOP_F))
 
 # The equivalence checker gives no answer on lsh_top at reduced sizes
