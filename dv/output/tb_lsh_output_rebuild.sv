@@ -1038,6 +1038,41 @@ module tb_lsh_output_rebuild;
     settle();
   endtask
 
+  // An owner upset before the first rebuild after reset, while plain jobs
+  // unload. No member is in hand, so the fault must free no slot. The event
+  // slot is not checked, because no owner holds the register.
+  int slots_freed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.rebuild_output_abandon_valid) slots_freed++;
+  end
+
+  task automatic upset_before_rebuild();
+    int waited;
+    begin_scenario("owner upset before any rebuild");
+    for (int e = 0; e < NUM_SOURCES; e++) begin
+      plain_job(e, '{epoch: EPOCH_W'(e), slot: OWNER + SLOT_W'(e + 1)}, next_dest(),
+                make_data_image());
+    end
+    repeat (20) @(negedge clk);
+    u_dut.u_rebuild.owner_b_q.owner_valid = !u_dut.u_rebuild.owner_b_q.owner_valid;
+    expect_fault(1'b0);
+
+    waited = 0;
+    while (events.size() == 0) begin
+      @(negedge clk);
+      if (++waited > WAIT_LIMIT) fail("no FSM_ILLEGAL event");
+    end
+    if (events[0].unit != UNIT_OUTPUT || events[0].code != EV_FSM_ILLEGAL) begin
+      fail($sformatf("event %s of unit %0d", events[0].code.name(), events[0].unit));
+    end
+    void'(events.pop_front());
+
+    repeat (QUIET_CYCLES) @(negedge clk);
+    if (slots_freed != 0) fail("a slot was freed with no member in hand");
+    settle();
+  endtask
+
   // Owner register upsets. Idle with a member awaited: the member still
   // stays out of DRAM and is answered CRC with no owner. In an XOR pass: no
   // verdict, and the slot is free for its record. Then a restart.
@@ -1402,6 +1437,7 @@ module tb_lsh_output_rebuild;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    upset_before_rebuild();
     xor_of_two();
     xor_of_three();
     final_mismatch();
