@@ -754,7 +754,7 @@ the table choice of a neighbor stage are checked by the top-level tests.
 6 Mutants
 =========
 
-The mutant table dv/mutants/mutants.csv holds 42 deliberate test bugs, one
+The mutant table dv/mutants/mutants.csv holds 48 deliberate test bugs, one
 line each. Rows 001 to 031 were drawn once with shuf across the units by
 dv/mutants/draw.py, half in control logic and half in data paths. Later
 draws by the same script only added rows, each limited with --range to the
@@ -763,17 +763,18 @@ rtl/engine/lsh_dec_stop.sv (seed 41), rows 036 to 040 on the first-pass
 engine and the first-pass lines of the scheduler and retry sequencer, and
 rows 041 to 045 on the lines that the neighbor stage added or changed in
 the assembler, the register block and the retry sequencer (seed 47, lines
-changed only in whitespace left out). Each row gives the old text, the new
+changed only in whitespace left out). Rows 046 to 051 are on the lines of
+the cross-die rebuild (section 6.4). Each row gives the old text, the new
 text and the test that must catch it.
 
 ``make mutants`` applies each row to a copy of the RTL and runs its test in
 Verilator. The rows of one test share one copy, in which each mutated line
 is switched by +mutant=N, and that copy must pass its test with no row
 selected before any row runs on it. A row whose line is not a whole
-statement, continuous assignment or if head (017, 038, 041 and 044) builds
-alone. Mutant builds collect no coverage. A row is killed only by a failed
-check of its test, a bound checker's assertion included, or by the
-testbench's cycle watchdog. A build error or a wall-clock time-out is not a
+statement, continuous assignment or if head (017, 038, 041, 044, 046 and
+048) builds alone. Mutant builds collect no coverage. A row is killed only
+by a failed check of its test, a bound checker's assertion included, or by
+the testbench's cycle watchdog. A build error or a wall-clock time-out is not a
 kill. A row whose line has moved is found again by its text. One row is run
 alone with ``dv/mutants/run.py --sim verilator --ids N``.
 
@@ -828,7 +829,7 @@ Outcome   Rows                              Means
 killed    001 to 005, 008 to 011, 014 to    the named test fails on the mutant
           018, 020, 023, 025, 027, 030,
           031, 033 to 035, 037, 038,
-          040 to 045
+          040 to 051
 proved    007, 012, 013, 022, 028, 029,     equivalent to the source by eqy (022 at 96-bit
           032, 036, 039                     rows, 032 in the decode control's environment,
                                             036 from reset)
@@ -854,6 +855,65 @@ this release, the proofs of rows 007, 012, 013, 022, 028, 029, 032 and 039
 passed and every mutant group ran to its end, and the proof of 036 was
 still running when the rehearsal was left, so ``make mutants`` has not been
 seen to end as one target on this RTL.
+
+6.4 Rebuild rows
+----------------
+
+Rows 046 to 051 are on the lines that the cross-die rebuild added to the
+retry sequencer and the output (seed 53). The draw took every line of
+lsh_retry_rebuild.sv, lsh_retry_stripe.sv and lsh_output_rebuild.sv. In
+lsh_retry.sv, lsh_retry_slot.sv, lsh_retry_messages.sv,
+lsh_retry_issue.sv, lsh_retry_hcache.sv, lsh_output.sv,
+lsh_output_stage.sv and lsh_axi_writer.sv it took the lines added since the
+release 1.3 RTL, each run of them as a --range. Lines changed only in
+whitespace were left out, and so were those lines of the three modules
+split out of lsh_retry.sv whose text the release 1.3 sequencer already
+held. Four calls of the script with the one seed drew two control rows and
+one data row on the retry sequencer, and one control row and two data rows
+on the output. The script gives every row of a call the same test, so the
+test of each row was chosen from the rebuild tests after the draw and
+before any run.
+
+The rows are listed below with the check that failed on each.
+
+==== ====== ======= ============================================ ============== ====================================
+Row  Unit   Kind    Fault                                        Test           Failed check
+==== ====== ======= ============================================ ============== ====================================
+046  retry  control every valid entry counts as the job's own    retry_stripe   map check answer against the model
+                                                                                (no member, map not usable)
+047  retry  control the parity entry counts as the data entry    retry_stripe   map check answer against the model
+                    and the data entries do not                                 (map not usable)
+048  retry  data    a slot asks for its map check only after     top_rb_maps    cycle watchdog at 4,000,000
+                    the check was sent, so none is sent                         cycles, every job waiting after
+                                                                                its walk
+049  output control the pass checkpoints stay clear outside      output_rebuild verdict of the first final pass
+                    reset                                                       (VERDICT_CRC for VERDICT_OK)
+050  output data    hold_member_q set by reset                   output_rebuild no slot freed by an owner upset
+                                                                                before the first rebuild
+051  output data    the column count of a pass never advances    output_rebuild a_xor_column_once of the output
+                                                                                checker
+==== ====== ======= ============================================ ============== ====================================
+
+Each row was run on the rebuild RTL with dv/mutants/run.py against its
+test in Verilator. Rows 046 to 049 and 051 were killed by the tests as they
+stood. The run of row 048, its build included, took 16 minutes to reach
+the watchdog of the top-level testbench.
+
+Row 050 survived output_rebuild as drawn. A fault of the owner register or
+the pass state frees the slot of the member pass in hand, and hold_member_q
+says that a pass holds one. With the flag set by reset, an owner upset
+before the first member after reset frees the slot that the unreset pass
+register names, so a record of that slot could overtake its data write.
+The row is therefore not equivalent, and output_rebuild gained a first
+scenario in which the owner register is upset right after reset while a
+plain job unloads on every source. It checks the fault pulse, the
+FSM_ILLEGAL event, the verdicts and data of the plain jobs, and that the
+rebuild frees no slot. The last check watches the slot-free pulse inside
+lsh_output, because the slot that the fault names is not known before the
+first pass. With this scenario row 050 is killed in Verilator and in the
+main simulator, and output_rebuild and output_rebuild_seed2 pass in both.
+
+The rows before 046 were not run again on the rebuild RTL.
 
 7 Mixed-feature soak
 ====================
