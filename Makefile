@@ -149,7 +149,7 @@ test: $(if $(filter verilator,$(SIMS)),$(VBUILDS)) $(call RUNS,$(LONG_RUN_TESTS)
 # The results of the last test run and the stage times of the last make ci,
 # without running anything
 summary:
-	@sh dv/summary.sh -s $(STAGES) dv/known_issues.txt $(RUN_RESULTS)
+	@sh dv/summary.sh -s $(STAGES) dv/known_issues.txt $(if $(wildcard $(STAGES)/start),$(CI_RESULTS),$(RUN_RESULTS))
 
 sim: $(RESULTS)/$(T).$(SIM)
 	@tail -n 20 $(RESULTS)/$(T).$(SIM).log
@@ -279,14 +279,18 @@ $(MUTANTS_DONE): ;
 endif
 
 mutants:
-	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) mutant-checks
+	@$(MAKE) --no-print-directory -j $(MUTANT_JOBS) mutant-checks CI_PROOFS=yes
 
 # Either a survivor that is not proved or a proof that fails fails the target
-mutant-checks: $(MUTANT_PROOFS) $(MUTANT_RUNS)
-	@cat $(MUTANT_PROOFS:.status=.log)
+# Without CI_PROOFS=yes, as in CI, the proofs are not run and their rows are
+# reported as proved elsewhere
+CHECKED_PROOFS = $(if $(filter yes,$(CI_PROOFS)),$(MUTANT_PROOFS))
+
+mutant-checks: $$(CHECKED_PROOFS) $(MUTANT_RUNS)
+	@$(if $(CHECKED_PROOFS),cat $(CHECKED_PROOFS:.status=.log))
 	@$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants --report-only \
-	  --known dv/known_issues.txt --proved $(MUTANT_PROVED); \
-	status=$$?; for proof in $(MUTANT_PROOFS); do [ "$$(cat $$proof 2> /dev/null)" = 0 ] || status=1; done; \
+	  --known dv/known_issues.txt $(if $(CHECKED_PROOFS),--proved,--proved-elsewhere) $(MUTANT_PROVED); \
+	status=$$?; for proof in $(CHECKED_PROOFS); do [ "$$(cat $$proof 2> /dev/null)" = 0 ] || status=1; done; \
 	$(call STAGE_END,mutant-checks,$$status); exit $$status
 
 # The copies of the RTL and their builds go once the outcomes are written,
@@ -512,34 +516,54 @@ STAGES   := $(BUILD)/stages
 # minutes on a loaded machine, so it gets a lane of its own from the start.
 # The other proofs and the mutant runs, those with the most runs first, lead
 # phase two.
-LONG_PROOFS  := $(filter $(BUILD)/equiv/007.status,$(MUTANT_PROOFS))
+CI_PROOFS    ?= no
+LONG_PROOFS  := $(if $(filter yes,$(CI_PROOFS)),$(filter $(BUILD)/equiv/007.status,$(MUTANT_PROOFS)))
 MUTANT_ORDER := sched_retry stall_random engine_hard engine_soft
-CI_MUTANTS   := $(filter-out $(LONG_PROOFS),$(MUTANT_PROOFS)) $(foreach t,$(filter $(MUTANT_TESTS), \
-                $(MUTANT_ORDER)) $(filter-out $(MUTANT_ORDER),$(MUTANT_TESTS)),$(BUILD)/mutants/$(t).done)
+CI_MUTANTS   := $(if $(filter yes,$(CI_PROOFS)),$(filter-out $(LONG_PROOFS),$(MUTANT_PROOFS))) \
+                $(foreach t,$(filter $(MUTANT_TESTS),$(MUTANT_ORDER)) $(filter-out $(MUTANT_ORDER), \
+                $(MUTANT_TESTS)),$(BUILD)/mutants/$(t).done)
+
+# CI keeps its CPU time below 10,000 s, so that a machine of two cores ends
+# it within the two hours CI is given. Every test runs in Verilator, whose
+# runs also give the coverage, and the main simulator runs the unit tests
+# and the top-level tests of CI_MAIN_TOP. The main-simulator runs of the
+# other top-level tests are made by make test, and the equivalence proofs
+# of the mutant table by make mutants, both outside CI (make release).
+CI_MAIN_TOP   := top_smoke top_e2e_wear top_rb_wear
+CI_MAIN_TESTS := $(UNIT_TESTS) $(filter $(CI_MAIN_TOP),$(BLOCK_TESTS))
+CI_RESULTS    := $(RESULTS)/models.python $(foreach t,$(TESTS),$(foreach s,$(SIMS), \
+                 $(if $(or $(filter verilator,$(s)),$(filter $(t),$(CI_MAIN_TESTS))),$(RESULTS)/$(t).$(s))))
+
+# The image leaders among the main-simulator runs of CI
+$(foreach t,$(filter $(CI_MAIN_TESTS),$(LEADER_ORDER)),$(if $($(t)_RANDOM_INIT)$(CI_LEADER_OF_$(call \
+  MAIN_KEY,$(t))),,$(eval CI_LEADER_OF_$(call MAIN_KEY,$(t)) := $(t))))
+CI_MAIN_LEADERS := $(sort $(foreach t,$(CI_MAIN_TESTS),$(if $($(t)_RANDOM_INIT),, \
+                   $(CI_LEADER_OF_$(call MAIN_KEY,$(t))))))
 
 # Phase one
 CI_BUILDS  := $(if $(filter verilator,$(SIMS)),$(filter-out $(LONG_VBUILDS),$(VBUILDS)))
 CI_TESTS   := $(filter $(TESTS),$(SLOW_TESTS)) $(filter-out $(SLOW_TESTS),$(BLOCK_TESTS) $(UNIT_TESTS))
-CI_LEADS   := $(if $(filter main,$(SIMS)),$(foreach t,$(CI_TESTS),$(if $(filter $(t),$(MAIN_LEADERS)), \
+CI_LEADS   := $(if $(filter main,$(SIMS)),$(foreach t,$(CI_TESTS),$(if $(filter $(t),$(CI_MAIN_LEADERS)), \
               $(RESULTS)/$(t).main)))
 CI_VECTORS := $(filter-out $(LONG_DEPS),$(foreach t,$(MAIN_LEADERS),$($(t)_DEPS)) \
               $(sort $(foreach t,$(TESTS),$($(t)_DEPS))))
 
-# Phase two, by test, each test in both simulators
-CI_TEST_RUNS   = $(filter-out $(LONG_RUNS) $(CI_LEADS),$(foreach t,$(1),$(foreach s,$(SIMS), \
-                 $(RESULTS)/$(t).$(s))))
+# Phase two, by test, in Verilator and, for the tests of CI_MAIN_TESTS, in
+# the main simulator
+CI_TEST_RUNS   = $(filter-out $(LONG_RUNS) $(CI_LEADS),$(filter $(CI_RESULTS),$(foreach t,$(1), \
+                 $(foreach s,$(SIMS),$(RESULTS)/$(t).$(s)))))
 CI_SLOW_RUNS  := $(call CI_TEST_RUNS,$(filter $(TESTS),$(SLOW_TESTS)))
 CI_OTHER_RUNS := $(call CI_TEST_RUNS,$(filter-out $(SLOW_TESTS),$(CI_TESTS))) $(RESULTS)/models.python
 
 # Each image of the main simulator goes once every run of its file list and
 # top is done, which keeps the peak disk use down
 define MAIN_DROP
-ci-drop-main-$(1): $(filter-out $(CI_LEADS),$(foreach t,$(TESTS),$(if $($(t)_RANDOM_INIT),,$(if \
+ci-drop-main-$(1): $(filter-out $(CI_LEADS),$(foreach t,$(CI_MAIN_TESTS),$(if $($(t)_RANDOM_INIT),,$(if \
                    $(filter $(call MAIN_KEY,$(1)),$(call MAIN_KEY,$(t))),$(RESULTS)/$(t).main))))
 	@rm -rf $(call MAIN_SIM_CACHE_DIR,$($(1)_FILES),$($(1)_TOP))
 endef
-$(foreach t,$(MAIN_LEADERS),$(eval $(call MAIN_DROP,$(t))))
-CI_DROPS := $(if $(filter main,$(SIMS)),$(MAIN_LEADERS:%=ci-drop-main-%))
+$(foreach t,$(CI_MAIN_LEADERS),$(eval $(call MAIN_DROP,$(t))))
+CI_DROPS := $(if $(filter main,$(SIMS)),$(CI_MAIN_LEADERS:%=ci-drop-main-%))
 
 # End of a stage of CI: $(1) stage, $(2) exit status. A dry run writes none.
 CI_STAGES ?=
@@ -612,7 +636,7 @@ drop-main-cache:
 
 # The test count and coverage of the results in place, without running anything
 test-report:
-	@$(TEST_SUMMARY); status=$$?; $(call STAGE_END,test-report,$$status); exit $$status
+	@sh dv/summary.sh dv/known_issues.txt $(CI_RESULTS); status=$$?; $(call STAGE_END,test-report,$$status); exit $$status
 
 coverage-report:
 	@$(COVERAGE_RUN) > $(BUILD)/coverage.log 2>&1; status=$$?; cat $(BUILD)/coverage.log; \

@@ -379,7 +379,7 @@ def report(rows, args):
 
     # A survivor listed as a known issue is reported, not failed; anything
     # that did not run to a verdict always fails.
-    known = set(args.proved)
+    known = set(args.proved) | set(args.proved_elsewhere)
     if args.known:
         with open(args.known, encoding="utf-8") as handle:
             for line in handle:
@@ -389,7 +389,9 @@ def report(rows, args):
     unexpected = [row["id"] for row, outcome in outcomes
                   if outcome != "killed" and not (outcome == "survived" and row["id"] in known)]
     for row, outcome in outcomes:
-        if outcome == "survived" and row["id"] in known:
+        if outcome == "survived" and row["id"] in args.proved_elsewhere:
+            print(f"survivor proved by make mutants, proof not run here: {row['id']}")
+        elif outcome == "survived" and row["id"] in known:
             print(f"known survivor: {row['id']}")
     if unexpected:
         print("not killed: " + " ".join(unexpected))
@@ -420,6 +422,8 @@ def main():
     parser.add_argument("--known", help="known-issues list whose 'mutant NNN:' lines are open survivors")
     parser.add_argument("--proved", nargs="*", default=[],
                         help="survivors proved equivalent by equiv.py in the same run")
+    parser.add_argument("--proved-elsewhere", nargs="*", default=[],
+                        help="survivors whose equiv.py proofs were not run in this run")
     args = parser.parse_args()
 
     rows = read_table(args.csv)

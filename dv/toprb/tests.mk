@@ -32,7 +32,9 @@ top_rb_outcomes_DEPS  := $(RB_VECTORS)/top_rb_outcomes/program.txt
 TESTS += top_rb_maps
 top_rb_maps_FILES := dv/top/tb_lsh_top.f
 top_rb_maps_TOP   := tb_lsh_top
-top_rb_maps_ARGS  := +vectors=$(RB_VECTORS)/top_rb_maps +seed=83
+# a watchdog of four times the test's length, so that a hang of the map check
+# ends within minutes
+top_rb_maps_ARGS  := +vectors=$(RB_VECTORS)/top_rb_maps +seed=83 +watchdog=400000
 top_rb_maps_DEPS  := $(RB_VECTORS)/top_rb_maps/program.txt
 
 # member walks through soft stages, neighbor stages and a shared cache entry
