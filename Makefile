@@ -488,7 +488,7 @@ model:
 # Checks that a release passes beside those of CI. make gate synthesizes the
 # block first where its netlist is older than the RTL. The long runs of make
 # test LONG=1 and the accuracy targets run on their own.
-release: lint-layouts model gate pnr
+release: lint-layouts model gate pnr mutants
 
 # =============================================================================
 # Continuous integration
