@@ -466,15 +466,20 @@ module lsh_retry
   logic [STAGE_CNT_W-1:0] admit_length;
   logic [  NUM_SLOTS-1:0] slot_member_counted;
   logic [  NUM_SLOTS-1:0] slot_member_matched;
+  logic [ WATCHDOG_W-1:0] rebuild_watchdog_q;
   logic [ WATCHDOG_W-1:0] rebuild_deadline_q;
 
   // The rebuild deadline is formed a cycle ahead, from the next count, to
-  // keep the adder out of the slots' next-state paths.
+  // keep the adder out of the slots' next-state paths. REBUILD_WDOG is
+  // registered before the adder, to keep its port off the adder too. This
+  // only delays a software write by a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rebuild_watchdog_q <= '1;
       rebuild_deadline_q <= '0;
     end else begin
-      rebuild_deadline_q <= now_q + regs_retry_rebuild_watchdog + 1'b1;
+      rebuild_watchdog_q <= regs_retry_rebuild_watchdog;
+      rebuild_deadline_q <= now_q + rebuild_watchdog_q + 1'b1;
     end
   end
   assign admit_length = length_q[sched_retry_admit.bank][sched_retry_admit.desc.page_type];
