@@ -229,6 +229,100 @@ cycles), and the diagonal of its revoke order matrix is always zero. These
 were left, because holding the charges in units of 128 cycles would change
 the arithmetic that the deficit proofs and checkers read.
 
+2.2 Margin against a tighter clock
+----------------------------------
+
+Synthesis aims at the clock and gives back area on the paths that meet it,
+so the slack of a run stays small at any clock it can meet (37 ps at
+2,353 ps and 27 ps at 1,853 ps below) and is not a margin. The margin of
+lsh_retry at full size was therefore found by synthesizing it alone against
+shorter clocks, with the port delays held in ps. The last two rows move the
+inputs 268 ps later and the outputs 268 ps earlier, the depth of the
+estimated clock tree, because a layout run times its ports from a flop
+behind its own tree and synthesis times them from the ideal edge. The RTL
+is that of release 1.3 with the rebuild fields added to the package, on
+which the whole block met with 1 ps (1,137,024 cells, 193,677 flops). The
+runs are listed below.
+
+========== ========== =========== ========== ==========================================
+Clock (ps) Input (ps) Output (ps) Slack (ps) Latest path
+========== ========== =========== ========== ==========================================
+2,353      706        706         37         sched_retry_admit to the slot state
+1,853      706        706         27         sched_retry_admit_valid to the slot state
+1,753      706        706         -42        clear pick to retry_assembler_expect, the
+                                             admission path at -4
+2,053      974        438         32         sched_retry_admit to the slot state
+1,853      974        438         3          clear pick to retry_assembler_expect, the
+                                             admission path at 4
+========== ========== =========== ========== ==========================================
+
+The admission path from sched_retry_admit through the slot's next state
+therefore has at least 500 ps of margin at 2,353 ps on either timing of the
+ports. It is the latest path of most runs because the admission is applied
+first and every later event of the slot's cycle is decided on its result.
+
+The release with the cross-die rebuild adds the rebuild steps to every slot
+of lsh_retry (about 116,000 cells at full size) and the rebuild pass to
+lsh_output. Both units were measured again at full size in the same way,
+with make synth for the 2,353 ps rows and copies of syn/lsh_top.sdc for the
+others. The lsh_retry rows marked changed were run after the two changes
+described below, and every other row on the RTL as first built. The runs
+are listed below.
+
+========== ======== ========== ========== =========== ========== =====================================
+Unit       RTL      Clock (ps) Input (ps) Output (ps) Slack (ps) Latest path
+========== ======== ========== ========== =========== ========== =====================================
+lsh_retry  as built 2,353      706        706         14         sched_retry_admit to the slot state
+lsh_retry  as built 2,053      706        706         22         sched_retry_admit to the slot state
+lsh_retry  as built 1,853      706        706         1          sched_retry_admit to the slot state
+lsh_retry  as built 2,253      974        438         12         sched_retry_admit to the slot state
+lsh_retry  as built 2,053      974        438         -41        sched_retry_admit to the slot state,
+                                                                 and REBUILD_WDOG to the rebuild
+                                                                 deadline at -41
+lsh_retry  changed  2,353      706        706         31         rebuild owner's slot to the slot state
+lsh_retry  changed  2,053      706        706         39         engine_retry_result_valid to the slot
+                                                                 state
+lsh_retry  changed  1,853      706        706         -14        engine_retry_result_valid to
+                                                                 retry_bf_result_ready, through the
+                                                                 unit, the slot paths at 5
+lsh_retry  changed  2,053      974        438         7          engine_retry_result_valid to the slot
+                                                                 state
+lsh_output as built 2,353      706        706         10         fill pointer of output stage 1 to its
+                                                                 buffer state
+lsh_output as built 2,053      706        706         37         writer's beats left to its address
+lsh_output as built 1,853      706        706         3          rebuild pass state to
+                                                                 output_retry_rb_ready
+lsh_output as built 2,053      974        438         18         rebuild pass source to the writer's
+                                                                 address
+lsh_output as built 1,853      974        438         3          m_axi_awready to the writer's
+                                                                 accumulator error flag
+========== ======== ========== ========== =========== ========== =====================================
+
+lsh_output meets 1,853 ps on either timing of the ports, so its margin is
+at least 500 ps, and it was not changed. lsh_retry as first built missed
+2,053 ps with the ports moved by the tree, so its margin on that timing
+was less than 300 ps. Two paths failed there. The admission's slot compare
+came first in the slot's cycle, and every later event was decided on the
+admitted state. The port REBUILD_WDOG fed the adder that forms the rebuild
+deadline.
+
+Two changes restore the margin. lsh_retry_slot works out the later events
+twice, for the slot as it was and as admitted, and the admission's slot
+compare picks one of the two at the end. Its function is unchanged, and
+the equivalence checker proved the new lsh_retry_slot equal to the old at
+slots 0 and 21. REBUILD_WDOG is registered before the deadline adder, so a
+write to it reaches the deadline one cycle later. The changed unit meets
+2,053 ps on either timing of the ports, with 119,266 cells and 19,704
+flops at 2,353 ps (116,337 and 19,672 as first built). At 1,853 ps it
+misses by 14 ps on the path from engine_retry_result_valid to
+retry_bf_result_ready, which passes through the unit from port to port
+and met by 29 ps as first built. Its budget is the same on either timing
+of the ports, and by the 1,853 ps run its margin at 2,353 ps is about
+480 ps. make synth of the whole block on the changed RTL met with 73 ps
+(1,199,742 cells, 200,245 flops, 681 macros of 343,440 um^2), its latest
+path running from the rebuild owner's slot register to a slot state of
+lsh_retry.
+
 3 Layout
 ========
 
