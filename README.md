@@ -10,15 +10,14 @@ writes corrected data and completion records to DRAM. It serves 32 job
 queues (16 NVM sets with a host-read and a relocation class each) and runs
 on one 425 MHz clock in ASAP7.
 
-This is release 1.3 of the block, and its VERSION register reads
-0x00010300. It is release 1.2 with neighbor-wordline LLR correction, the
-third item of the specification's later work: a retry stage can read the
-aggressor page on the next wordline beside its victim reads, and map each
-bit through an LLR table indexed by the aggressor bit and the victim count.
-With no neighbor stage in any retry table, descriptors of release 1.2
-behave as in release 1.2. The cross-die XOR rebuild and the selectable
-16 KiB code are not started. No data corruption or hang is known. The
-misses and weaknesses of this release are listed in dv/known_issues.txt.
+This is release 1.4 of the block, and its VERSION register reads
+0x00010400. It is release 1.3 with cross-die XOR page rebuild, the fourth
+item of the specification's later work: a job whose walk fails can be
+rebuilt from the other members of its stripe, the same page on other dies
+of a superblock, one of which holds the XOR of the others. A descriptor
+without the rebuild bit behaves as in release 1.3. The selectable 16 KiB
+code is not started. No data corruption or hang is known. The misses and
+weaknesses of this release are listed in dv/known_issues.txt.
 
 ## Block diagram
 
@@ -39,6 +38,7 @@ misses and weaknesses of this release are listed in dv/known_issues.txt.
                                   v         v
                                  +-----------+
                                  |  output   |---> m_axi (data, records)
+                                 |  + XOR    |
                                  +-----------+
 ```
 
@@ -100,6 +100,22 @@ misses and weaknesses of this release are listed in dv/known_issues.txt.
   bit or an aggressor page outside the block gives the pair's fixed
   neighbor bit and no read. Any stage can name any of the 16 LLR tables,
   and the tracked offset folds the two neighbor halves of the histogram.
+
+- Cross-die rebuild: a job with the rebuild bit whose walk ends
+  UNCORRECTABLE or CRC_MISMATCH is checked against its stripe map (four
+  banked maps of 16 entries in the STRIPE window), waits for the block's
+  one rebuild accumulator, granted by round robin over queues and then
+  slots, and then reads and decodes every other member in map order, each
+  in a walk of its own from its own history-cache entry, on the member's
+  channel and die, charged to the job's queue. Every member's CRC-32C is
+  checked (the parity member's against the adjusted rule of an even
+  stripe), and a match is XORed into the accumulator in lsh_output, 132
+  columns with parity in register-file tiles. The rebuilt data is checked
+  by its CRC and written to the job's destination, and the job ends
+  REBUILT, REBUILD_MEMBER, REBUILD_CRC or BAD_STRIPE. REBUILD_WDOG bounds
+  an owner, a fault or parity error restarts the rebuild once, and the
+  record gives the member walks and their decodes, with QREBUILT and
+  QRBFAIL counting per queue.
 
 What is not built, what fails and which targets are missed is listed in
 dv/known_issues.txt.
