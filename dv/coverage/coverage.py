@@ -20,7 +20,7 @@ BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 COVER_FILES = ("dv/top/lsh_top_cover.sv", "dv/coverage/lsh_engine_cover.sv",
                "rtl/bf/lsh_bf_checker.sv", "rtl/retry/lsh_retry_checker.sv",
-               "rtl/sched/lsh_sched_fp_checker.sv", "rtl/sched/lsh_sched_fp_wdrr_checker.sv",
+               "rtl/retry/lsh_retry_rebuild_checker.sv", "rtl/sched/lsh_sched_fp_checker.sv", "rtl/sched/lsh_sched_fp_wdrr_checker.sv",
                "rtl/cwbuf/lsh_cwbuf_checker.sv", "rtl/output/lsh_output_checker.sv",
                "rtl/regs/lsh_regs_checker.sv", "rtl/assembler/lsh_assembler_checker.sv")
 

@@ -3,5 +3,6 @@
 rtl/sched/lsh_sched_rr.sv
 -f rtl/retry/retry.f
 rtl/retry/lsh_retry_checker.sv
+rtl/retry/lsh_retry_rebuild_checker.sv
 dv/sched_retry/lsh_retry_bind.sv
 dv/sched_retry/tb_retry_hcache.sv

@@ -4,5 +4,6 @@
 -f rtl/retry/retry.f
 rtl/sched/lsh_sched_checker.sv
 rtl/retry/lsh_retry_checker.sv
+rtl/retry/lsh_retry_rebuild_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
 dv/sched_retry/tb_sched_retry.sv

@@ -7,6 +7,7 @@ rtl/intake/lsh_intake_checker.sv
 dv/intake/lsh_intake_bind.sv
 rtl/sched/lsh_sched_checker.sv
 rtl/retry/lsh_retry_checker.sv
+rtl/retry/lsh_retry_rebuild_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
 rtl/assembler/lsh_assembler_checker.sv
 dv/assembler/lsh_assembler_bind.sv
