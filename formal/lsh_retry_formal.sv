@@ -1,5 +1,5 @@
 // =============================================================================
-// lsh_retry_formal.sv : proof harness of job ends and slot release
+// lsh_retry_formal.sv : proof harness of job ends, bounds and rebuilds
 // =============================================================================
 
 module lsh_retry_formal
@@ -98,11 +98,8 @@ module lsh_retry_formal
   lsh_dec_result_t [   SOURCES-1:0] source_result;
   logic                             retry_output_end_valid;
   lsh_job_end_t                     retry_output_end;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // No job of the proof enters a rebuild, so no command goes out.
   logic                             retry_output_rb_valid;
   lsh_rb_cmd_t                      retry_output_rb;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     assign engine_retry_result_valid[e] = engine_result_valid_in[e];
@@ -234,6 +231,14 @@ module lsh_retry_formal
 
   assign end_fire = retry_output_end_valid && retry_output_end_ready;
 
+  logic [NUM_SLOTS-1:0] owner_here;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      owner_here[s] = u_retry.owner.valid && u_retry.owner.slot == SLOT_W'(s);
+    end
+  end
+
   logic [NUM_SLOTS-1:0] owned_q;
   logic [NUM_SLOTS-1:0] end_sent_q;
   logic [NUM_SLOTS-1:0] end_taken_q;
@@ -256,11 +261,14 @@ module lsh_retry_formal
   logic            [  EPOCH_W-1:0] output_epoch_q      [NUM_SLOTS];
   logic            [  SOURCES-1:0] result_taken;
   logic            [  SOURCES-1:0] result_decoded;
+  logic            [  SOURCES-1:0] result_clean;
   logic            [  SOURCES-1:0] result_waiting_q;
   lsh_dec_result_t [  SOURCES-1:0] result_waiting_data_q;
 
   for (genvar e = 0; e < SOURCES; e++) begin : g_result
     assign result_taken[e] = source_valid[e] && source_ready[e];
+    assign result_clean[e] = !source_result[e].aborted && !source_result[e].fault
+        && !source_result[e].parity_error;
     assign result_decoded[e] = source_result[e].converged && !source_result[e].stalled
         && !source_result[e].aborted && !source_result[e].fault
         && !source_result[e].parity_error;
@@ -315,6 +323,16 @@ module lsh_retry_formal
         if (output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s)) begin
           output_has_q[s] <= 1'b0;
         end
+
+        // The final pass goes to the output with the owner's epoch, and an
+        // output fault drops the owner's pass with no verdict.
+        if (u_retry.rebuild_step.final_sent && owner_here[s]) begin
+          output_has_q[s]   <= 1'b1;
+          output_epoch_q[s] <= u_retry.slot_q[s].epoch;
+        end
+        if (output_retry_rb_fault_valid && owner_here[s]) begin
+          output_has_q[s] <= 1'b0;
+        end
       end
     end
   end
@@ -357,6 +375,192 @@ module lsh_retry_formal
   end
 
   // ===========================================================================
+  // Ghost state of rebuilds
+  // ===========================================================================
+
+  localparam int MEMBER_COUNT_W = STRIPE_ENTRY_W + 1;
+  localparam int WALKS_W = MEMBER_COUNT_W + 1;
+  localparam int MEMBER_DECODES_W = RB_DECODES_W + 1;
+  localparam int PRODUCT_W = MEMBER_DECODES_W + 3;
+  localparam int CHECK_LATENCY = 3;
+  localparam int GRANT_LATENCY = 3;
+
+  logic                 check_done_valid;
+  logic [   SLOT_W-1:0] check_done_slot;
+  logic                 check_read;
+  logic [NUM_SLOTS-1:0] member_start;
+  logic [NUM_SLOTS-1:0] own_sent;
+  logic [NUM_SLOTS-1:0] member_counted;
+  logic                 rb_command_fire;
+
+  assign check_done_valid = u_retry.u_rebuild.stripe_check_done_valid;
+  assign check_done_slot  = u_retry.u_rebuild.stripe_check_done_slot;
+  assign check_read       = u_retry.rebuild_step.check_fire;
+  assign rb_command_fire  = retry_output_rb_valid && output_retry_rb_ready;
+
+  // A member decode is counted for each clean result of a member stage.
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      member_start[s]   = u_retry.rebuild_step.member_start && owner_here[s];
+      own_sent[s]       = u_retry.rebuild_step.own_sent && owner_here[s];
+      member_counted[s] = 1'b0;
+      for (int e = 0; e < SOURCES; e++) begin
+        if (result_taken[e] && source_result[e].jid.slot == SLOT_W'(s) && result_clean[e]
+            && u_retry.slot_q[s].rb_state == RBS_MEMBER) begin
+          member_counted[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Map answer, owner commands, member walks and member decodes of each job
+  logic [       NUM_SLOTS-1:0] rebuild_job_q;
+  logic [       NUM_SLOTS-1:0] check_known_q;
+  logic [       NUM_SLOTS-1:0] check_usable_q;
+  logic [  STRIPE_ENTRIES-1:0] check_members_q      [NUM_SLOTS];
+  logic [                 1:0] own_count_q          [NUM_SLOTS];
+  logic [         WALKS_W-1:0] walks_q              [NUM_SLOTS];
+  logic [         WALKS_W-1:0] pass_walks_q         [NUM_SLOTS];
+  logic [MEMBER_DECODES_W-1:0] member_decodes_q     [NUM_SLOTS];
+  logic [        DECODE_W-1:0] walk_member_decodes_q[NUM_SLOTS];
+  logic [       NUM_SLOTS-1:0] final_has_q;
+  logic [       NUM_SLOTS-1:0] granted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_job_q  <= '0;
+      check_known_q  <= '0;
+      check_usable_q <= '0;
+      final_has_q    <= '0;
+      granted_q      <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        check_members_q[s]       <= '0;
+        own_count_q[s]           <= '0;
+        walks_q[s]               <= '0;
+        pass_walks_q[s]          <= '0;
+        member_decodes_q[s]      <= '0;
+        walk_member_decodes_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (sched_retry_admit_valid && sched_retry_admit.slot == SLOT_W'(s)) begin
+          rebuild_job_q[s]         <= sched_retry_admit.desc.rebuild;
+          check_known_q[s]         <= 1'b0;
+          check_usable_q[s]        <= 1'b0;
+          check_members_q[s]       <= '0;
+          own_count_q[s]           <= '0;
+          walks_q[s]               <= '0;
+          pass_walks_q[s]          <= '0;
+          member_decodes_q[s]      <= '0;
+          walk_member_decodes_q[s] <= '0;
+          final_has_q[s]           <= 1'b0;
+          granted_q[s]             <= 1'b0;
+        end else begin
+          if (u_retry.rebuild_step.grant_fire && u_retry.rebuild_step.grant_slot == SLOT_W'(s)) begin
+            granted_q[s] <= 1'b1;
+          end
+
+          // first map answer
+          if (check_done_valid && check_done_slot == SLOT_W'(s) && !check_known_q[s]) begin
+            check_known_q[s]   <= 1'b1;
+            check_usable_q[s]  <= u_retry.u_rebuild.stripe_check_done_usable;
+            check_members_q[s] <= u_retry.u_rebuild.stripe_check_done_members;
+          end
+
+          // passes and member walks
+          if (own_sent[s]) begin
+            own_count_q[s]  <= own_count_q[s] + 1'b1;
+            pass_walks_q[s] <= '0;
+          end
+          if (member_start[s]) begin
+            walks_q[s]               <= walks_q[s] + 1'b1;
+            pass_walks_q[s]          <= pass_walks_q[s] + 1'b1;
+            walk_member_decodes_q[s] <= '0;
+          end
+          if (member_counted[s]) begin
+            member_decodes_q[s]      <= member_decodes_q[s] + 1'b1;
+            walk_member_decodes_q[s] <= walk_member_decodes_q[s] + 1'b1;
+          end
+
+          // final pass with the output
+          if (u_retry.rebuild_step.final_sent && owner_here[s]) begin
+            final_has_q[s] <= 1'b1;
+          end
+          if ((output_retry_verdict_valid && output_retry_verdict.jid.slot == SLOT_W'(s))
+              || (output_retry_rb_fault_valid && owner_here[s])) begin
+            final_has_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Map checks in flight, from the job-table read to the answer
+  logic [CHECK_LATENCY-1:0] check_valid_q;
+  logic [       SLOT_W-1:0] check_slot_q [CHECK_LATENCY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= '0;
+      for (int k = 0; k < CHECK_LATENCY; k++) begin
+        check_slot_q[k] <= '0;
+      end
+    end else begin
+      check_valid_q   <= {check_valid_q[CHECK_LATENCY-2:0], check_read};
+      check_slot_q[0] <= u_retry.rebuild_step.check_slot;
+      for (int k = 1; k < CHECK_LATENCY; k++) begin
+        check_slot_q[k] <= check_slot_q[k-1];
+      end
+    end
+  end
+
+  // Waiting slots and a free accumulator over the grant latency
+  logic                     accumulator_free;
+  logic [GRANT_LATENCY-1:0] free_history_q;
+  logic [    NUM_SLOTS-1:0] wait_history_q[GRANT_LATENCY];
+
+  assign accumulator_free = !u_retry.owner.valid && !retry_output_rb_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_history_q <= '0;
+      for (int k = 0; k < GRANT_LATENCY; k++) begin
+        wait_history_q[k] <= '0;
+      end
+    end else begin
+      free_history_q    <= {free_history_q[GRANT_LATENCY-2:0], accumulator_free};
+      wait_history_q[0] <= u_retry.u_rebuild.stripe_wait_mask;
+      for (int k = 1; k < GRANT_LATENCY; k++) begin
+        wait_history_q[k] <= wait_history_q[k-1];
+      end
+    end
+  end
+
+  // Accumulator as the output sees it, from the owner command to the release
+  logic              accumulator_held_q;
+  logic [SLOT_W-1:0] accumulator_slot_q;
+  logic              command_wait_q;
+  lsh_rb_cmd_t       command_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accumulator_held_q <= 1'b0;
+      accumulator_slot_q <= '0;
+      command_wait_q     <= 1'b0;
+      command_last_q     <= '0;
+    end else begin
+      if (rb_command_fire && retry_output_rb.op == RB_OWN) begin
+        accumulator_held_q <= 1'b1;
+        accumulator_slot_q <= retry_output_rb.jid.slot;
+      end else if (rb_command_fire && retry_output_rb.op == RB_RELEASE) begin
+        accumulator_held_q <= 1'b0;
+      end
+      command_wait_q <= retry_output_rb_valid && !output_retry_rb_ready;
+      command_last_q <= retry_output_rb;
+    end
+  end
+
+  // ===========================================================================
   // Neighbour rules
   // ===========================================================================
 
@@ -367,11 +571,34 @@ module lsh_retry_formal
       assume (rst_n);
     end
 
-    // the scheduler admits into a slot it has seen released, and the proof
-    // runs jobs with rebuild clear
+    // The registers take retry table lengths of 1 to 16 only.
+    if (regs_all_tbl_wr_valid && regs_all_tbl_wr.table_id == TBL_RETRY_LEN) begin
+      assume (regs_all_tbl_wr.data[STAGE_CNT_W-1:0] != '0
+              && regs_all_tbl_wr.data[STAGE_CNT_W-1:0] <= STAGE_CNT_W'(MAX_STAGES));
+    end
+
+    // the scheduler admits into a slot it has seen released
     if (sched_retry_admit_valid) begin
       assume (!owned_q[sched_retry_admit.slot]);
-      assume (!sched_retry_admit.desc.rebuild);
+    end
+
+    // The map check reads a free map. Its answer is the same for every check
+    // of one job, as the map and the job's die do not change, and a usable
+    // map has a member other than the job's own entry.
+    if (check_done_valid && u_retry.u_rebuild.stripe_check_done_usable) begin
+      assume (u_retry.u_rebuild.stripe_check_done_members != '0
+              && u_retry.u_rebuild.stripe_check_done_members != '1);
+    end
+    if (check_done_valid && check_known_q[check_done_slot]) begin
+      assume (u_retry.u_rebuild.stripe_check_done_usable == check_usable_q[check_done_slot]
+              && u_retry.u_rebuild.stripe_check_done_members == check_members_q[check_done_slot]);
+    end
+
+    // A fault after the final write began comes only while the output holds
+    // the owner's final pass.
+    if (output_retry_rb_fault_begun) begin
+      assume (output_retry_rb_fault_valid && u_retry.owner.valid
+              && final_has_q[u_retry.owner.slot]);
     end
 
     // the output writes one record per job end it took
@@ -427,6 +654,14 @@ module lsh_retry_formal
       assume (output_has_q[output_retry_verdict.jid.slot]
               && output_retry_verdict.jid.epoch == output_epoch_q[output_retry_verdict.jid.slot]);
     end
+
+`ifdef RETRY_QUIET_MEMBER_START
+    // An issue fault that ends the owner in the cycle of its member start
+    // leaves an ended job in PH_START. This task keeps the two apart, so the
+    // other properties are proved while that fault is open.
+    assume (!(u_retry.issue_fault_valid && u_retry.rebuild_step.member_start
+              && u_retry.issue_fault_slot == u_retry.owner.slot));
+`endif
 
     // an upset leaves an illegal phase in one slot or in the issue state
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -487,7 +722,7 @@ module lsh_retry_formal
           if (u_retry.issue_pick_valid && u_retry.issue_pick_slot == SLOT_W'(s)) begin
             first_start_count_q[s] <= first_start_count_q[s] + 1'b1;
           end
-        end else begin
+        end else if (!u_retry.slot_q[s].rb_entered) begin
           if (u_retry.ready_pick_fire && u_retry.ready_pick_slot == SLOT_W'(s)) begin
             walk_handout_count_q[s] <= walk_handout_count_q[s] + 1'b1;
           end
@@ -512,10 +747,14 @@ module lsh_retry_formal
   logic [NUM_SLOTS-1:0] stage_open;
   logic [NUM_SLOTS-1:0] recovering;
   logic [NUM_SLOTS-1:0] in_first;
+  logic [NUM_SLOTS-1:0] in_walk;
+  logic [NUM_SLOTS-1:0] before_rebuild;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       in_first[s] = first_pass_of(u_retry.slot_q[s]);
+      before_rebuild[s] = !u_retry.slot_q[s].rb_entered;
+      in_walk[s] = !in_first[s] && before_rebuild[s];
       ended_early[s] = u_retry.slot_q[s].ended
           && DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s]);
       marks[s] = COUNT_W'(u_retry.slot_q[s].parity_seen) + COUNT_W'(u_retry.slot_q[s].fault_seen);
@@ -590,33 +829,22 @@ module lsh_retry_formal
         end
       end
 
-      // No slot leaves the walk for a rebuild, and the accumulator stays free.
-      assert (!u_retry.owner.valid && !u_retry.retry_output_rb_valid);
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        assert (u_retry.slot_q[s].rb_state == RBS_NONE && !u_retry.slot_q[s].rb_restart
-                && !u_retry.slot_q[s].rb_own_pending && !u_retry.slot_q[s].rb_entered
-                && !u_retry.slot_q[s].rb_restarted);
-        if (u_retry.slot_q[s].owned) begin
-          assert (!u_retry.slot_q[s].rebuild);
-        end
-      end
-
       // ghost state against the slot state, for the induction
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (u_retry.slot_q[s].owned) begin
-          assert (walk_handout_count_q[s] + COUNT_W'(recovering[s] && !in_first[s])
-                  <= walk_budget[s] + COUNT_W'(u_retry.slot_q[s].engine_held && !in_first[s]));
+          assert (walk_handout_count_q[s] + COUNT_W'(recovering[s] && in_walk[s])
+                  <= walk_budget[s] + COUNT_W'(u_retry.slot_q[s].engine_held && in_walk[s]));
           assert (walk_start_count_q[s]
-                  <= walk_budget[s] + COUNT_W'(stage_open[s] && !in_first[s]));
+                  <= walk_budget[s] + COUNT_W'(stage_open[s] && in_walk[s]));
           assert (first_handout_count_q[s] + COUNT_W'(recovering[s] && in_first[s])
                   <= first_budget[s] + COUNT_W'(u_retry.slot_q[s].engine_held && in_first[s]));
           assert (first_start_count_q[s]
                   <= first_budget[s] + COUNT_W'(stage_open[s] && in_first[s]));
-          assert (handout_count[s] + COUNT_W'(recovering[s])
+          assert (handout_count[s] + COUNT_W'(recovering[s] && before_rebuild[s])
                   <= walk_budget[s] + COUNT_W'(u_retry.slot_q[s].fp_ran)
-                     + COUNT_W'(u_retry.slot_q[s].engine_held));
+                     + COUNT_W'(u_retry.slot_q[s].engine_held && before_rebuild[s]));
           assert (start_count[s] <= walk_budget[s] + COUNT_W'(u_retry.slot_q[s].fp_ran)
-                  + COUNT_W'(stage_open[s]));
+                  + COUNT_W'(stage_open[s] && before_rebuild[s]));
 
           // first-pass state of the job
           if (!first_pass_job_q[s]) begin
@@ -651,7 +879,7 @@ module lsh_retry_formal
           if ($countones(u_retry.slot_q[s].phase) == 1) begin
             assert (u_retry.slot_q[s].phase != PH_IDLE);
           end
-          if (!u_retry.slot_q[s].ended && !u_retry.slot_q[s].output_held) begin
+          if (!u_retry.slot_q[s].ended && !u_retry.slot_q[s].output_held && before_rebuild[s]) begin
             assert (DECODE_W'(u_retry.slot_q[s].decodes) < DECODE_W'(stage_limit[s]));
           end
           if (u_retry.slot_q[s].phase == PH_VERDICT) begin
@@ -666,7 +894,8 @@ module lsh_retry_formal
             assert (u_retry.slot_q[s].phase == PH_QUEUED || u_retry.slot_q[s].phase == PH_RECOVER
                     || ($countones(u_retry.slot_q[s].phase) != 1));
             if (stop_sent_q[s]) begin
-              assert (u_retry.slot_q[s].stop_pending || u_retry.slot_q[s].phase != PH_QUEUED);
+              assert (u_retry.slot_q[s].stop_pending || u_retry.slot_q[s].rb_restart
+                      || u_retry.slot_q[s].phase != PH_QUEUED);
             end
           end
           if (u_retry.slot_q[s].output_held) begin
@@ -722,6 +951,18 @@ module lsh_retry_formal
         assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].owned
                 && !u_retry.slot_q[u_retry.u_issue.issue_slot_q].ended);
       end
+      if (u_retry.u_issue.issue_state_q == ISSUE_TABLE
+          || u_retry.u_issue.issue_state_q == ISSUE_EXPECT) begin
+        assert (!u_retry.slot_q[u_retry.u_issue.issue_slot_q].engine_held
+                && !u_retry.slot_q[u_retry.u_issue.issue_slot_q].output_held);
+        assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase == PH_ISSUE
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase == PH_START
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase == PH_ENDED
+                || $countones(u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase) != 1);
+        assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_NONE
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_SETUP
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_MEMBER);
+      end
       if (u_retry.u_issue.issue_state_q == ISSUE_EXPECT) begin
         assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].owned
                 && !u_retry.slot_q[u_retry.u_issue.issue_slot_q].record_done);
@@ -747,6 +988,9 @@ module lsh_retry_formal
       if (u_retry.u_issue.issue_unsent_q != '0) begin
         assert (u_retry.u_issue.issue_epoch_q
                 == u_retry.slot_q[u_retry.u_issue.issue_slot_q].epoch);
+        assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_NONE
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_SETUP
+                || u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_MEMBER);
         assert (!u_retry.slot_q[u_retry.u_issue.issue_slot_q].engine_held
                 && !u_retry.slot_q[u_retry.u_issue.issue_slot_q].output_held);
         assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].phase == PH_SENSE
@@ -776,6 +1020,289 @@ module lsh_retry_formal
         assert (u_retry.slot_q[u_retry.ready_pick_slot].owned
                 && !u_retry.slot_q[u_retry.ready_pick_slot].ended
                 && !u_retry.slot_q[u_retry.ready_pick_slot].engine_held);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rebuild properties
+  // ===========================================================================
+
+  localparam int BOUND_W = PRODUCT_W;
+
+  logic [      NUM_SLOTS-1:0] owner_state;
+  logic [      NUM_SLOTS-1:0] parked;
+  logic [      NUM_SLOTS-1:0] check_in_flight;
+  logic [ MEMBER_COUNT_W-1:0] member_count     [NUM_SLOTS];
+  logic [        BOUND_W-1:0] walk_limit       [NUM_SLOTS];
+  logic [        BOUND_W-1:0] decode_limit     [NUM_SLOTS];
+  logic [        BOUND_W-1:0] walks_decodes    [NUM_SLOTS];
+  logic [        BOUND_W-1:0] pass_limit       [NUM_SLOTS];
+  logic [ MEMBER_COUNT_W-1:0] remaining_count;
+  logic [STRIPE_ENTRIES-1:0]  owner_members;
+  slot_state_t                owner_slot;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      owner_state[s] = u_retry.slot_q[s].owned && !u_retry.slot_q[s].ended
+          && (u_retry.slot_q[s].rb_state == RBS_SETUP || u_retry.slot_q[s].rb_state == RBS_MEMBER
+              || u_retry.slot_q[s].rb_state == RBS_FINAL);
+      parked[s] = u_retry.slot_q[s].owned && !u_retry.slot_q[s].ended
+          && (u_retry.slot_q[s].rb_state == RBS_CHECK || u_retry.slot_q[s].rb_state == RBS_WAIT);
+      check_in_flight[s] = 1'b0;
+      for (int k = 0; k < CHECK_LATENCY; k++) begin
+        if (check_valid_q[k] && check_slot_q[k] == SLOT_W'(s)) begin
+          check_in_flight[s] = 1'b1;
+        end
+      end
+      member_count[s] = MEMBER_COUNT_W'($countones(check_members_q[s]));
+      walk_limit[s] = BOUND_W'(2) * BOUND_W'(member_count[s]);
+      decode_limit[s] = BOUND_W'(2) * BOUND_W'(stage_limit[s]) * BOUND_W'(member_count[s]);
+      walks_decodes[s] = BOUND_W'(stage_limit[s]) * BOUND_W'(walks_q[s]);
+      pass_limit[s] = (own_count_q[s] == '0) ? '0
+          : BOUND_W'(own_count_q[s] - 1'b1) * BOUND_W'(member_count[s]) + BOUND_W'(pass_walks_q[s]);
+    end
+    owner_slot = u_retry.slot_q[u_retry.owner.slot];
+    owner_members = check_members_q[u_retry.owner.slot];
+    remaining_count = MEMBER_COUNT_W'($countones(u_retry.u_rebuild.remaining_q));
+  end
+
+  always_comb begin
+    if (rst_n && !first_q) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int p = 0; p < NUM_PAGE_TYPES; p++) begin
+          assert (u_retry.length_q[b][p] != '0
+                  && u_retry.length_q[b][p] <= STAGE_CNT_W'(MAX_STAGES));
+        end
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        assert ($countones(u_retry.slot_q[s].rb_state) == 1);
+        if (u_retry.slot_q[s].owned) begin
+          assert (u_retry.slot_q[s].length != '0
+                  && u_retry.slot_q[s].length <= STAGE_CNT_W'(MAX_STAGES));
+        end
+
+        // only jobs with rebuild set enter a rebuild, and only after the walk
+        if (u_retry.slot_q[s].owned) begin
+          assert (u_retry.slot_q[s].rebuild == rebuild_job_q[s]);
+          if (!rebuild_job_q[s]) begin
+            assert (u_retry.slot_q[s].rb_state == RBS_NONE && !u_retry.slot_q[s].rb_entered
+                    && !owner_here[s] && walks_q[s] == '0 && member_decodes_q[s] == '0);
+          end
+          if (!u_retry.slot_q[s].ended) begin
+            assert ((u_retry.slot_q[s].rb_state == RBS_NONE) == before_rebuild[s]);
+          end
+          if (!before_rebuild[s]) begin
+            assert (DECODE_W'(u_retry.slot_q[s].decodes) == DECODE_W'(stage_limit[s])
+                    && !in_first[s]);
+          end
+        end
+        // Owner steps come only after the grant.
+        if (owned_q[s] && !granted_q[s]) begin
+          assert (!u_retry.slot_q[s].rb_own_pending && !u_retry.slot_q[s].rb_restart
+                  && !u_retry.slot_q[s].rb_restarted && !owner_here[s] && !final_has_q[s]
+                  && own_count_q[s] == '0 && walks_q[s] == '0 && pass_walks_q[s] == '0
+                  && member_decodes_q[s] == '0 && walk_member_decodes_q[s] == '0);
+        end
+        if (check_known_q[s] && check_usable_q[s]) begin
+          assert (check_members_q[s] != '0 && check_members_q[s] != '1);
+        end
+        if (owned_q[s] && granted_q[s]) begin
+          assert (!before_rebuild[s] && check_known_q[s] && check_usable_q[s]);
+          assert (u_retry.slot_q[s].rb_state == RBS_SETUP || u_retry.slot_q[s].rb_state == RBS_MEMBER
+                  || u_retry.slot_q[s].rb_state == RBS_FINAL);
+          assert (owner_here[s] == !end_sent_q[s]);
+          assert (own_count_q[s] != '0 || u_retry.slot_q[s].rb_own_pending);
+        end
+        if (owned_q[s] && !granted_q[s]) begin
+          assert (u_retry.slot_q[s].rb_state == RBS_NONE || u_retry.slot_q[s].rb_state == RBS_CHECK
+                  || u_retry.slot_q[s].rb_state == RBS_WAIT);
+        end
+        if (parked[s]) begin
+          assert (!granted_q[s]);
+        end
+
+        // one owner of the accumulator, a job in flight
+        if (owner_state[s]) begin
+          assert (owner_here[s]);
+        end
+        if (owner_here[s]) begin
+          assert (owned_q[s] && !end_sent_q[s] && !before_rebuild[s]);
+          assert (owner_state[s] || (u_retry.slot_q[s].ended && u_retry.slot_q[s].end_pending));
+          assert (WALKS_W'(u_retry.owner.members) == walks_q[s]
+                  && MEMBER_DECODES_W'(u_retry.owner.decodes) == member_decodes_q[s]);
+        end
+        if (u_retry.slot_q[s].rb_own_pending && u_retry.slot_q[s].owned
+            && !u_retry.slot_q[s].ended) begin
+          assert (owner_state[s] && u_retry.slot_q[s].rb_state == RBS_SETUP);
+        end
+        if (u_retry.slot_q[s].rb_restart && u_retry.slot_q[s].owned && !u_retry.slot_q[s].ended) begin
+          assert (owner_state[s] && !u_retry.slot_q[s].rb_restarted && u_retry.slot_q[s].fault_seen);
+        end
+
+        // A parked job has its map check due or in flight and its watchdog
+        // held, and an owner runs under REBUILD_WDOG until it is stopped.
+        if (parked[s] && u_retry.slot_q[s].rb_state == RBS_CHECK
+            && u_retry.slot_q[s].rb_check_sent) begin
+          assert (check_in_flight[s]);
+        end
+        if (parked[s]) begin
+          assert (!u_retry.slot_q[s].armed);
+        end
+        if (owner_state[s]) begin
+          assert (u_retry.slot_q[s].armed || u_retry.slot_q[s].stop_pending);
+        end
+        if (u_retry.slot_q[s].owned && !u_retry.slot_q[s].ended
+            && (u_retry.slot_q[s].rb_state == RBS_WAIT || owner_state[s])) begin
+          assert (check_known_q[s] && check_usable_q[s]);
+        end
+
+        // A parked job and an owner between members wait in PH_START, and the
+        // final pass is held by the output from its command to its verdict.
+        if (parked[s] || (owner_state[s] && u_retry.slot_q[s].rb_state == RBS_SETUP)) begin
+          assert (!u_retry.slot_q[s].engine_held && !u_retry.slot_q[s].output_held
+                  && !u_retry.slot_q[s].ready_pending);
+          assert (u_retry.slot_q[s].phase == PH_START
+                  || $countones(u_retry.slot_q[s].phase) != 1);
+        end
+        if (owner_state[s] && u_retry.slot_q[s].rb_state == RBS_FINAL) begin
+          assert (!u_retry.slot_q[s].engine_held && !u_retry.slot_q[s].ready_pending
+                  && !u_retry.slot_q[s].rb_own_pending);
+          assert (u_retry.slot_q[s].output_held == u_retry.u_rebuild.final_q
+                  && u_retry.slot_q[s].output_held == final_has_q[s]);
+          if ($countones(u_retry.slot_q[s].phase) == 1) begin
+            assert (u_retry.slot_q[s].phase == (u_retry.slot_q[s].output_held ? PH_VERDICT
+                                                                                : PH_START));
+          end
+        end
+        if (final_has_q[s]) begin
+          assert (owner_state[s] && u_retry.slot_q[s].rb_state == RBS_FINAL && output_has_q[s]);
+        end
+
+        // a queued job is on its way to an engine or held by one
+        if (u_retry.slot_q[s].ready_pending) begin
+          assert (u_retry.slot_q[s].owned && !u_retry.slot_q[s].ended
+                  && !u_retry.slot_q[s].output_held
+                  && (u_retry.slot_q[s].phase == PH_QUEUED
+                      || $countones(u_retry.slot_q[s].phase) != 1));
+        end
+        if (u_retry.slot_q[s].owned && !u_retry.slot_q[s].ended) begin
+          if (u_retry.slot_q[s].phase == PH_QUEUED) begin
+            assert (u_retry.slot_q[s].ready_pending || u_retry.slot_q[s].engine_held);
+          end
+          if (u_retry.slot_q[s].phase == PH_RECOVER) begin
+            assert (u_retry.slot_q[s].engine_held && u_retry.slot_q[s].fault_seen);
+          end
+        end
+
+        // Owner commands are the grant and one restart, and each pass walks
+        // every member once. A member walk counts at most L decodes.
+        if (owned_q[s]) begin
+          assert (3'(own_count_q[s]) + 3'(u_retry.slot_q[s].rb_own_pending)
+                  <= 3'd1 + 3'(u_retry.slot_q[s].rb_restarted));
+          assert (pass_walks_q[s] <= WALKS_W'(member_count[s]));
+          assert (BOUND_W'(walks_q[s]) <= pass_limit[s] && pass_walks_q[s] <= walks_q[s]);
+          assert (MEMBER_DECODES_W'(walk_member_decodes_q[s]) <= member_decodes_q[s]);
+          assert (BOUND_W'(walks_q[s]) <= walk_limit[s]);
+          if (walks_q[s] == '0) begin
+            assert (member_decodes_q[s] == '0 && walk_member_decodes_q[s] == '0);
+          end else begin
+            assert (BOUND_W'(member_decodes_q[s]) + BOUND_W'(stage_limit[s])
+                    <= walks_decodes[s] + BOUND_W'(walk_member_decodes_q[s]));
+          end
+          assert (walk_member_decodes_q[s] <= DECODE_W'(stage_limit[s]));
+          assert (BOUND_W'(member_decodes_q[s]) <= decode_limit[s]);
+          if (owner_state[s] && u_retry.slot_q[s].rb_state == RBS_MEMBER
+              && !u_retry.slot_q[s].output_held) begin
+            assert (walk_member_decodes_q[s] < DECODE_W'(stage_limit[s]));
+          end
+        end
+
+        // the slot counts a member decode for each clean member result
+        assert (u_retry.slot_member_counted[s] == member_counted[s]);
+      end
+
+      // The owner's pass walks the members of its map in turn and has one
+      // left between walks.
+      if (u_retry.owner.valid && !owner_slot.rb_own_pending) begin
+        if (u_retry.u_rebuild.members_valid_q) begin
+          assert (pass_walks_q[u_retry.owner.slot] + WALKS_W'(remaining_count)
+                  == WALKS_W'(member_count[u_retry.owner.slot]));
+          assert ((u_retry.u_rebuild.remaining_q & ~owner_members) == '0);
+        end else begin
+          assert (pass_walks_q[u_retry.owner.slot] == '0);
+        end
+      end
+      if (u_retry.owner.valid && owner_state[u_retry.owner.slot] && !owner_slot.rb_own_pending) begin
+        if (owner_slot.rb_state == RBS_SETUP) begin
+          assert (pass_walks_q[u_retry.owner.slot] < WALKS_W'(member_count[u_retry.owner.slot]));
+        end
+        if (owner_slot.rb_state == RBS_MEMBER) begin
+          assert (pass_walks_q[u_retry.owner.slot] != '0);
+        end
+        if (owner_slot.rb_state == RBS_FINAL) begin
+          assert (pass_walks_q[u_retry.owner.slot] == WALKS_W'(member_count[u_retry.owner.slot]));
+        end
+      end
+      if (u_retry.owner.valid && owner_state[u_retry.owner.slot]) begin
+        if (owner_slot.rb_state == RBS_SETUP && !owner_slot.rb_own_pending
+            && u_retry.u_rebuild.members_valid_q) begin
+          assert (u_retry.u_rebuild.remaining_q != '0);
+        end
+        if (owner_slot.rb_state != RBS_FINAL && !owner_slot.rb_own_pending) begin
+          assert (!u_retry.u_rebuild.final_q);
+        end
+        if (owner_slot.rb_state == RBS_MEMBER) begin
+          assert (!owner_slot.rb_own_pending && u_retry.u_rebuild.members_valid_q);
+          assert (u_retry.u_rebuild.last_member_q == (u_retry.u_rebuild.remaining_q == '0));
+          assert (DECODE_W'(u_retry.u_rebuild.member_decodes_q)
+                  == walk_member_decodes_q[u_retry.owner.slot]);
+        end
+        if (owner_slot.rb_state == RBS_FINAL && !owner_slot.rb_own_pending) begin
+          assert (u_retry.u_rebuild.members_valid_q && u_retry.u_rebuild.remaining_q == '0);
+        end
+      end
+
+      // Map checks are answered three cycles after their read, and
+      // a waiting job is granted once the accumulator has been free over the
+      // grant latency, unless a job that waited then has left.
+      if (check_valid_q[CHECK_LATENCY-1]) begin
+        assert (check_done_valid && check_done_slot == check_slot_q[CHECK_LATENCY-1]);
+      end
+      if (accumulator_free && free_history_q == '1 && wait_history_q[GRANT_LATENCY-1] != '0
+          && (wait_history_q[GRANT_LATENCY-1] & ~u_retry.u_rebuild.stripe_wait_mask) == '0) begin
+        assert (u_retry.rebuild_step.grant_fire);
+      end
+      if (u_retry.rebuild_step.grant_fire) begin
+        assert (accumulator_free && !accumulator_held_q
+                && u_retry.u_rebuild.stripe_wait_mask[u_retry.rebuild_step.grant_slot]);
+      end
+
+      // Commands name the owner, and the accumulator is held by the owner
+      // or waits for its release.
+      if (retry_output_rb_valid && retry_output_rb.op == RB_RELEASE) begin
+        assert (!u_retry.owner.valid);
+      end
+      if (retry_output_rb_valid && retry_output_rb.op != RB_RELEASE) begin
+        assert (u_retry.owner.valid && retry_output_rb.jid.slot == u_retry.owner.slot);
+      end
+      if (rb_command_fire && retry_output_rb.op == RB_OWN) begin
+        assert (!accumulator_held_q || accumulator_slot_q == retry_output_rb.jid.slot);
+      end
+      if (accumulator_held_q) begin
+        assert ((u_retry.owner.valid && u_retry.owner.slot == accumulator_slot_q)
+                || (retry_output_rb_valid && retry_output_rb.op == RB_RELEASE
+                    && retry_output_rb.jid.slot == accumulator_slot_q));
+      end
+      if (command_wait_q) begin
+        assert (retry_output_rb_valid && retry_output_rb == command_last_q);
+      end
+
+      // rebuild counts in the record
+      if (retry_output_end_valid) begin
+        assert (WALKS_W'(retry_output_end.rb_members) == walks_q[retry_output_end.jid.slot]
+                && MEMBER_DECODES_W'(retry_output_end.rb_decodes)
+                   == member_decodes_q[retry_output_end.jid.slot]);
       end
     end
   end

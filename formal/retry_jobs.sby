@@ -1,6 +1,10 @@
 # =============================================================================
-# retry_jobs.sby : job ends and slot release in the retry sequencer
+# retry_jobs.sby : job ends, bounds and rebuilds in the retry sequencer
 # =============================================================================
+
+[tasks]
+full
+quiet_member_start
 
 [options]
 timeout 900
@@ -8,10 +12,11 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_retry_slot_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry_stripe.sv lsh_retry_rebuild.sv lsh_retry_picks.sv lsh_retry_messages.sv lsh_retry_events.sv lsh_retry.sv lsh_retry_formal.sv
+full: read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_retry_slot_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry_stripe.sv lsh_retry_rebuild.sv lsh_retry_picks.sv lsh_retry_messages.sv lsh_retry_events.sv lsh_retry.sv lsh_retry_formal.sv
+quiet_member_start: read_slang -DFORMAL -DRETRY_QUIET_MEMBER_START -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_retry_slot_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry_stripe.sv lsh_retry_rebuild.sv lsh_retry_picks.sv lsh_retry_messages.sv lsh_retry_events.sv lsh_retry.sv lsh_retry_formal.sv
 hierarchy -top lsh_retry_formal
 proc
 setundef -undriven -anyseq lsh_retry_formal
@@ -22,6 +27,10 @@ select -assert-count 1 lsh_retry_formal/w:u_retry.u_issue.u_table_ram.g_flops.rd
 abstract -state lsh_retry_formal/w:u_retry.u_issue.u_table_ram.g_flops.rdata_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
 abstract -state lsh_retry_formal/w:u_retry.u_job_ram.g_flops.rdata_q
+select -assert-count 1 lsh_retry_formal/w:u_retry.u_rebuild.u_stripe.map_check_q1
+abstract -state lsh_retry_formal/w:u_retry.u_rebuild.u_stripe.map_check_q1
+select -assert-count 1 lsh_retry_formal/w:u_retry.u_rebuild.stripe_entry
+abstract -value lsh_retry_formal/w:u_retry.u_rebuild.stripe_entry
 select -assert-count 1 lsh_retry_formal/w:u_retry.slot_q
 abstract -state -enable upset_slot_0 -rtlilslice 619:612 lsh_retry_formal/w:u_retry.slot_q
 abstract -state -enable upset_slot_1 -rtlilslice 464:457 lsh_retry_formal/w:u_retry.slot_q

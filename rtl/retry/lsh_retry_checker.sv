@@ -713,4 +713,24 @@ module lsh_retry_checker
       live_q[s] |-> DECODE_COUNT_W'(slot_q[s].decodes) <= DECODE_COUNT_W'(stage_limit));
   end
 
+  // A queued job is on its way to an engine or held by one.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_queued
+    a_queued_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned && !slot_q[s].ended && slot_q[s].phase == PH_QUEUED
+        |-> slot_q[s].ready_pending || slot_q[s].engine_held);
+
+    a_recover_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned && !slot_q[s].ended && slot_q[s].phase == PH_RECOVER
+        |-> slot_q[s].engine_held && slot_q[s].fault_seen);
+
+    a_ready_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].ready_pending |-> slot_q[s].owned && !slot_q[s].ended && !slot_q[s].output_held
+        && (slot_q[s].phase == PH_QUEUED || !$onehot(
+        slot_q[s].phase
+    )));
+  end
+
 endmodule

@@ -12,13 +12,14 @@ module lsh_retry_rebuild_checker
     input lsh_tbl_wr_t                  regs_all_tbl_wr,
     input logic                         sched_retry_admit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The slot and the job's own die are all the checker needs.
+    // The slot, the rebuild flag and the job's own die are all the checker needs.
     input lsh_admit_t                   sched_retry_admit,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                         retry_sched_release_valid,
     input logic            [SLOT_W-1:0] retry_sched_release_slot,
     input logic            [RCMD_W-1:0] m_axis_rcmd_tdata,
     input logic                         m_axis_rcmd_tvalid,
+    input logic                         retry_output_end_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the rebuild fields of the record are checked here.
     input lsh_job_end_t                 retry_output_end,
@@ -50,21 +51,36 @@ module lsh_retry_rebuild_checker
   localparam int NUM_BANKS = 2;
 
   // ===========================================================================
-  // Ghost slot ownership and stages
+  // Ghost slot ownership, job ends and stages
   // ===========================================================================
 
   logic [NUM_SLOTS-1:0] live_q;
-  logic [  STAGE_W-1:0] ghost_stage_q[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] end_sent_q;
+  logic [NUM_SLOTS-1:0] rebuild_job_q;
+  logic [NUM_SLOTS-1:0] granted_q;
+  logic [  STAGE_W-1:0] ghost_stage_q [NUM_SLOTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q <= '0;
+      live_q        <= '0;
+      end_sent_q    <= '0;
+      rebuild_job_q <= '0;
+      granted_q     <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         ghost_stage_q[s] <= '0;
       end
     end else begin
       if (sched_retry_admit_valid) begin
-        live_q[sched_retry_admit.slot] <= 1'b1;
+        live_q[sched_retry_admit.slot]        <= 1'b1;
+        end_sent_q[sched_retry_admit.slot]    <= 1'b0;
+        rebuild_job_q[sched_retry_admit.slot] <= sched_retry_admit.desc.rebuild;
+        granted_q[sched_retry_admit.slot]     <= 1'b0;
+      end
+      if (rebuild_step.grant_fire) begin
+        granted_q[rebuild_step.grant_slot] <= 1'b1;
+      end
+      if (end_pick_fire) begin
+        end_sent_q[end_pick_slot] <= 1'b1;
       end
       if (retry_sched_release_valid) begin
         live_q[retry_sched_release_slot] <= 1'b0;
@@ -601,5 +617,208 @@ module lsh_retry_rebuild_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_q[s].owned |-> first_start_count_q <= first_budget + REPEAT_COUNT_W'(stage_open && in_first));
   end
+
+  // ===========================================================================
+  // Formal proof properties: rebuild
+  // ===========================================================================
+
+  localparam int CHECK_LATENCY = 3;
+  localparam int GRANT_LATENCY = 3;
+
+  logic        [    NUM_SLOTS-1:0] parked;
+  logic                            accumulator_free;
+  logic        [              1:0] owner_commands_q;
+  logic        [      BOUND_W-1:0] total_members_q;
+  logic        [CHECK_LATENCY-1:0] check_valid_q;
+  logic        [       SLOT_W-1:0] check_slot_q     [CHECK_LATENCY];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the owner's phase, flags and rebuild state are read.
+  slot_state_t                     owner_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      parked[s] = slot_q[s].owned && !slot_q[s].ended
+          && (slot_q[s].rb_state == RBS_CHECK || slot_q[s].rb_state == RBS_WAIT);
+    end
+  end
+
+  assign accumulator_free = !owner.valid && !retry_output_rb_valid;
+  assign owner_slot       = slot_q[owner.slot];
+
+  // owner commands and member walks of the job in hand, and map checks in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_commands_q <= '0;
+      total_members_q  <= '0;
+      check_valid_q    <= '0;
+      for (int k = 0; k < CHECK_LATENCY; k++) begin
+        check_slot_q[k] <= '0;
+      end
+    end else begin
+      if (rebuild_step.grant_fire) begin
+        owner_commands_q <= '0;
+        total_members_q  <= '0;
+      end else begin
+        owner_commands_q <= owner_commands_q + 2'(rebuild_step.own_sent);
+        total_members_q  <= total_members_q + BOUND_W'(rebuild_step.member_start);
+      end
+      check_valid_q   <= {check_valid_q[CHECK_LATENCY-2:0], rebuild_step.check_fire};
+      check_slot_q[0] <= rebuild_step.check_slot;
+      for (int k = 1; k < CHECK_LATENCY; k++) begin
+        check_slot_q[k] <= check_slot_q[k-1];
+      end
+    end
+  end
+
+  // Only jobs with rebuild set enter a rebuild, and the accumulator is owned
+  // by a granted job until its end is handed on.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_formal_rebuild
+    logic owner_here;
+    logic check_in_flight;
+
+    assign owner_here = owner.valid && owner.slot == SLOT_W'(s);
+    always_comb begin
+      check_in_flight = 1'b0;
+      for (int k = 0; k < CHECK_LATENCY; k++) begin
+        if (check_valid_q[k] && check_slot_q[k] == SLOT_W'(s)) begin
+          check_in_flight = 1'b1;
+        end
+      end
+    end
+
+    a_rb_flag_of_descriptor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned |-> slot_q[s].rebuild == rebuild_job_q[s]);
+
+    a_rb_clear_never_entered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] && !rebuild_job_q[s] |-> slot_q[s].rb_state == RBS_NONE && !slot_q[s].rb_entered
+        && !owner_here);
+
+    a_rb_entered_after_walk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_q[s].owned && slot_q[s].rb_entered |-> slot_q[s].decodes == slot_q[s].length
+        && !first_pass_of(
+        slot_q[s]
+    ));
+
+    a_rb_owner_until_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[s] && granted_q[s] |-> owner_here == !end_sent_q[s]);
+
+    // A parked job has its map check due or in flight and its watchdog held,
+    // and an owner runs under REBUILD_WDOG until it is stopped.
+    a_rb_check_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      parked[s] && slot_q[s].rb_state == RBS_CHECK && slot_q[s].rb_check_sent
+        |-> check_in_flight);
+
+    a_rb_parked_unarmed :
+    assert property (@(posedge clk) disable iff (!rst_n) parked[s] |-> !slot_q[s].armed);
+
+    a_rb_owner_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      owner_state[s] |-> slot_q[s].armed || slot_q[s].stop_pending);
+
+    // A parked job and an owner between members wait in PH_START.
+    a_rb_parked_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      parked[s] || (owner_state[s] && slot_q[s].rb_state == RBS_SETUP)
+        |-> !slot_q[s].engine_held && !slot_q[s].output_held && !slot_q[s].ready_pending
+        && (slot_q[s].phase == PH_START || !$onehot(
+        slot_q[s].phase
+    )));
+
+    a_rb_member_result_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result.jid.slot == SLOT_W'(s) && slot_q[s].engine_held
+        && slot_q[s].epoch == result.jid.epoch && slot_q[s].rb_state == RBS_MEMBER
+        && !result.aborted && !result.fault && !result.parity_error |-> member_counted);
+  end
+
+  a_rb_owner_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner.valid |-> live_q[owner.slot] && !end_sent_q[owner.slot] && granted_q[owner.slot]);
+
+  a_rb_check_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid_q[CHECK_LATENCY-1] |-> rebuild_step.check_done_valid
+        && rebuild_step.check_done_slot == check_slot_q[CHECK_LATENCY-1]);
+
+  // A waiting job is granted once the accumulator has been free over the
+  // grant latency, unless a job that waited then has left.
+  a_rb_grant_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) accumulator_free && $past(
+      accumulator_free, 1
+  ) && $past(
+      accumulator_free, 2
+  ) && $past(
+      accumulator_free, GRANT_LATENCY
+  ) && $past(
+      waiting, GRANT_LATENCY
+  ) != '0 && ($past(
+      waiting, GRANT_LATENCY
+  ) & ~waiting) == '0 |-> rebuild_step.grant_fire);
+
+  // Owner commands are the grant and one restart, and each pass walks every
+  // member once.
+  a_rb_owner_commands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner.valid |-> 3'(owner_commands_q) + 3'(owner_slot.rb_own_pending)
+        <= 3'd1 + 3'(owner_slot.rb_restarted));
+
+  a_rb_members_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner.valid |-> BOUND_W'(owner.members) == total_members_q);
+
+  a_rb_member_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner.valid && owner_state[owner.slot] && owner_slot.rb_state == RBS_SETUP
+        && !owner_slot.rb_own_pending |-> member_next_valid);
+
+  a_rb_final_all_members :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner.valid && owner_state[owner.slot] && owner_slot.rb_state == RBS_FINAL
+        && !owner_slot.rb_own_pending |-> !member_next_valid);
+
+  a_rb_final_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner.valid && owner_state[owner.slot] && owner_slot.rb_state == RBS_FINAL
+      |-> !owner_slot.engine_held && !owner_slot.rb_own_pending
+        && owner_slot.output_held == owner.final_sent);
+
+  a_rb_member_walk_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner.valid && owner_state[owner.slot] && owner_slot.rb_state == RBS_MEMBER
+        && !owner_slot.output_held
+      |-> walk_decodes_q < (STAGE_CNT_W + 1)'(owner_slot.length));
+
+  // Commands name the owner, and the accumulator is held by the owner or
+  // waits for its release.
+  a_rb_release_not_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_output_rb_valid && retry_output_rb.op == RB_RELEASE |-> !owner.valid);
+
+  a_rb_command_names_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retry_output_rb_valid && retry_output_rb.op != RB_RELEASE
+      |-> owner.valid && retry_output_rb.jid.slot == owner.slot);
+
+  a_rb_accumulator_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accumulator_held_q |-> (owner.valid && owner.slot == accumulator_slot_q)
+        || (retry_output_rb_valid && retry_output_rb.op == RB_RELEASE
+            && retry_output_rb.jid.slot == accumulator_slot_q));
+
+  // rebuild counts in the record
+  a_rb_record_owner_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owner_end |=> retry_output_end_valid
+        && BOUND_W'(retry_output_end.rb_members) == $past(
+      total_members_q
+  ) && BOUND_W'(retry_output_end.rb_decodes) == $past(
+      total_decodes_q
+  ));
 
 endmodule
