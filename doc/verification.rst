@@ -194,10 +194,13 @@ value, and limits those inputs only by the interface rules of the
 neighbouring units. The harnesses use immediate assertions and assumptions,
 because the front end takes no SVA sequence or implication. Every property
 proved is also written as a concurrent assertion in a section titled
-"Formal proof properties" at the end of the bound checker of its unit, so it
-is checked in every simulation that binds the checker. The harnesses keep
-ghost state of their own (a reference queue, slot owners, job ends), which
-the checkers rebuild from the signals they see.
+"Formal proof properties" at the end of a bound checker of its unit, so it
+is checked in every simulation that binds the checker. The retry sequencer
+has two such checkers, lsh_retry_checker for its slots, reads, history
+cache and first pass, and lsh_retry_rebuild_checker for the rebuild and the
+repeat bounds. The harnesses keep ghost state of their own (a reference
+queue, slot owners, job ends), which the checkers rebuild from the signals
+they see.
 
 The scheduler, its deficit arbiter and the retry sequencer take their
 queue and slot counts from lsh_pkg. The proof scripts define
@@ -217,6 +220,15 @@ The proof script names the phase bits of each slot in the flattened slot
 register. The harness finds the phase field
 in slot_state_t and stops the build when those bits no longer match, so a
 change of the slot record cannot move an upset onto another field.
+
+The retry harness admits jobs with the rebuild bit set or clear. The stripe
+maps are not modelled. The map that a check reads and the entry that a
+member start reads take free values in every cycle, and the harness keeps
+the first answer of the map check of each job and assumes that every later
+answer for that job is the same, because the map of a held bank and the
+job's own die do not change. A usable answer names at least one member and
+leaves at least one entry out. The member count M of a job is the number of
+members in that answer, from 1 to 15.
 
 ``make formal`` runs every proof through formal/run_proofs.py, two at a
 time, and fails unless every task of every proof reports a pass. A
@@ -262,7 +274,14 @@ Retry          The scheduler admits only a released slot, and the output
                those of its present epoch and phase. The watchdog deadline
                may be reached in any cycle, and the job-table and retry-table
                read data are free. The history cache is replaced by a module
-               with the same ports and free answers.
+               with the same ports and free answers. Retry table lengths are
+               written in the range 1 to 16, which the registers accept. The
+               output gives one verdict for each final command, with the
+               owner's epoch, and an output fault drops the owner's pass in
+               hand with no verdict. A fault with the write begun comes only
+               while the output holds the owner's final pass. Rebuild commands
+               are taken in any later cycle, and map-check answers follow
+               section 3.1.
 ============== =================================================================
 
 3.3 Results
@@ -311,8 +330,8 @@ No. Property                                         Unit            Size       
     no third job is held, a top-up comes only with
     a free bank, and a charge of C from a deficit
     of at most C leaves no credit
-14  a slot is released only while held, once per     lsh_retry       4 slots, three   smtbmc yices   unbounded    pass    108 s
-    job, after its end was taken by the output and                   result ports                    (k = 4)
+14  a slot is released only while held, once per     lsh_retry       4 slots, three   smtbmc         unbounded    pass    287 s
+    job, after its end was taken by the output and                   result ports     bitwuzla       (k = 4)
     its record written, with no read outstanding
 15  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
     end once                                                                                         (k = 4)
@@ -337,11 +356,29 @@ No. Property                                         Unit            Size       
 23  a job is handed out and starts stages at most    lsh_retry       as above         as above       unbounded    pass
     L + 2 times in all, plus 1 when its first pass                                                   (k = 4)
     ran to a counted result
+24  only a job with rebuild set enters a rebuild     lsh_retry       as above         as above       unbounded    pass
+    state, and only once its walk has counted L                                                      (k = 4)
+    decodes
+25  at most one job owns the accumulator, a job in   lsh_retry       as above         as above       unbounded    pass
+    flight that keeps it until its end is handed                                                     (k = 4)
+    on, and every rebuild command names the owner
+    or releases the accumulator it held
+26  a member walk counts at most L decodes, and a    lsh_retry       as above         as above       unbounded    pass
+    job starts at most 2 x M member walks and                                                        (k = 4)
+    counts at most 2 x L x M member decodes, with
+    its grant and one restart as its only owner
+    commands, and its record gives both counts
+27  every rebuild state has its way out, as          lsh_retry       as above         as above       unbounded    pass
+    section 3.5 lists                                                                                (k = 4)
+28  properties 17, 19, 20 and 23 hold for rebuild    lsh_retry       as above         as above       unbounded    pass
+    jobs, with the walk counted alone                                                                (k = 4)
 === ================================================ =============== ================ ============== ============ ======= ========
 
 The time is that of the whole proof file, given on its first row, and was
-measured with two proofs running in parallel on a shared machine, except
-for the retry proof, which ran alone. The deficit proof is bounded, because neither k-induction
+measured with two proofs running in parallel on a shared machine. The
+retry proof file has two tasks, which ran in parallel with each other. Its
+task full fails on the open case of section 3.5, and the results of rows
+14 to 28 are those of its task quiet_member_start. The deficit proof is bounded, because neither k-induction
 with yices, bitwuzla, boolector, z3 or cvc5 nor abc pdr decided the
 arithmetic invariant in runs of five to ten minutes. The floor and the
 charge properties need the ceiling (property 8) in the induction, to rule
@@ -375,7 +412,8 @@ error on its load, then a fault on the repeat).
 After the first-pass sharing rule changed and lsh_sched was split, the
 proofs of sched_slots.sby (properties 4 to 6) and sched_fp_wdrr.sby
 (properties 12 and 13) were run again on their own and passed, in 35 s and
-86 s. The other rows are from the last run of ``make formal``.
+86 s. The retry proof (rows 14 to 28) was run on its own after the rebuild
+was added. The other rows are from the last run of ``make formal``.
 
 3.4 Bound on the decodes of a job
 ---------------------------------
@@ -383,8 +421,7 @@ proofs of sched_slots.sby (properties 4 to 6) and sched_fp_wdrr.sby
 The specification bounds the decodes of a job by the stages of its retry
 table, and states no per-stage overhead in cycles. The bounds proved on the
 retry sequencer are therefore counts of decodes and stages, not cycles. A
-job of a table of L stages (L taken as 1 when the table length is 0) counts
-at most L decodes, also when an upset strikes after a counted decode. A job
+job of a table of L stages (1 to 16) counts at most L decodes, also when an upset strikes after a counted decode. A job
 whose phase is lost while its converged decode awaits the verdict keeps
 waiting for that verdict, and a stage is restarted only where no decode of
 it was counted. Once a job is stopped by an abort or its watchdog, it starts
@@ -409,6 +446,73 @@ tightened to L + 1, and with the job held to slot 0 without aborts, fail on
 a table of one stage: at cycle 17 for hand-outs, after a parity error and
 then an engine fault, and at cycle 12 for stage starts, after a parity error
 and then an upset of the stage issue.
+
+3.5 Bounds of a rebuild
+-----------------------
+
+A job with rebuild set walks its table as any other job, and the bounds of
+section 3.4 hold for its walk (property 28). Its hand-outs and stage starts
+are counted as walk until it enters its map check, and those of its member
+stages are counted apart. A member stage takes its repeats from the same
+parity and fault allowances, so the walk bound of L + 2 hand-outs and stage
+starts also holds when the member stages are added to the walk.
+
+A job with rebuild clear never leaves RBS_NONE and never owns the
+accumulator (property 24). The accumulator has at most one owner, the job
+granted last, which keeps it until its end is handed to the output. The
+output sees an owner command, the member and final commands of that job and
+then its release (property 25).
+
+The member bounds follow from the owner commands. The grant sends one owner
+command and a restart one more, and the proof shows that a job sends no
+third. Each owner command starts a pass over the members of the map in map
+order, and a pass starts each member walk once, so a job starts at most
+2 x M member walks. A member walk ends after L counted decodes, which bounds
+the member decodes of a job by 2 x L x M (property 26). The completion
+record carries both counts, and they equal those of the harness.
+
+Every job ends, because each rebuild state has a step due and every step is
+bounded. For property 27 the harness asserts the following.
+
+* A job in RBS_CHECK has its map check due or in flight, and every check is
+  answered three cycles after its job-table read.
+* A waiting job is granted within three cycles of the accumulator falling
+  free, unless a job that was waiting has left meanwhile.
+* The watchdog of a parked job is held, and an owner runs under
+  REBUILD_WDOG until it is stopped, so an owner that makes no progress is
+  stopped and ends once no unit holds it.
+* An owner between member walks has a member left, and an owner in its final
+  pass has walked every member.
+* A queued job is on its way to an engine or held by one.
+
+These are safety properties. With the bounds above and those of section
+3.4, a job never stays in a rebuild state without a step due, and it takes
+a bounded number of steps. The time a job waits for a unit, the job-table
+port or the grant is left to those units and the other jobs, as for the
+walk.
+
+The proof runs at the sizes of section 3.1 with full map and table sizes,
+that is 4 slots, 4 queues, maps of 16 entries (M from 1 to 15) and tables
+of 1 to 16 stages. It leaves out upsets of the rebuild state, of the owner
+register and of the output's passes. An output fault is a free input, so
+the restarts it causes are covered, and upsets of the slot phase and of the
+stage issue reach member stages as they reach the walk. The map contents
+and the output's data path are free, so the proof says nothing of which
+member is read or what is XORed. The task quiet_member_start passed in
+157 s with bitwuzla. The same induction took about 10 minutes with yices.
+
+3.6 Open case
+-------------
+
+The task full of retry_jobs.sby fails. An upset of the stage-issue state
+can end the owner with its second fault in the same cycle as its member
+start. The member start then sets RBS_MEMBER and PH_START on the ended job.
+A slot is released only from PH_ENDED, so the slot stays held, and the
+stage picks do not look at the end. A bounded run from reset reaches this
+state in 34 cycles with one job, after an output fault during a member
+stage whose reads were still being sent. The task quiet_member_start
+assumes that such an issue fault never meets a member start of the same
+slot, and proves properties 14 to 28 under that one assumption.
 
 4 Control upsets
 ================
