@@ -4,6 +4,7 @@
 -f rtl/retry/retry.f
 rtl/sched/lsh_sched_checker.sv
 rtl/retry/lsh_retry_checker.sv
+rtl/retry/lsh_retry_rebuild_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
 rtl/retry/lsh_retry_stripe_checker.sv
 dv/retry_stripe/lsh_retry_stripe_bind.sv

@@ -10,6 +10,7 @@ rtl/sched/lsh_sched_wdrr_checker.sv
 rtl/sched/lsh_sched_fp_checker.sv
 rtl/sched/lsh_sched_fp_wdrr_checker.sv
 rtl/retry/lsh_retry_checker.sv
+rtl/retry/lsh_retry_rebuild_checker.sv
 dv/sched_retry/lsh_sched_retry_bind.sv
 rtl/retry/lsh_retry_stripe_checker.sv
 dv/retry_stripe/lsh_retry_stripe_bind.sv
