@@ -357,7 +357,7 @@ Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
 intake           lsh_intake        10,317      10,317     whole
 sched            lsh_sched         83,527      48,650     16 queues (LSH_16_QUEUES)
-retry            lsh_retry         82,838      45,282     8 slots (LSH_8_SLOTS)
+retry            lsh_retry         119,266     n/a        8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
 output           lsh_output        22,563      22,563     whole
@@ -382,8 +382,11 @@ parts, takes 48,650 at 16 queues. Each still routed in about 3 minutes.
 The full sizes of both were synthesized alone on release 1.3 with make
 synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry, which met with 12 ps and
 0 ps to spare, and lsh_retry met with 37 ps on the RTL of section 2.2,
-where its margin is given. The full size of lsh_dec_datapath was not
-synthesized on its own, nor that of lsh_llrmap.
+where its margin is given. With the cross-die rebuild of release 1.4,
+lsh_retry takes 119,266 cells at full size (section 2.2), and its run at 8
+slots placed 67,072 cells (section 3.2); the synthesized count of that run
+was not kept. The full size of lsh_dec_datapath was not synthesized on its
+own, nor that of lsh_llrmap.
 
 3.2 Results
 -----------
@@ -394,29 +397,33 @@ pnr/check_reports.py reads them from the reports of make pnr (each unit by
 fill, tap and other physical-only cells. Slack is in ps, on the parasitics
 extracted from the routed layout. DRC is the count of the router's final
 DRC report, and Minutes is the time of the layout flow alone. RTL names the
-release whose RTL the run took. A unit passes when every net is routed, DRC
+release whose RTL the run took. Every run is of release 1.4. The engine's
+parts and lsh_bf ran at the commit that froze the engines for this
+release, and lsh_sched, lsh_assembler and lsh_cwbuf at a later commit,
+each synthesized from its own file list, none of whose files changed after
+it. The other runs took the final RTL. A unit passes when every net is routed, DRC
 is 0, no slack is negative and equivalence ends with exit status 0.
 
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 Run             RTL    Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          1.3    11,188  8      13,857     453.8 / 0.0        62.7 / 0.0        709.5 / 0.0        14.8 / 0.0        0   pass        3       pass
-sched           1.3    53,164  0      20,876     188.3 / 0.0        55.9 / 0.0        608.6 / 0.0        19.3 / 0.0        0   pass        3       pass
-retry           1.3    50,505  2      45,102     200.3 / 0.0        56.7 / 0.0        796.0 / 0.0        20.7 / 0.0        0   pass        2       pass
-assembler       1.3    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
-cwbuf           1.2    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        51      pass
-output          1.3    29,206  36     45,088     759.0 / 0.0        57.5 / 0.0        822.7 / 0.0        18.3 / 0.0        0   pass        5       pass
-regs            1.3    35,169  0      16,101     845.9 / 0.0        64.8 / 0.0        1340.1 / 0.0       23.9 / 0.0        0   pass        2       pass
-engine_ctrl     1.3    5,524   0      2,352      517.9 / 0.0        56.3 / 0.0        708.7 / 0.0        19.4 / 0.0        0   pass        2       pass
-engine_tables   1.3    10,243  19     21,924     385.4 / 0.0        62.2 / 0.0        653.7 / 0.0        22.9 / 0.0        0   pass        2       pass
-engine_llrmap   1.0    15,201  0      6,772      746.4 / 0.0        38.1 / 0.0        821.0 / 0.0        15.7 / 0.0        0   pass        2       pass
-engine_unload   1.3    8,155   0      3,130      1173.7 / 0.0       58.6 / 0.0        1393.0 / 0.0       20.6 / 0.0        0   pass        2       pass
-engine_datapath 1.2    139,799 60     92,878     17.0 / 0.0         48.2 / 0.0        481.7 / 0.0        18.0 / 0.0        0   pass        26      pass
-engine_records  1.0    62,163  11     96,315     455.0 / 0.0        52.4 / 0.0        1020.5 / 0.0       15.0 / 0.0        0   pass        7       pass
-engine_update   1.2    53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
-engine          1.2    162,926 79     118,029    35.7 / 0.0         44.2 / 0.0        525.5 / 0.0        17.7 / 0.0        0   pass        35      pass
-bf              1.3    143,471 35     85,780     774.0 / 0.0        46.1 / 0.0        830.1 / 0.0        18.4 / 0.0        0   pass        7       pass
-top             1.2    234,751 150    548,980    274.5 / 0.0        47.8 / 0.0        1026.9 / 0.0       12.7 / 0.0         0   not ended   40      fail
+intake          1.4    11,210  8      13,858     476.1 / 0.0        62.4 / 0.0        708.1 / 0.0        14.1 / 0.0        0   pass        2       pass
+sched           1.4    53,164  0      20,876     188.3 / 0.0        55.9 / 0.0        608.6 / 0.0        19.3 / 0.0        0   pass        2       pass
+retry           1.4    67,072  2      50,600     171.2 / 0.0        60.4 / 0.0        762.6 / 0.0        21.3 / 0.0        0   pass        2       pass
+assembler       1.4    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
+cwbuf           1.4    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        6       pass
+output          1.4    41,836  46     58,872     766.7 / 0.0        58.4 / 0.0        828.0 / 0.0        15.4 / 0.0        0   pass        3       pass
+regs            1.4    43,214  0      20,218     797.5 / 0.0        63.1 / 0.0        1276.3 / 0.0       23.2 / 0.0        0   pass        1       pass
+engine_ctrl     1.4    5,524   0      2,352      517.9 / 0.0        56.3 / 0.0        708.7 / 0.0        19.4 / 0.0        0   pass        1       pass
+engine_tables   1.4    10,243  19     21,924     385.4 / 0.0        62.2 / 0.0        653.7 / 0.0        22.9 / 0.0        0   pass        1       pass
+engine_llrmap   1.4    13,671  0      6,946      741.6 / 0.0        62.8 / 0.0        819.6 / 0.0        23.2 / 0.0        0   pass        1       pass
+engine_unload   1.4    8,155   0      3,130      1173.7 / 0.0       58.6 / 0.0        1393.0 / 0.0       20.6 / 0.0        0   pass        1       pass
+engine_datapath 1.4    112,203 60     92,878     486.8 / 0.0        26.0 / 0.0        734.8 / 0.0        16.0 / 0.0        0   pass        21      pass
+engine_records  1.4    37,869  11     96,315     485.6 / 0.0        30.7 / 0.0        989.1 / 0.0        22.7 / 0.0        0   pass        2       pass
+engine_update   1.4    53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
+engine          1.4    132,195 79     118,042    567.2 / 0.0        51.6 / 0.0        729.7 / 0.0        15.7 / 0.0        0   pass        11      pass
+bf              1.4    143,471 35     85,780     774.0 / 0.0        46.1 / 0.0        830.1 / 0.0        18.4 / 0.0        0   pass        4       pass
+top             1.4    457,791 207    679,146    196.2 / 0.0        28.4 / 0.0        900.5 / 0.0        10.1 / 0.0        0   not ended   17      fail
 =============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 3.3 Attempts
