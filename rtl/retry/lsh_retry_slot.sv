@@ -456,14 +456,16 @@ module lsh_retry_slot
       if (owned_here && rebuild_step.own_sent) begin
         state.rb_own_pending = 1'b0;
       end
-      if (owned_here && rebuild_step.member_start) begin
+      // A job that ended earlier in this cycle keeps its end, so its slot
+      // can still be released.
+      if (owned_here && rebuild_step.member_start && !state.ended) begin
         state.rb_state       = RBS_MEMBER;
         state.phase          = PH_START;
         state.lookup_pending = 1'b1;
         state.stage          = '0;
         state.tracked_offset = '0;
       end
-      if (owned_here && rebuild_step.final_sent) begin
+      if (owned_here && rebuild_step.final_sent && !state.ended) begin
         state.phase       = PH_VERDICT;
         state.output_held = 1'b1;
       end
