@@ -379,9 +379,8 @@ No. Property                                         Unit            Size       
 
 The time is that of the whole proof file, given on its first row, and was
 measured with two proofs running in parallel on a shared machine. The
-retry proof file has two tasks, which ran in parallel with each other. Its
-task full fails on the open case of section 3.5, and the results of rows
-14 to 28 are those of its task quiet_member_start. The deficit proof is bounded, because neither k-induction
+retry proof file has one task, full, and the results of rows 14 to 28 are
+those of its run on the final RTL, which took 153 s alone. The deficit proof is bounded, because neither k-induction
 with yices, bitwuzla, boolector, z3 or cvc5 nor abc pdr decided the
 arithmetic invariant in runs of five to ten minutes. The floor and the
 charge properties need the ceiling (property 8) in the induction, to rule
@@ -501,21 +500,20 @@ register and of the output's passes. An output fault is a free input, so
 the restarts it causes are covered, and upsets of the slot phase and of the
 stage issue reach member stages as they reach the walk. The map contents
 and the output's data path are free, so the proof says nothing of which
-member is read or what is XORed. The task quiet_member_start passed in
-157 s with bitwuzla. The same induction took about 10 minutes with yices.
+member is read or what is XORed. The induction takes about 2.5 minutes
+with bitwuzla and took about 10 minutes with yices.
 
-3.6 Open case
--------------
+3.6 Case found by the proof
+---------------------------
 
-The task full of retry_jobs.sby fails. An upset of the stage-issue state
-can end the owner with its second fault in the same cycle as its member
-start. The member start then sets RBS_MEMBER and PH_START on the ended job.
-A slot is released only from PH_ENDED, so the slot stays held, and the
-stage picks do not look at the end. A bounded run from reset reaches this
+An upset of the stage-issue state could end the owner with its second
+fault in the same cycle as its member start. The member start then set
+RBS_MEMBER and PH_START on the ended job, and a slot is released only from
+PH_ENDED, so the slot stayed held. A bounded run from reset reached this
 state in 34 cycles with one job, after an output fault during a member
-stage whose reads were still being sent. The task quiet_member_start
-assumes that such an issue fault never meets a member start of the same
-slot, and proves properties 14 to 28 under that one assumption.
+stage whose reads were still being sent. The member start and the final
+command now leave a job that ended earlier in the same cycle as it is, and
+the task full proves every property of the file.
 
 4 Control upsets
 ================

@@ -655,14 +655,6 @@ module lsh_retry_formal
               && output_retry_verdict.jid.epoch == output_epoch_q[output_retry_verdict.jid.slot]);
     end
 
-`ifdef RETRY_QUIET_MEMBER_START
-    // An issue fault that ends the owner in the cycle of its member start
-    // leaves an ended job in PH_START. This task keeps the two apart, so the
-    // other properties are proved while that fault is open.
-    assume (!(u_retry.issue_fault_valid && u_retry.rebuild_step.member_start
-              && u_retry.issue_fault_slot == u_retry.owner.slot));
-`endif
-
     // an upset leaves an illegal phase in one slot or in the issue state
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (upset_q[s]) begin

@@ -4,7 +4,6 @@
 
 [tasks]
 full
-quiet_member_start
 
 [options]
 timeout 900
@@ -16,7 +15,6 @@ smtbmc bitwuzla
 
 [script]
 full: read_slang -DFORMAL -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_retry_slot_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry_stripe.sv lsh_retry_rebuild.sv lsh_retry_picks.sv lsh_retry_messages.sv lsh_retry_events.sv lsh_retry.sv lsh_retry_formal.sv
-quiet_member_start: read_slang -DFORMAL -DRETRY_QUIET_MEMBER_START -DLSH_SMALL_SIZES --top lsh_retry_formal lsh_pkg.sv lsh_retry_pkg.sv lsh_retry_slot_pkg.sv lsh_fsm_check.sv lsh_ram_1r1w.sv lsh_sched_rr.sv lsh_retry_issue.sv lsh_retry_hcache_free.sv lsh_retry_slot.sv lsh_retry_stripe.sv lsh_retry_rebuild.sv lsh_retry_picks.sv lsh_retry_messages.sv lsh_retry_events.sv lsh_retry.sv lsh_retry_formal.sv
 hierarchy -top lsh_retry_formal
 proc
 setundef -undriven -anyseq lsh_retry_formal
