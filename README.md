@@ -122,69 +122,57 @@ dv/known_issues.txt.
 
 ## Measured results
 
-The figures below were measured on the RTL by the make target named in each
-row, at the specified clock of 425 MHz. Targets are the specification's.
-Throughput figures give the mean decoder iterations a decode of their
-workload, which is a 3-bit soft-read mix.
+The figures below were measured on the RTL of this release by the make
+target named in each row, at the specified clock of 425 MHz. Targets are
+the specification's. Throughput figures give the mean decoder iterations of
+their workload, which is a 3-bit soft-read mix. Rows without a mark were
+measured on the final RTL. Rows marked (a) come from the commit that froze
+the engines and the first-pass engine for this release, and rows marked (b)
+from later commits; no file that those runs compile or read has changed
+since, apart from the Makefile's layout, CI and mutant rules. Rows marked
+(c) ran on the RTL before its last change, a guard in lsh_retry_slot.sv
+that keeps the end of a rebuild owner that ends in the cycle of its member
+start, and were not run again after it (make nbr-accuracy compiles no file
+of the retry sequencer, so its row stands).
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Engine cycles per iteration, team code table | about 280 plus stalls | 284.4 | `make sim T=engine_throughput SIM=verilator` |
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
-| Block throughput, 48 jobs, mean 8.04 iterations | 1 GB/s | 1,091.0 MB/s | `make sim T=top_throughput SIM=main` |
+| Block throughput, 48 jobs, soft mix | 1 GB/s | 1,091.0 MB/s, mean 8.04 iterations | `make sim T=top_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 545.5 MB/s | `make sim T=top_throughput SIM=main` |
-| Block throughput, 400 jobs, mean 8.01 iterations | 1 GB/s | 1,480.2 MB/s on the release 1.1 RTL, not run again on this RTL | `make sim T=top_throughput_long SIM=main LONG=1` |
+| Block throughput with a quarter of the decodes on neighbor stages | 1 GB/s (500 MB/s per engine) | 1,114.7 MB/s (557.4 per engine), mean 7.96 iterations | `make sim T=top_nbr_throughput SIM=main` |
 | Light-queue share of engine cycles, every 256-job window | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=main` |
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
-| Light-queue share, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55% | 49.0% to 50.8% | `make sim T=top_fairness_stall SIM=main` |
-| Light-queue worst latency, same run | isolated worst plus one capped decode (6,591 cycles) | 3,156 cycles | `make sim T=top_fairness_stall SIM=main` |
-| Decoding success at the float model's 90% point, 2,000 codewords | 88% or more on the RTL | 89.6% on the engine RTL, equal to the bit-exact model on 2,000 of 2,000 (float 89.2%) | `make accuracy` |
-| Same, stall detection on, W = 3, M = 0 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
-| Same, stall detection on, W = 3, M = 16 | 88% or more on the RTL | 89.6%, equal to the bit-exact model on 2,000 of 2,000, no decode stalled | `make accuracy` |
-| Mean engine cycles of the 208 failing decodes at that point | reported | 2,274 with W = 0 and 2,274 with either stall profile | `make accuracy` |
-| Stall set, use-case-4 codewords at cap 32, RTL success with W = 0, W = 3 and M = 0, W = 3 and M = 16 | reported, RTL equal to the bit-exact model | 100%, 100%, 99.95%, equal on 2,000 of 2,000 in each | `make accuracy` |
-| Same, stalled decodes that succeed with W = 0 | reported | none with M = 0, 1 of 2,000 with M = 16 | `make accuracy` |
-| Stall set, 2,000 codewords at a raw bit error rate of 0.024, cap 8, RTL success and stalled share | reported, RTL equal to the bit-exact model | 0% under each profile, stalled 0%, 7.05% and 16.4%, equal on 2,000 of 2,000 in each | `make accuracy` |
-| Same, mean engine cycles of failing decodes | reported | 2,274 with W = 0, 2,255 with M = 0, 2,230 with M = 16 | `make accuracy` |
-| First-pass throughput, 160 jobs, mean 2.99 first-pass iterations | 2 GB/s | 2,891.6 MB/s | `make sim T=top_fp_throughput SIM=main` |
-| Same, 760 jobs, mean 3.00 | 2 GB/s | 2,908.6 MB/s | `make sim T=top_fp_throughput_long SIM=main LONG=1` |
-| Soft min-sum throughput beside first-pass traffic, 48 + 48 jobs | 1 GB/s (500 MB/s per engine), with 1 GB/s or more of first pass | 1,105.1 MB/s (552.6 per engine) beside 1,105.1 MB/s of first pass | `make sim T=top_fp_mixed_throughput SIM=main` |
-| Light-queue share of first-pass engine cycles, every 256-decode window | 45% to 55% | 48.8% to 51.3% | `make sim T=top_fp_fairness SIM=main` |
-| Light-queue worst latency on the first pass, NAND time excluded | isolated worst plus two capped first-pass decodes (6,149 cycles) | 5,613 cycles | `make sim T=top_fp_fairness SIM=main` |
-| Light first-pass job's wait behind capped first passes, scheduler unit test | two capped first-pass decodes plus its own turn (10,014 cycles) | 9,921 cycles | `make sim T=sched_fp_s1 SIM=main` |
-| First-pass success at several raw bit error rates, 2,000 codewords each | reported, RTL equal to the model | 90% succeed at 0.00246; equal on every codeword (section 5.6 of doc/verification.rst) | `make fp-accuracy` |
-| First-pass jobs of both opcodes over the wear sets matching the model | all | 141 of 141, among them 33 first-pass successes, 56 recovered in the walk and a miscorrection | `make sim T=top_fp_wear SIM=main` |
-| Long first-pass run of both opcodes matching the model | all | 701 of 701 (main simulator) | `make test LONG=1` (top_fp_long) |
-| Top-level jobs matching the model, three wear sets | 2,000 | 2,100 of 2,100 on the release 1.1 RTL; on this RTL top_e2e_long (700 jobs) passes in the main simulator, _2 and _3 were not run again | `make test LONG=1` (top_e2e_long, _2, _3) |
-| Top-level jobs with stall detection in five of eight profiles matching the model | all | 712 of 712 on the release 1.1 RTL, not run again on this RTL | `make test LONG=1` (top_e2e_stall_long) |
-| Neighbor and plain stages of both opcodes over the wear sets with coupling, matching the model | all | 60 of 60 in both simulators | `make sim T=top_nbr_wear SIM=main`, and `SIM=verilator` |
-| Same, long run | all | 600 of 600 in both simulators | `make test LONG=1` (top_nbr_wear_long) |
-| Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords | the neighbor stage succeeds on more, both on the RTL equal to the model | neighbor 100.00%, plain 62.05% (its own best table), RTL equal to the bit-exact model on 2,000 of 2,000 in each | `make nbr-accuracy` |
-| Block throughput, soft workload with a quarter of its decodes on neighbor stages, mean 7.96 iterations | 1 GB/s | 1,114.7 MB/s | `make sim T=top_nbr_throughput SIM=main` |
-| Per-engine throughput, same run | 500 MB/s | 557.4 MB/s | `make sim T=top_nbr_throughput SIM=main` |
-| Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never, in every top-level test (each record checked against the model) | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.4% (4,848 of 4,928) on the release 1.2 RTL, from its rehearsal of CI without the data of topupset_retry and topupset_engine; not measured on this RTL | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.0% (2,017 of 2,080), same data | `make coverage` |
-| Test-plan cover points hit | all | 118 of 119 in the same data, the first-pass points of the checkers included; the one missed (c_upset_ptr_engine1) is hit only by topupset_engine, whose data was missing; on this RTL the new cover points of the neighbor stage and the scheduler were each seen hit in their own unit runs, and make coverage was not run | `make coverage` |
-| Formal proofs at 4 slots and 4 queues | every proof decided | 5 of 5 pass on this RTL in the rehearsal of CI below; sched_wdrr and sched_fp_wdrr bounded at 12 cycles, the others unbounded; retry_jobs bounds the walk's hand-outs and stage starts at L + 2 for a table of L stages, the first pass's at 3 and the whole job's at L + 3 | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived, four or more on the first pass, and four or more on the neighbor lines of the retry sequencer, assembler and register block | 35 killed, 9 proved equivalent, 2 waived of 46 rows; the 5 rows on the first pass: 3 killed, 2 proved; the 5 rows on the neighbor lines: 5 killed; the 4 rows on else-if heads: 4 killed, one of them by the new test sched_revoke_force; every row ran on this RTL, and the proofs of 007, 012, 013, 022, 028, 029, 032 and 039 passed on it in the rehearsal of CI below, with that of 036 still running when the rehearsal was left (section 6.4 of doc/verification.rst) | `make mutants` |
-| Tables rewritten and committed under traffic, changes at job boundaries | pass | pass | `make sim T=top_tables_under_traffic SIM=main` |
-| Queue abort under traffic, only that queue's jobs end, every slot freed | pass | pass | `make sim T=top_abort_queue SIM=main` |
-| Every input offered a transfer through a reset, first-cycle access after it | none taken in reset | none taken, each port takes one in the first cycle | `make sim T=top_reset_offer SIM=main` |
-| Mixed-feature soak, 100 jobs with every fault kind under traffic | every record as the model allows, counters equal to the records, no hang | pass in both simulators (seeds 51 and 58) | `make sim T=top_soak_mixed SIM=main`, and `T=top_soak_mixed_s58` |
-| Control upsets under two-engine and first-pass traffic | only the job in hand changed | 9 of 9 tests pass on the release 1.2 RTL (main simulator, in its rehearsal of CI); on this RTL topupset_engine and topupset_retry pass in both simulators, and topnbr_upset and topnbr_phases (slot phases upset in neighbor stages) are added and pass in both | `make sim T=topupset_retry SIM=main`, with _engine, _front, _output, _regs, _unload, _cwbuf, _bf, _bf_walk, and `T=topnbr_upset`, `T=topnbr_phases` |
-| Synthesis, whole block with the first-pass engine, slow corner | 2.353 ns met | met, 24 ps spare, 1,137,222 cells, 193,677 flops, on this release's RTL | `make synth` |
-| Macros, whole block, each array at half its tile depth or more | none set | 671 macros, 340,631 um² of footprint, on this release's RTL | `make synth` |
-| Register-file tiles per engine | none set | 255 (182 of 128x64, 73 of 64x64), 68,211 um² | `make synth` |
-| Synthesis, one engine, slow corner | 2.353 ns met | met, 12 ps spare, 371,392 cells | `make synth SYNTH_TOP=lsh_engine SYNTH_F=syn/lsh_engine.f` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 unit runs pass, among them lsh_bf whole and lsh_engine whole at 64 lanes; regs, assembler, retry, sched, engine_ctrl, engine_tables, engine_unload, bf, intake and output ran on this release's RTL, cwbuf, top and three engine runs on release 1.2, and engine_llrmap and engine_records last ran on the release 1.0 RTL (doc/physical.rst, section 3.2) | `make pnr` |
-| Place and route of the units changed in this release, WC and BC | routed, no DRC, no negative slack, equivalent | each passes at the first attempt: regs DRC 0, WC setup 845.9 ps, BC hold 23.9 ps; assembler DRC 0, WC setup 636.8 ps, BC hold 17.6 ps; retry at 8 slots DRC 0, WC setup 200.3 ps, BC hold 20.7 ps; sched at 16 queues DRC 0, WC setup 188.3 ps, BC hold 19.3 ps; engine_ctrl DRC 0, WC setup 517.9 ps, BC hold 19.4 ps; bf whole DRC 0, WC setup 774.0 ps, BC hold 18.4 ps; each equivalent | `make pnr PNR_UNITS=regs`, `=assembler`, `=retry`, `=sched`, `=engine_ctrl`, `=bf` |
-| Place and route of the codeword buffer with its first-pass lane, WC and BC | routed, no DRC, no negative slack, equivalent | pass at the second attempt, with each bank's macros in a quarter of the core: DRC 0, WC setup 396.9 ps, WC hold 59.0 ps, BC setup 612.3 ps, BC hold 11.3 ps, 116 hold buffers, equivalent; the first attempt missed WC setup by 168.2 ps after the clock tree and was stopped in global routing | `make pnr PNR_UNITS=cwbuf` |
-| Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 274.5 ps and BC hold 12.7 ps spare, on the RTL before the buffer's first-pass lane was cut to the hard read; no equivalence proof after two attempts (packed stages unread), so failed; the open-tool proof that now serves this run was not run, as the block was not laid out again | `make pnr PNR_UNITS=top` |
-| Gate level, top_smoke and reset from an unknown state | pass | pass, pass (synthesized netlist of this release's RTL, 1,137,222 cells) | `make gate` |
-| Lint, Verilator -Wall and slang on the shipped top and every layout build | no warning unwaived | pass | `make lint`, `make lint-layouts` |
-| Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass | `make elab` |
+| Same two figures, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55%; bound 6,591 cycles | 49.0% to 50.8%; 3,156 cycles | `make sim T=top_fairness_stall SIM=main` |
+| Same two figures, every heavy-queue job rebuilt from its stripe | 45% to 55%; bound 6,701 cycles | 49.4% to 50.9%, 15 member decodes in the measured run; 2,773 cycles | `make sim T=top_rb_fairness SIM=main` |
+| Decoding success at the float model's 90% point, 2,000 codewords, stall detection off and on (W = 3 with M = 0 and M = 16) (a) | 88% or more on the RTL | 89.6% in each, RTL equal to the bit-exact model on every codeword (float 89.2%) | `make accuracy` |
+| Mean engine cycles of the 208 failing decodes at that point (a) | reported | 2,274 with and without stall detection | `make accuracy` |
+| Stall set at cap 32, RTL success with W = 0, W = 3 and M = 0, W = 3 and M = 16 (a) | reported, RTL equal to the model | 100%, 100%, 99.95% (one decode that converges at iteration 17 stalls), equal on every codeword | `make accuracy` |
+| Stall set of 2,000 codewords at a raw bit error rate of 0.024, cap 8 (a) | reported, RTL equal to the model | 0% success under each profile, 0%, 7.05% and 16.4% stalled, mean engine cycles of failing decodes 2,274, 2,255 and 2,230 | `make accuracy` |
+| First-pass throughput, mean 3 first-pass iterations | 2 GB/s | 2,890.4 MB/s, mean 2.99 iterations | `make sim T=top_fp_throughput SIM=main` |
+| Soft min-sum throughput beside first-pass traffic | 1 GB/s (500 MB/s per engine), with 1 GB/s or more of first pass | 1,145.2 MB/s (572.6 per engine) beside 1,145.2 MB/s of first pass, half of the 2,290.4 MB/s of 96 jobs each way | `make sim T=top_fp_mixed_throughput SIM=main` |
+| Light-queue share of first-pass engine cycles, every 256-decode window, and worst latency | 45% to 55%; bound 6,149 cycles | 48.8% to 51.3%; 5,613 cycles | `make sim T=top_fp_fairness SIM=main` |
+| First-pass success at several raw bit error rates, 2,000 codewords each (b) | reported, RTL equal to the model | 90% succeed at 0.00246, RTL equal to the model on all 18,000 codewords | `make fp-accuracy` |
+| Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords (c) | the neighbor stage succeeds on more, RTL equal to the model | neighbor 100.00%, plain 62.05%, RTL equal to the bit-exact model on every codeword | `make nbr-accuracy` |
+| Rebuilt jobs over the wear sets, stripes of 3 to 16 entries, matching the model in every record, data write and counter | all | 24 of 24 in both simulators, 21 REBUILT over 198 member walks | `make sim T=top_rb_wear SIM=verilator`, and `SIM=main` |
+| Same, long run (c) | all | 120 of 120 (96 REBUILT, 1,016 member walks) in the main simulator, with the retry checker before its split into two files | `make test LONG=1` (top_rb_wear_long) |
+| Rebuild latency, grant to record, 3, 7 and 15 members, with NAND time and without | reported | 3 members 4,470 and 3,566 cycles (10.5 and 8.4 us), 7 members 10,634 and 8,016 (25.0 and 18.9 us), 15 members 22,145 and 16,513 (52.1 and 38.9 us) | `make sim T=top_rb_latency SIM=main` |
+| Rebuild outcomes, broken maps, member walks, stops, faults, grant order and table changes, each record matching the model | pass | {{RBTESTS}} | `make sim T=top_rb_outcomes SIM=verilator`, with top_rb_maps, _members, _stops, _faults, _grant and _tables |
+| Tables rewritten under traffic, queue abort, reset of each port, mixed-feature soak and control upsets of every unit, only the job in hand changed | pass | {{OTHERS}} | `make sim T=top_tables_under_traffic SIM=verilator`, with top_abort_queue, top_reset_offer, top_soak_mixed, topupset_* and topnbr_phases |
+| Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never; every record of every top-level test is checked against the model | `make test` |
+| Line coverage of the shipped RTL | 90% | {{COV_L}} | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | {{COV_B}} | `make coverage` |
+| Test-plan cover points hit | all | {{COV_P}} | `make coverage` |
+| Formal proofs at reduced sizes | every proof decided | {{FORMAL}} | `make formal` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived | {{MUT}} | `make mutants` |
+| Synthesis, whole block, slow corner (c) | 2.353 ns met | met, 73 ps, 1,199,742 cells, 200,245 flops, 681 macros | `make synth` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 of 16 unit runs pass (a, b, c): the engine's parts and lsh_bf at (a), lsh_sched, lsh_assembler and lsh_cwbuf at (b), the others at (c) | `make pnr` |
+| Place and route of the whole block at 8 queues, 16 slots and 16 lanes (c) | routed, no DRC, no negative slack, equivalent | {{TOPPNR}} | `make pnr PNR_UNITS=top` |
+| Lint of the shipped top and of every layout build | no warning unwaived | pass, pass (17 builds) | `make lint`, `make lint-layouts` |
+| Elaboration under chip rules | no latch, loop, undriven or multiply driven net | {{ELAB}} | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
+| CPU time of a whole CI run, user and system with children | below 10,000 s | {{CPU}} | `.ci/run` |
 
 The macros of each unit, as `make synth` reports them, are listed below.
 
@@ -195,21 +183,20 @@ The macros of each unit, as `make synth` reports them, are listed below.
 | cwbuf | 80 | 174,602 um² | 60 fakeram7_256x256, 20 fakeram7_256x32 |
 | each engine | 255 | 68,211 um² | 182 fakeregfile_128x64, 73 fakeregfile_64x64 |
 | first pass | 35 | 9,831 um² | fakeregfile_128x64 |
-| output | 36 | 10,112 um² | fakeregfile_128x64 |
+| output | 46 | 12,921 um² | fakeregfile_128x64, 10 of them the rebuild accumulator |
 | regs, sched, assembler | 0 | | |
-| block | 671 | 340,631 um² | |
+| block | 681 | 343,440 um² | |
 
-The synthesis slack is the synthesis tool's estimate of the layout. The
-units that were placed and routed, their sizes and the misses are listed in
-doc/physical.rst. `make accuracy` and `make fp-accuracy` run outside CI.
-The last `make accuracy` ran in two parts on three processes (62 and 38
-minutes), and the last `make fp-accuracy` took 40 minutes on three
-processes. The long runs of `make test LONG=1` run before a release,
-outside CI. Of them, top_fp_long, top_fp_throughput_long and
-top_fp_mixed_throughput_long ran in the main simulator on the RTL of this
-release and pass, and so does top_e2e_long. The other five long runs of
-release 1.1 were not run again on this release, and top_fp_fairness_long
-was not run.
+The synthesis slack is the synthesis tool's estimate of the layout, and it
+is not a margin (doc/physical.rst, section 2.2). The units that were
+placed and routed, their sizes and the misses are listed in
+doc/physical.rst. `make accuracy`, `make fp-accuracy`, `make nbr-accuracy`
+and the long runs of `make test LONG=1` run outside CI, before a release.
+The last `make accuracy` took 52 minutes on three processes, `make
+fp-accuracy` 8 minutes on two and `make nbr-accuracy` 7 minutes on two. Of
+the long runs, only top_rb_wear_long ran on this release's RTL. The other
+long runs, any long run in Verilator and `make gate` were not run on it,
+as dv/known_issues.txt lists.
 
 ## Build and test
 
@@ -218,49 +205,37 @@ both simulators and the Python model self-tests, and fails on any failure
 not listed in dv/known_issues.txt. Every Verilator run also writes its line,
 branch and cover-point data for `make coverage`. CI runs `.ci/run`, which
 installs the Python packages it needs and runs `make -j$(nproc) -k ci`:
-lint, elaboration, the tests of `make test`, coverage of their Verilator
-runs, the proofs and the mutants. The checks that only a release needs run
-in `make release` (lint of the layout builds, the protocol model, the
-gate-level runs and place and route), which `.ci/release` runs after
-installing rumur.
+lint, elaboration, the tests, coverage of their Verilator runs, the formal
+proofs and the mutant runs. The checks that only a release needs run in
+`make release` (lint of the layout builds, the protocol model, the
+gate-level runs, place and route and the mutant proofs), which
+`.ci/release` runs after installing rumur.
+
+CI is held below 10,000 s of CPU time (user and system, children
+included), so that a machine of two cores ends it well within the two
+hours that CI is given. It therefore runs every test in Verilator, whose
+runs also give the coverage, and runs in the main simulator the unit tests
+and three top-level tests (top_smoke, top_e2e_wear and top_rb_wear). The
+main-simulator runs of the other top-level tests are made by `make test`,
+and the equivalence proofs of the nine proved mutant rows by `make
+mutants`, both outside CI. CI reports those rows as proved by `make
+mutants` without running their proofs.
 
 `make ci` runs two lanes and two phases, each a make of its own, and they
 share the cores. The shared Verilator build of the top-level testbench is
 made first at normal priority, and top_read_lost, the longest test, starts
-on it at the first free job slot after that. The equivalence proof of mutant
-007, which splits into 4,873 partitions and ran for about 20 minutes on a
-loaded machine, starts beside that build. A build phase makes the other
+on it at the first free job slot after that. A build phase makes the other
 Verilator builds, the vectors of every test and the first run of each
 main-simulator image, which compiles the image. A run phase then starts
-every other job, longest first: the other mutant proofs and the mutant runs,
-the formal proofs, the slowest tests, lint, elaboration and the other tests.
-The verdict of the mutants comes at the end, with the test count and
-coverage. Both phases run at a lower priority than top_read_lost and the
-proof of 007. Because no job of the run phase waits on another make, each
-starts as soon as a core is free. CI keeps only the binary and log of each
-Verilator build, and removes the copies of the mutants, the work folder of
-each mutant proof that passes (about 400 MB for that of 007) and each
-main-simulator image once the last run of its file list and top is done. The
-run ends with the test count and the time from its start at which each stage
-ended, which `make summary` prints again.
+every other job, longest first: the mutant runs, the formal proofs, the
+slowest tests, lint, elaboration and the other tests. The verdict of the
+mutants comes at the end, with the test count and coverage. CI keeps only
+the binary and log of each Verilator build, and removes the copies of the
+mutants and each main-simulator image once the last run of its file list
+and top is done. The run ends with the test count and the time from its
+start at which each stage ended, which `make summary` prints again.
 
-This schedule replaces that of the rehearsal of release 1.2, which ended in
-3,039 s with its top-level Verilator builds done only at 2,313 s. One
-rehearsal of `.ci/run` on the RTL of this release was started (fresh clone,
-empty HOME, CI=true, 8 cores, with place and route of one unit at a time on
-three threads beside it). Its build phase ended at 1,219 s, and at 2,900 s
-the run phase was still going, with 48 test results, the five formal proofs,
-eight of the nine mutant proofs and every mutant group ended and passed. Its end was not awaited, so the time of a whole
-run on this schedule has not been measured. The table below gives the time
-from the start of that rehearsal at which each stage it reached had ended.
-
-| Stage | Ended at |
-| --- | --- |
-| top-level build of the long lane (Verilator) | 352 s |
-| unit Verilator builds | 737 s |
-| proof of mutant 007 | 1,053 s |
-| top_read_lost, the longest test (Verilator) | 1,205 s |
-| build phase (Verilator builds, vectors, first main-simulator runs) | 1,219 s |
+{{CI_REHEARSAL}}
 
 | Target | Does |
 | --- | --- |
