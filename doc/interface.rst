@@ -823,8 +823,10 @@ queue to its waiting slot that follows the slot last granted for that queue,
 in slot order. The owner keeps the accumulator until it ends. A waiting job
 therefore waits behind at most one rebuild of each other queue for each
 waiter of its own queue that is granted before it, and behind the rebuild
-in progress. A job becomes eligible for the grant in the cycle after its map
-was checked.
+in progress. The grant sees a waiting job from the fourth cycle after its
+map check, so a job that starts to wait within three cycles of the
+accumulator becoming free can be passed over once by a waiter of another
+queue.
 
 Members. The owner reads and decodes each of its members in map order, from
 entry 0 upward, one at a time, in its own slot. A member walks the retry
@@ -1159,8 +1161,8 @@ first-pass load and a strobe merge or    the load waits, the merge and the min-s
 min-sum load on one buffer bank          load go first
 accumulator freed with jobs of several   granted by round robin over queues, then
 queues waiting                           over the queue's slots (section 5.10)
-a walk failing in the cycle the          the job waits and is granted in a later
-accumulator is freed                     cycle
+a walk failing in the cycle the          the job waits and may be passed over once
+accumulator is freed                     by a waiter of another queue
 abort and a rebuilt write that began     the job completes REBUILT or DMA_ERROR
 COMMIT while a rebuild runs              the job and its members keep the bank
                                          latched at admission
