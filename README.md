@@ -158,21 +158,21 @@ of the retry sequencer, so its row stands).
 | Rebuilt jobs over the wear sets, stripes of 3 to 16 entries, matching the model in every record, data write and counter | all | 24 of 24 in both simulators, 21 REBUILT over 198 member walks | `make sim T=top_rb_wear SIM=verilator`, and `SIM=main` |
 | Same, long run (c) | all | 120 of 120 (96 REBUILT, 1,016 member walks) in the main simulator, with the retry checker before its split into two files | `make test LONG=1` (top_rb_wear_long) |
 | Rebuild latency, grant to record, 3, 7 and 15 members, with NAND time and without | reported | 3 members 4,470 and 3,566 cycles (10.5 and 8.4 us), 7 members 10,634 and 8,016 (25.0 and 18.9 us), 15 members 22,145 and 16,513 (52.1 and 38.9 us) | `make sim T=top_rb_latency SIM=main` |
-| Rebuild outcomes, broken maps, member walks, stops, faults, grant order and table changes, each record matching the model | pass | {{RBTESTS}} | `make sim T=top_rb_outcomes SIM=verilator`, with top_rb_maps, _members, _stops, _faults, _grant and _tables |
-| Tables rewritten under traffic, queue abort, reset of each port, mixed-feature soak and control upsets of every unit, only the job in hand changed | pass | {{OTHERS}} | `make sim T=top_tables_under_traffic SIM=verilator`, with top_abort_queue, top_reset_offer, top_soak_mixed, topupset_* and topnbr_phases |
+| Rebuild outcomes, broken maps, member walks, stops, faults, grant order and table changes, each record matching the model | pass | pass in Verilator in the CI rehearsal, and top_rb_outcomes, _maps and _members also in the main simulator on the final RTL | `make sim T=top_rb_outcomes SIM=verilator`, with top_rb_maps, _members, _stops, _faults, _grant and _tables |
+| Tables rewritten under traffic, queue abort, reset of each port, mixed-feature soak and control upsets of every unit, only the job in hand changed | pass | pass in Verilator in the CI rehearsal | `make sim T=top_tables_under_traffic SIM=verilator`, with top_abort_queue, top_reset_offer, top_soak_mixed, topupset_* and topnbr_phases |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never; every record of every top-level test is checked against the model | `make test` |
-| Line coverage of the shipped RTL | 90% | {{COV_L}} | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | {{COV_B}} | `make coverage` |
-| Test-plan cover points hit | all | {{COV_P}} | `make coverage` |
-| Formal proofs at reduced sizes | every proof decided | {{FORMAL}} | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived | {{MUT}} | `make mutants` |
+| Line coverage of the shipped RTL | 90% | 98.5% (5,593 of 5,680), in the CI rehearsal below | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.1% (2,343 of 2,413), same run | `make coverage` |
+| Test-plan cover points hit | all | 160 of 160, same run, the rebuild points of the retry, stripe and output checkers included | `make coverage` |
+| Formal proofs at reduced sizes | every proof decided | 5 of 5: fifo_dup, sched_slots, sched_wdrr and sched_fp_wdrr in the CI rehearsal (the deficit proofs bounded at 12 cycles), and retry_jobs unbounded (k = 4, 153 s) on the final RTL, after its run in the rehearsal failed on the case that the last RTL change fixes | `make formal` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived | 41 killed, 9 proved equivalent, 2 waived, of 52 rows, every row run in the CI rehearsal; the proofs of 007, 012, 013 and 022 passed again on this release's RTL (c), and those of 028, 029, 032, 036 and 039 did not end before the release was cut (doc/verification.rst, section 6) | `make mutants` |
 | Synthesis, whole block, slow corner (c) | 2.353 ns met | met, 73 ps, 1,199,742 cells, 200,245 flops, 681 macros | `make synth` |
 | Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 of 16 unit runs pass (a, b, c): the engine's parts and lsh_bf at (a), lsh_sched, lsh_assembler and lsh_cwbuf at (b), the others at (c) | `make pnr` |
-| Place and route of the whole block at 8 queues, 16 slots and 16 lanes (c) | routed, no DRC, no negative slack, equivalent | {{TOPPNR}} | `make pnr PNR_UNITS=top` |
+| Place and route of the whole block at 8 queues, 16 slots and 16 lanes (c) | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 196.2 ps and BC hold 10.1 ps spare, but its open-tool equivalence did not end within its hour, so the run fails (listed) | `make pnr PNR_UNITS=top` |
 | Lint of the shipped top and of every layout build | no warning unwaived | pass, pass (17 builds) | `make lint`, `make lint-layouts` |
-| Elaboration under chip rules | no latch, loop, undriven or multiply driven net | {{ELAB}} | `make elab` |
+| Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass, in the CI rehearsal | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
-| CPU time of a whole CI run, user and system with children | below 10,000 s | {{CPU}} | `.ci/run` |
+| CPU time of a whole CI run, user and system with children | below 10,000 s | 13,872 s in the CI rehearsal below, so the target is missed (listed) | `.ci/run` |
 
 The macros of each unit, as `make synth` reports them, are listed below.
 
@@ -235,7 +235,28 @@ mutants and each main-simulator image once the last run of its file list
 and top is done. The run ends with the test count and the time from its
 start at which each stage ended, which `make summary` prints again.
 
-{{CI_REHEARSAL}}
+One rehearsal of `.ci/run` was made on a fresh clone of the RTL before
+its last change (the guard named under mark (c) of the measured results), with an
+empty HOME and CI=true, on 8 cores shared with layout, proof and
+simulation runs. It ran 284 test results, all passing, coverage passed,
+every mutant row ended as the table gives, and its retry proof failed on
+the case that the last change fixes (the proof passes on the final RTL).
+It took 2,843 s and 13,872 s of CPU time (13,441 user and 430 system,
+children included), above the 10,000 s aimed at, so a machine of two
+cores would need about two hours. No rehearsal pinned to two cores was
+made. The table below gives the time from its start at which each stage
+ended.
+
+| Stage | Ended at |
+| --- | --- |
+| top-level build of the long lane (Verilator) | 189 s |
+| top_read_lost, the longest test (Verilator) | 653 s |
+| block builds (Verilator) | 897 s |
+| build phase (Verilator builds, vectors, first main-simulator runs) | 1,030 s |
+| formal proofs | 1,919 s |
+| elaboration, lint | 1,915 s, 1,928 s |
+| mutants, tests | 2,836 s |
+| coverage | 2,842 s |
 
 | Target | Does |
 | --- | --- |
