@@ -12,17 +12,17 @@ module lsh_nand_bfm
 #(
     parameter int unsigned SEED = 32'h1234_5678
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic [ 63:0] rcmd_tdata,
-    input  logic         rcmd_tvalid,
-    output logic         rcmd_tready,
-    output logic [255:0] sense_tdata,
-    output logic [  7:0] sense_tid,
-    output logic [  2:0] sense_tuser,
-    output logic         sense_tlast,
-    output logic         sense_tvalid,
-    input  logic         sense_tready
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [     63:0] rcmd_tdata,
+    input  logic             rcmd_tvalid,
+    output logic             rcmd_tready,
+    output logic [    255:0] sense_tdata,
+    output logic [TAG_W-1:0] sense_tid,
+    output logic [      2:0] sense_tuser,
+    output logic             sense_tlast,
+    output logic             sense_tvalid,
+    input  logic             sense_tready
 );
 
   // ===========================================================================
@@ -36,14 +36,14 @@ module lsh_nand_bfm
   localparam int DECODE_COPY_DELAY = 400;
 
   typedef struct {
-    int         job;
-    int         run;
-    int         strobe;
-    int         offset;
-    int         codeword;
-    logic [7:0] tag;
-    longint     ready_cycle;
-    bit         copy;
+    int               job;
+    int               run;
+    int               strobe;
+    int               offset;
+    int               codeword;
+    logic [TAG_W-1:0] tag;
+    longint           ready_cycle;
+    bit               copy;
   } read_t;
 
   read_t pending[MAX_PENDING];
@@ -61,6 +61,7 @@ module lsh_nand_bfm
   int job_outstanding[MAX_JOBS];
   bit job_restart[MAX_JOBS];
   int slot_owner[NUM_SLOTS];
+  int slot_first_job[NUM_SLOTS];
   int packets_sent;
   longint job_last_packet[MAX_JOBS];
 
@@ -78,7 +79,10 @@ module lsh_nand_bfm
     packets_sent  = 0;
     member_reads_total = 0;
     member_neighbor_reads_total = 0;
-    for (int s = 0; s < NUM_SLOTS; s++) slot_owner[s] = -1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_owner[s] = -1;
+      slot_first_job[s] = -1;
+    end
   end
 
   function automatic void build_map();
@@ -177,9 +181,9 @@ module lsh_nand_bfm
     };
     strobe = int'(command[44:42]);
     offset = int'($signed(command[52:45]));
-    slot = int'(command[57:53]);
-    epoch = int'(command[60:58]);
-    if (command[63:61] != 3'd0) begin
+    slot = int'(command[53+:SLOT_W]);
+    epoch = int'(command[53+SLOT_W+:EPOCH_W]);
+    if ((command >> (53 + TAG_W)) != 0) begin
       $error("read command with reserved bits set: %h", command);
       errors++;
     end
@@ -222,7 +226,7 @@ module lsh_nand_bfm
       // a stage restarted after a control fault reads the same offsets again
       if (job_restart[job]) job_restart[job] = 1'b0;
       else job_run[job]++;
-      if (job_run[job] > 0 && job_last_strobe[job] >= 0 && epoch != ((job_epoch[job] + 1) % 8)) begin
+      if (job_run[job] > 0 && job_last_strobe[job] >= 0 && epoch != ((job_epoch[job] + 1) % EPOCHS)) begin
         $error("job %0d stage run %0d uses epoch %0d after epoch %0d", job, job_run[job], epoch,
                job_epoch[job]);
         errors++;
@@ -285,6 +289,7 @@ module lsh_nand_bfm
       end
       slot_owner[slot] = job;
       job_slot[job] = slot;
+      if (slot_first_job[slot] < 0) slot_first_job[slot] = job;
     end else if (job_slot[job] != slot) begin
       $error("job %0d moved from slot %0d to slot %0d", job, job_slot[job], slot);
       errors++;
@@ -322,7 +327,7 @@ module lsh_nand_bfm
         read.codeword = 0;
       end
     end
-    read.tag = command[60:53];
+    read.tag = command[53+:TAG_W];
     read.ready_cycle = cycle +
         longint'(random_range(random_state, nand_latency_min, nand_latency_max));
     read.copy = 1'b0;

@@ -23,6 +23,17 @@ package lsh_tb_pkg;
   localparam longint unsigned JOB_STRIDE = 64'h2000;
   localparam int NO_OFFSET = 9999;
 
+  // read tag {epoch, slot} of a read command and its packet's TID
+  localparam int SLOT_W = 5;
+  localparam int EPOCH_W = 3;
+  localparam int TAG_W = EPOCH_W + SLOT_W;
+  localparam int EPOCHS = 1 << EPOCH_W;
+
+  // Stages of one slot from a job's stage to the later stage that receives
+  // its late copy in top_sense_epoch_wrap. Eight bring a 3-bit epoch round,
+  // and a wider epoch must not come round so soon.
+  localparam int LATE_COPY_STAGES = 8;
+
   // job flags
   localparam int FLAG_DATA = 0;
   localparam int FLAG_DMA_ERROR = 1;
@@ -160,7 +171,7 @@ package lsh_tb_pkg;
 
   // stale packet request to the NAND model
   bit stale_request;
-  logic [7:0] stale_tid;
+  logic [TAG_W-1:0] stale_tid;
 
   // packet copies: released by the program, and sent by the NAND model
   bit copy_release[MAX_JOBS];

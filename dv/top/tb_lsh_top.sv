@@ -38,7 +38,7 @@ module tb_lsh_top;
   // payloads offered in reset, unlike anything sent after it
   localparam logic [31:0] RESET_OFFER_DATA = 32'hA5A5_123F;
   localparam logic [255:0] RESET_OFFER_SENSE = {8{32'hA5C3_0F96}};
-  localparam logic [7:0] RESET_OFFER_TID = 8'h20;
+  localparam logic [TAG_W-1:0] RESET_OFFER_TID = TAG_W'(8'h20);
 
   // ===========================================================================
   // Clock, reset and ports
@@ -76,7 +76,7 @@ module tb_lsh_top;
   logic m_axis_rcmd_tready;
 
   logic [255:0] s_axis_sense_tdata;
-  logic [7:0] s_axis_sense_tid;
+  logic [TAG_W-1:0] s_axis_sense_tid;
   logic [2:0] s_axis_sense_tuser;
   logic s_axis_sense_tlast;
   logic s_axis_sense_tvalid;
@@ -105,14 +105,14 @@ module tb_lsh_top;
 
   // sense port: NAND model, or the probe beat after reset
   logic [255:0] nand_sense_tdata;
-  logic [7:0] nand_sense_tid;
+  logic [TAG_W-1:0] nand_sense_tid;
   logic [2:0] nand_sense_tuser;
   logic nand_sense_tlast;
   logic nand_sense_tvalid;
   logic probe_active;
   logic probe_sense_tvalid;
   logic [255:0] probe_sense_tdata;
-  logic [7:0] probe_sense_tid;
+  logic [TAG_W-1:0] probe_sense_tid;
   logic [2:0] probe_sense_tuser;
   logic probe_sense_tlast;
 
@@ -475,12 +475,13 @@ module tb_lsh_top;
     axil_busy = 1'b0;
   endtask
 
-  // register write as software does it, keeping the testbench view of the ring
+  // register write as software does it, keeping the testbench view of the
+  // ring; an expected response of -1 takes any answer
   task automatic host_write(input logic [15:0] address, input logic [31:0] data,
                             input int expected_response);
     logic [1:0] response;
     axil_write(address, data, response);
-    if (int'(response) != expected_response) begin
+    if (expected_response >= 0 && int'(response) != expected_response) begin
       fail(
           $sformatf(
           "write %04h = %08h answered %0d, expected %0d", address, data, response, expected_response
@@ -1085,6 +1086,13 @@ module tb_lsh_top;
                  mask
                  ));
         end
+        "R_NONZERO": begin
+          count = $sscanf(line, "R_NONZERO %h %h", a, mask);
+          axil_read(16'(a), data, response);
+          if (response != 2'b00 || (data & mask) == 0)
+            fail($sformatf("read %04h = %08h (%0d), expected a value other than 0 under mask %08h",
+                           a, data, response, mask));
+        end
         "POLL": begin
           count = $sscanf(line, "POLL %h %h %h %d", a, word, mask, b);
           repeat (b) begin
@@ -1144,7 +1152,7 @@ module tb_lsh_top;
         end
         "STALE": begin
           count = $sscanf(line, "STALE %h", a);
-          stale_tid = 8'(a);
+          stale_tid = TAG_W'(a);
           stale_request = 1'b1;
           while (stale_request) @(posedge clk);
         end
@@ -1360,6 +1368,35 @@ module tb_lsh_top;
         "WAIT_RECORDS": begin
           count = $sscanf(line, "WAIT_RECORDS %d %d", a, b);
           for (int j = a; j < a + b; j++) while (!job_seen[j]) @(posedge clk);
+        end
+        "WAIT_RECORDS_BY": begin
+          longint deadline;
+          count = $sscanf(line, "WAIT_RECORDS_BY %d %d %d", a, b, c);
+          if (count != 3)
+            $fatal(1, "%s line %0d: WAIT_RECORDS_BY needs three numbers", path, line_number);
+          deadline = cycle + longint'(c);
+          for (int j = a; j < a + b; j++) while (!job_seen[j] && cycle < deadline) @(posedge clk);
+          for (int j = a; j < a + b; j++)
+          if (!job_seen[j])
+            fail($sformatf("job %0d has no record %0d cycles after the wait began", j, c));
+          $display("%0d: jobs %0d to %0d waited for %0d cycles", cycle, a, a + b - 1,
+                   longint'(c) - (deadline - cycle));
+        end
+        "SAME_SLOT": begin
+          count = $sscanf(line, "SAME_SLOT %d %d", a, b);
+          if (u_nand.job_slot[a] < 0 || u_nand.job_slot[a] != u_nand.job_slot[b])
+            fail($sformatf("job %0d ran in slot %0d and job %0d in slot %0d, expected one slot", a,
+                           u_nand.job_slot[a], b, u_nand.job_slot[b]));
+          else $display("jobs %0d and %0d ran in slot %0d", a, b, u_nand.job_slot[a]);
+        end
+        "FRESH_SLOT": begin
+          count = $sscanf(line, "FRESH_SLOT %d", a);
+          b = u_nand.job_slot[a];
+          if (b < 0) fail($sformatf("job %0d was given no slot", a));
+          else if (u_nand.slot_first_job[b] != a)
+            fail($sformatf("job %0d ran in slot %0d, which job %0d had before it", a, b,
+                           u_nand.slot_first_job[b]));
+          else $display("job %0d ran in slot %0d, unused before", a, b);
         end
         "STATUS_COUNT": begin
           count = $sscanf(line, "STATUS_COUNT %d %d", a, b);
