@@ -116,6 +116,7 @@ OP_FIRST_PASS = 2
 FP_EITHER = 2
 RESP_OKAY = 0
 RESP_SLVERR = 2
+RESP_ANY = -1
 
 # event codes and units
 EV_PTR_FATAL = 3
@@ -555,6 +556,10 @@ class SenseSlot:
     strobe not read in it (counted, STALE), wrong length (counted, merged,
     MALFORMED), otherwise counted and merged. The strobes received are kept
     until the slot's next stage starts.
+
+    Epochs count stages without wrapping, so a packet of any earlier stage of
+    the slot is stale however many stages have passed. The tag's epoch comes
+    round only after the lost-read limit, which no admitted packet outlives.
     """
 
     def __init__(self):
@@ -567,7 +572,7 @@ class SenseSlot:
 
     def start_stage(self, strobes):
         assert self.outstanding == 0, "a stage starts only with no read outstanding"
-        self.epoch = (self.epoch + 1) % 8
+        self.epoch += 1
         self.received = set()
         self.strobes = set(strobes)
         self.outstanding = len(self.strobes)

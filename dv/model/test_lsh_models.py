@@ -657,6 +657,17 @@ def test_sense_late_copy_is_stale():
     assert slot.packet(second, 2) == (False, False, STALE)
 
 
+def test_sense_copy_after_an_epoch_round_is_stale():
+    slot = lsh_system.SenseSlot()
+    first = slot.start_stage([0])
+    slot.packet(first, 0)
+    for _ in range(7):
+        slot.packet(slot.start_stage([0]), 0)
+    current = slot.start_stage([0])
+    assert slot.packet(first, 0) == (False, False, STALE)
+    assert slot.packet(current, 0) == (True, True, None)
+
+
 def test_sense_events_of_a_walk():
     job = lsh_system.Job(desc=None)
     job.reads = [(0, 0, 0), (1, 0, 0), (1, 1, -4), (1, 2, 4)]
