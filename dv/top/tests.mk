@@ -354,3 +354,43 @@ top_stop_window_FILES := dv/top/tb_lsh_top_cex.f
 top_stop_window_TOP   := tb_lsh_top
 top_stop_window_ARGS  := +vectors=$(STOP_VECTORS)/top_stop_window +seed=38
 top_stop_window_DEPS  := $(STOP_VECTORS)/top_stop_window/program.txt
+
+# =============================================================================
+# Sense data across the jobs of one slot
+# =============================================================================
+
+SLOT_VECTORS := $(BUILD)/vectors/topslot
+
+$(SLOT_VECTORS)/%/program.txt: dv/model/lsh_slot_tests.py dv/top/lsh_tb_pkg.sv \
+                               dv/tests/cases/sense_short_first.txt $(TOP_MODEL)
+	$(PYTHON) dv/model/lsh_slot_tests.py $* $(@D)
+
+# a copy of a finished job's packet in a stage LATE_COPY_STAGES later
+TESTS += top_sense_epoch_wrap
+top_sense_epoch_wrap_FILES := dv/top/tb_lsh_top.f
+top_sense_epoch_wrap_TOP   := tb_lsh_top
+top_sense_epoch_wrap_ARGS  := +vectors=$(SLOT_VECTORS)/top_sense_epoch_wrap +seed=101
+top_sense_epoch_wrap_DEPS  := $(SLOT_VECTORS)/top_sense_epoch_wrap/program.txt
+
+# short first packets of a stage in fresh and reused slots
+TESTS += top_sense_short_first
+top_sense_short_first_FILES := dv/top/tb_lsh_top.f
+top_sense_short_first_TOP   := tb_lsh_top
+top_sense_short_first_ARGS  := +vectors=$(SLOT_VECTORS)/top_sense_short_first +seed=102
+top_sense_short_first_DEPS  := $(SLOT_VECTORS)/top_sense_short_first/program.txt
+
+# =============================================================================
+# Queues whose weight or QUANTUM is written with 0
+# =============================================================================
+
+CREDIT_VECTORS := $(BUILD)/vectors/topcredit
+
+$(CREDIT_VECTORS)/%/program.txt: dv/model/lsh_credit_tests.py dv/model/lsh_slot_tests.py \
+                                 dv/tests/cases/zero_credit.txt $(TOP_MODEL)
+	$(PYTHON) dv/model/lsh_credit_tests.py $* $(@D)
+
+TESTS += top_zero_credit
+top_zero_credit_FILES := dv/top/tb_lsh_top.f
+top_zero_credit_TOP   := tb_lsh_top
+top_zero_credit_ARGS  := +vectors=$(CREDIT_VECTORS)/top_zero_credit +seed=103
+top_zero_credit_DEPS  := $(CREDIT_VECTORS)/top_zero_credit/program.txt
