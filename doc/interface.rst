@@ -182,7 +182,9 @@ Bits        Field      Meaning
 [27:24]     status     section 6
 [30:28]     --         zero
 [31]        phase      ring phase, section 5.4
-[37:32]     iters      iterations of the job's last decode, 0 if none ran
+[37:32]     iters      iterations of the job's last min-sum decode, a
+                       member decode included, or of its first pass when
+                       fp_decoded is 1, and 0 otherwise
 [39:38]     --         zero
 [43:40]     stage      retry-table index of the last decode, 0 if none ran
 [48:44]     decodes    number of decodes the job ran, 0 to 16
@@ -196,12 +198,11 @@ Bits        Field      Meaning
 =========== ========== ===================================================
 
 Decodes, stage and stalls count only the min-sum decodes of the job's own
-retry walk, also for a job that went on to a rebuild, while iters is that
-of the job's last decode, a member decode included. Members, mdecodes and
+retry walk, also for a job that went on to a rebuild. Members, mdecodes and
 restarted are zero for a job that did not enter a rebuild (section 5.10).
-When fp_decoded is 1, iters holds the iterations of the first-pass decode
-and stage, decodes and stalls are zero. fp_ran is 1 also for a first pass
-that failed at once on a code table it cannot use (section 4.6).
+When fp_decoded is 1, stage, decodes and stalls are zero. fp_ran is 1 also
+for a first pass that failed at once on a code table it cannot use (section
+4.6).
 
 3.6 Code table
 --------------
@@ -229,7 +230,11 @@ Bits        Field    Meaning
 =========== ======== =====================================================
 
 A column may appear at most once in a layer. The decode is bit-exact whatever
-the order of pairs and layers. The order only changes the cycle count.
+the order of pairs and layers, and the order changes only the cycle count.
+An engine holds back a pair while a column it reads still waits for its new
+APP value from an earlier layer. Columns that sit in consecutive layers
+therefore cost cycles, fewest when they come early in the first of the two
+layers and late in the second.
 
 4 Decoding
 ==========
@@ -263,7 +268,7 @@ update is as follows.
 3. Q = sat(a - R_old).
 4. Over the layer, min1 is the smallest \|Q\|, idx the lowest position holding
    it, min2 the smallest \|Q\| over the other positions, and S the
-   exclusive-or of every sign(Q).
+   exclusive-or of every sign(Q). For a layer of one circulant, min2 is 127.
 5. The schedule entry gives k (1 to 16) and offset (0 to 3). Both minima are
    scaled as m' = max(0, floor(m x k / 16) - offset).
 6. The new message at position p has magnitude min2' when p equals idx and
@@ -425,13 +430,15 @@ column 5 of an iteration                         sees the flips of columns 0 and
 
 The first pass uses a view of the code table by column, with up to four
 circulants a column. The view is built when CTRL.ENABLE is set after a write
-to CODE_PAIR or CODE_LAYER, and at no other enable. A code table that gives
-a column more than four circulants, or two circulants in one layer, is legal
-for the min-sum engines but cannot be used for the first pass, and
-STATUS.FP_UNUSABLE then reads 1 until a later view is built from a table
-that can. A first-pass job dispatched while FP_UNUSABLE is set fails its
-first pass at once with iteration count 0, and FP_UNUSABLE is logged then,
-so a system that sends only opcode 1 sees no event.
+to CODE_PAIR or CODE_LAYER, and at no other enable. A code table that gives a
+column more than four circulants is legal for the min-sum engines but cannot
+be used for the first pass, and STATUS.FP_UNUSABLE then reads 1 until a later
+view is built from a table that can. The build takes one cycle for each pair
+and one for each layer, and FP_UNUSABLE takes the result of a view when its
+build ends, about 350 cycles after the write that sets ENABLE for a table of
+320 pairs. A first-pass job dispatched while FP_UNUSABLE is set fails its
+first pass at once with iteration count 0, and FP_UNUSABLE is logged then, so
+a system that sends only opcode 1 sees no event.
 
 Each profile holds a first-pass cap (1 to 32) and a threshold theta_i from
 -5 to 0 for every iteration i from 1 to 32, in the banked FP_PROFILE window
@@ -619,8 +626,9 @@ logged as RING_WRITE_ERR and still counts as written.
 
 The history cache has 4,096 entries. The entry of a job has index
 block[11:0] xor {channel, die, 4'b0000} and matches when it is valid and its
-tag {channel, die, block[15:12], ptype} equals the job's. A hit gives the
-start stage and the tracked offset t. A miss gives stage 0 and t = 0.
+tag {channel, die, block[15:12], ptype} equals the job's. A job looks its
+entry up at admission. A hit gives the start stage and the tracked offset t.
+A miss gives stage 0 and t = 0.
 
 A job that ends OK writes its entry with the stage that succeeded and a new
 tracked offset. For a stage with strobes, count n strobes, the histogram of
@@ -701,14 +709,17 @@ QUANTUM (at most 460 cycles against 1,024 in sched_fp_s1).
 5.8 Abort and watchdog
 ----------------------
 
-Writing 1 to a bit of QUEUE_ABORT clears the queue's QUEUE_ENABLE bit, which
-cannot be set again until the queue's ABORT_DONE bit is set, and ends with
-ABORTED
-every job of the queue that has not started its data write, queued
-descriptors included. A job whose data write has started completes with its
-own status. ABORT_DONE of the queue is set when its last job has ended and
-its slots are free. Software enables the queue again afterwards if it wants
-more of its descriptors.
+Writing 1 to a bit of QUEUE_ABORT clears the queue's QUEUE_ENABLE bit and
+ends with ABORTED every job of the queue whose data write has not begun,
+queued descriptors included. The QUEUE_ENABLE bit cannot be set again until
+the queue's ABORT_DONE bit is set, and a write of 1 to it before then is
+answered OKAY and leaves it 0. A job's data write has begun once its
+converged decode (not a member decode of a rebuild) has been passed to the
+output for its CRC check, up to about 170 cycles before its first data
+burst. A job whose data write has begun completes with its own status.
+ABORT_DONE of the queue is set when its last job has ended and its slots
+are free. Software enables the queue again afterwards if it wants more of
+its descriptors.
 
 The watchdog of a job is armed at admission with WATCHDOG cycles. On expiry
 the job is ended with TIMEOUT in the same way as an abort of that job alone.
@@ -924,7 +935,8 @@ Value  Name              Returned when
 0      OK                decoded, CRC matched, data written
 1      UNCORRECTABLE     the last stage's decode did not converge
 2      CRC_MISMATCH      the last stage's decode converged with a CRC mismatch
-3      ABORTED           the queue was aborted before the data write began
+3      ABORTED           the queue was aborted before the job's data write
+                         began (section 5.8)
 4      QUEUE_FULL        the queue held 16 descriptors
 5      QUEUE_DISABLED    the queue was disabled at arrival
 6      BAD_DESCRIPTOR    the descriptor was illegal
@@ -950,12 +962,13 @@ zero.
 ----------
 
 The register space is 64 KiB of 32-bit registers on s_axil. Writes to
-registers honour WSTRB. Writes to table windows need WSTRB = 1111. A
-response is SLVERR, with no effect, for an unmapped address, a partial
-window write, a value out of range, a write to a bank that jobs hold and a
-write that the table below forbids in the present state. Reads of windows
-return 0 with OKAY. A read and a write are served independently. A read in
-the same cycle as a write to the same register returns the old value.
+registers honour WSTRB. Writes to table windows need WSTRB = 1111. A response
+is SLVERR, with no effect, for an unmapped address, a partial window write, a
+value out of range and a window write to a bank that jobs hold. A write to
+RING_BASE_LO, RING_BASE_HI, RING_SIZE, CODE_PAIR or CODE_LAYER while
+STATUS.DISABLED is clear is answered SLVERR in the same way. Reads of windows
+return 0 with OKAY. A read and a write are served independently. A read in the
+same cycle as a write to the same register returns the old value.
 
 Bits outside the fields of a register or a window entry are ignored on write
 and read as zero, and the low two address bits are ignored. Range checks
@@ -1016,35 +1029,37 @@ record with decodes of 1 or more. QSTALL adds the stalls field of every
 record, in the same cycle as the other counters of the record. QFPFAIL adds
 1 for every record with fp_ran set and fp_decoded clear, in the same cycle.
 QREBUILT adds 1 for every record of status REBUILT and QRBFAIL for every
-record of status REBUILD_MEMBER or REBUILD_CRC, in the same cycle.
-REBUILD_WDOG (REBUILD_WATCHDOG in section 5.10) written with 0 is out of
-range.
+record of status REBUILD_MEMBER or REBUILD_CRC, in the same cycle. The
+counters take a record in the cycle RING_PROD advances past it, after the
+record's B response. REBUILD_WDOG (REBUILD_WATCHDOG in section 5.10)
+written with 0 is out of range.
 
 STATUS.DISABLED is set when CTRL.ENABLE is clear, no slot is in use and no
 completion is waiting. Clearing ENABLE stops the intake and admission only.
 Jobs in flight finish and write their completions. Sense data is dropped and
-the code table may be written only while DISABLED is set. The ring registers
-may be written only while DISABLED is set, and writing RING_BASE_LO,
-RING_BASE_HI or RING_SIZE clears RING_PROD and RING_CONS. Setting ENABLE while
+the code table may be written only while DISABLED is set. RING_BASE_LO,
+RING_BASE_HI and RING_SIZE may be written only while DISABLED is set, and a
+write to any of them clears RING_PROD and RING_CONS. Setting ENABLE while
 RING_SIZE is 0 is out of range, as is a RING_CONS value at or above the ring
 size.
 
-IRQ_STATUS.COMPLETION is set when COUNT records (COUNT 0 acts as 1) have
-been written since the cause was last raised, or when TIMER is not zero and
-TIMER cycles have passed since the first of them. A cause raised in the cycle
-in which software clears it stays set. ERROR is set by every logged
-event, ABORT_DONE by every ABORT_DONE bit and FATAL by a logged PTR_FATAL event.
-FATAL stops intake and admission until reset, as a cleared ENABLE does, and
-CTRL still reads back as written. irq is the OR of IRQ_STATUS and IRQ_ENABLE bit
-by bit.
+IRQ_STATUS.COMPLETION is set when COUNT records (COUNT 0 acts as 1) have been
+written since the cause was last raised, or when TIMER is not zero and TIMER
+cycles have passed since the first of them. Software must keep COUNT within
+the ring's capacity of 2^RING_SIZE - 1 records or set TIMER, because with
+TIMER 0 and a larger COUNT, COMPLETION is never raised once the ring is full.
+A cause raised in the cycle in which software clears it stays set. ERROR is
+set by every logged event, ABORT_DONE by every ABORT_DONE bit and FATAL by a
+logged PTR_FATAL event. FATAL stops intake and admission until reset, as a
+cleared ENABLE does, and CTRL still reads back as written. irq is 1 while a
+bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 7.3 Event log
 -------------
 
 The event log holds 16 entries. When it is full a new event is counted in
-ERR_COUNT but not logged. Events that arrive in one cycle are logged in unit
-order and all of them are counted, and an event appears in ERRLOG two cycles
-after it occurs. The codes are listed below.
+ERR_COUNT but not logged. Events that reach the log in one cycle are logged
+in unit order and all of them are counted. The codes are listed below.
 
 ====== ==================== ==================================================
 Code   Name                 Event
@@ -1071,6 +1086,17 @@ sequencer WATCHDOG and READ_LOST, and the output DMA_ERROR and
 RING_WRITE_ERR. FSM_ILLEGAL and the pointer events name the unit that holds
 the FSM or the FIFO. Events of the intake carry the queue in the SLOT field.
 
+A SENSE event occurs at the last beat of its packet, and its entry appears
+in ERRLOG about 7 cycles later. DMA_ERROR is logged once for a job, with its
+slot, when every data burst of the job has its response, and appears 6
+cycles after the last of those B responses. RING_WRITE_ERR carries the job's
+slot, or 0 for the record of a rejected descriptor, and appears 6 cycles
+after the record's B response. WATCHDOG is logged at every expiry, also for
+a job whose data write has begun and which completes with its own status,
+and appears 4 cycles after the expiry. Events of one unit that occur
+together are sent to the log one a cycle, and each is delayed by one cycle
+for every event sent ahead of it.
+
 7.4 Table windows
 -----------------
 
@@ -1090,7 +1116,7 @@ Offset Window       Banked   Entry
                              w = 1, 2, 3 [12:0] t1, t2, t3
 0x1500 FP_PROFILE   yes      0x1500 + 32p + 4w: w = 0 [5:0] first-pass cap 1 to 32,
                              w = 1 to 4 [4k+2:4k] -theta of iteration 8(w - 1) + k + 1,
-                             0 to 5, for k from 0 to 7
+                             0 to 5, for k from 0 to 7, w = 5 to 7 unmapped
 0x1800 RETRY        yes      0x1800 + 4(16 ptype + s): [7:0] offset, [9:8] strobe code,
                              [13:10] step, [15:14] llr_class, [16] nbr,
                              [18:17] nptype, [19] tsel, [23:20] llr_table
@@ -1133,6 +1159,12 @@ it, so no descriptor can be accepted before the completion ring has been
 programmed. Sense data from reads issued before a reset is dropped, and
 software flushes the channels before it enables the block again.
 
+rst_n is the reset of the s_axil and m_axi interfaces, and AXI4 gives both
+sides of an interface one reset. The interconnect on both ports must
+therefore be reset with the block, because a B response or the rest of a
+burst left over from before the reset would otherwise hang the write master
+or move data of the next job.
+
 9 Requests that meet
 ====================
 
@@ -1144,13 +1176,16 @@ Requests                                 Outcome
 completions of different jobs            written in the order the jobs end
 COMMIT and an admission in one cycle     the admission latches the bank before the flip
 window write to a bank jobs hold         SLVERR, no effect
-abort and a job whose data write began   the job completes with its own status
+abort and a job whose data write has     the job completes with its own status
+begun (section 5.8)
 descriptor for a full or disabled queue  completed at once, nothing queued
 two packets of one strobe in a stage     the first counts and merges, the second is
                                          dropped without counting
 sense packet and its slot's next stage   the packet is classified against the new
 start in one cycle                       stage
-RING_CONS write while a record waits     the record is written from the next cycle
+RING_CONS write while a record waits     the record's write address is offered
+                                         within three cycles of the write's
+                                         handshake
 clearing ENABLE with jobs in flight      the jobs finish, DISABLED sets afterwards
 read and write of one register           the read returns the old value
 ENABLE set after a code-table write      the first-pass view is built before any
