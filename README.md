@@ -142,7 +142,7 @@ of the retry sequencer, so its row stands).
 | Block throughput, 48 jobs, soft mix | 1 GB/s | 1,091.0 MB/s, mean 8.04 iterations | `make sim T=top_throughput SIM=main` |
 | Per-engine throughput, same run | 500 MB/s | 545.5 MB/s | `make sim T=top_throughput SIM=main` |
 | Block throughput with a quarter of the decodes on neighbor stages | 1 GB/s (500 MB/s per engine) | 1,114.7 MB/s (557.4 per engine), mean 7.96 iterations | `make sim T=top_nbr_throughput SIM=main` |
-| Light-queue share of engine cycles, every 256-job window | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=main` |
+| Light-queue share of engine cycles, every window of 256 decodes | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=main` |
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=main` |
 | Same two figures, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55%; bound 6,591 cycles | 49.0% to 50.8%; 3,156 cycles | `make sim T=top_fairness_stall SIM=main` |
 | Same two figures, every heavy-queue job rebuilt from its stripe | 45% to 55%; bound 6,701 cycles | 49.4% to 50.9%, 15 member decodes in the measured run; 2,773 cycles | `make sim T=top_rb_fairness SIM=main` |
@@ -173,6 +173,51 @@ of the retry sequencer, so its row stands).
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass, in the CI rehearsal | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
 | CPU time of a whole CI run, user and system with children | below 10,000 s | 13,872 s in the CI rehearsal below, so the target is missed (listed) | `.ci/run` |
+
+Every throughput figure uses the team's code table,
+dv/tests/cases/code_table.hex, which dv/model/lsh_code.py generates from its
+default seed. Its 280 pairs place no information column in two consecutive
+layers, and each layer lists first the columns that the next layers read and
+last those that the layers just before it read. An engine releases one pair
+a cycle, and an iteration costs one cycle a pair plus the cycles in which a
+pair is held back, mainly while a column it reads still waits for the
+write-back of an earlier layer. A table whose information columns sit in
+consecutive layers ran at 403 cycles an iteration with its pairs ordered and
+at 557 with them shuffled, and tables without such columns ran at 290 to
+330, against 284.4 for the team's table.
+
+The fairness rows of top_fairness, top_fairness_stall and top_rb_fairness
+run use case 2 on a light queue (5) and a heavy queue (12), both of weight
+1, with QUANTUM at 2,048. The light queue's QCFG gives a cap of 32 and a
+reservation of 12, and the heavy queue's a cap of 32 and no reservation.
+Both queues use profile 0 with a cap of 16 and a retry table of one hard
+read at offset 0. Light jobs converge in 1 to 3 iterations and heavy jobs
+fail at the cap. In the stall run the heavy queue uses a second profile with
+W = 3 and M = 0, and its jobs stall, except those of one codeword of its
+pool, which run to the cap. In the rebuild run the heavy jobs walk eight
+hard reads (offsets 0, -4, 4, -8, 8, -12, 12 and -16) that all fail at the
+cap, and are then rebuilt from a stripe of three entries whose two other
+members converge at the first stage, so each heavy job gives ten decodes.
+The testbench first runs 32 light jobs alone, which set the isolated worst
+latency. It then feeds both queues, topping each up to 16 descriptors
+accepted and not yet completed, with NAND latencies of 20 to 120 cycles and
+no back-pressure on m_axi. The engine cycles of a decode are those the
+engine reports at its end, from the start of the decode to its end, so loads
+and unloads are not counted. The measured run starts after 48 decode ends of
+the mixed feed (1,280 in the rebuild run) and holds 512 decode ends, and the
+share is checked over every 256 consecutive ones. The latency of a light job
+runs from the cycle it reaches the head of its queue's ready list to the
+write of its completion record, and its bound is the isolated worst plus the
+longest heavy decode in engine cycles.
+
+The first-pass fairness row (top_fp_fairness) uses the same queues, QCFG
+settings, QUANTUM and feed. Its jobs are of opcode 2 with a first-pass cap
+of 16. The first passes of light jobs converge in 1 or 2 iterations, and
+those of heavy jobs fail at the cap before the one-stage walk. The share
+counts the cycles that the first-pass engine reports for each first-pass
+decode, over windows of 256 first-pass decode ends after 48 of warm-up. The
+latency runs from the head of the queue's first-pass ready list to the
+record, and the bound allows two capped first-pass decodes.
 
 The macros of each unit, as `make synth` reports them, are listed below.
 
