@@ -647,6 +647,8 @@ module tb_regs_map;
     for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = {8{strb[b]}};
     merged = ((model_value[index] & ~byte_mask) | (data & byte_mask)) & model_field_mask(index);
     if ((index >= MODEL_CSRS) && ((merged[21:16] > 6'd32) || (merged[13:8] > 6'd32))) return SLVERR;
+    if ((index >= MODEL_CSRS) && (merged[7:0] == '0)) return SLVERR;
+    if ((index == 1) && (merged[15:0] == '0)) return SLVERR;
     if ((index == MODEL_REBUILD_WDOG) && (merged == '0)) return SLVERR;
     model_value[index] = merged;
     return OKAY;
@@ -1155,6 +1157,74 @@ module tb_regs_map;
       16'hFFFC
   };
 
+  // ===========================================================================
+  // Weight and QUANTUM ranges
+  // ===========================================================================
+
+  // A refused write leaves the register and its output as they were. WEIGHT
+  // runs from 1 to 255 and QUANTUM from 1 to 65,535.
+  task automatic qcfg_refused(input int queue, input logic [31:0] data, input logic [3:0] strb,
+                              input logic [31:0] held);
+    write_expect(A_QCFG + 16'(4 * queue), data, strb, SLVERR);
+    rd(A_QCFG + 16'(4 * queue), held);
+    if (regs_sched_qcfg[queue] !== {held[21:16], held[13:8], held[7:0]}) begin
+      fail($sformatf("qcfg %0d output after a refused write", queue));
+    end
+  endtask
+
+  task automatic quantum_refused(input logic [31:0] data, input logic [3:0] strb,
+                                 input logic [15:0] held);
+    write_expect(A_QUANTUM, data, strb, SLVERR);
+    rd(A_QUANTUM, 32'(held));
+    if (regs_sched_quantum !== held) fail("quantum output after a refused write");
+  endtask
+
+  task automatic sched_ranges();
+    // reset values are in range
+    rd(A_QUANTUM, 32'd64);
+    for (int q = 0; q < NUM_QUEUES; q++) rd(A_QCFG + 16'(4 * q), 32'h0020_0001);
+
+    // WEIGHT 0 alone, and with a legal cap and reservation
+    qcfg_refused(5, 32'h0000_0000, 4'hF, 32'h0020_0001);
+    qcfg_refused(5, 32'h0010_0800, 4'hF, 32'h0020_0001);
+    qcfg_refused(5, 32'hFFC0_C000, 4'hF, 32'h0020_0001);
+    qcfg_refused(5, 32'h0000_0000, 4'b0001, 32'h0020_0001);
+
+    // WEIGHT edges
+    write_expect(A_QCFG + 16'd20, 32'h0010_08FF, 4'hF, OKAY);
+    rd(A_QCFG + 16'd20, 32'h0010_08FF);
+    if (regs_sched_qcfg[5] !== {6'd16, 6'd8, 8'd255}) fail("qcfg output at weight 255");
+    qcfg_refused(5, 32'h0000_0000, 4'b0001, 32'h0010_08FF);
+    write_expect(A_QCFG + 16'd20, 32'h0000_0001, 4'b0001, OKAY);
+    rd(A_QCFG + 16'd20, 32'h0010_0801);
+    if (regs_sched_qcfg[5] !== {6'd16, 6'd8, 8'd1}) fail("qcfg output at weight 1");
+
+    // a weight in range does not carry a cap or reservation out of range
+    qcfg_refused(5, 32'h0021_0002, 4'hF, 32'h0010_0801);
+    qcfg_refused(5, 32'h0000_2102, 4'hF, 32'h0010_0801);
+    qcfg_refused(22, 32'h0020_2000, 4'hF, 32'h0020_0001);
+    write_expect(A_QCFG + 16'd88, 32'h0020_2003, 4'hF, OKAY);
+    rd(A_QCFG + 16'd88, 32'h0020_2003);
+
+    // QUANTUM 0 by a whole write and by a low byte or high byte alone
+    quantum_refused(32'h0000_0000, 4'hF, 16'd64);
+    quantum_refused(32'hFFFF_0000, 4'hF, 16'd64);
+    quantum_refused(32'h0000_0000, 4'b0001, 16'd64);
+    write_expect(A_QUANTUM, 32'h0000_0100, 4'hF, OKAY);
+    quantum_refused(32'h0000_0000, 4'b0010, 16'h0100);
+
+    // QUANTUM edges
+    write_expect(A_QUANTUM, 32'h0000_0001, 4'hF, OKAY);
+    rd(A_QUANTUM, 32'h0000_0001);
+    if (regs_sched_quantum !== 16'd1) fail("quantum output at 1");
+    write_expect(A_QUANTUM, 32'h0000_FFFF, 4'hF, OKAY);
+    rd(A_QUANTUM, 32'h0000_FFFF);
+    if (regs_sched_quantum !== 16'hFFFF) fail("quantum output at 65,535");
+    write_expect(A_QUANTUM, 32'h0000_0040, 4'hF, OKAY);
+    rd(A_QUANTUM, 32'h0000_0040);
+    $display("weight and quantum ranges: ok");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1210,6 +1280,12 @@ module tb_regs_map;
       rd(A_QRBFAIL + 16'(4 * q), 32'h0);
     end
     $display("reset values: ok");
+
+    if ($test$plusargs("ranges")) begin
+      sched_ranges();
+      if (errors == 0) $display("TEST PASSED");
+      $finish;
+    end
 
     // unmapped addresses
     foreach (unmapped[i]) begin

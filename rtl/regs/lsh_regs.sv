@@ -138,6 +138,11 @@ module lsh_regs
   localparam logic [31:0] REBUILD_WDOG_RESET = 32'hFFFF_FFFF;
   localparam int QCFG_MAX = NUM_SLOTS;
 
+  // A weight or QUANTUM of zero would leave a queue in debt without credit.
+  localparam logic [7:0] WEIGHT_MIN = 8'd1;
+  localparam logic [15:0] QUANTUM_MIN = 16'd1;
+  localparam logic [15:0] QUANTUM_MAX = 16'hFFFF;
+
   // IRQ_STATUS bits
   localparam int IRQ_COMPLETION = 0;
   localparam int IRQ_ERROR = 1;
@@ -337,14 +342,21 @@ module lsh_regs
       wr_error = 1'b1;
       REGION_QCFG: begin
         wr_error = (wr_qcfg.cap > SLOT_CNT_W'(QCFG_MAX)) ||
-            (wr_qcfg.reservation > SLOT_CNT_W'(QCFG_MAX));
+            (wr_qcfg.reservation > SLOT_CNT_W'(QCFG_MAX)) || (wr_qcfg.weight < WEIGHT_MIN);
       end
       REGION_CSR: begin
         unique case (wr_csr)
           CSR_CTRL: wr_error = wr_merged[0] && (ring_size_q == '0);
-          CSR_COMMIT, CSR_WATCHDOG, CSR_QUANTUM, CSR_QUEUE_ENABLE, CSR_QUEUE_ABORT,
-          CSR_ABORT_DONE, CSR_IRQ_STATUS, CSR_IRQ_ENABLE, CSR_IRQ_COALESCE:
+          CSR_COMMIT, CSR_WATCHDOG, CSR_QUEUE_ENABLE, CSR_QUEUE_ABORT, CSR_ABORT_DONE,
+          CSR_IRQ_STATUS, CSR_IRQ_ENABLE, CSR_IRQ_COALESCE:
           wr_error = 1'b0;
+          // The upper compare is constant while QUANTUM_MAX is the top of the
+          // field, and is waived.
+          /* verilator lint_off CMPCONST */
+          CSR_QUANTUM: begin
+            wr_error = (wr_merged[15:0] < QUANTUM_MIN) || (wr_merged[15:0] > QUANTUM_MAX);
+          end
+          /* verilator lint_on CMPCONST */
           CSR_RING_BASE_LO, CSR_RING_BASE_HI: wr_error = !disabled_q;
           CSR_RING_SIZE: begin
             wr_error = !disabled_q || (wr_merged[3:0] == '0);

@@ -30,6 +30,11 @@ module lsh_regs_checker
     input logic                          regs_all_disabled,
     input logic                          regs_retry_commit,
     input logic        [           31:0] regs_retry_rebuild_watchdog,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the weight of each queue is checked here.
+    input lsh_qcfg_t                     regs_sched_qcfg            [NUM_QUEUES],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [           15:0] regs_sched_quantum,
     input logic                          regs_fsm_illegal,
     input logic                          wr_go,
     input logic        [AXIL_ADDR_W-3:0] wr_word,
@@ -237,6 +242,15 @@ module lsh_regs_checker
   // REBUILD_WDOG has no off value
   a_rebuild_watchdog_set :
   assert property (@(posedge clk) disable iff (!rst_n) regs_retry_rebuild_watchdog != '0);
+
+  // Every queue gains credit at a top-up
+  a_quantum_set :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_sched_quantum != '0);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_weight
+    a_weight_set :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_sched_qcfg[q].weight != '0);
+  end
 
   c_stripe_write :
   cover property (@(posedge clk) disable iff (!rst_n)
