@@ -179,9 +179,27 @@ module lsh_sched_fp_wdrr_formal
         end
       end
 
-      // a top-up only with a free bank
+      // a top-up only with a free bank, and only to queues without credit
       if (u_wdrr.replenish) begin
         assert (pick_enable);
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (queue_backlog[q]) begin
+            assert (int'(u_wdrr.deficit_q[q]) <= 0);
+          end
+        end
+      end
+
+      // every queue gains at least one cycle and at most one capped first pass
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        assert (u_wdrr.topup_q[q] != '0);
+        assert (int'(u_wdrr.topup_q[q]) <= FpCappedMax);
+      end
+
+      // a queue with no job anywhere keeps less debt than its top-up
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (u_wdrr.queue_idle[q]) begin
+          assert (int'(u_wdrr.deficit_next[q]) > -int'(u_wdrr.topup_q[q]));
+        end
       end
 
       // a charge at the longest cap spends all the credit a top-up gives

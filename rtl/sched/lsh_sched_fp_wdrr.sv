@@ -52,6 +52,7 @@ module lsh_sched_fp_wdrr
   localparam int FP_CAP_W = 6;
   localparam int FP_WORD_W = $clog2(FP_PROFILE_WORDS);
   localparam int HELD_MAX = 2;
+  localparam int TOPUP_SHIFT_W = $clog2(CREDIT_W);
 
   // ===========================================================================
   // Capped first-pass charge of every profile
@@ -108,6 +109,66 @@ module lsh_sched_fp_wdrr
       charge_max_q <= capped_first_pass(FP_CAP_W'(MAX_ITER));
     end else begin
       charge_max_q <= capped_first_pass(cap_max);
+    end
+  end
+
+  // ===========================================================================
+  // Top-up per queue
+  // ===========================================================================
+
+  // Every credit is shifted down by the same amount, the least that brings
+  // the largest to C_Fmax or below, so the top-ups keep the ratio of the
+  // weights. The three stages lag a change of QCFG, QUANTUM or a cap.
+  logic [     CREDIT_W-1:0] credit_max_q;
+  logic [TOPUP_SHIFT_W-1:0] shift_q;
+  logic [     CHARGE_W-1:0] topup_q       [NUM_QUEUES];
+  logic [     CREDIT_W-1:0] credit_max;
+  logic [TOPUP_SHIFT_W-1:0] shift;
+  logic [     CREDIT_W-1:0] credit_shifted[NUM_QUEUES];
+
+  always_comb begin
+    credit_max = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (queue_credit[q] > credit_max) begin
+        credit_max = queue_credit[q];
+      end
+    end
+  end
+
+  always_comb begin
+    shift = TOPUP_SHIFT_W'(CREDIT_W - 1);
+    for (int k = CREDIT_W - 1; k >= 0; k--) begin
+      if ((CREDIT_W + CHARGE_W)'(credit_max_q) <= ((CREDIT_W + CHARGE_W)'(charge_max_q) << k)) begin
+        shift = TOPUP_SHIFT_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      credit_shifted[q] = queue_credit[q] >> shift_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_max_q <= '0;
+      shift_q      <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        topup_q[q] <= CHARGE_W'(1);
+      end
+    end else begin
+      credit_max_q <= credit_max;
+      shift_q      <= shift;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (credit_shifted[q] == '0) begin
+          topup_q[q] <= CHARGE_W'(1);
+        end else if (credit_shifted[q] > CREDIT_W'(charge_max_q)) begin
+          topup_q[q] <= charge_max_q;
+        end else begin
+          topup_q[q] <= CHARGE_W'(credit_shifted[q]);
+        end
+      end
     end
   end
 
@@ -262,6 +323,13 @@ module lsh_sched_fp_wdrr
   logic                refund_valid_q;
   logic [ QUEUE_W-1:0] refund_queue_q;
   logic [CHARGE_W-1:0] refund_q;
+  logic                refund_due;
+
+  // A first pass that runs to its cap ends up to FP_DRAIN cycles short of
+  // its charge. That remainder is kept, or it would make its queue eligible
+  // again without a top-up.
+  assign refund_due = (CHARGE_W + 1)'(bf_sched_end_cycles) + (CHARGE_W + 1)'(FP_DRAIN)
+      < (CHARGE_W + 1)'(end_charge);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +340,7 @@ module lsh_sched_fp_wdrr
       refund_valid_q <= end_any;
       if (end_any) begin
         refund_queue_q <= end_queue;
-        refund_q <= (bf_sched_end_cycles < end_charge) ? end_charge - bf_sched_end_cycles : '0;
+        refund_q       <= refund_due ? end_charge - bf_sched_end_cycles : '0;
       end
     end
   end
@@ -286,6 +354,8 @@ module lsh_sched_fp_wdrr
   logic        [NUM_QUEUES-1:0] refund_pending;
   logic        [NUM_QUEUES-1:0] refund_waiting;
   logic        [NUM_QUEUES-1:0] queue_empty_q;
+  logic        [NUM_QUEUES-1:0] queue_held;
+  logic        [NUM_QUEUES-1:0] queue_idle;
 
   // A queue needs credit above zero, so a capped first pass of the longest
   // profile, charged from a full top-up, leaves its queue waiting for the
@@ -319,6 +389,17 @@ module lsh_sched_fp_wdrr
   assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending) && !(|refund_waiting)
       && pick_enable;
 
+  // Queues with no first-pass job anywhere in the arbiter or the engine
+  always_comb begin
+    queue_held = '0;
+    for (int i = 0; i < HELD_MAX; i++) begin
+      if (held_valid_q[i]) begin
+        queue_held[held_queue_q[i]] = 1'b1;
+      end
+    end
+    queue_idle = ~queue_listed & ~charge_pending & ~queue_held & ~refund_pending;
+  end
+
   // Empty queues, kept for the refunds that land one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,6 +411,7 @@ module lsh_sched_fp_wdrr
 
   logic signed [DEFICIT_W-1:0] deficit_next[NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] topped_up   [NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] debt_floor  [NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] deficit_max;
 
   assign deficit_max = $signed(DEFICIT_W'(charge_max_q));
@@ -344,20 +426,24 @@ module lsh_sched_fp_wdrr
         deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
       end
 
-      // top-up limited to one capped first pass
-      topped_up[q] = deficit_next[q] + DEFICIT_W'(queue_credit[q]);
+      // A top-up finds every backlogged queue at zero or below. The limit
+      // acts only in the cycles after a cap change, before the shift follows.
+      topped_up[q] = deficit_next[q] + DEFICIT_W'(topup_q[q]);
       if (replenish && queue_backlog[q]) begin
-        if (topped_up[q] <= deficit_max) begin
-          deficit_next[q] = topped_up[q];
-        end else if (deficit_next[q] < deficit_max) begin
-          deficit_next[q] = deficit_max;
-        end
+        deficit_next[q] = (topped_up[q] > deficit_max) ? deficit_max : topped_up[q];
       end
 
       // An empty queue keeps only a debt, as in the min-sum arbiter.
       if (((!queue_listed[q] && !charge_pending[q]) || (refund_pending[q] && queue_empty_q[q]))
           && deficit_next[q] > 0) begin
         deficit_next[q] = '0;
+      end
+
+      // An idle queue keeps less debt than its top-up, so its next job is
+      // eligible from the first top-up.
+      debt_floor[q] = DEFICIT_W'(1) - DEFICIT_W'(topup_q[q]);
+      if (queue_idle[q] && deficit_q[q] < debt_floor[q]) begin
+        deficit_next[q] = debt_floor[q];
       end
     end
   end

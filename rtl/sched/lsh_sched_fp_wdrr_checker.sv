@@ -6,12 +6,12 @@ module lsh_sched_fp_wdrr_checker
   import lsh_pkg::*;
 #(
     parameter int DEFICIT_W = 26,
-    parameter int HELD_MAX  = 2,
-    parameter int CREDIT_W  = 8 + 16
+    parameter int HELD_MAX  = 2
 ) (
     input logic                          clk,
     input logic                          rst_n,
     input logic signed  [ DEFICIT_W-1:0] deficit_q           [NUM_QUEUES],
+    input logic signed  [ DEFICIT_W-1:0] deficit_next        [NUM_QUEUES],
     input logic                          held_valid_q        [  HELD_MAX],
     input logic                          held_started_q      [  HELD_MAX],
     input logic         [   QUEUE_W-1:0] held_queue_q        [  HELD_MAX],
@@ -38,7 +38,8 @@ module lsh_sched_fp_wdrr_checker
     input logic                          fetch_valid,
     input lsh_job_ctx_t                  fetch_ctx,
     input logic         [   CYCLE_W-1:0] charge_max_q,
-    input logic         [  CREDIT_W-1:0] queue_credit        [NUM_QUEUES]
+    input logic         [   CYCLE_W-1:0] topup_q             [NUM_QUEUES],
+    input logic         [NUM_QUEUES-1:0] queue_idle
 );
 
   localparam longint FpCappedMax = longint'(fp_capped_decode(ITER_W'(MAX_ITER)));
@@ -81,6 +82,18 @@ module lsh_sched_fp_wdrr_checker
 
     c_fp_topup_queue :
     cover property (@(posedge clk) disable iff (!rst_n) replenish && queue_backlog[q]);
+
+    // A top-up meets every backlogged queue at zero or below.
+    a_fp_topup_from_debt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replenish && queue_backlog[q] |-> deficit_q[q] <= 0);
+
+    a_fp_topup_set :
+    assert property (@(posedge clk) disable iff (!rst_n) topup_q[q] != '0);
+
+    a_fp_idle_debt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_idle[q] |-> longint'(deficit_next[q]) > -longint'(topup_q[q]));
   end
 
   c_fp_topup :
@@ -142,8 +155,8 @@ module lsh_sched_fp_wdrr_checker
   // own in flight. Every job of another queue that the engine holds or that
   // is picked before the wait ends counts as ahead of it. With one other
   // queue, whose first passes are all capped at the longest profile and earn
-  // no refund, and a waiting queue whose debt is less than its weight x
-  // QUANTUM, at most two jobs are ahead.
+  // no refund, and a waiting queue whose debt is less than its top-up, at
+  // most two jobs are ahead.
   logic [NUM_QUEUES-1:0] waiting_q;
   logic [NUM_QUEUES-1:0] premise_q;
   int                    ahead_q     [NUM_QUEUES];
@@ -208,7 +221,7 @@ module lsh_sched_fp_wdrr_checker
         other_seen_q[q] <= '0;
       end else if (start) begin
         waiting_q[q] <= !picked;
-        premise_q[q] <= longint'(deficit_q[q]) > -longint'(queue_credit[q]) && $countones(
+        premise_q[q] <= longint'(deficit_q[q]) > -longint'(topup_q[q]) && $countones(
             seen
         ) <= 1 && others_capped(
             q
