@@ -52,6 +52,15 @@ module tb_lsh_sched;
   localparam int MODE_FP_WINDOW = 10;
   localparam int MODE_FP_END_ORDER = 11;
   localparam int MODE_FORCE = 12;
+  localparam int MODE_FP_WAIT = 13;
+  localparam int MODE_FP_SHARE = 14;
+
+  // first passes of the wait and share modes, timed as lsh_bf runs them
+  localparam int FP_SHORT_CAP = 2;
+  localparam int FP_WAIT_AHEAD = 2;
+  localparam int FP_SHARE_WINDOW = 256;
+  localparam real FP_SHARE_LOW = 0.45;
+  localparam real FP_SHARE_HIGH = 0.55;
 
   // ===========================================================================
   // Clock, reset and failure
@@ -306,11 +315,25 @@ module tb_lsh_sched;
   bit fp_abort_sent;
   bit [NUM_QUEUES-1:0] fp_abort_listed;
 
+  // Engine cycles of a first pass of the given iterations in lsh_bf
+  function automatic int fp_engine_cycles(input int iterations);
+    return 148 * iterations + 159;
+  endfunction
+
   // The capped queue 0 of the fairness and latency modes always fails its
-  // first pass, the light queue 1 converges in one or two iterations.
+  // first pass, the light queue 1 converges in one or two iterations. In the
+  // wait and share modes every cap is 2, queue 0 runs to it and queue 1
+  // converges in one iteration.
   function automatic void fp_job(input int tag);
     int cap;
     int iterations;
+    if (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) begin
+      job_fp[tag]        = 1'b1;
+      job_profile[tag]   = job_queue[tag] == 0 ? 0 : 1;
+      job_fp_passes[tag] = job_queue[tag] != 0;
+      job_fp_cycles[tag] = fp_engine_cycles(job_queue[tag] == 0 ? FP_SHORT_CAP : 1);
+      return;
+    end
     if (mode == MODE_FP_FAIR || mode == MODE_FP_S1) begin
       job_fp[tag]      = 1'b1;
       job_profile[tag] = job_queue[tag] == 0 ? 0 : 1;
@@ -864,6 +887,10 @@ module tb_lsh_sched;
   int fp_end_queue      [         $];
   int fp_end_cycles     [         $];
   bit fp_end_backlogged [         $];
+  int fp_run_queue      [         $];
+  int fp_run_start      [         $];
+  int fp_run_end        [         $];
+  int job_fp_start      [  MAX_JOBS];
   int fp_side_by_side;
   int fp_stop_second;
   int fp_early_ends;
@@ -874,6 +901,12 @@ module tb_lsh_sched;
     int iterations;
     iterations = cap == 0 ? 1 : cap > 32 ? 32 : cap;
     return 148 * (iterations + 1) + 16;
+  endfunction
+
+  // The unused part of a charge is refunded when it is more than the 16
+  // cycles of drain that the charge allows.
+  function automatic int fp_refund(input int charge, input int cycles);
+    return charge - cycles > 16 ? charge - cycles : 0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -953,6 +986,9 @@ module tb_lsh_sched;
         fp_cycles_by_queue[job_queue[tag]] += used;
         fp_end_queue.push_back(job_queue[tag]);
         fp_end_cycles.push_back(used);
+        fp_run_queue.push_back(job_queue[tag]);
+        fp_run_start.push_back(fp_active_start);
+        fp_run_end.push_back(cycle);
         fp_end_backlogged.push_back(intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0);
         job_fp_ends[tag] = cycle;
         fp_result_tag.push_back(tag);
@@ -1000,6 +1036,7 @@ module tb_lsh_sched;
           if (job_stopped[tag]) fail($sformatf("first-pass decode of job %0d after its stop", tag));
           fp_active_bank = bank;
           fp_active_start = cycle;
+          job_fp_start[tag] = cycle;
           fp_active_end_at = cycle + (job_fp_fault[tag] ? job_fp_cycles[tag] / 2 + 1 :
               job_fp_cycles[tag]);
           bf_sched_start_valid <= 1'b1;
@@ -1132,8 +1169,7 @@ module tb_lsh_sched;
         int charge;
         charge = fp_charge(model_fp_cap[job_profile[fp_end_tag]]);
         refund_expected_queue = job_queue[fp_end_tag];
-        refund_expected_amount = charge > int'(bf_sched_end_cycles) ?
-            charge - int'(bf_sched_end_cycles) : 0;
+        refund_expected_amount = fp_refund(charge, int'(bf_sched_end_cycles));
       end
     end
   end
@@ -1145,12 +1181,17 @@ module tb_lsh_sched;
   // The model takes the charge with the dispatch, the refund one cycle after
   // the end, and holds the pick and the top-up while a refund lands on a
   // backlogged queue without credit. A queue needs credit above zero, and a
-  // top-up needs a free bank. Its deficits are compared with the arbiter's in
-  // every cycle and its picks with every dispatch.
+  // top-up needs a free bank. A top-up is weight x QUANTUM shifted down by the
+  // least amount that brings the largest of all queues to C_Fmax or below,
+  // and at least 1. A queue with no job listed, picked, held or refunded
+  // keeps less debt than its top-up. Its deficits are compared with the
+  // arbiter's in every cycle and its picks with every dispatch.
   bit     model_on;
   int     model_list          [  NUM_QUEUES] [$];
   longint model_deficit       [  NUM_QUEUES];
   bit     model_empty         [  NUM_QUEUES];
+  int     model_held          [  NUM_QUEUES];
+  longint model_topup         [  NUM_QUEUES];
   int     model_last;
   int     model_pick          [           3];
   int     model_pick_tag      [           3];
@@ -1177,6 +1218,7 @@ module tb_lsh_sched;
         model_list[q].delete();
         model_deficit[q] = 0;
         model_empty[q]   = 1'b1;
+        model_held[q]    = 0;
       end
     end else begin
       bit     backlog      [NUM_QUEUES];
@@ -1229,6 +1271,21 @@ module tb_lsh_sched;
       for (int p = 0; p < NUM_PROFILES; p++) begin
         if (fp_charge(model_fp_cap[p]) > charge_max) charge_max = fp_charge(model_fp_cap[p]);
       end
+      begin
+        longint credit_max;
+        int     shift;
+        credit_max = 0;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          credit = longint'(regs_sched_qcfg[q].weight) * longint'(regs_sched_quantum);
+          if (credit > credit_max) credit_max = credit;
+        end
+        shift = 0;
+        while (credit_max > (charge_max << shift)) shift++;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          credit = (longint'(regs_sched_qcfg[q].weight) * longint'(regs_sched_quantum)) >> shift;
+          model_topup[q] = credit == 0 ? 1 : credit;
+        end
+      end
 
       any_backlog  = 1'b0;
       any_eligible = 1'b0;
@@ -1264,22 +1321,26 @@ module tb_lsh_sched;
         next = model_deficit[q];
         if (landing[q]) next += model_refund;
         if (model_pick[1] == q) next -= model_charge[model_pick_tag[1]];
-        credit = longint'(regs_sched_qcfg[q].weight) * longint'(regs_sched_quantum);
         if (replenish && backlog[q]) begin
-          if (next + credit <= charge_max) next = next + credit;
-          else if (next < charge_max) next = charge_max;
+          if (model_deficit[q] > 0) fail($sformatf("first-pass top-up of queue %0d in credit", q));
+          next = next + model_topup[q];
         end
         if (((!backlog[q] && !pending[q]) || (landing[q] && model_empty[q])) && next > 0) next = 0;
+        if (!backlog[q] && !pending[q] && model_held[q] == 0 && !landing[q]
+            && model_deficit[q] < 1 - model_topup[q]) begin
+          next = 1 - model_topup[q];
+        end
         model_deficit[q] = next;
         model_empty[q]   = !backlog[q] && !pending[q];
+        if (model_pick[1] == q) model_held[q]++;
       end
 
       // refund of this cycle's end lands in the next
       model_refund_valid = bf_sched_end_valid;
       if (bf_sched_end_valid) begin
         model_refund_queue = job_queue[fp_end_tag];
-        model_refund = model_charge[fp_end_tag] > int'(bf_sched_end_cycles) ?
-            model_charge[fp_end_tag] - int'(bf_sched_end_cycles) : 0;
+        model_refund = fp_refund(model_charge[fp_end_tag], int'(bf_sched_end_cycles));
+        model_held[job_queue[fp_end_tag]]--;
       end
 
       // lists: the pick leaves, a ready message joins
@@ -1446,6 +1507,79 @@ module tb_lsh_sched;
   endtask
 
   // ===========================================================================
+  // First-pass wait and cycle shares of the short-cap modes
+  // ===========================================================================
+
+  // A light job waits behind every first pass of the other queue that ends
+  // after its ready message and starts before its own decode.
+  task automatic check_fp_wait();
+    int light_jobs;
+    int ahead_worst;
+    int wait_worst;
+    int over;
+    light_jobs  = 0;
+    ahead_worst = 0;
+    wait_worst  = 0;
+    over        = 0;
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      int ahead;
+      if (job_queue[tag] != 1 || !job_fp[tag] || job_fp_runs[tag] == 0) continue;
+      light_jobs++;
+      ahead = 0;
+      for (int k = 0; k < fp_run_queue.size(); k++) begin
+        if (fp_run_queue[k] != 1 && fp_run_end[k] > job_fp_ready[tag]
+            && fp_run_start[k] < job_fp_start[tag]) begin
+          ahead++;
+        end
+      end
+      if (ahead > ahead_worst) ahead_worst = ahead;
+      if (ahead > FP_WAIT_AHEAD) over++;
+      if (job_fp_start[tag] - job_fp_ready[tag] > wait_worst) begin
+        wait_worst = job_fp_start[tag] - job_fp_ready[tag];
+      end
+    end
+    $display("fp wait: %0d light jobs, worst %0d first passes ahead, worst wait %0d cycles",
+             light_jobs, ahead_worst, wait_worst);
+    if (light_jobs == 0) fail("no light first-pass job");
+    if (over != 0) begin
+      fail($sformatf("%0d light jobs waited behind more than %0d first passes", over,
+                     FP_WAIT_AHEAD));
+    end
+  endtask
+
+  // Light share of first-pass engine cycles in every window of decodes while
+  // both queues have jobs waiting
+  task automatic check_fp_share();
+    real low;
+    real high;
+    int  windows;
+    low     = 1.0;
+    high    = 0.0;
+    windows = 0;
+    for (int first = 0; first + FP_SHARE_WINDOW <= fp_end_queue.size(); first++) begin
+      longint cycles_by_queue[2];
+      real share;
+      bit backlogged;
+      backlogged         = 1'b1;
+      cycles_by_queue[0] = 0;
+      cycles_by_queue[1] = 0;
+      for (int k = first; k < first + FP_SHARE_WINDOW; k++) begin
+        backlogged = backlogged && fp_end_backlogged[k];
+        cycles_by_queue[fp_end_queue[k]] += longint'(fp_end_cycles[k]);
+      end
+      if (!backlogged) continue;
+      windows++;
+      share = real'(cycles_by_queue[1]) / real'(cycles_by_queue[0] + cycles_by_queue[1]);
+      if (share < low) low = share;
+      if (share > high) high = share;
+    end
+    $display("fp share: QUANTUM %0d, %0d windows of %0d, light share %0.3f to %0.3f",
+             regs_sched_quantum, windows, FP_SHARE_WINDOW, low, high);
+    if (windows == 0) fail("no first-pass window with both queues backlogged");
+    if (low < FP_SHARE_LOW || high > FP_SHARE_HIGH) fail("light first-pass cycle share out of range");
+  endtask
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
 
@@ -1517,7 +1651,8 @@ module tb_lsh_sched;
         mode_name == "stop_dispatch" ? MODE_STOP_DISPATCH :
         mode_name == "fp_window" ? MODE_FP_WINDOW :
         mode_name == "fp_end_order" ? MODE_FP_END_ORDER :
-        mode_name == "force" ? MODE_FORCE : MODE_RACE;
+        mode_name == "force" ? MODE_FORCE : mode_name == "fp_wait" ? MODE_FP_WAIT :
+        mode_name == "fp_share" ? MODE_FP_SHARE : MODE_RACE;
     fp_mode = mode >= MODE_FP_ORDER && mode != MODE_STOP_DISPATCH && mode != MODE_FORCE;
     model_on = 1'b0;
     void'($urandom(seed));
@@ -1543,6 +1678,15 @@ module tb_lsh_sched;
       regs_sched_qcfg[0].cap = SLOT_CNT_W'((heavy_backlog ? 4 : 2) * engines_used);
     end
     if (mode == MODE_FP_S1) regs_sched_qcfg[0].cap = SLOT_CNT_W'(4);
+    if (mode == MODE_FP_WAIT) begin
+      regs_sched_qcfg[1].reservation = SLOT_CNT_W'(1);
+      regs_sched_qcfg[1].cap         = SLOT_CNT_W'(1);
+    end
+    if (mode == MODE_FP_SHARE) regs_sched_qcfg[1].cap = SLOT_CNT_W'(8);
+    if (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) begin
+      int quantum;
+      if ($value$plusargs("quantum=%d", quantum)) regs_sched_quantum = 16'(quantum);
+    end
     if (mode == MODE_IDLE) regs_sched_qcfg[1].weight = 8'd4;
     // Two light queues with credit for more than one decode after a top-up
     if (mode == MODE_FORCE) begin
@@ -1569,13 +1713,15 @@ module tb_lsh_sched;
         job_queue[tag] = int'($urandom_range(0, 2));
       end else if (mode == MODE_IDLE || mode == MODE_FORCE) begin
         job_queue[tag] = int'($urandom_range(0, 2));
-      end else if (mode == MODE_S1 || mode == MODE_FP_S1) begin
+      end else if (mode == MODE_S1 || mode == MODE_FP_S1 || mode == MODE_FP_WAIT) begin
         job_queue[tag] = (tag % 10 == 5) ? 1 : 0;
       end else begin
         job_queue[tag] = tag % 2;
       end
       job_cycles[tag] = job_queue[tag] == 0 ? HEAVY_CYCLES :
           int'($urandom_range(1, LIGHT_CAP)) * ITER_MODEL + FILL_MODEL;
+      // short min-sum decodes keep the first-pass list of queue 0 filled
+      if (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) job_cycles[tag] = ITER_MODEL + FILL_MODEL;
       job_profile[tag] = job_queue[tag] == 0 ? 0 : 1;
       job_fp[tag] = 1'b0;
       job_fp_fault[tag] = 1'b0;
@@ -1595,7 +1741,8 @@ module tb_lsh_sched;
       job_stop_at[tag] = 0;
       job_start_at[tag] = 0;
       job_ready_at[tag] = 0;
-      if ((mode == MODE_S1 || mode == MODE_FP_S1) && job_queue[tag] == 1) begin
+      job_fp_start[tag] = 0;
+      if ((mode == MODE_S1 || mode == MODE_FP_S1 || mode == MODE_FP_WAIT) && job_queue[tag] == 1) begin
         light_tags.push_back(tag);
       end else begin
         intake_fifo[job_queue[tag]].push_back(tag);
@@ -1604,11 +1751,14 @@ module tb_lsh_sched;
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    table_write(0, HEAVY_CAP);
+    table_write(0, (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) ? 1 : HEAVY_CAP);
     table_write(4, LIGHT_CAP);
     if (fp_mode) begin
       for (int p = 2; p < NUM_PROFILES; p++) table_write(4 * p, LIGHT_CAP);
-      for (int p = 0; p < NUM_PROFILES; p++) fp_cap_write(p, fp_profile_cap(p));
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        fp_cap_write(p, (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) ? FP_SHORT_CAP :
+                     fp_profile_cap(p));
+      end
       model_on = mode != MODE_FP_ABORT && mode != MODE_FP_WINDOW;
     end
     @(posedge clk);
@@ -1626,7 +1776,8 @@ module tb_lsh_sched;
         fp_abort_listed = u_sched.fp_listed;
         regs_sched_abort_set <= NUM_QUEUES'(1) << 2;
       end
-      if ((mode == MODE_S1 || mode == MODE_FP_S1) && light_next < light_tags.size()
+      if ((mode == MODE_S1 || mode == MODE_FP_S1 || mode == MODE_FP_WAIT)
+          && light_next < light_tags.size()
           && (light_next == 0 || job_done[light_tags[light_next-1]] != 0)
           && intake_fifo[1].size() == 0 && $urandom_range(
               99
@@ -1673,6 +1824,8 @@ module tb_lsh_sched;
     end
     if (mode == MODE_FP_FAIR) check_fp_fair();
     if (mode == MODE_FP_S1) check_fp_latency();
+    if (mode == MODE_FP_WAIT) check_fp_wait();
+    if (mode == MODE_FP_SHARE) check_fp_share();
     if (mode == MODE_FP_MIX && fp_side_by_side == 0) fail("no dispatch beside a min-sum dispatch");
     if (mode == MODE_FP_ABORT) begin
       $display("fp abort: queue 2 aborted with first-pass lists %b", fp_abort_listed[3:0]);

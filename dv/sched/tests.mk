@@ -92,3 +92,21 @@ TESTS += sched_revoke_force
 sched_revoke_force_FILES := dv/sched/sched.f
 sched_revoke_force_TOP   := tb_lsh_sched
 sched_revoke_force_ARGS  := +mode=force +engines=2 +jobs=900 +seed=14
+
+# a light first-pass job behind first passes that run to the cap and end
+# short of their charge
+TESTS += sched_fp_wait
+sched_fp_wait_FILES := dv/sched/sched.f
+sched_fp_wait_TOP   := tb_lsh_sched
+sched_fp_wait_ARGS  := +mode=fp_wait +engines=2 +jobs=600 +seed=21
+
+# first-pass cycle shares of a capped and a light backlogged queue
+TESTS += sched_fp_share_q64
+sched_fp_share_q64_FILES := dv/sched/sched.f
+sched_fp_share_q64_TOP   := tb_lsh_sched
+sched_fp_share_q64_ARGS  := +mode=fp_share +quantum=64 +engines=2 +jobs=1200 +seed=22
+
+TESTS += sched_fp_share_q1024
+sched_fp_share_q1024_FILES := dv/sched/sched.f
+sched_fp_share_q1024_TOP   := tb_lsh_sched
+sched_fp_share_q1024_ARGS  := +mode=fp_share +quantum=1024 +engines=2 +jobs=1200 +seed=23
