@@ -673,30 +673,40 @@ robin of their own, charged in first-pass engine cycles, with the weights
 and QUANTUM of the queues and a signed first-pass deficit per queue. A
 queue is eligible when it has a first-pass job ready and a first-pass
 deficit above zero. A dispatch charges C_F, one capped first-pass decode of
-the job's profile (section 4.6), and the unused part is refunded when the
-decode ends. When the first-pass engine has a free bank and no queue with a
-first-pass job ready is eligible, each such queue gains weight x QUANTUM,
-but a top-up never raises a first-pass deficit above C_Fmax, the C_F of the
-profile with the highest first-pass cap. A queue whose first-pass jobs run
-out keeps a negative first-pass deficit and loses a positive one. The
-first-pass engine holds one decoding and one loaded job and revokes
-neither. A job that a first-pass engine fault returns goes to the head of
-its queue's first-pass ready list.
+the job's profile (section 4.6). When the decode ends, the unused part of
+C_F is refunded if it is more than 16 cycles, the drain that C_F allows. A
+first pass that runs to its cap takes at least 148 x (cap + 1) cycles, so it
+is charged C_F in full. When the first-pass engine has a free bank and no
+queue with a first-pass job ready is eligible, each such queue gains its
+top-up. The top-up of a queue is its weight x QUANTUM divided by 2^k,
+rounded down and at least 1. Here k is the smallest shift that brings the
+largest weight x QUANTUM of all queues to C_Fmax or below, and C_Fmax is the
+C_F of the profile with the highest first-pass cap. For example, a weight of
+1 on every queue, QUANTUM 1,024 and a cap of 2 on every profile give a C_Fmax
+of 460, a k of 2 and a top-up of 256. Top-ups keep the ratio of the weights,
+and because a top-up finds every queue it raises at zero or below, no
+first-pass deficit is raised above C_Fmax by a top-up. A queue whose
+first-pass jobs run out keeps a negative first-pass deficit and loses a
+positive one. Once the first-pass engine holds none of its jobs either, its
+debt is cut to less than its top-up. The first-pass engine holds one
+decoding and one loaded job and revokes neither. A job that a first-pass
+engine fault returns goes to the head of its queue's first-pass ready list.
 
 A ready first-pass job waits behind at most two first-pass decodes of other
 queues when one other queue has first-pass jobs, each of them runs to the
-cap of the longest profile, and the waiting queue owes less than its weight
-x QUANTUM. A top-up leaves at most C_Fmax, so a dispatch at the longest cap
-leaves its queue at zero or below, and that queue is eligible again only
-after another top-up. A top-up raises every queue with a job ready, so the
-waiting queue is eligible from the first top-up after its job is ready, no
-later than the other queue, and the round robin then takes it unless its own
-job was granted last. A top-up waits for a free bank because a queue topped
-up while both banks are full keeps its credit until the next free bank and
-would take that bank ahead of a queue that became ready in debt. A queue
-returns with a debt of at most the cycles of its own last first pass, so
-the bound covers a light queue whose first passes are shorter than weight x
-QUANTUM (at most 460 cycles against 1,024 in sched_fp_s1).
+cap of the longest profile, and the waiting queue owes less than its top-up.
+A top-up leaves at most C_Fmax and a first pass that runs to its cap earns
+no refund, so a dispatch at the longest cap leaves its queue at zero or
+below, and that queue is eligible again only after another top-up. A top-up
+raises every queue with a job ready, so the waiting queue is eligible from
+the first top-up after its job is ready, no later than the other queue, and
+the round robin then takes it unless its own job was granted last. A top-up
+waits for a free bank because a queue topped up while both banks are full
+keeps its credit until the next free bank and would take that bank ahead of
+a queue that became ready in debt. A queue that had no first-pass job in the
+arbiter or the engine returns owing less than its top-up, so the bound
+covers a light queue fed one job at a time, however long its first passes
+are.
 
 5.8 Abort and watchdog
 ----------------------
@@ -953,9 +963,11 @@ The register space is 64 KiB of 32-bit registers on s_axil. Writes to
 registers honour WSTRB. Writes to table windows need WSTRB = 1111. A
 response is SLVERR, with no effect, for an unmapped address, a partial
 window write, a value out of range, a write to a bank that jobs hold and a
-write that the table below forbids in the present state. Reads of windows
-return 0 with OKAY. A read and a write are served independently. A read in
-the same cycle as a write to the same register returns the old value.
+write that the table below forbids in the present state. A write to a
+register of several fields is refused whole when any field is out of range.
+Reads of windows return 0 with OKAY. A read and a write are served
+independently. A read in the same cycle as a write to the same register
+returns the old value.
 
 Bits outside the fields of a register or a window entry are ignored on write
 and read as zero, and the low two address bits are ignored. Range checks
@@ -979,7 +991,7 @@ Offset  Name           Access Reset      Fields
 0x010   COMMIT         WO     --         write [0] = 1 to flip ACTIVE_BANK
 0x014   BANK_USE       RO     0          [5:0] jobs holding bank 0, [21:16] bank 1
 0x018   WATCHDOG       RW     0          job limit in cycles, 0 = off
-0x01C   QUANTUM        RW     64         [15:0] deficit added per weight unit
+0x01C   QUANTUM        RW     64         [15:0] credit per weight unit
 0x020   QUEUE_ENABLE   RW     0          one bit per queue
 0x024   QUEUE_ABORT    W1S    0          one bit per queue, reads 1 while aborting
 0x028   ABORT_DONE     W1C    0          one bit per queue
@@ -1007,10 +1019,11 @@ Offset  Name           Access Reset      Fields
                                          REBUILD_CRC
 ======= ============== ====== ========== ==========================================
 
-QCFG resets to weight 1, reservation 0 and cap 32. A cap above 32 or a
-reservation above 32 is out of range. The counters of a queue wrap at 2^32.
-DONE counts its completions, FAIL those with a status other than OK and
-REBUILT, ITERS
+QCFG resets to weight 1, reservation 0 and cap 32. A weight of 0, a cap
+above 32 or a reservation above 32 is out of range, as is a QUANTUM of 0,
+because a queue in debt would then gain no credit. The counters of a queue
+wrap at 2^32. DONE counts its completions, FAIL those with a status other
+than OK and REBUILT, ITERS
 adds the iters field of every record and RETRIES adds decodes - 1 for every
 record with decodes of 1 or more. QSTALL adds the stalls field of every
 record, in the same cycle as the other counters of the record. QFPFAIL adds
