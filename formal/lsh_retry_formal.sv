@@ -185,7 +185,7 @@ module lsh_retry_formal
   localparam int SLOT_BITS = $bits(slot_state_t);
   localparam int PHASE_LSB = phase_lsb();
   localparam int UPSET_WIDTH = 8;
-  localparam int UPSET_LSB[4] = '{612, 457, 302, 147};
+  localparam int UPSET_LSB[4] = '{624, 466, 308, 150};
 
   function automatic int phase_lsb();
     slot_state_t                 probe;
@@ -975,11 +975,11 @@ module lsh_retry_formal
       if (u_retry.u_issue.issue_state_q == ISSUE_TABLE
           || u_retry.u_issue.issue_state_q == ISSUE_EXPECT) begin
         assert (u_retry.u_issue.issue_epoch_q
-                == u_retry.slot_q[u_retry.u_issue.issue_slot_q].epoch + 1'b1);
+                == sense_epoch_of(u_retry.slot_q[u_retry.u_issue.issue_slot_q]) + 1'b1);
       end
       if (u_retry.u_issue.issue_unsent_q != '0) begin
         assert (u_retry.u_issue.issue_epoch_q
-                == u_retry.slot_q[u_retry.u_issue.issue_slot_q].epoch);
+                == sense_epoch_of(u_retry.slot_q[u_retry.u_issue.issue_slot_q]));
         assert (u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_NONE
                 || u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_SETUP
                 || u_retry.slot_q[u_retry.u_issue.issue_slot_q].rb_state == RBS_MEMBER);

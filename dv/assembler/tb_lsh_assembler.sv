@@ -107,18 +107,18 @@ module tb_lsh_assembler;
   // ===========================================================================
 
   typedef struct {
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     logic [STROBE_W-1:0] strobe;
     int length;
     int id;
   } packet_t;
 
   // Expectation of a slot as the specification defines it
-  logic [EPOCH_W-1:0] model_epoch[NUM_SLOTS];
+  logic [SENSE_EPOCH_W-1:0] model_epoch[NUM_SLOTS];
   logic [NUM_READ_KINDS-1:0] model_mask[NUM_SLOTS];
   bit model_preset[NUM_SLOTS];
   logic [2**STROBE_W-1:0] model_got[NUM_SLOTS];
-  bit model_written[NUM_SLOTS];
+  int model_rows[NUM_SLOTS];
   int model_reads[NUM_SLOTS];
   int model_returned[NUM_SLOTS];
   bit model_error[NUM_SLOTS];
@@ -216,7 +216,7 @@ module tb_lsh_assembler;
   endfunction
 
   // A clear of the current stage leaves it, and its reads go on counting
-  function automatic void model_expect(input lsh_jid_t jid, input logic [NUM_READ_KINDS-1:0] mask,
+  function automatic void model_expect(input lsh_sense_id_t jid, input logic [NUM_READ_KINDS-1:0] mask,
                                        input bit preset);
     if (trace) begin
       $display("expect slot %0d epoch %0d mask %b preset %0d at cycle %0d", jid.slot, jid.epoch,
@@ -229,7 +229,7 @@ module tb_lsh_assembler;
     model_epoch[jid.slot] = jid.epoch;
     model_preset[jid.slot] = preset;
     model_got[jid.slot] = '0;
-    model_written[jid.slot] = 1'b0;
+    model_rows[jid.slot] = 0;
     model_reads[jid.slot] = $countones(mask);
     model_returned[jid.slot] = 0;
     model_error[jid.slot] = 1'b0;
@@ -237,24 +237,21 @@ module tb_lsh_assembler;
   endfunction
 
   // In a neighbor stage the bin is {n, count}: a neighbor read counts 4 and
-  // the first packet starts from the preset neighbor bit.
-  function automatic void model_merge(input packet_t packet, input bit first);
+  // the first packet that reaches a row starts it from the preset neighbor
+  // bit. A row that no packet of the stage reaches keeps what it held.
+  function automatic void model_merge(input packet_t packet);
     logic [SENSE_W-1:0] bits;
     logic [BIN_W-1:0] weight;
     logic [BIN_W-1:0] start;
     int rows;
+    bit first;
     rows   = (packet.length < BASE_COLS) ? packet.length : BASE_COLS;
     weight = (packet.strobe == 3'd7) ? 3'd4 : 3'd1;
     start  = model_preset[packet.jid.slot] ? 3'd4 : 3'd0;
 
-    // Rows that a short first packet leaves out hold no defined bins
-    if (first) begin
-      for (int row = rows; row < BASE_COLS; row++) begin
-        model_known[packet.jid.slot][row] = 1'b0;
-      end
-    end
     for (int row = 0; row < rows; row++) begin
-      bits = beat_bits(packet.id, row);
+      bits  = beat_bits(packet.id, row);
+      first = row >= model_rows[packet.jid.slot];
       if (first) begin
         for (int lane = 0; lane < Z; lane++) begin
           model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] = start + (bits[lane] ? weight : 3'd0);
@@ -266,6 +263,9 @@ module tb_lsh_assembler;
           model_row[packet.jid.slot][row][lane*BIN_W+:BIN_W] += bits[lane] ? weight : 3'd0;
         end
       end
+    end
+    if (rows > model_rows[packet.jid.slot]) begin
+      model_rows[packet.jid.slot] = rows;
     end
   endfunction
 
@@ -292,8 +292,7 @@ module tb_lsh_assembler;
       report.kind = PKT_STALE;
       counted = 1'b1;
     end else begin
-      model_merge(packet, !model_written[slot]);
-      model_written[slot] = 1'b1;
+      model_merge(packet);
       report.kind = (packet.length == BASE_COLS) ? PKT_MERGED : PKT_MALFORMED;
       if (report.kind == PKT_MALFORMED) begin
         model_error[slot] = 1'b1;
@@ -429,7 +428,7 @@ module tb_lsh_assembler;
     s_axis_sense_tlast  <= 1'b0;
   endtask
 
-  task automatic send_stage(input lsh_jid_t jid, input logic [NUM_READ_KINDS-1:0] mask,
+  task automatic send_stage(input lsh_sense_id_t jid, input logic [NUM_READ_KINDS-1:0] mask,
                             input bit preset);
     retry_assembler_expect_valid <= 1'b1;
     retry_assembler_expect       <= '{jid: jid, neighbor_preset: preset, strobe_mask: mask};
@@ -439,7 +438,7 @@ module tb_lsh_assembler;
     @(posedge clk);
   endtask
 
-  task automatic send_expect(input lsh_jid_t jid, input logic [MAX_STROBES:0] mask);
+  task automatic send_expect(input lsh_sense_id_t jid, input logic [MAX_STROBES:0] mask);
     send_stage(jid, NUM_READ_KINDS'(mask), 1'b0);
   endtask
 
@@ -570,7 +569,7 @@ module tb_lsh_assembler;
     count = $urandom_range(1, 6);
     for (int index = 0; index < count; index++) begin
       int slot;
-      lsh_jid_t jid;
+      lsh_sense_id_t jid;
       logic [NUM_READ_KINDS-1:0] mask;
       bit preset;
       slot = $urandom_range(NUM_SLOTS - 1);
@@ -638,7 +637,7 @@ module tb_lsh_assembler;
   // A hard read into every slot, so that no row is read before it is written
   task automatic fill_round();
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      lsh_jid_t jid;
+      lsh_sense_id_t jid;
       jid.slot  = SLOT_W'(slot);
       jid.epoch = model_epoch[slot] + 1'b1;
       send_expect(jid, 7'b000_0001);
@@ -651,7 +650,7 @@ module tb_lsh_assembler;
   // Short packets of one slot back to back, so that reads of a row meet
   // writes of the same row still in flight
   task automatic hazard_round();
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
     send_expect(jid, 7'b111_1111);
@@ -699,7 +698,7 @@ module tb_lsh_assembler;
     mark_dones = done_count;
   endtask
 
-  task automatic send_strobes(input lsh_jid_t jid, input int strobes[$]);
+  task automatic send_strobes(input lsh_sense_id_t jid, input int strobes[$]);
     foreach (strobes[index]) begin
       model_packet('{jid: jid, strobe: STROBE_W'(strobes[index]), length: BASE_COLS,
                    id: packet_count++});
@@ -711,8 +710,8 @@ module tb_lsh_assembler;
   // A strobe repeated within its stage, during its decode and after the
   // slot's next stage has started is never counted as a return
   task automatic duplicate_round();
-    lsh_jid_t jid;
-    lsh_jid_t old_jid;
+    lsh_sense_id_t jid;
+    lsh_sense_id_t old_jid;
     jid.slot = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
     mark_reports = report_count;
@@ -748,7 +747,7 @@ module tb_lsh_assembler;
 
   // Bins of a neighbor stage straight from its reads: {n, count}, n being the
   // neighbor read's bit, or nbit when the stage has no neighbor read
-  task automatic check_neighbor_bins(input lsh_jid_t jid, input int victim_ids[$],
+  task automatic check_neighbor_bins(input lsh_sense_id_t jid, input int victim_ids[$],
                                      input int neighbor_id, input bit nbit);
     for (int row = 0; row < BASE_COLS; row++) begin
       logic [SENSE_W-1:0] neighbor_bits;
@@ -776,8 +775,8 @@ module tb_lsh_assembler;
     check_slot(jid.slot);
   endtask
 
-  function automatic lsh_jid_t next_jid(input int slot);
-    lsh_jid_t jid;
+  function automatic lsh_sense_id_t next_jid(input int slot);
+    lsh_sense_id_t jid;
     jid.slot  = SLOT_W'(slot);
     jid.epoch = model_epoch[slot] + 1'b1;
     return jid;
@@ -785,7 +784,7 @@ module tb_lsh_assembler;
 
   // One neighbor stage with its packets in the order given. Returns the ids
   // of the victim reads and of the neighbor read that merged.
-  task automatic neighbor_stage(input lsh_jid_t jid, input logic [NUM_READ_KINDS-1:0] mask,
+  task automatic neighbor_stage(input lsh_sense_id_t jid, input logic [NUM_READ_KINDS-1:0] mask,
                                 input bit preset, input int order[$], output int victim_ids[$],
                                 output int neighbor_id);
     logic [NUM_READ_KINDS-1:0] seen;
@@ -809,8 +808,8 @@ module tb_lsh_assembler;
   endtask
 
   task automatic neighbor_round();
-    lsh_jid_t jid;
-    lsh_jid_t old_jid;
+    lsh_sense_id_t jid;
+    lsh_sense_id_t old_jid;
     int victim_ids[$];
     int neighbor_id;
     int slot;
@@ -886,7 +885,7 @@ module tb_lsh_assembler;
 
   // The stage is left in the middle of a packet, which then ends stale
   task automatic cancel_round();
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     packet_t  packet;
     jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
@@ -909,7 +908,7 @@ module tb_lsh_assembler;
   // An upset of the packet state or class in the middle of a packet restarts
   // the stage, and the rest of the packet still counts as its return
   task automatic fault_round(input bit class_upset);
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     packet_t  packet;
     jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
@@ -940,7 +939,7 @@ module tb_lsh_assembler;
   // An upset of the packet state between packets is logged and changes no
   // stage: the stage goes on and ends with its own packets
   task automatic idle_fault_round();
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
     send_expect(jid, 7'b000_0011);
@@ -994,7 +993,7 @@ module tb_lsh_assembler;
   endtask
 
   task automatic parity_round();
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     int row;
     jid.slot = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
@@ -1031,7 +1030,7 @@ module tb_lsh_assembler;
 
   // Packets while the block is disabled are dropped without a report
   task automatic disabled_round();
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     jid.slot  = SLOT_W'($urandom_range(NUM_SLOTS - 1));
     jid.epoch = model_epoch[jid.slot] + 1'b1;
     send_expect(jid, 7'b000_0001);
@@ -1060,14 +1059,14 @@ module tb_lsh_assembler;
       if (!(slot inside {busy_slots})) busy_slots.push_back(slot);
     end
     foreach (busy_slots[index]) begin
-      lsh_jid_t jid;
+      lsh_sense_id_t jid;
       jid.slot  = SLOT_W'(busy_slots[index]);
       jid.epoch = model_epoch[busy_slots[index]] + 1'b1;
       send_expect(jid, 7'b111_1111);
     end
     for (int strobe = 0; strobe <= MAX_STROBES; strobe++) begin
       foreach (busy_slots[index]) begin
-        lsh_jid_t jid;
+        lsh_sense_id_t jid;
         jid.slot  = SLOT_W'(busy_slots[index]);
         jid.epoch = model_epoch[busy_slots[index]];
         short_packets.push_back('{jid: jid, strobe: STROBE_W'(strobe), length: 1,
@@ -1087,7 +1086,7 @@ module tb_lsh_assembler;
   task automatic short_write_round();
     packet_t short_packets[$];
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      lsh_jid_t jid;
+      lsh_sense_id_t jid;
       jid.slot  = SLOT_W'(slot);
       jid.epoch = model_epoch[slot] + 1'b1;
       send_expect(jid, 7'b000_0011);
@@ -1129,7 +1128,7 @@ module tb_lsh_assembler;
       if (!(slot inside {busy_slots}) && !(slot inside {new_slots})) new_slots.push_back(slot);
     end
     foreach (busy_slots[index]) begin
-      lsh_jid_t jid;
+      lsh_sense_id_t jid;
       jid.slot  = SLOT_W'(busy_slots[index]);
       jid.epoch = model_epoch[busy_slots[index]] + 1'b1;
       send_expect(jid, 7'b111_1111);
@@ -1140,7 +1139,7 @@ module tb_lsh_assembler;
     // one-beat repeats, each classified and dropped as a duplicate
     for (int repeat_index = 0; repeat_index < MAX_STROBES; repeat_index++) begin
       foreach (busy_slots[index]) begin
-        lsh_jid_t jid;
+        lsh_sense_id_t jid;
         jid.slot  = SLOT_W'(busy_slots[index]);
         jid.epoch = model_epoch[busy_slots[index]];
         short_packets.push_back('{jid: jid, strobe: '0, length: 1, id: packet_count++});
@@ -1153,7 +1152,7 @@ module tb_lsh_assembler;
       begin
         repeat ($urandom_range(1, 4)) @(posedge clk);
         foreach (new_slots[index]) begin
-          lsh_jid_t jid;
+          lsh_sense_id_t jid;
           jid.slot  = SLOT_W'(new_slots[index]);
           jid.epoch = model_epoch[new_slots[index]] + 1'b1;
           send_expect(jid, random_mask());
@@ -1165,7 +1164,7 @@ module tb_lsh_assembler;
     // the new stages return in full
     foreach (new_slots[index]) begin
       for (int strobe = 0; strobe <= MAX_STROBES; strobe++) begin
-        lsh_jid_t jid;
+        lsh_sense_id_t jid;
         jid.slot  = SLOT_W'(new_slots[index]);
         jid.epoch = model_epoch[new_slots[index]];
         if (model_mask[new_slots[index]][strobe]) begin
@@ -1199,12 +1198,12 @@ module tb_lsh_assembler;
     only_short_writes = $test$plusargs("short_writes_only");
     only_neighbor = $test$plusargs("neighbor_only");
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      model_epoch[slot] = EPOCH_W'($urandom);
+      model_epoch[slot] = SENSE_EPOCH_W'($urandom);
       model_mask[slot] = '0;
       model_reads[slot] = 0;
       model_returned[slot] = 0;
       model_got[slot] = '0;
-      model_written[slot] = 1'b0;
+      model_rows[slot] = 0;
       model_error[slot] = 1'b0;
       model_done[slot] = 1'b0;
       for (int row = 0; row < BASE_COLS; row++) begin

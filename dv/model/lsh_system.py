@@ -544,6 +544,7 @@ COPY_DECODE = 2
 COPY_NEXT_STAGE = 3
 COPY_RELEASE = 4
 PACKET_BEATS = lsh_code.BASE_COLS
+SENSE_EPOCHS = 64
 
 
 class SenseSlot:
@@ -567,7 +568,7 @@ class SenseSlot:
 
     def start_stage(self, strobes):
         assert self.outstanding == 0, "a stage starts only with no read outstanding"
-        self.epoch = (self.epoch + 1) % 8
+        self.epoch = (self.epoch + 1) % SENSE_EPOCHS
         self.received = set()
         self.strobes = set(strobes)
         self.outstanding = len(self.strobes)

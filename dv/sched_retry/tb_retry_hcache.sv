@@ -458,12 +458,12 @@ module tb_retry_hcache;
 
   typedef struct {
     int       due;
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     int       strobe;
   } packet_t;
 
   packet_t                 packets      [        $];
-  logic    [  EPOCH_W-1:0] exp_epoch    [NUM_SLOTS];
+  logic    [SENSE_EPOCH_W-1:0] exp_epoch    [NUM_SLOTS];
   logic    [NUM_READ_KINDS-1:0] exp_mask     [NUM_SLOTS];
   bit                      exp_valid    [NUM_SLOTS];
   int                      exp_returns  [NUM_SLOTS];

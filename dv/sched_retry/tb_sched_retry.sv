@@ -522,13 +522,13 @@ module tb_sched_retry;
 
   typedef struct {
     int       due;
-    lsh_jid_t jid;
+    lsh_sense_id_t jid;
     int       strobe;
   } packet_t;
 
   packet_t                 packets    [        $];
   logic                    exp_valid  [NUM_SLOTS];
-  logic    [  EPOCH_W-1:0] exp_epoch  [NUM_SLOTS];
+  logic    [SENSE_EPOCH_W-1:0] exp_epoch  [NUM_SLOTS];
   logic    [NUM_READ_KINDS-1:0] exp_mask   [NUM_SLOTS];
   logic    [NUM_READ_KINDS-1:0] exp_got    [NUM_SLOTS];
   int                      neighbor_reads;
@@ -602,7 +602,7 @@ module tb_sched_retry;
       if (command.channel != job_desc[tag].channel || command.die != job_desc[tag].die
           || command.block != job_desc[tag].block || int'(command.page) != aggressor_page(tag)
           || command.codeword != job_desc[tag].codeword
-          || command.page_type != entry.neighbor_page_type || command.reserved != '0
+          || command.page_type != entry.neighbor_page_type
           || command.offset
              != neighbor_offset[job_desc[tag].page_type][entry.neighbor_page_type]) begin
         fail($sformatf("neighbor read fields of job %0d", tag));
@@ -615,7 +615,7 @@ module tb_sched_retry;
     if (command.channel != job_desc[tag].channel || command.die != job_desc[tag].die
         || command.block != job_desc[tag].block || command.page != job_desc[tag].page
         || command.codeword != job_desc[tag].codeword
-        || command.page_type != job_desc[tag].page_type || command.reserved != '0) begin
+        || command.page_type != job_desc[tag].page_type) begin
       fail($sformatf("read command fields of job %0d", tag));
     end
     // a stopped stage may clear its expectation while its commands drain

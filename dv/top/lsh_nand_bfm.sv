@@ -18,7 +18,7 @@ module lsh_nand_bfm
     input  logic         rcmd_tvalid,
     output logic         rcmd_tready,
     output logic [255:0] sense_tdata,
-    output logic [  7:0] sense_tid,
+    output logic [ 10:0] sense_tid,
     output logic [  2:0] sense_tuser,
     output logic         sense_tlast,
     output logic         sense_tvalid,
@@ -41,7 +41,7 @@ module lsh_nand_bfm
     int         strobe;
     int         offset;
     int         codeword;
-    logic [7:0] tag;
+    logic [10:0] tag;
     longint     ready_cycle;
     bit         copy;
   } read_t;
@@ -178,11 +178,7 @@ module lsh_nand_bfm
     strobe = int'(command[44:42]);
     offset = int'($signed(command[52:45]));
     slot = int'(command[57:53]);
-    epoch = int'(command[60:58]);
-    if (command[63:61] != 3'd0) begin
-      $error("read command with reserved bits set: %h", command);
-      errors++;
-    end
+    epoch = int'(command[63:58]);
     // a neighbor read names its aggressor page, so it is matched by its slot
     if (strobe == NEIGHBOR_STROBE) begin
       job = slot_owner[slot];
@@ -222,7 +218,7 @@ module lsh_nand_bfm
       // a stage restarted after a control fault reads the same offsets again
       if (job_restart[job]) job_restart[job] = 1'b0;
       else job_run[job]++;
-      if (job_run[job] > 0 && job_last_strobe[job] >= 0 && epoch != ((job_epoch[job] + 1) % 8)) begin
+      if (job_run[job] > 0 && job_last_strobe[job] >= 0 && epoch != ((job_epoch[job] + 1) % 64)) begin
         $error("job %0d stage run %0d uses epoch %0d after epoch %0d", job, job_run[job], epoch,
                job_epoch[job]);
         errors++;
@@ -322,7 +318,7 @@ module lsh_nand_bfm
         read.codeword = 0;
       end
     end
-    read.tag = command[60:53];
+    read.tag = command[63:53];
     read.ready_cycle = cycle +
         longint'(random_range(random_state, nand_latency_min, nand_latency_max));
     read.copy = 1'b0;

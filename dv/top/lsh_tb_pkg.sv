@@ -160,7 +160,7 @@ package lsh_tb_pkg;
 
   // stale packet request to the NAND model
   bit stale_request;
-  logic [7:0] stale_tid;
+  logic [10:0] stale_tid;
 
   // packet copies: released by the program, and sent by the NAND model
   bit copy_release[MAX_JOBS];

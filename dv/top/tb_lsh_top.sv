@@ -38,7 +38,7 @@ module tb_lsh_top;
   // payloads offered in reset, unlike anything sent after it
   localparam logic [31:0] RESET_OFFER_DATA = 32'hA5A5_123F;
   localparam logic [255:0] RESET_OFFER_SENSE = {8{32'hA5C3_0F96}};
-  localparam logic [7:0] RESET_OFFER_TID = 8'h20;
+  localparam logic [10:0] RESET_OFFER_TID = 11'h020;
 
   // ===========================================================================
   // Clock, reset and ports
@@ -76,7 +76,7 @@ module tb_lsh_top;
   logic m_axis_rcmd_tready;
 
   logic [255:0] s_axis_sense_tdata;
-  logic [7:0] s_axis_sense_tid;
+  logic [10:0] s_axis_sense_tid;
   logic [2:0] s_axis_sense_tuser;
   logic s_axis_sense_tlast;
   logic s_axis_sense_tvalid;
@@ -105,14 +105,14 @@ module tb_lsh_top;
 
   // sense port: NAND model, or the probe beat after reset
   logic [255:0] nand_sense_tdata;
-  logic [7:0] nand_sense_tid;
+  logic [10:0] nand_sense_tid;
   logic [2:0] nand_sense_tuser;
   logic nand_sense_tlast;
   logic nand_sense_tvalid;
   logic probe_active;
   logic probe_sense_tvalid;
   logic [255:0] probe_sense_tdata;
-  logic [7:0] probe_sense_tid;
+  logic [10:0] probe_sense_tid;
   logic [2:0] probe_sense_tuser;
   logic probe_sense_tlast;
 
@@ -1144,7 +1144,7 @@ module tb_lsh_top;
         end
         "STALE": begin
           count = $sscanf(line, "STALE %h", a);
-          stale_tid = 8'(a);
+          stale_tid = 11'(a);
           stale_request = 1'b1;
           while (stale_request) @(posedge clk);
         end

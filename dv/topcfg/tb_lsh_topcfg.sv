@@ -78,7 +78,7 @@ module tb_lsh_topcfg;
   logic m_axis_rcmd_tready;
 
   logic [255:0] s_axis_sense_tdata;
-  logic [7:0] s_axis_sense_tid;
+  logic [10:0] s_axis_sense_tid;
   logic [2:0] s_axis_sense_tuser;
   logic s_axis_sense_tlast;
   logic s_axis_sense_tvalid;
@@ -107,7 +107,7 @@ module tb_lsh_topcfg;
 
   // sense port: NAND model, or the probe beat after reset
   logic [255:0] nand_sense_tdata;
-  logic [7:0] nand_sense_tid;
+  logic [10:0] nand_sense_tid;
   logic [2:0] nand_sense_tuser;
   logic nand_sense_tlast;
   logic nand_sense_tvalid;
@@ -1209,7 +1209,7 @@ module tb_lsh_topcfg;
         end
         "STALE": begin
           count = $sscanf(line, "STALE %h", a);
-          stale_tid = 8'(a);
+          stale_tid = 11'(a);
           stale_request = 1'b1;
           while (stale_request) @(posedge clk);
         end

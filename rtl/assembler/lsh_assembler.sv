@@ -43,6 +43,7 @@ module lsh_assembler
   // ===========================================================================
 
   localparam int BEAT_COUNT_W = 8;
+  localparam int ROW_CNT_W = $clog2(BASE_COLS + 1);
   localparam logic [BIN_W-1:0] BIN_MAX = '1;
   localparam int BIN_SUM_W = BIN_W + 1;
   localparam int NEIGHBOR_WEIGHT_LSB = 2;
@@ -55,7 +56,7 @@ module lsh_assembler
 
   typedef struct packed {
     logic [SENSE_W-1:0]  data;
-    lsh_jid_t            jid;
+    lsh_sense_id_t       jid;
     logic [STROBE_W-1:0] strobe;
     logic                last;
   } sense_beat_t;
@@ -67,7 +68,6 @@ module lsh_assembler
     CLASS_DROP,
     CLASS_STALE,
     CLASS_DUPLICATE,
-    CLASS_WRITE,
     CLASS_MERGE
   } packet_class_e;
 
@@ -80,7 +80,7 @@ module lsh_assembler
 
   typedef struct packed {
     beat_op_e            op;
-    lsh_jid_t            jid;
+    lsh_sense_id_t       jid;
     logic [STROBE_W-1:0] strobe;
     logic [ROW_W-1:0]    row;
     logic [SENSE_W-1:0]  bits;
@@ -164,15 +164,15 @@ module lsh_assembler
   // ===========================================================================
 
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    strobe_mask_t       mask;
-    logic               preset;
-    read_count_t        reads;
-    strobe_code_mask_t  received;
-    logic               written;
-    read_count_t        started;
-    read_count_t        returned;
-    logic               error;
+    logic [SENSE_EPOCH_W-1:0] epoch;
+    strobe_mask_t             mask;
+    logic                     preset;
+    read_count_t              reads;
+    strobe_code_mask_t        received;
+    logic [ROW_CNT_W-1:0]     rows;
+    read_count_t              started;
+    read_count_t              returned;
+    logic                     error;
   } slot_t;
 
   // A stage start resets the slot. A clear of the current stage only empties
@@ -192,7 +192,7 @@ module lsh_assembler
     return next;
   endfunction
 
-  slot_t                       slot_q           [NUM_SLOTS];
+  slot_t                            slot_q           [NUM_SLOTS];
 
   // ===========================================================================
   // Packet state
@@ -201,15 +201,16 @@ module lsh_assembler
   // Plain bits, so that a fault can hold any value the enums do not name.
   // The open flag repeats the body state, so that a fault in the middle of a
   // counted packet can hand its return to the rest of its beats.
-  logic     [             1:0] state_q;
-  logic                        state_illegal;
-  lsh_jid_t                    packet_jid_q;
-  logic     [    STROBE_W-1:0] packet_strobe_q;
-  logic     [     CLASS_W-1:0] packet_class_q;
-  logic                        packet_counted_q;
-  logic                        packet_preset_q;
-  logic     [BEAT_COUNT_W-1:0] packet_beats_q;
-  logic                        packet_open_q;
+  logic          [             1:0] state_q;
+  logic                             state_illegal;
+  lsh_sense_id_t                    packet_jid_q;
+  logic          [    STROBE_W-1:0] packet_strobe_q;
+  logic          [     CLASS_W-1:0] packet_class_q;
+  logic                             packet_counted_q;
+  logic                             packet_preset_q;
+  logic          [BEAT_COUNT_W-1:0] packet_beats_q;
+  logic          [   ROW_CNT_W-1:0] packet_rows_q;
+  logic                             packet_open_q;
 
   lsh_fsm_check #(
       .WIDTH(2)
@@ -273,9 +274,6 @@ module lsh_assembler
     end else if ((head_state_s0.mask & head_strobe_bit_s0) == '0) begin
       head_class_s0   = CLASS_STALE;
       head_counted_s0 = 1'b1;
-    end else if (!head_state_s0.written) begin
-      head_class_s0   = CLASS_WRITE;
-      head_counted_s0 = 1'b1;
     end else begin
       head_class_s0   = CLASS_MERGE;
       head_counted_s0 = 1'b1;
@@ -287,9 +285,10 @@ module lsh_assembler
   // ===========================================================================
 
   packet_class_e                    beat_class_s0;
-  lsh_jid_t                         beat_jid_s0;
+  lsh_sense_id_t                    beat_jid_s0;
   logic          [    STROBE_W-1:0] beat_strobe_s0;
   logic          [BEAT_COUNT_W-1:0] beat_index_s0;
+  logic          [   ROW_CNT_W-1:0] beat_rows_s0;
   beat_t                            beat_s0;
 
   always_comb begin
@@ -297,6 +296,7 @@ module lsh_assembler
     beat_jid_s0    = head_s0 ? in_beat_s0.jid : packet_jid_q;
     beat_strobe_s0 = head_s0 ? in_beat_s0.strobe : packet_strobe_q;
     beat_index_s0  = head_s0 ? '0 : packet_beats_q;
+    beat_rows_s0   = head_s0 ? head_state_s0.rows : packet_rows_q;
 
     beat_s0.jid    = beat_jid_s0;
     beat_s0.strobe = beat_strobe_s0;
@@ -306,20 +306,22 @@ module lsh_assembler
     beat_s0.report = in_beat_s0.last && (beat_class_s0 != CLASS_DROP);
     beat_s0.counted = head_s0 ? head_counted_s0 : packet_counted_q;
 
-    // Beats past the last column are counted but not merged.
+    // Beats past the last column are counted but not merged. A row that the
+    // stage has not written yet is written without a merge read, whatever
+    // the length and order of the stage's earlier packets.
     beat_s0.op = OP_NONE;
-    if (int'(beat_index_s0) < BASE_COLS) begin
-      if (beat_class_s0 == CLASS_WRITE) begin
-        beat_s0.op = OP_WRITE;
-      end else if (beat_class_s0 == CLASS_MERGE) begin
+    if ((int'(beat_index_s0) < BASE_COLS) && (beat_class_s0 == CLASS_MERGE)) begin
+      if (ROW_CNT_W'(beat_index_s0) < beat_rows_s0) begin
         beat_s0.op = OP_MERGE;
+      end else begin
+        beat_s0.op = OP_WRITE;
       end
     end
 
     case (beat_class_s0)
       CLASS_STALE:     beat_s0.kind = PKT_STALE;
       CLASS_DUPLICATE: beat_s0.kind = PKT_DUPLICATE;
-      CLASS_WRITE, CLASS_MERGE: begin
+      CLASS_MERGE: begin
         beat_s0.kind = (int'(beat_index_s0) == BASE_COLS - 1) ? PKT_MERGED : PKT_MALFORMED;
       end
       default:         beat_s0.kind = PKT_STALE;
@@ -342,6 +344,7 @@ module lsh_assembler
       packet_counted_q <= 1'b0;
       packet_preset_q  <= 1'b0;
       packet_beats_q   <= '0;
+      packet_rows_q    <= '0;
       packet_open_q    <= 1'b0;
     end else if (packet_fault) begin
       state_q       <= ST_HEAD;
@@ -355,6 +358,7 @@ module lsh_assembler
         packet_class_q   <= CLASS_W'(head_class_s0);
         packet_counted_q <= head_counted_s0;
         packet_preset_q  <= head_state_s0.preset;
+        packet_rows_q    <= head_state_s0.rows;
       end
       if (beat_index_s0 != '1) begin
         packet_beats_q <= beat_index_s0 + 1'b1;
@@ -547,11 +551,11 @@ module lsh_assembler
   // Slot expectation update
   // ===========================================================================
 
-  logic head_merge_s0;
   logic head_return_s0;
+  logic row_write_s0;
 
   assign head_return_s0 = load_s1 && head_s0 && head_counted_s0;
-  assign head_merge_s0  = head_return_s0 && (head_class_s0 inside {CLASS_WRITE, CLASS_MERGE});
+  assign row_write_s0   = load_s1 && (beat_s0.op == OP_WRITE);
 
   // A fault inside a packet leaves the stage of that packet, so the stage is
   // reissued. A counted packet cut open by the fault gives its count back, and
@@ -580,8 +584,9 @@ module lsh_assembler
           next.received = next.received | head_code_bit_s0;
           next.started  = next.started + 1'b1;
         end
-        if (head_merge_s0 && (int'(head_slot_s0) == slot)) begin
-          next.written = 1'b1;
+        if (row_write_s0 && (int'(beat_jid_s0.slot) == slot)
+            && (beat_jid_s0.epoch == next.epoch)) begin
+          next.rows = ROW_CNT_W'(beat_index_s0) + 1'b1;
         end
         if (tail_counted_s4 && (int'(tail_slot_s4) == slot)) begin
           next.returned = tail_returned_s4;
@@ -597,11 +602,11 @@ module lsh_assembler
   // Reports and events
   // ===========================================================================
 
-  logic     fault_done_pending;
-  logic     fault_event_pending;
-  lsh_jid_t fault_jid;
-  logic     tail_report_s4;
-  logic     tail_event_s4;
+  logic          fault_done_pending;
+  logic          fault_event_pending;
+  lsh_sense_id_t fault_jid;
+  logic          tail_report_s4;
+  logic          tail_event_s4;
 
   assign tail_report_s4 = beat_valid_s4 && beat_s4.report;
   assign tail_event_s4  = tail_report_s4 && (tail_kind_s4 != PKT_MERGED);

@@ -164,11 +164,11 @@ module lsh_assembler_checker
 
   // Stage of each slot as the expectations give it, and its counted packets
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic               neighbor;
-    logic               preset;
-    logic [3:0]         reads;
-    logic [3:0]         counted;
+    logic [SENSE_EPOCH_W-1:0] epoch;
+    logic                     neighbor;
+    logic                     preset;
+    logic [3:0]               reads;
+    logic [3:0]               counted;
   } stage_track_t;
 
   stage_track_t stage_q[NUM_SLOTS];
@@ -245,6 +245,40 @@ module lsh_assembler_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     assembler_retry_pkt_valid && (assembler_retry_pkt.kind == PKT_MERGED)
     && (assembler_retry_pkt.jid.epoch == report_stage.epoch) && report_stage.preset);
+
+  // ===========================================================================
+  // Rows of the current stage
+  // ===========================================================================
+
+  // A merge write-back comes with the read response of its row, and it must
+  // follow a write of that row in the same stage.
+  logic [BASE_COLS-1:0] rows_written_q[NUM_SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) rows_written_q[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        logic [BASE_COLS-1:0] next;
+        next = rows_written_q[slot];
+        if (assembler_cwbuf_wr_valid && (int'(assembler_cwbuf_wr.slot) == slot)
+            && (int'(assembler_cwbuf_wr.row) < BASE_COLS)) begin
+          next[assembler_cwbuf_wr.row] = 1'b1;
+        end
+        if (retry_assembler_expect_valid && (int'(retry_assembler_expect.jid.slot) == slot)
+            && ((retry_assembler_expect.strobe_mask != '0)
+                || (retry_assembler_expect.jid.epoch != stage_q[slot].epoch))) begin
+          next = '0;
+        end
+        rows_written_q[slot] <= next;
+      end
+    end
+  end
+
+  a_merge_row_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    assembler_cwbuf_wr_valid && cwbuf_assembler_rsp_valid
+    |-> rows_written_q[assembler_cwbuf_wr.slot][assembler_cwbuf_wr.row]);
 
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

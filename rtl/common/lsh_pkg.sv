@@ -38,7 +38,8 @@ package lsh_pkg;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int SLOT_CNT_W = SLOT_W + 1;
   localparam int EPOCH_W = 3;
-  localparam int TID_W = EPOCH_W + SLOT_W;
+  localparam int SENSE_EPOCH_W = 6;
+  localparam int TID_W = SENSE_EPOCH_W + SLOT_W;
   localparam int NUM_ENGINES = 2;
   localparam int ENGINE_W = 1;
   localparam int NUM_CHANNELS = 16;
@@ -248,16 +249,21 @@ package lsh_pkg;
     logic [3:0]           opcode;
   } lsh_desc_t;
 
-  // The job identity also serves as the sense TID and read command tag.
+  // Job identity between units, its epoch the low bits of the sense epoch
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
     logic [SLOT_W-1:0]  slot;
   } lsh_jid_t;
 
+  // Sense identity, the read command tag and sense TID
+  typedef struct packed {
+    logic [SENSE_EPOCH_W-1:0] epoch;
+    logic [SLOT_W-1:0]        slot;
+  } lsh_sense_id_t;
+
   // Read command beat
   typedef struct packed {
-    logic [2:0]               reserved;
-    lsh_jid_t                 tag;
+    lsh_sense_id_t            tag;
     logic [READ_OFFSET_W-1:0] offset;
     logic [STROBE_W-1:0]      strobe;
     logic [PTYPE_W-1:0]       page_type;
@@ -399,7 +405,7 @@ package lsh_pkg;
 
   // Stage expectation, neighbor_preset starts every bin at 4
   typedef struct packed {
-    lsh_jid_t                  jid;
+    lsh_sense_id_t             jid;
     logic                      neighbor_preset;
     logic [NUM_READ_KINDS-1:0] strobe_mask;
   } lsh_expect_t;
@@ -413,16 +419,16 @@ package lsh_pkg;
 
   // Sense packet end
   typedef struct packed {
-    lsh_jid_t            jid;
+    lsh_sense_id_t       jid;
     logic [STROBE_W-1:0] strobe;
     lsh_pkt_e            kind;
   } lsh_pkt_report_t;
 
   // Stage complete
   typedef struct packed {
-    lsh_jid_t jid;
-    logic     error;
-    logic     fault;
+    lsh_sense_id_t jid;
+    logic          error;
+    logic          fault;
   } lsh_sense_done_t;
 
   // Codeword-buffer access

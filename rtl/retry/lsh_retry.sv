@@ -191,7 +191,7 @@ module lsh_retry
   logic        [    NUM_SLOTS-1:0]                    slot_bank;
   logic        [    NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type;
   logic        [    NUM_SLOTS-1:0][      STAGE_W-1:0] slot_stage;
-  logic        [    NUM_SLOTS-1:0][      EPOCH_W-1:0] slot_epoch;
+  logic        [    NUM_SLOTS-1:0][SENSE_EPOCH_W-1:0] slot_epoch;
   logic        [    NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset;
   logic                                               issue_desc_ren;
   logic        [       SLOT_W-1:0]                    issue_desc_raddr;
@@ -200,7 +200,7 @@ module lsh_retry
   logic        [       SLOT_W-1:0]                    issue_pick_slot;
   logic                                               issue_stage_valid;
   logic        [       SLOT_W-1:0]                    issue_stage_slot;
-  logic        [      EPOCH_W-1:0]                    issue_stage_epoch;
+  logic        [SENSE_EPOCH_W-1:0]                    issue_stage_epoch;
   logic        [       MASK_W-1:0]                    issue_stage_mask;
   logic        [  LLR_TABLE_W-1:0]                    issue_stage_llr_table;
   logic        [              1:0]                    issue_stage_strobe_code;
@@ -223,7 +223,7 @@ module lsh_retry
       slot_bank[s] = slot_q[s].bank;
       slot_page_type[s] = slot_q[s].page_type;
       slot_stage[s] = slot_q[s].stage;
-      slot_epoch[s] = slot_q[s].epoch;
+      slot_epoch[s] = sense_epoch_of(slot_q[s]);
       slot_tracked_offset[s] = slot_q[s].tracked_offset;
     end
   end

@@ -179,9 +179,9 @@ module lsh_retry_checker
 
   // Expectation before commands
   a_rcmd_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_rcmd_tvalid |-> slot_q[command.tag.slot].epoch == command.tag.epoch
-        && slot_q[command.tag.slot].outstanding != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_rcmd_tvalid |-> sense_epoch_of(
+      slot_q[command.tag.slot]
+  ) == command.tag.epoch && slot_q[command.tag.slot].outstanding != '0);
 
   // ===========================================================================
   // Neighbor reads

@@ -22,7 +22,7 @@ module lsh_retry_issue
     input logic [NUM_SLOTS-1:0]                    slot_bank,
     input logic [NUM_SLOTS-1:0][      PTYPE_W-1:0] slot_page_type,
     input logic [NUM_SLOTS-1:0][      STAGE_W-1:0] slot_stage,
-    input logic [NUM_SLOTS-1:0][      EPOCH_W-1:0] slot_epoch,
+    input logic [NUM_SLOTS-1:0][SENSE_EPOCH_W-1:0] slot_epoch,
     input logic [NUM_SLOTS-1:0][READ_OFFSET_W-1:0] slot_tracked_offset,
 
     // Shared job table port
@@ -37,7 +37,7 @@ module lsh_retry_issue
     output logic        [       SLOT_W-1:0] issue_pick_slot,
     output logic                            issue_stage_valid,
     output logic        [       SLOT_W-1:0] issue_stage_slot,
-    output logic        [      EPOCH_W-1:0] issue_stage_epoch,
+    output logic        [SENSE_EPOCH_W-1:0] issue_stage_epoch,
     output logic        [       MASK_W-1:0] issue_stage_mask,
     output logic        [  LLR_TABLE_W-1:0] issue_stage_llr_table,
     output logic        [              1:0] issue_stage_strobe_code,
@@ -143,7 +143,7 @@ module lsh_retry_issue
   logic                            issue_state_illegal;
   logic        [       SLOT_W-1:0] issue_slot_q;
   logic                            issue_first_pass_q;
-  logic        [      EPOCH_W-1:0] issue_epoch_q;
+  logic        [SENSE_EPOCH_W-1:0] issue_epoch_q;
   rcmd_addr_t                      issue_addr_q;
   logic        [       MASK_W-1:0] issue_unsent_q;
   logic        [     STROBE_W-1:0] issue_strobe_q;

@@ -121,7 +121,7 @@ module lsh_retry_messages
     if (issue_expect_valid) begin
       retry_assembler_expect = issue_expect;
     end else begin
-      retry_assembler_expect.jid.epoch       = slot_q[clear_pick_slot].epoch;
+      retry_assembler_expect.jid.epoch       = sense_epoch_of(slot_q[clear_pick_slot]);
       retry_assembler_expect.jid.slot        = clear_pick_slot;
       retry_assembler_expect.neighbor_preset = 1'b0;
       retry_assembler_expect.strobe_mask     = '0;

@@ -9,6 +9,7 @@ package lsh_retry_pkg;
   localparam int MASK_W = NUM_READ_KINDS;
   localparam int READS_W = $clog2(MASK_W + 1);
   localparam int WATCHDOG_W = 32;
+  localparam int EPOCH_HIGH_W = SENSE_EPOCH_W - EPOCH_W;
 
   // An ended job whose read is still out after this long loses its slot.
   localparam int LOST_CYCLES = 1 << 20;
@@ -27,9 +28,9 @@ package lsh_retry_pkg;
     logic [3:0]         channel;
   } rcmd_addr_t;
 
-  // Read command without its reserved bits
+  // Read command body
   typedef struct packed {
-    lsh_jid_t                 tag;
+    lsh_sense_id_t            tag;
     logic [READ_OFFSET_W-1:0] offset;
     logic [STROBE_W-1:0]      strobe;
     rcmd_addr_t               addr;
@@ -46,7 +47,7 @@ package lsh_retry_pkg;
     logic                   bank;
   } ready_ctx_t;
 
-  // Read command beat with its reserved bits zero
+  // Read command beat
   function automatic lsh_rcmd_t rcmd_beat(input rcmd_body_t body);
     lsh_rcmd_t beat;
     beat           = '0;
@@ -118,6 +119,7 @@ package lsh_retry_pkg;
     logic                     fp_decoded;
     lsh_status_e              stop_status;
     lsh_status_e              end_status;
+    logic [EPOCH_HIGH_W-1:0]  epoch_high;
     logic [EPOCH_W-1:0]       epoch;
     logic [READS_W-1:0]       outstanding;
     logic [STAGE_W-1:0]       stage;
@@ -148,6 +150,13 @@ package lsh_retry_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic first_pass_of(input slot_state_t state);
     return (state.first_pass && (state.first_pass_copy != '0)) || (state.first_pass_copy == '1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sense epoch, whose low bits are the job identity's epoch
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SENSE_EPOCH_W-1:0] sense_epoch_of(input slot_state_t state);
+    return {state.epoch_high, state.epoch};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -34,16 +34,16 @@ module lsh_retry_slot
     input logic [READ_OFFSET_W-1:0] hcache_lookup_offset,
 
     // Stage issue
-    input logic                   issue_pick_valid,
-    input logic [     SLOT_W-1:0] issue_pick_slot,
-    input logic                   issue_stage_valid,
-    input logic [     SLOT_W-1:0] issue_stage_slot,
-    input logic [    EPOCH_W-1:0] issue_stage_epoch,
-    input logic [     MASK_W-1:0] issue_stage_mask,
-    input logic [LLR_TABLE_W-1:0] issue_stage_llr_table,
-    input logic                   issue_fault_valid,
-    input logic [     SLOT_W-1:0] issue_fault_slot,
-    input logic [     MASK_W-1:0] issue_fault_unsent,
+    input logic                     issue_pick_valid,
+    input logic [       SLOT_W-1:0] issue_pick_slot,
+    input logic                     issue_stage_valid,
+    input logic [       SLOT_W-1:0] issue_stage_slot,
+    input logic [SENSE_EPOCH_W-1:0] issue_stage_epoch,
+    input logic [       MASK_W-1:0] issue_stage_mask,
+    input logic [  LLR_TABLE_W-1:0] issue_stage_llr_table,
+    input logic                     issue_fault_valid,
+    input logic [       SLOT_W-1:0] issue_fault_slot,
+    input logic [       MASK_W-1:0] issue_fault_unsent,
 
     // Sense, decode and verdict
     input logic                         assembler_retry_pkt_valid,
@@ -261,9 +261,9 @@ module lsh_retry_slot
       // A slot that left the issue phase early still owns the reads that
       // go out, and its expectation is cleared behind them.
       if (issue_stage_valid && issue_stage_slot == SLOT_ID) begin
-        state.epoch       = issue_stage_epoch;
+        {state.epoch_high, state.epoch} = issue_stage_epoch;
         state.outstanding = state.outstanding + READS_W'($countones(issue_stage_mask));
-        state.llr_table   = issue_stage_llr_table;
+        state.llr_table = issue_stage_llr_table;
         if (state.phase == PH_ISSUE) begin
           state.phase = PH_SENSE;
         end else begin
@@ -278,13 +278,17 @@ module lsh_retry_slot
 
       // Returned reads
       if (assembler_retry_pkt_valid && assembler_retry_pkt.jid.slot == SLOT_ID
-        && assembler_retry_pkt.jid.epoch == state.epoch && state.outstanding != '0) begin
+        && assembler_retry_pkt.jid.epoch == sense_epoch_of(
+              state
+          ) && state.outstanding != '0) begin
         state.outstanding = state.outstanding - 1'b1;
       end
 
       // sense done
       if (assembler_retry_done_valid && assembler_retry_done.jid.slot == SLOT_ID
-        && assembler_retry_done.jid.epoch == state.epoch && state.phase == PH_SENSE) begin
+        && assembler_retry_done.jid.epoch == sense_epoch_of(
+              state
+          ) && state.phase == PH_SENSE) begin
         if (assembler_retry_done.fault) begin
           state = fault_job(state);
         end else if (assembler_retry_done.error) begin
