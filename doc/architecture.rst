@@ -209,7 +209,9 @@ first-pass pick has the depth of the min-sum pick without the engine choice.
 -------------------
 
 lsh_retry holds the job table and the slot epochs, drives m_axis_rcmd and
-decides every stage outcome. It releases a slot when the job has ended, the
+decides every stage outcome. Each slot keeps a six-bit sense epoch, which
+the read command tag and the stage expectation carry. Its low three bits
+are the epoch of the job identity {epoch, slot} that the other units see. It releases a slot when the job has ended, the
 record is written, the engines and the assembler have let it go and no read
 is outstanding. Each slot records whether the scheduler and engines or the
 output hold its job. A slot whose phase is upset while the scheduler or an
@@ -294,7 +296,7 @@ The port table of the retry sequencer is given below.
 Signal                         Dir   Type                           Meaning
 ============================== ===== ============================== =====================================
 retry_assembler_expect_valid   out   logic                          pulse: stage reads issued
-retry_assembler_expect         out   lsh_expect_t                   {epoch, slot}, strobe mask
+retry_assembler_expect         out   lsh_expect_t                   {sense epoch, slot}, strobe mask
 assembler_retry_pkt_valid      in    logic                          pulse: a counted packet ended
 assembler_retry_pkt            in    lsh_pkt_report_t
 assembler_retry_done_valid     in    logic                          pulse: all expected packets ended
@@ -325,9 +327,9 @@ output_retry_rb_fault_begun    in    logic                          the final wr
 
 lsh_assembler checks each packet against the expectation of its slot and
 accumulates the bins. A strobe-7 packet adds 4 for each bit read as 1 and a
-victim packet adds 1, and the first packet of a stage starts from 4 x
-neighbor_preset, so the bins of a neighbor stage come out the same in any
-packet order. A merge needs a read and a write for every sense beat,
+victim packet adds 1, and the first packet of a stage that reaches a row
+starts it from 4 x neighbor_preset, so the bins of a neighbor stage come out
+the same in any packet order. A merge needs a read and a write for every sense beat,
 so the assembler has a read lane and a write lane. lsh_cwbuf serves the
 assembler and each engine's load in request order on each port. A read on
 the assembler lane accepted in cycle t returns in cycle t + 3. Each engine
@@ -371,8 +373,8 @@ loses none. It logs FSM_ILLEGAL with the slot of the lane's last read. The
 bank last waited for stays held in the cycle of the fault, and the FSM
 restarts in the active state when a read is waiting and in the idle state
 otherwise, so the fault never lengthens an engine read's wait past the
-bound below. The assembler lets a plain write (the first packet of a
-stage) leave its issue stage only with ready for its row as well, so every
+bound below. The assembler lets a plain write (a row the stage has not
+written yet) leave its issue stage only with ready for its row as well, so every
 write follows a ready row by exactly 3 cycles and the bank is clear of the
 assembler 3 cycles after the hold starts. An engine read is therefore granted
 after at most 12 cycles of waiting (8 to the hold, 3 for the writes in
@@ -386,9 +388,13 @@ cycle.
 The assembler classifies a packet at its first beat and reports it to the
 retry sequencer at its last beat only when it counts as a return, so the
 sequencer's count of outstanding reads never drops for a repeated or late
-packet. Each slot keeps the strobes counted in its current stage. A clear
-from the sequencer empties the slot's strobe mask but keeps that record,
-because the reads of a stage that was left go on counting until they return.
+packet. Each slot keeps the strobes counted in its current stage and the
+number of rows the stage has written. A beat of a row below that number is
+merged, and a beat past it is written plainly, so a short packet early in a
+stage never leaves later packets to merge into rows the stage did not
+write. A clear from the sequencer empties the slot's strobe mask but keeps
+that record, because the reads of a stage that was left go on counting until
+they return. The classification compares all six bits of the sense epoch.
 
 Each bank holds 1,184 rows (37 rows of each of the 32 slots). A row is
 stored as 768 data bits in an array of 256 x 256 macros, 5 deep and 3 wide,

@@ -69,7 +69,7 @@ m_axis_rcmd_tdata       out   64     read command, one per beat
 m_axis_rcmd_tvalid      out   1
 m_axis_rcmd_tready      in    1
 s_axis_sense_tdata      in    256    one codeword column of sense bits per beat
-s_axis_sense_tid        in    8      {epoch, slot} of the read
+s_axis_sense_tid        in    11     {epoch, slot} of the read
 s_axis_sense_tuser      in    3      strobe index of the read
 s_axis_sense_tlast      in    1      last beat of a packet
 s_axis_sense_tvalid     in    1
@@ -149,8 +149,7 @@ Bits        Field    Meaning
 [44:42]     strobe   0 for the hard read, 1 to 6 for the extra strobes,
                      7 for the neighbor read of section 5.9
 [52:45]     offset   signed read-level offset in threshold steps
-[60:53]     tag      {epoch[2:0], slot[4:0]}, returned as the packet's TID
-[63:61]     --       zero
+[63:53]     tag      {epoch[5:0], slot[4:0]}, returned as the packet's TID
 =========== ======== =====================================================
 
 3.4 Sense packet
@@ -481,7 +480,7 @@ by the block.
 A stage holds a signed read offset o, a strobe count code (0, 1, 2 or 3 for
 0, 2, 4 or 6 strobes), an unsigned step, an LLR table choice and a neighbor
 flag with a neighbor page type (section 5.9). Every stage starts
-by advancing the slot's epoch by one, modulo 8, and issues its hard read and
+by advancing the slot's epoch by one, modulo 64, and issues its hard read and
 then its strobes in index order, and a neighbor stage then its neighbor read
 (section 5.9), all tagged with {epoch, slot}. The hard read
 has offset sat8(o + t), where t is the job's tracked offset and sat8 limits
@@ -538,6 +537,13 @@ outstanding. A strobe has been received in a stage once a packet of it has
 counted there. Any other packet is dropped without counting, so a repeated or
 late packet never stands in for a read that is still in flight.
 
+The epoch is six bits wide, so a slot takes the same epoch again at its 64th
+later stage. A packet, a copy included, must therefore reach the port before
+its slot has started 64 more stages after the stage whose read it answers.
+The promise above holds for every packet that does. The slot's read
+commands show its stages, because each stage advances the epoch they carry
+by one. A later packet can be taken as the read of the current stage.
+
 s_axis_sense accepts a beat in every cycle while the packets are 148 beats
 long. Shorter packets can lower the rate, because their merges meet in the
 codeword buffer's banks, and a decoder load that has waited 8 cycles for a
@@ -569,7 +575,11 @@ all tracked, so a repeat of a strobe that the stage did not read is a
 duplicate as well.
 
 A stage has returned when the packets counted in it number its reads. The
-bins then hold the strobes merged. A strobe that the stage did not read counts
+bins then hold the strobes merged. A packet shorter than 148 beats merges
+only the columns it carries. A column that no earlier packet of the stage
+reached is written from the packet alone, without a read of the buffer, so a
+stage never takes bins of an earlier job and a short packet causes no
+BUF_PARITY. A strobe that the stage did not read counts
 in place of one that it did, so the last of the stage's reads to arrive finds
 no read outstanding and is dropped as STALE.
 
