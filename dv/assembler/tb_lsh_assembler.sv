@@ -1180,6 +1180,118 @@ module tb_lsh_assembler;
     foreach (new_slots[index]) check_slot(new_slots[index]);
   endtask
 
+  // Bins of a stage straight from its merged packets: a row counts the bits
+  // of every packet that reached it, from the preset neighbor bit
+  task automatic check_stage_bins(input int slot, input bit preset, input int ids[$],
+                                  input int lengths[$]);
+    for (int row = 0; row < BASE_COLS; row++) begin
+      int reached;
+      reached = 0;
+      foreach (ids[index]) if (lengths[index] > row) reached++;
+      if (reached == 0) continue;
+      for (int lane = 0; lane < Z; lane++) begin
+        logic [BIN_W-1:0] bin;
+        bin = preset ? 3'd4 : 3'd0;
+        foreach (ids[index]) begin
+          if (lengths[index] > row) bin += BIN_W'(beat_bits(ids[index], row)[lane]);
+        end
+        if (model_row[slot][row][lane*BIN_W+:BIN_W] !== bin || !model_known[slot][row]) begin
+          fail($sformatf("slot %0d row %0d lane %0d: model bin %0d, count of the reads %0d", slot,
+                         row, lane, model_row[slot][row][lane*BIN_W+:BIN_W], bin));
+        end
+      end
+    end
+    check_slot(slot);
+  endtask
+
+  // Stages of three reads whose packets come short and full in several
+  // orders. Rows past the end of the earlier packets count only the packets
+  // that reached them, and no merge reads a row the stage has not written.
+  task automatic short_first_round();
+    int orders[5][3] = '{'{20, 148, 148}, '{1, 148, 148}, '{7, 60, 148}, '{148, 9, 148},
+                          '{60, 7, 148}};
+    for (int order = 0; order < 5; order++) begin
+      for (int preset = 0; preset < 2; preset++) begin
+        lsh_sense_id_t jid;
+        int ids[$];
+        int lengths[$];
+        int strobes[$];
+        int malformed;
+        jid = next_jid($urandom_range(NUM_SLOTS - 1));
+        mark_reports = report_count;
+        mark_duplicates = duplicate_events;
+        mark_stales = stale_events;
+        mark_dones = done_count;
+        send_stage(jid, 8'b0000_0111, preset == 1);
+        strobes = '{0, 1, 2};
+        shuffle_strobes(strobes);
+        malformed = 0;
+        for (int index = 0; index < 3; index++) begin
+          ids.push_back(packet_count);
+          lengths.push_back(orders[order][index]);
+          if (orders[order][index] != BASE_COLS) malformed++;
+          model_packet('{jid: jid, strobe: STROBE_W'(strobes[index]),
+                       length: orders[order][index], id: packet_count++});
+        end
+        send_packets();
+        wait_drained();
+        expect_counts("stage with short packets", 3, 0, 0, 1);
+        check_stage_bins(jid.slot, preset == 1, ids, lengths);
+      end
+    end
+    $display("short packets in every place of a stage: ok");
+  endtask
+
+  function automatic void shuffle_strobes(ref int list[$]);
+    for (int index = list.size() - 1; index > 0; index--) begin
+      int other;
+      int swap;
+      other = $urandom_range(index);
+      swap = list[index];
+      list[index] = list[other];
+      list[other] = swap;
+    end
+  endfunction
+
+  // One slot runs 70 stages of one hard read each. At every stage start a
+  // copy of the packet of the stage 8, 16 and 63 stages back arrives
+  // before the stage's own packet. Each copy is stale, and the stage's bins
+  // are those of its own packet.
+  task automatic late_copy_round();
+    localparam int STAGES = 70;
+    int slot;
+    int stage_ids[STAGES];
+    lsh_sense_id_t stage_jids[STAGES];
+    int backs[3] = '{8, 16, 63};
+    slot = $urandom_range(NUM_SLOTS - 1);
+    for (int stage = 0; stage < STAGES; stage++) begin
+      lsh_sense_id_t jid;
+      int copies;
+      jid = next_jid(slot);
+      stage_jids[stage] = jid;
+      mark_reports = report_count;
+      mark_duplicates = duplicate_events;
+      mark_stales = stale_events;
+      mark_dones = done_count;
+      send_expect(jid, 7'b000_0001);
+      copies = 0;
+      foreach (backs[index]) begin
+        if (stage >= backs[index]) begin
+          model_packet('{jid: stage_jids[stage-backs[index]], strobe: '0, length: BASE_COLS,
+                       id: stage_ids[stage-backs[index]]});
+          copies++;
+        end
+      end
+      stage_ids[stage] = packet_count;
+      model_packet('{jid: jid, strobe: '0, length: BASE_COLS, id: packet_count++});
+      send_packets();
+      wait_drained();
+      expect_counts("late copies before the stage's own read", 1, 0, copies, 1);
+      check_stage_bins(slot, 1'b0, '{stage_ids[stage]}, '{BASE_COLS});
+    end
+    $display("late copies of %0d stages: ok", STAGES);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1265,6 +1377,16 @@ module tb_lsh_assembler;
 
     if (only_short_writes) begin
       short_write_round();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("short_first_only")) begin
+      short_first_round();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("late_copy_only")) begin
+      late_copy_round();
       $display("TEST PASSED");
       $finish;
     end

@@ -31,3 +31,15 @@ TESTS += assembler_neighbor
 assembler_neighbor_FILES := dv/assembler/tb_lsh_assembler.f
 assembler_neighbor_TOP   := tb_lsh_assembler
 assembler_neighbor_ARGS  := +seed=11 +rounds=16 +neighbor_only
+
+# short packets first, between and last in a stage, with and without a preset
+TESTS += assembler_short_first
+assembler_short_first_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_short_first_TOP   := tb_lsh_assembler
+assembler_short_first_ARGS  := +seed=9 +rounds=0 +short_first_only
+
+# copies of packets 8, 16 and 63 stages old in one slot
+TESTS += assembler_late_copy
+assembler_late_copy_FILES := dv/assembler/tb_lsh_assembler.f
+assembler_late_copy_TOP   := tb_lsh_assembler
+assembler_late_copy_ARGS  := +seed=13 +rounds=0 +late_copy_only

@@ -534,6 +534,9 @@ module tb_sched_retry;
   int                      neighbor_reads;
   int                      neighbor_skips;
   int                      exp_returns[NUM_SLOTS];
+  int                      stage_epoch[NUM_SLOTS];
+  int                      stage_starts[NUM_SLOTS];
+  int                      epochs;
   int                      mislabels;
   int                      next_strobe[NUM_SLOTS];
   int                      slow_reads;
@@ -665,6 +668,15 @@ module tb_sched_retry;
             && !retry_assembler_expect.strobe_mask[NEIGHBOR_STROBE]) begin
           neighbor_skips++;
         end
+        // every stage start advances the slot's sense epoch by one, modulo 64
+        if (stage_starts[slot] > 0
+            && int'(retry_assembler_expect.jid.epoch) != (stage_epoch[slot] + 1) % 64) begin
+          fail($sformatf("slot %0d stage %0d has sense epoch %0d after %0d", slot,
+                         stage_starts[slot], retry_assembler_expect.jid.epoch,
+                         stage_epoch[slot]));
+        end
+        stage_epoch[slot] = int'(retry_assembler_expect.jid.epoch);
+        stage_starts[slot]++;
         exp_valid[slot]   = 1'b1;
         exp_epoch[slot]   = retry_assembler_expect.jid.epoch;
         exp_mask[slot]    = retry_assembler_expect.strobe_mask;
@@ -1488,6 +1500,7 @@ module tb_sched_retry;
     if (!$value$plusargs("faults=%d", faults)) faults = 0;
     if (!$value$plusargs("phases=%d", phases)) phases = 0;
     if (!$value$plusargs("neighbor=%d", neighbor)) neighbor = 0;
+    if (!$value$plusargs("epochs=%d", epochs)) epochs = 0;
     neighbor_reads = 0;
     neighbor_skips = 0;
     kind_wanted  = 0;
@@ -1541,6 +1554,8 @@ module tb_sched_retry;
       slot_live[s]   = 1'b0;
       exp_valid[s]   = 1'b0;
       next_strobe[s] = -1;
+      stage_epoch[s] = 0;
+      stage_starts[s] = 0;
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -1687,6 +1702,13 @@ module tb_sched_retry;
       $display("upsets: retry %0d, scheduler %0d", injected_retry, injected_sched);
       if (status_count[ST_SENSE_ERROR] == 0) fail("no job ended with SENSE_ERROR");
       if (status_count[ST_CTRL_FAULT] == 0) fail("no job ended with CTRL_FAULT");
+    end
+    if (epochs != 0) begin
+      int most;
+      most = 0;
+      for (int s = 0; s < NUM_SLOTS; s++) if (stage_starts[s] > most) most = stage_starts[s];
+      $display("most stages in one slot: %0d", most);
+      if (most <= 2 * 64) fail("no slot took every sense epoch twice");
     end
     if (neighbor != 0) begin
       $display("neighbor reads %0d, neighbor stages without a read %0d", neighbor_reads,
