@@ -344,7 +344,8 @@ module lsh_retry_rebuild_checker
   a_rb_member_command_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_rcmd_tvalid && ghost_member_stage_q[command.tag.slot] |-> member_command_valid_q
-        && member_command_jid_q == command.tag);
+        && member_command_jid_q.slot == command.tag.slot
+        && member_command_jid_q.epoch == EPOCH_W'(command.tag.epoch));
 
   // ===========================================================================
   // Rebuild: member decode bounds

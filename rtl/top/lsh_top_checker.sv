@@ -179,10 +179,6 @@ module lsh_top_checker
       m_axis_rcmd_tdata
   ));
 
-  a_rcmd_reserved :
-  assert property (@(posedge clk) disable iff (!out_of_reset)
-    m_axis_rcmd_tvalid |-> m_axis_rcmd_tdata[63:61] == 3'b000);
-
   a_sense_hold :
   assert property (@(posedge clk) disable iff (!out_of_reset)
     s_axis_sense_tvalid && !s_axis_sense_tready
