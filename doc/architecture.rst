@@ -210,13 +210,14 @@ first-pass pick has the depth of the min-sum pick without the engine choice.
 
 lsh_retry holds the job table and the slot epochs, drives m_axis_rcmd and
 decides every stage outcome. Each slot keeps a six-bit sense epoch, which
-the read command tag and the stage expectation carry. Its low three bits
-are the epoch of the job identity {epoch, slot} that the other units see. It releases a slot when the job has ended, the
-record is written, the engines and the assembler have let it go and no read
-is outstanding. Each slot records whether the scheduler and engines or the
-output hold its job. A slot whose phase is upset while the scheduler or an
-engine holds the job enters the recovery phase, sends a stop on the stop
-pulse and restarts the stage only when the job is given back.
+the read command tag and the stage expectation carry. Its low three bits are
+the epoch of the job identity {epoch, slot} that the other units see. It
+releases a slot when the job has ended, the record is written, the engines
+and the assembler have let it go and no read is outstanding. Each slot
+records whether the scheduler and engines or the output hold its job. A slot
+whose phase is upset while the scheduler or an engine holds the job enters
+the recovery phase, sends a stop on the stop pulse and restarts the stage
+only when the job is given back.
 
 A job of opcode 2 runs stage F before its walk. Stage F takes the start
 stage s0 and tracked offset t of the history-cache lookup, advances the
@@ -329,11 +330,11 @@ lsh_assembler checks each packet against the expectation of its slot and
 accumulates the bins. A strobe-7 packet adds 4 for each bit read as 1 and a
 victim packet adds 1, and the first packet of a stage that reaches a row
 starts it from 4 x neighbor_preset, so the bins of a neighbor stage come out
-the same in any packet order. A merge needs a read and a write for every sense beat,
-so the assembler has a read lane and a write lane. lsh_cwbuf serves the
-assembler and each engine's load in request order on each port. A read on
-the assembler lane accepted in cycle t returns in cycle t + 3. Each engine
-lane has a queue of two entries, and cwbuf_engine_req_ready is low only
+the same in any packet order. A merge needs a read and a write for every
+sense beat, so the assembler has a read lane and a write lane. lsh_cwbuf
+serves the assembler and each engine's load in request order on each port.
+A read on the assembler lane accepted in cycle t returns in cycle t + 3.
+Each engine lane has a queue of two entries, and cwbuf_engine_req_ready is low only
 while that queue is full, so it never depends on the assembler's requests.
 While the queue is empty an engine read goes straight to the bank
 arbitration and is queued only when it loses its bank. An engine read
@@ -374,10 +375,10 @@ bank last waited for stays held in the cycle of the fault, and the FSM
 restarts in the active state when a read is waiting and in the idle state
 otherwise, so the fault never lengthens an engine read's wait past the
 bound below. The assembler lets a plain write (a row the stage has not
-written yet) leave its issue stage only with ready for its row as well, so every
-write follows a ready row by exactly 3 cycles and the bank is clear of the
-assembler 3 cycles after the hold starts. An engine read is therefore granted
-after at most 12 cycles of waiting (8 to the hold, 3 for the writes in
+written yet) leave its issue stage only with ready for its row as well, so
+every write follows a ready row by exactly 3 cycles and the bank is clear of
+the assembler 3 cycles after the hold starts. An engine read is therefore
+granted after at most 12 cycles of waiting (8 to the hold, 3 for the writes in
 flight and 1 behind the other engine), and returns at most 28 cycles after
 it was accepted (1 into the queue, 12 behind the read ahead of it, 12 of
 its own and 3 to the data). The rows of a 148-beat packet visit
