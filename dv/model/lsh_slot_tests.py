@@ -83,7 +83,7 @@ def test_sense_epoch_wrap(test):
     """
     p = test.program
     stages = tb_constant("LATE_COPY_STAGES")
-    epochs = 1 << tb_constant("EPOCH_W")
+    epochs = 1 << tb_constant("TID_EPOCH_W")
     chunks = walk_chunks(stages - 1)
     test.tables.retry[0] = [HARD]
     test.tables.retry[1] = [m.Stage(o, 0, 0, 0) for o in WALK_OFFSETS[: chunks[0][1]]]

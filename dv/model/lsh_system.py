@@ -545,6 +545,7 @@ COPY_DECODE = 2
 COPY_NEXT_STAGE = 3
 COPY_RELEASE = 4
 PACKET_BEATS = lsh_code.BASE_COLS
+SENSE_EPOCHS = 64
 
 
 class SenseSlot:
@@ -557,9 +558,8 @@ class SenseSlot:
     MALFORMED), otherwise counted and merged. The strobes received are kept
     until the slot's next stage starts.
 
-    Epochs count stages without wrapping, so a packet of any earlier stage of
-    the slot is stale however many stages have passed. The tag's epoch comes
-    round only after the lost-read limit, which no admitted packet outlives.
+    The epoch wraps at SENSE_EPOCHS, so a packet is found stale only while its
+    slot has started fewer than SENSE_EPOCHS stages after the packet's own.
     """
 
     def __init__(self):
@@ -572,7 +572,7 @@ class SenseSlot:
 
     def start_stage(self, strobes):
         assert self.outstanding == 0, "a stage starts only with no read outstanding"
-        self.epoch += 1
+        self.epoch = (self.epoch + 1) % SENSE_EPOCHS
         self.received = set()
         self.strobes = set(strobes)
         self.outstanding = len(self.strobes)

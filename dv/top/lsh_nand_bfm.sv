@@ -12,17 +12,17 @@ module lsh_nand_bfm
 #(
     parameter int unsigned SEED = 32'h1234_5678
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic [     63:0] rcmd_tdata,
-    input  logic             rcmd_tvalid,
-    output logic             rcmd_tready,
-    output logic [    255:0] sense_tdata,
-    output logic [TAG_W-1:0] sense_tid,
-    output logic [      2:0] sense_tuser,
-    output logic             sense_tlast,
-    output logic             sense_tvalid,
-    input  logic             sense_tready
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic [           63:0] rcmd_tdata,
+    input  logic                   rcmd_tvalid,
+    output logic                   rcmd_tready,
+    output logic [          255:0] sense_tdata,
+    output logic [SENSE_TID_W-1:0] sense_tid,
+    output logic [            2:0] sense_tuser,
+    output logic                   sense_tlast,
+    output logic                   sense_tvalid,
+    input  logic                   sense_tready
 );
 
   // ===========================================================================
@@ -36,14 +36,14 @@ module lsh_nand_bfm
   localparam int DECODE_COPY_DELAY = 400;
 
   typedef struct {
-    int               job;
-    int               run;
-    int               strobe;
-    int               offset;
-    int               codeword;
-    logic [TAG_W-1:0] tag;
-    longint           ready_cycle;
-    bit               copy;
+    int                     job;
+    int                     run;
+    int                     strobe;
+    int                     offset;
+    int                     codeword;
+    logic [SENSE_TID_W-1:0] tag;
+    longint                 ready_cycle;
+    bit                     copy;
   } read_t;
 
   read_t pending[MAX_PENDING];
@@ -181,12 +181,8 @@ module lsh_nand_bfm
     };
     strobe = int'(command[44:42]);
     offset = int'($signed(command[52:45]));
-    slot = int'(command[53+:SLOT_W]);
-    epoch = int'(command[53+SLOT_W+:EPOCH_W]);
-    if ((command >> (53 + TAG_W)) != 0) begin
-      $error("read command with reserved bits set: %h", command);
-      errors++;
-    end
+    slot = int'(command[53+:TID_SLOT_W]);
+    epoch = int'(command[53+TID_SLOT_W+:TID_EPOCH_W]);
     // a neighbor read names its aggressor page, so it is matched by its slot
     if (strobe == NEIGHBOR_STROBE) begin
       job = slot_owner[slot];
@@ -226,7 +222,8 @@ module lsh_nand_bfm
       // a stage restarted after a control fault reads the same offsets again
       if (job_restart[job]) job_restart[job] = 1'b0;
       else job_run[job]++;
-      if (job_run[job] > 0 && job_last_strobe[job] >= 0 && epoch != ((job_epoch[job] + 1) % EPOCHS)) begin
+      if (job_run[job] > 0 && job_last_strobe[job] >= 0 &&
+          epoch != ((job_epoch[job] + 1) % TID_EPOCHS)) begin
         $error("job %0d stage run %0d uses epoch %0d after epoch %0d", job, job_run[job], epoch,
                job_epoch[job]);
         errors++;
@@ -327,7 +324,7 @@ module lsh_nand_bfm
         read.codeword = 0;
       end
     end
-    read.tag = command[53+:TAG_W];
+    read.tag = command[53+:SENSE_TID_W];
     read.ready_cycle = cycle +
         longint'(random_range(random_state, nand_latency_min, nand_latency_max));
     read.copy = 1'b0;

@@ -24,14 +24,13 @@ package lsh_tb_pkg;
   localparam int NO_OFFSET = 9999;
 
   // read tag {epoch, slot} of a read command and its packet's TID
-  localparam int SLOT_W = 5;
-  localparam int EPOCH_W = 3;
-  localparam int TAG_W = EPOCH_W + SLOT_W;
-  localparam int EPOCHS = 1 << EPOCH_W;
+  localparam int TID_SLOT_W = 5;
+  localparam int TID_EPOCH_W = 6;
+  localparam int SENSE_TID_W = TID_EPOCH_W + TID_SLOT_W;
+  localparam int TID_EPOCHS = 1 << TID_EPOCH_W;
 
   // Stages of one slot from a job's stage to the later stage that receives
-  // its late copy in top_sense_epoch_wrap. Eight bring a 3-bit epoch round,
-  // and a wider epoch must not come round so soon.
+  // its late copy in top_sense_epoch_wrap
   localparam int LATE_COPY_STAGES = 8;
 
   // job flags
@@ -171,7 +170,7 @@ package lsh_tb_pkg;
 
   // stale packet request to the NAND model
   bit stale_request;
-  logic [TAG_W-1:0] stale_tid;
+  logic [SENSE_TID_W-1:0] stale_tid;
 
   // packet copies: released by the program, and sent by the NAND model
   bit copy_release[MAX_JOBS];
