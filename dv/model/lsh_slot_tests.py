@@ -63,35 +63,38 @@ def decoded_at_once(job):
     return job.status == m.OK and job.decodes == 1
 
 
-def walk_chunks(stages):
-    """Stage counts of the walking jobs, page type 1 for full tables and 2 for the rest."""
+def walk_lengths(stages):
+    """Stage counts of the walking jobs that fail the given number of stages."""
     full, rest = divmod(stages, m.MAX_STAGES)
-    if full == 0:
-        return [(1, rest)]
-    return [(1, m.MAX_STAGES)] * full + ([(2, rest)] if rest else [])
+    return [m.MAX_STAGES] * full + ([rest] if rest else [])
 
 
 def test_sense_epoch_wrap(test):
-    """A copy of a finished job's packet that arrives in a later job's stage of the slot.
+    """Copies of a finished job's packet that arrive in a later job's stage of the slot.
 
     Every slot but one is held by a job whose read is never answered, so the
-    jobs below share the last slot. Job A reads one hard read and ends OK,
-    the walking jobs fail LATE_COPY_STAGES - 1 stages, and job C then starts
-    the next stage of the slot. A second packet of A's read arrives while C's
-    own read is held back. It must be dropped as stale, and C must decode its
-    own codeword.
+    jobs below share the last slot. In each case of sense_epoch_wrap.txt job
+    A reads one hard read and ends OK, walking jobs fail the stages between,
+    and job C then starts the slot's stage the case names. A second packet of
+    A's read arrives while C's own read is held back. It must be dropped as
+    stale, and C must decode its own codeword.
     """
     p = test.program
-    stages = tb_constant("LATE_COPY_STAGES")
     epochs = 1 << tb_constant("TID_EPOCH_W")
-    chunks = walk_chunks(stages - 1)
+    cases = [(name, int(stages)) for name, stages in read_cases("sense_epoch_wrap.txt")]
+    for name, stages in cases:
+        assert 1 <= stages < epochs, name
+
+    # one retry table for each walk length, page type 0 being the hard read
+    lengths = sorted({n for _, stages in cases for n in walk_lengths(stages - 1)})
+    assert len(lengths) < len(test.tables.retry), lengths
     test.tables.retry[0] = [HARD]
-    test.tables.retry[1] = [m.Stage(o, 0, 0, 0) for o in WALK_OFFSETS[: chunks[0][1]]]
-    if len(chunks) > 1:
-        test.tables.retry[2] = [m.Stage(o, 0, 0, 0) for o in WALK_OFFSETS[: chunks[-1][1]]]
+    ptype_of = {}
+    for ptype, length in enumerate(lengths, start=1):
+        test.tables.retry[ptype] = [m.Stage(o, 0, 0, 0) for o in WALK_OFFSETS[:length]]
+        ptype_of[length] = ptype
     capped_profiles(test.tables)
-    queues = [0, 1, 2, 3]
-    test.setup(queues=queues)
+    test.setup(queues=[0, 1, 2, 3])
 
     p.comment("every slot but one held at its hard read")
     held = [test.run(test.new_job(n % 4, n % 8, 0, FRESH)) for n in range(m.NUM_SLOTS - 1)]
@@ -102,49 +105,49 @@ def test_sense_epoch_wrap(test):
         p.add("WAIT_READS", test.jobs.index(job), 1)
     p.read(m.REG_STATUS, len(held) << 8, 0x3F00)
 
-    p.comment("job A ends OK, its copy kept back")
-    first = test.job_where(0, 0, 0, [FRESH], decoded_at_once, copy=(0, 0, m.COPY_RELEASE))
-    a = test.jobs.index(first)
-    test.send([first])
-    p.add("WAIT_RECORDS", a, 1)
+    slot = m.SenseSlot()
+    events = []
+    notes = []
+    for name, stages in cases:
+        p.comment(f"case {name}: job A ends OK, its copy kept back")
+        first = test.job_where(0, 0, 0, [FRESH], decoded_at_once, copy=(0, 0, m.COPY_RELEASE))
+        a = test.jobs.index(first)
+        test.send([first])
+        p.add("WAIT_RECORDS", a, 1)
+        epoch_a = slot.start_stage([0])
+        events.append(slot.packet(epoch_a, 0)[2])
 
-    p.comment(f"{stages - 1} failed stages in the same slot")
-    walkers = []
-    for ptype, count in chunks:
-        job = test.run(test.new_job(1, 1, ptype, DEAD))
-        assert job.status == m.UNCORRECTABLE and job.decodes == count, top.status_text(job)
-        test.send([job])
-        p.add("WAIT_RECORDS", test.jobs.index(job), 1)
-        p.add("SAME_SLOT", a, test.jobs.index(job))
-        walkers.append(job)
+        p.comment(f"{stages - 1} failed stages in the same slot")
+        for length in walk_lengths(stages - 1):
+            job = test.run(test.new_job(1, 1, ptype_of[length], DEAD))
+            assert job.status == m.UNCORRECTABLE and job.decodes == length, top.status_text(job)
+            test.send([job])
+            p.add("WAIT_RECORDS", test.jobs.index(job), 1)
+            p.add("SAME_SLOT", a, test.jobs.index(job))
+            for _ in range(length):
+                events.append(slot.packet(slot.start_stage([0]), 0)[2])
 
-    p.comment("job C starts the next stage, and A's copy arrives before C's read")
-    last = test.job_where(2, 2, 0, [FRESH], decoded_at_once)
-    c = test.jobs.index(last)
-    p.add("HOLD", c)
-    test.send([last])
-    p.add("WAIT_READS", c, 1)
-    p.add("SAME_SLOT", a, c)
-    p.add("COPY_SEND", a)
-    p.add("CYCLES", 100)
-    p.add("RELEASE", c)
-    p.add("WAIT_RECORDS", c, 1)
-    slots_used(p, len(held))
-    p.add("CYCLES", 50)
+        p.comment("job C starts the next stage, and A's copy arrives before C's read")
+        last = test.job_where(2, 2, 0, [FRESH], decoded_at_once)
+        c = test.jobs.index(last)
+        p.add("HOLD", c)
+        test.send([last])
+        p.add("WAIT_READS", c, 1)
+        p.add("SAME_SLOT", a, c)
+        p.add("COPY_SEND", a)
+        p.add("CYCLES", 100)
+        p.add("RELEASE", c)
+        p.add("WAIT_RECORDS", c, 1)
+        slots_used(p, len(held))
+        p.add("CYCLES", 50)
+        epoch_c = slot.start_stage([0])
+        events.append(slot.packet(epoch_a, 0)[2])
+        events.append(slot.packet(epoch_c, 0)[2])
+        notes.append(f"{name} {stages}")
 
     # the slot's packets in arrival order
-    slot = m.SenseSlot()
-    epoch_a = slot.start_stage([0])
-    events = [slot.packet(epoch_a, 0)[2]]
-    for job in walkers:
-        for _ in range(job.decodes):
-            epoch = slot.start_stage([0])
-            events.append(slot.packet(epoch, 0)[2])
-    epoch_c = slot.start_stage([0])
-    events.append(slot.packet(epoch_a, 0)[2])
-    events.append(slot.packet(epoch_c, 0)[2])
     events = [e for e in events if e is not None]
-    assert events == [m.EV_SENSE_STALE], events
+    assert events == [m.EV_SENSE_STALE] * len(cases), events
     test.drain_log([(code, m.UNIT_ASSEMBLER) for code in events])
     p.read(m.REG_ERR_COUNT, len(events))
 
@@ -152,8 +155,7 @@ def test_sense_epoch_wrap(test):
     for job in held:
         p.add("RELEASE", test.jobs.index(job))
     test.finish()
-    wraps = "comes round" if stages % epochs == 0 else "does not come round"
-    test.note = f"{stages} stages from A's to C's in one slot; the {epochs}-value epoch {wraps}"
+    test.note = f"stages from A's stage to C's ({', '.join(notes)}) of {epochs} epochs"
 
 
 # =============================================================================

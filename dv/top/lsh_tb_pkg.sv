@@ -29,10 +29,6 @@ package lsh_tb_pkg;
   localparam int SENSE_TID_W = TID_EPOCH_W + TID_SLOT_W;
   localparam int TID_EPOCHS = 1 << TID_EPOCH_W;
 
-  // Stages of one slot from a job's stage to the later stage that receives
-  // its late copy in top_sense_epoch_wrap
-  localparam int LATE_COPY_STAGES = 8;
-
   // job flags
   localparam int FLAG_DATA = 0;
   localparam int FLAG_DMA_ERROR = 1;

@@ -362,10 +362,11 @@ top_stop_window_DEPS  := $(STOP_VECTORS)/top_stop_window/program.txt
 SLOT_VECTORS := $(BUILD)/vectors/topslot
 
 $(SLOT_VECTORS)/%/program.txt: dv/model/lsh_slot_tests.py dv/top/lsh_tb_pkg.sv \
+                               dv/tests/cases/sense_epoch_wrap.txt \
                                dv/tests/cases/sense_short_first.txt $(TOP_MODEL)
 	$(PYTHON) dv/model/lsh_slot_tests.py $* $(@D)
 
-# a copy of a finished job's packet in a stage LATE_COPY_STAGES later
+# late copies of a finished job's packet in a later stage of its slot
 TESTS += top_sense_epoch_wrap
 top_sense_epoch_wrap_FILES := dv/top/tb_lsh_top.f
 top_sense_epoch_wrap_TOP   := tb_lsh_top
