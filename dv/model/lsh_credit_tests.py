@@ -31,21 +31,23 @@ QUANTUM_RESET = 64
 NAND_LATENCY = 200
 END_BOUND = 40000
 
+# The weight write also carries a cap of 16, which must not take effect
+# because the write is refused whole.
 REGISTERS = {
-    "weight": (m.REG_QCFG + 4 * ZERO_QUEUE, 0xFF, 32 << 16, QCFG_RESET),
-    "quantum": (m.REG_QUANTUM, 0xFFFF, 0, QUANTUM_RESET),
+    "weight": (m.REG_QCFG + 4 * ZERO_QUEUE, 16 << 16, QCFG_RESET),
+    "quantum": (m.REG_QUANTUM, 0, QUANTUM_RESET),
 }
 
 
 def test_zero_credit(test):
     """QCFG.WEIGHT or QUANTUM written with 0, then capped decodes on two queues.
 
-    Each case of zero_credit.txt writes the register with 0 and reads it back,
-    which must give a value that still serves the queue. Four jobs of pages
-    that never decode go to queue 5 and four to queue 22, one stage of one
-    hard read at cap 2, and every one of them must end within END_BOUND
-    cycles. The register is then written back, so that a case that fails
-    still ends.
+    Each case of zero_credit.txt writes the register with 0, which must be
+    answered SLVERR and leave the register as it was. Four jobs of pages that
+    never decode go to queue 5 and four to queue 22, one stage of one hard
+    read at cap 2, and every one of them must end within END_BOUND cycles.
+    The register is then written with its old value, so that a case that
+    fails still ends.
     """
     p = test.program
     test.tables.retry[0] = [m.Stage(0, 0, 0, 0)]
@@ -57,11 +59,11 @@ def test_zero_credit(test):
 
     notes = []
     for name, register, opcode in read_cases("zero_credit.txt"):
-        address, field, rest, restore = REGISTERS[register]
+        address, refused, value = REGISTERS[register]
         opcode = int(opcode)
         p.comment(f"case {name}: {register} written with 0, opcode-{opcode} jobs")
-        p.write(address, rest, m.RESP_ANY)
-        p.add("R_NONZERO", f"{address:04x}", f"{field:08x}")
+        p.write(address, refused, m.RESP_SLVERR)
+        p.read(address, value)
 
         jobs = []
         for n in range(2 * JOBS_PER_QUEUE):
@@ -73,7 +75,7 @@ def test_zero_credit(test):
         test.send(jobs)
         p.add("WAIT_RECORDS_BY", first, len(jobs), END_BOUND)
 
-        p.write(address, restore)
+        p.write(address, value)
         p.add("WAIT_RECORDS", first, len(jobs))
         notes.append(name)
 

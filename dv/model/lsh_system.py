@@ -116,7 +116,6 @@ OP_FIRST_PASS = 2
 FP_EITHER = 2
 RESP_OKAY = 0
 RESP_SLVERR = 2
-RESP_ANY = -1
 
 # event codes and units
 EV_PTR_FATAL = 3

@@ -475,13 +475,12 @@ module tb_lsh_top;
     axil_busy = 1'b0;
   endtask
 
-  // register write as software does it, keeping the testbench view of the
-  // ring; an expected response of -1 takes any answer
+  // register write as software does it, keeping the testbench view of the ring
   task automatic host_write(input logic [15:0] address, input logic [31:0] data,
                             input int expected_response);
     logic [1:0] response;
     axil_write(address, data, response);
-    if (expected_response >= 0 && int'(response) != expected_response) begin
+    if (int'(response) != expected_response) begin
       fail(
           $sformatf(
           "write %04h = %08h answered %0d, expected %0d", address, data, response, expected_response
@@ -1085,13 +1084,6 @@ module tb_lsh_top;
                  word,
                  mask
                  ));
-        end
-        "R_NONZERO": begin
-          count = $sscanf(line, "R_NONZERO %h %h", a, mask);
-          axil_read(16'(a), data, response);
-          if (response != 2'b00 || (data & mask) == 0)
-            fail($sformatf("read %04h = %08h (%0d), expected a value other than 0 under mask %08h",
-                           a, data, response, mask));
         end
         "POLL": begin
           count = $sscanf(line, "POLL %h %h %h %d", a, word, mask, b);
