@@ -5,9 +5,15 @@
 # ASAP7 times in picoseconds
 set period  2353
 set in_max  [expr {$period * 0.30}]
-set in_min  [expr {$period * 0.05}]
+set in_min  0
 set out_max [expr {$period * 0.30}]
-set out_min [expr {$period * 0.05}]
+set out_min 0
+
+# The minimum delays of the units must compose. An input can come straight
+# from a flop of the neighbouring unit, with only its clock-to-Q after the
+# edge, so the input minimum is 0 and assumes nothing of the driver. An
+# output minimum of 0 demands that an output holds until the edge, which is
+# what the receiving unit assumes of its input.
 
 create_clock -name clk -period $period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
