@@ -75,14 +75,6 @@ ifeq ($(DESIGN_NICKNAME),engine_records)
   export CORE_UTILIZATION = 6
 endif
 
-# The decoder datapath at 64 lanes met setup on the global-route estimate
-# and missed it by 55 ps on the extracted routes, so its timing is repaired
-# once more after the route, by a hook of the router's own in tools/. The
-# whole engine at reduced lanes holds that datapath and takes the same repair.
-ifneq ($(filter engine_datapath engine,$(DESIGN_NICKNAME)),)
-  export POST_DETAIL_ROUTE_TCL = $(REPO_HOME)/tools/routed_repair.tcl
-endif
-
 # -----------------------------------------------------------------------------
 # Port timing
 # -----------------------------------------------------------------------------
