@@ -30,18 +30,29 @@ separate minimum and maximum delays on every data port. A hold check
 launches and captures on the same edge, so jitter drops out of it, and after
 the clock tree step the skew is timed on the propagated tree. The 10 ps
 cover the error of that skew at the fast corner, about half a clock-buffer
-delay there. The values are given below as shares of the
-period.
+delay there. The port delays are given below.
 
 ============================ ======== ==========
 Constraint                   Share    Value (ps)
 ============================ ======== ==========
 clock period                 1.00     2,353
 input delay, maximum         0.30     706
-input delay, minimum         0.05     118
+input delay, minimum         0        0
 output delay, maximum        0.30     706
-output delay, minimum        0.05     118
+output delay, minimum        0        0
 ============================ ======== ==========
+
+The minimum delays are 0 so that the hold budgets of two units compose. An
+input of one unit can be driven straight from a flop of its neighbour and
+change one clock-to-Q after the edge, so a unit run assumes only that its
+inputs do not change before the edge. An output minimum of 0 demands the
+same of every output of the driving unit. A path from an input port to an
+output port is held by the hold repair like any other.
+
+The maximum delays do not compose in the same way. Each leaves 70% of the
+period to its own unit, so a path between two units that used its whole
+budget in both would take 1.4 periods. Such paths are timed only in the
+run of the whole block (section 3.4).
 
 In the chip the ports of a unit are driven and read by flops behind a clock
 tree as deep as its own. A layout run therefore times its port delays from
@@ -49,10 +60,10 @@ the clock arrival at one of its own flops (set_input_delay and
 set_output_delay with -reference_pin), the first register of the netlist
 that is no macro. pnr/config.mk sets PORT_DELAY_REFERENCE for this, and
 synthesis, which has no tree, times the ports from the ideal edge. Before
-the clock tree is built the arrival at that flop is the ideal edge, so each
-port keeps the budget of the table above. After it the arrival follows the
-built tree at each corner, so an input arrives its minimum delay after the
-flops that capture it are clocked, less their skew.
+the clock tree is built the arrival at that flop is the ideal edge. After
+it the arrival follows the built tree at each corner, so an input arrives
+its minimum delay after the flops that capture it are clocked, less their
+skew.
 
 A virtual clock whose source latency was one figure of insertion delay was
 tried first, on the whole block at reduced sizes with a latency of 600 ps
@@ -96,16 +107,18 @@ GDS_ALLOW_EMPTY            fake.*
 CORE_UTILIZATION           30
 PLACE_DENSITY              0.55
 NUM_CORES                  3
-POST_DETAIL_ROUTE_TCL      tools/routed_repair.tcl (engine_datapath, engine)
 POST_CTS_TCL               pnr/hold_repair.tcl
 HOLD_SLACK_MARGIN          20
 PORT_DELAY_REFERENCE       1 (read by syn/lsh_top.sdc)
 ========================== =========================================
 
-The datapath met setup on the global-route estimate and missed it by
-55 ps on the extracted routes, so its run repairs timing once more on the
-extracted routes after detailed routing, routes the changes and checks the
-route again, and its DRC figure is that of the repaired route.
+No timing repair runs after the route. The datapath needed one while its
+ports were timed from the ideal edge, because the long hold chains on its
+inputs came out later on the extracted routes than on the global-route
+estimate, and it missed setup by 55 ps. Under the port timing of section
+1.1 the datapath reaches the extracted routes with 374.9 ps of WC setup
+slack, and the script of that repair (tools/routed_repair.tcl) is kept
+outside the build.
 
 Two layout scripts handle the macros. The fakeregfile abstracts stop their
 M4 obstruction 0.1 um inside the pin edge, while the pins end at 0.024 um,
@@ -342,51 +355,44 @@ at reduced sizes through the size branch LSH_REDUCED_TOP (8 queues, 16
 slots) with 16 lanes in each engine, so that the paths between units are
 timed.
 
-Each run took the RTL of the release given in its row of section 3.2. The
-runs of cwbuf, engine_update, top and of every unit laid out on release 1.3
-take the port timing of section 1.1, and the others were made when the
-ports were timed from the ideal clock edge. The release 1.2 run of top was
-made before the buffer's first-pass lane was cut to the hard read. Release
-1.3 changed the register block, the assembler, the retry sequencer,
-the scheduler, the decoder control and the first-pass engine. The
-synthesized cell counts of the runs are given below, those of the release
-1.3 runs from their own synthesis.
+Each run took the RTL of the commit given in its row of section 3.2, with
+the port timing given there. The synthesized cell counts of the runs are
+given below, each from the synthesis of its own run. The full sizes of
+the units that run reduced come from make synth of that unit alone.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
-intake           lsh_intake        10,317      10,317     whole
+intake           lsh_intake        10,353      10,353     whole
 sched            lsh_sched         83,527      48,650     16 queues (LSH_16_QUEUES)
-retry            lsh_retry         119,266     n/a        8 slots (LSH_8_SLOTS)
+retry            lsh_retry         119,266     60,298     8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     12,489      12,489     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
-output           lsh_output        22,563      22,563     whole
-regs             lsh_regs          29,698      29,698     whole
+output           lsh_output        31,870      31,870     whole
+regs             lsh_regs          36,615      36,615     whole
 engine_ctrl      lsh_dec_ctrl      4,423       4,423      whole
 engine_tables    lsh_dec_tables    7,200       7,200      whole
-engine_llrmap    lsh_llrmap        n/a         11,943     LANES = 128 of 256
+engine_llrmap    lsh_llrmap        n/a         11,952     LANES = 128 of 256
 engine_unload    lsh_dec_unload    7,223       7,223      whole, 256 lanes
-engine_datapath  lsh_dec_datapath  n/a         92,176     LANES = 64 of 256
+engine_datapath  lsh_dec_datapath  n/a         92,197     LANES = 64 of 256
 engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      38,428     LANES = 128 of 256
-engine           lsh_engine        371,603     107,748    LANES = 64 of 256
+engine           lsh_engine        371,603     107,452    LANES = 64 of 256
 bf               lsh_bf            129,805     129,805    whole
-top              lsh_top           945,452     185,012    8 queues, 16 slots, LANES = 16
+top              lsh_top           945,452     370,840    8 queues, 16 slots, LANES = 16
 ================ ================= =========== ========== ==================================
 
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
-bits of the 4,096-entry history cache. In release 1.3 both reduced runs
-pass the 40,000 cells of a unit run. lsh_retry takes 45,282 cells at 8 slots
-with the neighbor stage, and lsh_sched, split into its engine and list
-parts, takes 48,650 at 16 queues. Each still routed in about 3 minutes.
-The full sizes of both were synthesized alone on release 1.3 with make
-synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry, which met with 12 ps and
-0 ps to spare, and lsh_retry met with 37 ps on the RTL of section 2.2,
-where its margin is given. With the cross-die rebuild of release 1.4,
-lsh_retry takes 119,266 cells at full size (section 2.2), and its run at 8
-slots placed 67,072 cells (section 3.2); the synthesized count of that run
-was not kept. The full size of lsh_dec_datapath was not synthesized on its
-own, nor that of lsh_llrmap.
+bits of the 4,096-entry history cache. Both reduced runs pass the 40,000
+cells of a unit run, lsh_retry with 60,298 cells at 8 slots and lsh_sched,
+split into its engine and list parts, with 48,650 at 16 queues, and each
+routes in under 2 minutes. The full sizes of both were synthesized alone
+on release 1.3 with make synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry,
+which met with 12 ps and 0 ps to spare, and lsh_retry met with 37 ps on the
+RTL of section 2.2, where its margin is given. With the cross-die rebuild
+of release 1.4, lsh_retry takes 119,266 cells at full size (section 2.2).
+The full size of lsh_dec_datapath was not synthesized on its own, nor that
+of lsh_llrmap.
 
 3.2 Results
 -----------
@@ -396,208 +402,237 @@ pnr/check_reports.py reads them from the reports of make pnr (each unit by
 ``make build/pnr/<run>/done``). Cells are the placed instances without
 fill, tap and other physical-only cells. Slack is in ps, on the parasitics
 extracted from the routed layout. DRC is the count of the router's final
-DRC report, and Minutes is the time of the layout flow alone. RTL names the
-release whose RTL the run took. Every run is of release 1.4. The engine's
-parts and lsh_bf ran at the commit that froze the engines for this
-release, and lsh_sched, lsh_assembler and lsh_cwbuf at a later commit,
-each synthesized from its own file list, none of whose files changed after
-it. The other runs took the final RTL. A unit passes when every net is routed, DRC
-is 0, no slack is negative and equivalence ends with exit status 0.
+DRC report, and Minutes is the time of the layout flow alone. RTL gives the
+commit whose RTL the run took, and Ports the minimum port delays of the
+run in ps, timed as section 1.1 gives. A unit passes when every net is
+routed, DRC is 0, no slack is negative and equivalence ends with exit
+status 0.
 
-=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-Run             RTL    Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
-=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          1.4    11,210  8      13,858     476.1 / 0.0        62.4 / 0.0        708.1 / 0.0        14.1 / 0.0        0   pass        2       pass
-sched           1.4    53,164  0      20,876     188.3 / 0.0        55.9 / 0.0        608.6 / 0.0        19.3 / 0.0        0   pass        2       pass
-retry           1.4    67,072  2      50,600     171.2 / 0.0        60.4 / 0.0        762.6 / 0.0        21.3 / 0.0        0   pass        2       pass
-assembler       1.4    15,249  0      5,904      636.8 / 0.0        53.5 / 0.0        768.0 / 0.0        17.6 / 0.0        0   pass        1       pass
-cwbuf           1.4    76,754  80     596,182    396.9 / 0.0        59.0 / 0.0        612.3 / 0.0        11.3 / 0.0        0   pass        6       pass
-output          1.4    41,836  46     58,872     766.7 / 0.0        58.4 / 0.0        828.0 / 0.0        15.4 / 0.0        0   pass        3       pass
-regs            1.4    43,214  0      20,218     797.5 / 0.0        63.1 / 0.0        1276.3 / 0.0       23.2 / 0.0        0   pass        1       pass
-engine_ctrl     1.4    5,524   0      2,352      517.9 / 0.0        56.3 / 0.0        708.7 / 0.0        19.4 / 0.0        0   pass        1       pass
-engine_tables   1.4    10,243  19     21,924     385.4 / 0.0        62.2 / 0.0        653.7 / 0.0        22.9 / 0.0        0   pass        1       pass
-engine_llrmap   1.4    13,671  0      6,946      741.6 / 0.0        62.8 / 0.0        819.6 / 0.0        23.2 / 0.0        0   pass        1       pass
-engine_unload   1.4    8,155   0      3,130      1173.7 / 0.0       58.6 / 0.0        1393.0 / 0.0       20.6 / 0.0        0   pass        1       pass
-engine_datapath 1.4    112,203 60     92,878     486.8 / 0.0        26.0 / 0.0        734.8 / 0.0        16.0 / 0.0        0   pass        21      pass
-engine_records  1.4    37,869  11     96,315     485.6 / 0.0        30.7 / 0.0        989.1 / 0.0        22.7 / 0.0        0   pass        2       pass
-engine_update   1.4    53,726  37     47,293     569.6 / 0.0        9.6 / 0.0         740.2 / 0.0        18.8 / 0.0        0   pass        4       pass
-engine          1.4    132,195 79     118,042    567.2 / 0.0        51.6 / 0.0        729.7 / 0.0        15.7 / 0.0        0   pass        11      pass
-bf              1.4    143,471 35     85,780     774.0 / 0.0        46.1 / 0.0        830.1 / 0.0        18.4 / 0.0        0   pass        4       pass
-top             1.4    457,791 207    679,146    196.2 / 0.0        28.4 / 0.0        900.5 / 0.0        10.1 / 0.0        0   not ended   17      fail
-=============== ====== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+Run             RTL     Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
+=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+intake          6e5f190 0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        0.9     pass
+sched           6e5f190 0     54,287  0      20,876     149.0 / 0.0        40.7 / 0.0        621.9 / 0.0        18.7 / 0.0        0   pass        1.3     pass
+retry           6e5f190 0     68,065  2      50,636     142.9 / 0.0        43.6 / 0.0        632.1 / 0.0        16.7 / 0.0        0   pass        1.6     pass
+assembler       6e5f190 0     15,593  0      5,904      625.7 / 0.0        52.8 / 0.0        762.3 / 0.0        16.0 / 0.0        0   pass        0.9     pass
+cwbuf           6e5f190 0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        6.7     pass
+output          6e5f190 0     43,377  46     58,872     747.6 / 0.0        24.8 / 0.0        819.9 / 0.0        11.3 / 0.0        0   pass        2.5     pass
+regs            6e5f190 0     43,651  0      20,218     838.4 / 0.0        56.2 / 0.0        1286.4 / 0.0       15.8 / 0.0        0   pass        1.4     pass
+engine_ctrl     6e5f190 0     6,121   0      2,352      456.3 / 0.0        56.0 / 0.0        682.2 / 0.0        19.5 / 0.0        0   pass        0.6     pass
+engine_tables   6e5f190 0     10,250  19     21,924     418.6 / 0.0        59.9 / 0.0        668.6 / 0.0        22.8 / 0.0        0   pass        0.9     pass
+engine_llrmap   6e5f190 0     13,798  0      6,946      661.6 / 0.0        48.6 / 0.0        781.1 / 0.0        20.7 / 0.0        0   pass        0.9     pass
+engine_unload   6e5f190 0     8,644   0      3,130      1162.3 / 0.0       58.1 / 0.0        1389.8 / 0.0       16.3 / 0.0        0   pass        0.6     pass
+engine_datapath 6e5f190 0     114,364 60     92,878     374.7 / 0.0        29.8 / 0.0        736.9 / 0.0        10.9 / 0.0        0   pass        5.2     pass
+engine_records  6e5f190 0     38,251  11     96,315     571.6 / 0.0        35.0 / 0.0        990.9 / 0.0        16.3 / 0.0        0   pass        1.7     pass
+engine_update   6e5f190 0     59,539  37     47,293     512.6 / 0.0        15.9 / 0.0        698.9 / 0.0        8.8 / 0.0         0   pass        1.9     pass
+engine          6e5f190 0     131,901 79     118,042    548.7 / 0.0        44.7 / 0.0        723.1 / 0.0        14.5 / 0.0        0   pass        7.9     pass
+bf              6e5f190 0     146,418 35     85,780     632.6 / 0.0        38.1 / 0.0        768.3 / 0.0        17.5 / 0.0        0   pass        2.9     pass
+top             6e5f190 0     462,151 207    679,058    145.2 / 0.0        46.3 / 0.0        877.7 / 0.0        7.4 / 0.0         0   stopped     16.3    fail
+=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+
+Every run took the RTL of 6e5f190 (release 1.4) with the port timing of
+section 1.1. The run of top was stopped in its equivalence check (section
+3.4).
 
 3.3 Attempts
 ------------
 
 A unit that failed was run a second time after a change of the layout
-settings, and a unit that failed twice is recorded with its best run. The
-failed attempts on the RTL of releases 1.1 and 1.2 are listed below. The
-other units passed at their first run, and so did every run on release
-1.3.
+settings, and a unit that failed twice is recorded with its best run.
+Under the port timing of section 1.1 every unit run of section 3.2 passed
+at its first attempt. engine_datapath and engine were laid out once more
+after the timing repair after the route was left out (section 1.2), and
+gave the same figures. Section 3.2 gives those second runs. The block
+routed and met timing, and its equivalence check did not end (section
+3.4).
 
-================ ======== ===========================================================
-Run              Attempt  Outcome
-================ ======== ===========================================================
-engine_datapath  1        at LANES = 64, routed with DRC 0, hold met and equivalent,
-                          WC setup -54.6 ps (TNS -229.1 ps) on the extracted routes,
-                          from the input ctrl_dp_dec_bank to the delta flops with about
-                          1,000 ps of hold buffers against a clock tree of 545 ps;
-                          passed with the timing repair after the route
-engine_datapath  1, 2     at LANES = 128 (168,047 cells), global routing 501,576
-                          tracks over capacity at 30% utilization; the second run, at
-                          20% and a density of 0.40, was stopped in global routing
-engine           1, 2     lsh_engine whole at 256 lanes (371,603 cells, 49 ps spare in
-                          synthesis): global routing 2,442,864 tracks over capacity
-                          after 95 minutes at 30%; the second run, at 15% and a
-                          density of 0.35, was stopped in global placement
-engine_llrmap    1        2,783 ports for 2,752 pin places at 30% utilization,
-                          stopped at pin placement; passed at 20%
-engine_records   1        10,763 ports for 5,768 pin places, stopped at pin
-                          placement; passed at 6%
-engine_update    1        at LANES = 128, WC hold -389.8 ps on about 11,000 input
-                          endpoints after the clock tree step, past the buffer limit
-                          of the hold repair; passed at LANES = 64
-engine_update    2        at LANES = 128 with the port delays of section 1.1: passed,
-                          2,145 hold buffers against a tree of 463 to 472 ps at the
-                          flops and 232 to 420 ps at the macros (WC)
-output           1        layout clean, equivalence gave no answer in 10 minutes,
-                          because the checker dropped every synthesis stage that
-                          lacked the macro declaration; passed once the stages
-                          carry it
-cwbuf            1        with the 12 um pin channels, global routing stayed over
-                          capacity (3.2 million tracks after 7 of 30 extra passes),
-                          stopped after 38 minutes
-cwbuf            2        with pin channels widened by pin count and rows spread over
-                          the core, routed with DRC 0, hold met and equivalent, WC
-                          setup -166.5 ps (TNS -8,868 ps)
-cwbuf            3        RTL with the write parity formed from the registered row and
-                          a two-entry queue on each engine lane, SDC with its own hold
-                          uncertainty: routed with DRC 0, hold met and equivalent, WC
-                          setup -69.8 ps (TNS -1,508.9 ps) on input paths through the
-                          bank-address adders and the write-data enable, each with 40
-                          to 55 hold buffers against a clock tree of 497 to 738 ps;
-                          29,276 hold buffers
-cwbuf            4        RTL with slot, row and write data registered ahead of the
-                          adders: stopped in detailed routing after a clock tree of
-                          651 to 1,004 ps; a rerun with the clock pin placed at the
-                          middle of an edge gave a balanced tree (625 to 644 ps) but
-                          stopped over capacity in global routing, and its read-parity
-                          path missed by 845 ps after clock-tree repair
-cwbuf            5        the release 1.1 RTL, which also lets an engine read bypass its
-                          empty queue, with the settings of run 3: routed with DRC 0,
-                          hold met and equivalent, WC setup -189.0 ps (TNS -5,167.1
-                          ps) from the engine request inputs into the queue entries
-                          behind 17 hold buffers; 40,675 hold buffers in 118,916 cells
-top              1        8 queues, 8 slots and 16 lanes (169,786 cells, 254 macros):
-                          the buffer's 144 fakeram7_128x64 tiles in rows 4 um apart
-                          left global routing over capacity (45,164 tracks after 30
-                          extra passes), stopped after 38 minutes
-cwbuf            6        the buffer's next revision (read parity checked per bank
-                          ahead of the port multiplexer, a first-pass read lane,
-                          27,486 cells and 4,157 flops) with the port delays of
-                          section 1.1: global routing ended over capacity beside
-                          the data-RAM tiles of banks 0 and 3 (5,349 nets across an
-                          edge of 4,608 tracks), so the flow stopped; the clock tree
-                          step had added 6 hold buffers against a tree of 834 to
-                          857 ps at the flops
-cwbuf            7        the release 1.1 RTL with the port delays of section 1.1:
-                          routed with DRC 0, every slack positive and equivalent,
-                          WC setup 77.6 ps spare on the read path from a data-RAM
-                          row register to port_rsp_s3; 90 hold buffers in 77,662
-                          cells against a tree of 807 to 834 ps at the flops
-cwbuf            8        the release 1.2 RTL, whose first-pass lane returns the hard
-                          read of a row (27,178 cells, 3,645 flops), with the
-                          settings of run 7: WC setup -168.2 ps after the clock
-                          tree on the parity check of bank 0 (read-row register
-                          to port_parity_error_s3), as the tiles of each bank lay
-                          in all five macro rows; stopped in global routing at
-                          2,603 tracks over capacity after 23 of 30 extra passes,
-                          to leave time for run 9
-cwbuf            9        the release 1.2 RTL with each bank in a region of its own:
-                          routed with DRC 0, every slack positive and equivalent,
-                          WC setup 396.9 ps spare from assembler_cwbuf_wr to the
-                          output cwbuf_assembler_req_ready; 116 hold buffers in
-                          76,754 cells against a tree of 790 to 818 ps at the flops
-top              2        8 queues, 16 slots and 16 lanes: routed with DRC 0, every
-                          slack positive; equivalence exit 2 (no answer)
-top              3        same size on this RTL, with a virtual port clock of 600 ps
-                          latency: routed with DRC 0, BC hold -48.3 ps at output
-                          ports; equivalence read no stage and was stopped
-                          (section 3.4)
-top              4        same size and RTL with the port delays of section 1.1:
-                          routed with DRC 0 and every slack positive; its
-                          equivalence check had not ended when this was written
-================ ======== ===========================================================
+The failed attempts are listed below. Ports gives the timing of each
+attempt: edge where every port was timed from the ideal clock edge with
+minimum delays of 118 ps, virtual for a virtual port clock of 600 ps
+latency, 118 for minimum delays of 118 ps from a flop of the run, and 0
+for the port timing of section 1.1.
 
-Runs 3 and 4 were the two attempts under the earlier port timing, which
-referred every port to the ideal clock edge. Run 7 laid out the release 1.1
-RTL under the port timing of section 1.1 and passed. Run 6 laid out the
-buffer with its first-pass lane, whose 768-bit response added a fourth row
-multiplexer, and global routing failed. The lane now takes the hard read of
-each bin (1 where the bin is not zero), formed at every bank beside its
-parity check, so its multiplexer and response register are 256 bits wide.
-Runs 8 and 9 were the two attempts on that RTL. Run 8 kept the macro
-placement, and each bank's parity check gathered its row from across the
-core. Run 9 places each bank in one quarter of the core. It needed 51
-minutes on a shared machine, passes, and is the cwbuf row of the results
-table.
+================ ======== ======== =======================================================
+Run              Attempt  Ports    Outcome
+================ ======== ======== =======================================================
+engine_datapath  1        edge     at LANES = 64, routed with DRC 0, hold met and
+                                   equivalent, WC setup -54.6 ps (TNS -229.1 ps) on the
+                                   extracted routes, from the input ctrl_dp_dec_bank to
+                                   the delta flops with about 1,000 ps of hold buffers
+                                   against a clock tree of 545 ps; passed with the timing
+                                   repair after the route
+engine_datapath  1, 2     edge     at LANES = 128 (168,047 cells), global routing 501,576
+                                   tracks over capacity at 30% utilization; the second
+                                   run, at 20% and a density of 0.40, was stopped in
+                                   global routing
+engine           1, 2     edge     lsh_engine whole at 256 lanes (371,603 cells, 49 ps
+                                   spare in synthesis): global routing 2,442,864 tracks
+                                   over capacity after 95 minutes at 30%; the second run,
+                                   at 15% and a density of 0.35, was stopped in global
+                                   placement
+engine_llrmap    1        edge     2,783 ports for 2,752 pin places at 30% utilization,
+                                   stopped at pin placement; passed at 20%
+engine_records   1        edge     10,763 ports for 5,768 pin places, stopped at pin
+                                   placement; passed at 6%
+engine_update    1        edge     at LANES = 128, WC hold -389.8 ps on about 11,000 input
+                                   endpoints after the clock tree step, past the buffer
+                                   limit of the hold repair; passed at LANES = 64
+engine_update    2        118      at LANES = 128: passed, 2,145 hold buffers against a
+                                   tree of 463 to 472 ps at the flops and 232 to 420 ps at
+                                   the macros (WC)
+output           1        edge     layout clean, equivalence gave no answer in 10 minutes,
+                                   because the checker dropped every synthesis stage that
+                                   lacked the macro declaration; passed once the stages
+                                   carry it
+cwbuf            1        edge     with the 12 um pin channels, global routing stayed over
+                                   capacity (3.2 million tracks after 7 of 30 extra
+                                   passes), stopped after 38 minutes
+cwbuf            2        edge     with pin channels widened by pin count and rows spread
+                                   over the core, routed with DRC 0, hold met and
+                                   equivalent, WC setup -166.5 ps (TNS -8,868 ps)
+cwbuf            3        edge     RTL with the write parity formed from the registered
+                                   row and a two-entry queue on each engine lane, SDC with
+                                   its own hold uncertainty: routed with DRC 0, hold met
+                                   and equivalent, WC setup -69.8 ps (TNS -1,508.9 ps) on
+                                   input paths through the bank-address adders and the
+                                   write-data enable, each with 40 to 55 hold buffers
+                                   against a clock tree of 497 to 738 ps; 29,276 hold
+                                   buffers
+cwbuf            4        edge     RTL with slot, row and write data registered ahead of
+                                   the adders: stopped in detailed routing after a clock
+                                   tree of 651 to 1,004 ps; a rerun with the clock pin
+                                   placed at the middle of an edge gave a balanced tree
+                                   (625 to 644 ps) but stopped over capacity in global
+                                   routing, and its read-parity path missed by 845 ps
+                                   after clock-tree repair
+cwbuf            5        edge     the release 1.1 RTL, which also lets an engine read
+                                   bypass its empty queue, with the settings of run 3:
+                                   routed with DRC 0, hold met and equivalent, WC setup
+                                   -189.0 ps (TNS -5,167.1 ps) from the engine request
+                                   inputs into the queue entries behind 17 hold buffers;
+                                   40,675 hold buffers in 118,916 cells
+top              1        edge     8 queues, 8 slots and 16 lanes (169,786 cells, 254
+                                   macros): the buffer's 144 fakeram7_128x64 tiles in rows
+                                   4 um apart left global routing over capacity (45,164
+                                   tracks after 30 extra passes), stopped after 38 minutes
+cwbuf            6        118      the buffer's next revision (read parity checked per
+                                   bank ahead of the port multiplexer, a first-pass read
+                                   lane, 27,486 cells and 4,157 flops): global routing
+                                   ended over capacity beside the data-RAM tiles of banks
+                                   0 and 3 (5,349 nets across an edge of 4,608 tracks), so
+                                   the flow stopped; the clock tree step had added 6 hold
+                                   buffers against a tree of 834 to 857 ps at the flops
+cwbuf            7        118      the release 1.1 RTL: routed with DRC 0, every slack
+                                   positive and equivalent, WC setup 77.6 ps spare on the
+                                   read path from a data-RAM row register to port_rsp_s3;
+                                   90 hold buffers in 77,662 cells against a tree of 807
+                                   to 834 ps at the flops
+cwbuf            8        118      the release 1.2 RTL, whose first-pass lane returns the
+                                   hard read of a row (27,178 cells, 3,645 flops), with
+                                   the settings of run 7: WC setup -168.2 ps after the
+                                   clock tree on the parity check of bank 0 (read-row
+                                   register to port_parity_error_s3), as the tiles of each
+                                   bank lay in all five macro rows; stopped in global
+                                   routing at 2,603 tracks over capacity after 23 of 30
+                                   extra passes, to leave time for run 9
+cwbuf            9        118      the release 1.2 RTL with each bank in a region of its
+                                   own: routed with DRC 0, every slack positive and
+                                   equivalent, WC setup 396.9 ps spare from
+                                   assembler_cwbuf_wr to the output
+                                   cwbuf_assembler_req_ready; 116 hold buffers in 76,754
+                                   cells against a tree of 790 to 818 ps at the flops
+top              2        edge     8 queues, 16 slots and 16 lanes on the release 1.2 RTL:
+                                   routed with DRC 0, every slack positive; equivalence
+                                   exit 2 (no answer)
+top              3        virtual  same size and RTL, with a virtual port clock of 600 ps
+                                   latency: routed with DRC 0, BC hold -48.3 ps at output
+                                   ports; equivalence read no stage and was stopped
+                                   (section 3.4)
+top              4        118      same size and RTL: routed with DRC 0 and every slack
+                                   positive; its equivalence check did not end
+top              5        118      RTL of eafca08: routed with DRC 0, WC setup 196.2 ps
+                                   and BC hold 10.1 ps spare; the open-tool equivalence
+                                   did not end within its hour
+top              6        0        RTL of 6e5f190: routed with DRC 0 and every slack
+                                   positive (section 3.4); the open-tool equivalence was
+                                   stopped while the model of the RTL was being built
+================ ======== ======== =======================================================
+
+Runs 3 and 4 of cwbuf were the two attempts on RTL changed for timing,
+with the ports timed from the ideal clock edge. Run 7 laid out the release 1.1 RTL with the ports timed
+from a flop of the run and passed. Run 6 laid out the buffer with its
+first-pass lane, whose 768-bit response added a fourth row multiplexer,
+and global routing failed. The lane now takes the hard read of each bin
+(1 where the bin is not zero), formed at every bank beside its parity
+check, so its multiplexer and response register are 256 bits wide. Runs 8
+and 9 were the two attempts on that RTL. Run 8 kept the macro placement,
+and each bank's parity check gathered its row from across the core. Run 9
+placed each bank in one quarter of the core and passed, and every later
+run of cwbuf keeps that placement.
 
 The layout settings that apply to every unit are the paired macro
 placement with 12 um pin channels (pnr/macro_place.tcl), widened in
 proportion to the pin count and spread over the core for macros with more
 than 256 signal pins (only fakeram7_256x256, in cwbuf, with each bank in a
-region of its own), the abstract
-copies with the M4 pin strip closed (pnr/macro_lefs.py), a hold margin of
-20 ps, and a second hold repair after the clock tree that may add up to
-the instance count in buffers (pnr/hold_repair.tcl). Units whose ports
-exceed the pin places of a 30% die get a lower utilization in
-pnr/config.mk.
+region of its own), the abstract copies with the M4 pin strip closed
+(pnr/macro_lefs.py), a hold margin of 20 ps, and a second hold repair
+after the clock tree that may add up to the instance count in buffers
+(pnr/hold_repair.tcl). Units whose ports exceed the pin places of a 30%
+die get a lower utilization in pnr/config.mk.
 
 With the hold uncertainty cut from 50 to 10 ps, the decoder datapath at
-16 lanes needed 2,068 hold buffers where it had needed about 17,600 (36,525
-cells, WC setup 338.1 ps, WC hold 51.2 ps, BC setup 679.6 ps, BC hold
-16.3 ps, DRC 0, equivalent).
+16 lanes with the ports timed from the ideal edge needed 2,068 hold
+buffers where it had needed about 17,600 (36,525 cells, WC setup 338.1 ps,
+WC hold 51.2 ps, BC setup 679.6 ps, BC hold 16.3 ps, DRC 0, equivalent).
 
-Under the earlier port timing, an input of a unit run arrived at its
-minimum delay of 118 ps while the flops behind it were clocked 300 to
-750 ps later by the tree of the run, which no path of the block sees. The
-hold repair padded every input path to cover that gap, and in cwbuf these
-chains were what missed setup. Run 5 of cwbuf needed 40,675 hold buffers,
-a third of its cells, and its worst paths ran from the engine request
-inputs through 17 hold buffers each. With the port delays taken from a
-flop of the run (run 7), the clock tree step added 24 hold buffers, the
-repair after global routing 66 more, and the worst WC path lies between
-registers.
+With the ports timed from the ideal edge, an input of a unit run arrived
+at its minimum delay of 118 ps while the flops behind it were clocked 300
+to 750 ps later by the tree of the run, which no path of the block sees.
+The hold repair padded every input path to cover that gap, and in cwbuf
+these chains were what missed setup. Run 5 of cwbuf needed 40,675 hold
+buffers, a third of its cells, and its worst paths ran from the engine
+request inputs through 17 hold buffers each. With the port delays taken
+from a flop of the run (run 7), the clock tree step added 24 hold
+buffers, the repair after global routing 66 more, and the worst WC path
+lies between registers.
 
-The hold buffers of each run are listed below. The reports of the earlier
-runs are not kept on this machine, so only the counts that this document
-recorded at the time are given, and the other runs show none.
+The minimum delays of 0 leave every path from an input port to a flop,
+and every path from a flop to an output port, to be held by the layout
+alone. The hold repair coped in every run, and every run kept a positive
+setup slack. The hold buffers of the runs of section 3.2 are
+listed below, beside those of the last run of the same unit with minimum
+delays of 118 ps from a flop of the run where one was recorded (release
+1.3, and for cwbuf run 9 on release 1.2 and for engine_update the run at
+128 lanes). The clock arrival at the flops is that of 4_clock_tree.rpt
+(WC), fewest to most.
 
-=============== =========== ========================================================
-Run             Hold bufs   Run and port timing
-=============== =========== ========================================================
-cwbuf           116         run 9, release 1.2 RTL, port delays from a flop of the run
-regs            0           release 1.3, port delays from a flop of the run
-assembler       50          release 1.3, port delays from a flop of the run
-retry           15          release 1.3 at 8 slots, port delays from a flop of the run
-sched           4           release 1.3 at 16 queues, port delays from a flop of the run
-engine_ctrl     34          release 1.3, port delays from a flop of the run
-bf              145         release 1.3, port delays from a flop of the run
-intake          311         release 1.3, port delays from a flop of the run
-output          79          release 1.3, port delays from a flop of the run
-engine_tables   0           release 1.3, port delays from a flop of the run
-engine_unload   0           release 1.3, port delays from a flop of the run
-cwbuf           90          run 7, release 1.1 RTL, port delays from a flop of the run
-cwbuf           40,675      run 5, release 1.1 RTL, ideal edge (earlier report)
-cwbuf           29,276      run 3, earlier RTL, ideal edge (earlier report)
-engine_update   2,145       128 lanes, port delays from a flop of the run
-top             916         run 4, port delays from a flop of the run
-top             8,456       run 3, virtual port clock of 600 ps
-engine_datapath 2,068       16 lanes, ideal edge, 10 ps hold uncertainty (earlier)
-engine_datapath 17,600      16 lanes, ideal edge, 50 ps hold uncertainty (earlier,
-                            about)
-other runs      not kept    earlier reports not available
-=============== =========== ========================================================
+=============== ========= ========= ===============
+Run             Hold bufs At 118 ps Flop clock (ps)
+=============== ========= ========= ===============
+intake          376       311       206 to 213
+sched           726       4         214 to 217
+retry           1,205     15        262 to 274
+assembler       390       50        141 to 148
+cwbuf           1,875     116       856 to 871
+output          2,515     79        294 to 303
+regs            451       0         237 to 243
+engine_ctrl     632       34        103 to 109
+engine_tables   9         0         341 to 348
+engine_llrmap   120       -         125 to 131
+engine_unload   486       0         103 to 105
+engine_datapath 1,778     -         522 to 537
+engine_records  1,348     -         498 to 509
+engine_update   8,257     2,145     429 to 443
+engine          1,697     -         386 to 410
+bf              3,102     145       374 to 394
+=============== ========= ========= ===============
+
+Many of the buffers sit on inputs that enter flops straight from the port,
+such as the check records (cnu_update_rec) of engine_update, and on paths
+from an input port to an output port, such as those of engine_ctrl.
+The BC hold slack after extraction is 8.8 to 22.8 ps, mostly below the
+20 ps that the repair aims at, because the repair works on the estimate of
+global routing and the extracted routes take a few ps from it.
 
 3.4 Whole block
 ---------------
@@ -605,15 +640,25 @@ other runs      not kept    earlier reports not available
 lsh_top is also laid out whole from the same configuration and SDC, so
 that the paths between units are timed. It runs with the size branch
 LSH_REDUCED_TOP of lsh_pkg (8 queues of 16 entries and 16 slots) and
-16 lanes in each engine, and synthesizes to 185,012 cells and 150 macros.
-Fewer lanes save little, because most of an engine does not scale with the
-lanes. At 8 slots the codeword buffer maps to 144 fakeram7_128x64 tiles,
-and global routing over their rows stayed over capacity, so that run was
-stopped. At 16 slots the block routed with DRC 0 in 21 minutes in run 2,
-and every slack was positive. Its clock tree spanned 419 to 770 ps.
+16 lanes in each engine, and on the RTL of 6e5f190 synthesizes to 370,840
+cells, 68,643 flops and 207 macros. Fewer lanes save little, because most
+of an engine does not scale with the lanes. At 8 slots the codeword buffer
+maps to 144 fakeram7_128x64 tiles, and global routing over their rows
+stayed over capacity, so that run was stopped.
 
-The paths between units were read from the routed layout with their worst
-slack. They are listed below.
+The last run took the RTL of 6e5f190 with the port timing of section 1.1.
+It routed with DRC 0 in 16 minutes, with WC setup 145.2 ps, WC hold
+46.3 ps, BC setup 877.7 ps and BC hold 7.4 ps spare, and 5,778 hold
+buffers against a clock tree of 713 to 731 ps at the flops (WC). The
+latest WC path lies inside the scheduler, from the first-pass dispatch
+context to a deficit register of lsh_sched_fp_wdrr, and the tightest BC
+hold path inside the first-pass engine, from its datapath to a bank macro.
+Every path between units therefore meets hold under the minimum port delays
+of 0, as the unit budgets compose.
+
+The paths between units were read from the routed layout of run 2 (release
+1.2 RTL, ports timed from the ideal edge) with their worst slack. They are
+listed below.
 
 =============================================== ============ ==========
 Path                                            Check        Slack (ps)
@@ -627,52 +672,27 @@ u_sched dispatch to engine 1 loaded job         WC hold      54.4
 engine 1 unload to u_output stage               BC hold      20.7
 =============================================== ============ ==========
 
-The routed netlist was not proved equivalent. The first check ended with
-exit 2 (no answer) after 21 minutes with 9,318 registers unpaired, because
-the checker read none of the synthesis stages and its search ran unguided.
-At this size the synthesis tool packs the stages with gzip, past about
-400 MiB of text, and writes them inside the packing in a short form of its
-own. The checker of this tool set reads neither form. A packed stage is
-refused at its first byte, and an unpacked one stops at the first line of
-the short form. tools/flow.mk records the checker's words for both.
+The routed netlist of the block has no equivalence proof. The equivalence
+checker of the unit runs gave no answer on the block at run 2 (exit 2
+after 21 minutes, 9,318 registers unpaired), because at this size the
+synthesis tool packs its stages with gzip in a short form of its own, which
+the checker reads neither packed nor unpacked, so its search runs without
+hints. tools/flow.mk records the checker's words for both forms. A
+synthesis at low effort packed its stages alike, and a ladder written by
+hand from the synthesis tool's design dumps was refused.
 
-The second attempt was a fresh synthesis and layout of the same size on
-this RTL (section 3.2, run top). The stages were unpacked before the check,
-which then found every stage unreadable at its first short line and ran
-without hints again. It was stopped after its search had started unguided. Two further trials
-found no way around the packing. A synthesis at low effort packed its
-stages alike, and a ladder written by hand from the design dumps of the
-synthesis tool was refused, because the checker does not parse the text of
-those dumps either. The whole block at reduced sizes therefore has no
-equivalence proof, and it counts as failed after two attempts. It needs a
-checker that reads packed stages, or a synthesis that writes them unpacked.
-
-The second attempt also ran with a virtual port clock whose latency was a
-single figure of 600 ps, before the port delays were moved to a flop of the
-run's own tree (section 1.1). Its clock tree measured 726 to 750 ps at the
-flops at WC and 350 to 385 ps at BC, and 8,456 hold buffers were added. It
-routed with DRC 0 and WC setup 168.1 ps spare, and missed BC hold by
-48.3 ps (TNS -9,166.7 ps) on output ports such as m_axi_wdata, whose
-capture the virtual clock placed at 600 ps. Run 4 laid the block out again
-with the port delays taken from a flop of its own tree. Its tree measured
-611 to 664 ps at the flops (WC), and it routed with DRC 0, WC setup
-274.5 ps, WC hold 47.8 ps, BC setup 1,026.9 ps and BC hold 12.7 ps spare,
-with 916 hold buffers. Its equivalence check, on the same packed stages,
-had not ended when this was written, and it is counted as failed. The
-paths between units in the table above are those of run 2.
-
-make pnr now proves the run top with open tools in place of the
-equivalence checker (tools/README.rst, section 5.1). Yosys writes AIGER
-models of the RTL and of the routed netlist, with the macros cut out at
-their pins, and ABC's dsec proves them sequentially equivalent. On
-lsh_intake this step proved the synthesized netlist equal to its RTL, and
-it found a copy of that netlist not equivalent in which the gate driving
-s_axis_desc_tready had been changed from OA21 to AO21. The reduced block
-was not laid out again on the final RTL of release 1.2, because the cwbuf
-runs took the time and the machine was shared, and a layout of the block
-takes 40 minutes alone. It was not laid out on release 1.3 either. Its
-routed netlist therefore has not been through the new
-step, and the run still counts as failed.
+make pnr therefore proves the run top with open tools (tools/README.rst,
+section 5.1). Yosys writes AIGER models of the RTL and of the routed
+netlist, with the macros cut out at their pins, and ABC's dsec proves them
+sequentially equivalent. On lsh_intake this step proved the synthesized
+netlist equal to its RTL, and it found a copy of that netlist not
+equivalent in which the gate driving s_axis_desc_tready had been changed
+from OA21 to AO21. On the block it does not end. The run of eafca08 gave
+no answer within its hour. In the run of 6e5f190 the model of the RTL was
+still being built after 38 minutes, at 11 GB. After memory_map it held
+3.56 million cells, and the opt pass that followed merged about 3,100 of
+them per pass, 93 passes before the check was stopped. The block
+therefore counts as failed.
 
 4 Gate level
 ============
@@ -708,15 +728,6 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* Only cwbuf, engine_update, top and the release 1.3 runs were laid out
-  under the port timing of section 1.1. The other unit runs were made with
-  the ports timed from the ideal clock edge, and their figures are those of
-  that timing.
-* Only regs, assembler, retry, sched, engine_ctrl, engine_tables,
-  engine_unload, bf, intake and output were laid out on the RTL of release
-  1.3. The run of top was made on release 1.2 before the
-  first-pass lane of the buffer was cut to the hard read, and was not
-  repeated.
 * The recovery and removal of the reset tree were not timed (section 1.1).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
