@@ -52,6 +52,12 @@ module tb_lsh_sched;
   localparam int MODE_FP_WINDOW = 10;
   localparam int MODE_FP_END_ORDER = 11;
   localparam int MODE_FORCE = 12;
+  localparam int MODE_SHARE = 13;
+
+  // share mode: decodes of the same length, or a capped queue beside light ones
+  localparam int SAME_CAP = 2;
+  localparam int SAME_CYCLES = SAME_CAP * ITER_MODEL + FILL_MODEL;
+  localparam int SHARE_QUEUES[3] = '{8, 24, 16};
 
   // ===========================================================================
   // Clock, reset and failure
@@ -276,6 +282,74 @@ module tb_lsh_sched;
   int end_queue     [         $];
   int end_cycles    [         $];
   bit end_backlogged[         $];
+
+  // queues, weights and profile caps of the share and latency modes
+  int share_count;
+  int share_weight[3];
+  bit share_mixed;
+  int light_iters;
+  int every_cap;
+  int heavy_jitter;
+  int idle_wait_limit;
+
+  // Jobs of the share mode go to each queue in proportion to the decodes that
+  // its weight buys, so that every queue runs out of jobs at about one time.
+  function automatic int share_job_queue(input int tag);
+    real rate [3];
+    real total;
+    real pick;
+    total = 0.0;
+    for (int k = 0; k < share_count; k++) begin
+      rate[k] = real'(share_weight[k]);
+      if (share_mixed) begin
+        rate[k] = rate[k] / real'(k == 0 ? HEAVY_CYCLES : 2 * ITER_MODEL + FILL_MODEL);
+      end
+      total += rate[k];
+    end
+    pick = total * real'($urandom_range(0, 9999)) / 10000.0;
+    for (int k = 0; k < share_count; k++) begin
+      if (pick < rate[k]) return k;
+      pick -= rate[k];
+    end
+    return share_count - 1;
+  endfunction
+
+  // Capped-decode charge of a profile cap
+  function automatic int capped_charge(input int cap);
+    return (cap == 0 ? 1 : cap > MAX_ITER ? MAX_ITER : cap) * ITER_CHARGE + FILL_CHARGE;
+  endfunction
+
+  // Longest run of top-up cycles: a queue owes at most the charge of the
+  // longest profile and gains (weight x QUANTUM) >> s a cycle, where s is the
+  // smallest shift that brings the largest weight's credit under that charge.
+  function automatic int topup_cycles_max();
+    int     charge_max;
+    int     weight_min;
+    int     weight_max;
+    int     shift;
+    longint credit_min;
+    charge_max = capped_charge(every_cap != 0 ? every_cap : MAX_ITER);
+    if (mode == MODE_SHARE && share_mixed) charge_max = capped_charge(HEAVY_CAP);
+    weight_min = 255;
+    weight_max = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (regs_sched_qcfg[q].weight < weight_min) weight_min = regs_sched_qcfg[q].weight;
+      if (regs_sched_qcfg[q].weight > weight_max) weight_max = regs_sched_qcfg[q].weight;
+    end
+    shift = 0;
+    while ((longint'(weight_max) * regs_sched_quantum >> shift) > charge_max) shift++;
+    credit_min = longint'(weight_min) * regs_sched_quantum >> shift;
+    return int'((charge_max + credit_min - 1) / credit_min);
+  endfunction
+
+  // Fairness windows count only while every measured queue has jobs waiting.
+  function automatic bit both_backlogged();
+    if (mode != MODE_SHARE) return intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0;
+    for (int k = 0; k < share_count; k++) begin
+      if (intake_fifo[SHARE_QUEUES[k]].size() == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   function automatic lsh_desc_t job_desc(input int tag);
     lsh_desc_t desc;
@@ -570,47 +644,6 @@ module tb_lsh_sched;
   end
 
   // ===========================================================================
-  // Dispatch rule at the pick
-  // ===========================================================================
-
-  // A queue decoding on one engine is not dispatched into the idle bank of an
-  // engine that decodes another queue. The rule is judged on the decodes at
-  // the pick, which are kept with the popped slot, because a decode can start
-  // on the other engine before the hand-over.
-  bit engine_busy      [  ENGINES];
-  int engine_busy_queue[  ENGINES];
-  bit pick_busy        [NUM_SLOTS] [ENGINES];
-  int pick_busy_queue  [NUM_SLOTS] [ENGINES];
-  int barred_picks;
-
-  always @(posedge clk) begin
-    if (rst_n && u_sched.dispatch_fire) begin
-      for (int e = 0; e < ENGINES; e++) begin
-        pick_busy[u_sched.pop_slot][e]       = engine_busy[e];
-        pick_busy_queue[u_sched.pop_slot][e] = engine_busy_queue[e];
-      end
-    end
-  end
-
-  function automatic bit open_at_pick(input int slot, input int engine, input int queue);
-    for (int other = 0; other < ENGINES; other++) begin
-      if (other != engine && pick_busy[slot][other] && pick_busy_queue[slot][other] == queue
-          && pick_busy[slot][engine] && pick_busy_queue[slot][engine] != queue) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Picks made while some queue was barred from the engine
-  function automatic bit any_barred_at_pick(input int slot, input int engine);
-    for (int other = 0; other < ENGINES; other++) begin
-      if (!open_at_pick(slot, engine, pick_busy_queue[slot][other])) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // ===========================================================================
   // Picks after a revoke
   // ===========================================================================
 
@@ -657,21 +690,8 @@ module tb_lsh_sched;
     if (!rst_n) mix_window <= 1'b0;
     else mix_window <= cycle % MIX_PERIOD == MIX_PERIOD - 1;
   end
-  bit engine_decoding  [ENGINES];
-  int engine_queue     [ENGINES];
   int idle_wait_worst;
   int idle_wait_engine;
-
-  // The dispatch rule as the specification gives it
-  function automatic bit bank_open(input int engine, input int queue);
-    for (int other = 0; other < ENGINES; other++) begin
-      if (other != engine && engine_decoding[other] && engine_queue[other] == queue
-          && engine_decoding[engine] && engine_queue[engine] != queue) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     bit loaded_valid;
@@ -682,25 +702,22 @@ module tb_lsh_sched;
     int active_tag;
     int active_start;
     int active_end_at;
-    int active_queue;
     bit start_now;
 
     assign engine_sched_dispatch_ready[e] = rst_n && !loaded_valid && e < engines_used
         && (mode != MODE_FP_MIX || mix_window);
 
-    // Idle bank with a ready job that may enter it
+    // Idle bank with a ready job waiting
     int idle_wait;
 
     always @(posedge clk) begin
-      bit open_waiting;
-      engine_decoding[e] = active_valid;
-      engine_queue[e]    = job_queue[active_tag];
-      open_waiting       = 1'b0;
+      bit any_waiting;
+      any_waiting = 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_waiting[q] > 0 && bank_open(e, q)) open_waiting = 1'b1;
+        if (queue_waiting[q] > 0) any_waiting = 1'b1;
       end
       if (rst_n && engine_sched_dispatch_ready[e] && !sched_engine_dispatch_valid[e]
-          && open_waiting) begin
+          && any_waiting) begin
         idle_wait++;
       end else begin
         idle_wait = 0;
@@ -717,8 +734,6 @@ module tb_lsh_sched;
     end
 
     assign engine_sched_start_valid[e] = start_now;
-    assign engine_busy[e] = active_valid;
-    assign engine_busy_queue[e] = active_queue;
 
     always @(posedge clk or negedge rst_n) begin
       seed_stream(STREAM_ENGINE + e);
@@ -775,7 +790,6 @@ module tb_lsh_sched;
           end
           active_valid <= 1'b1;
           active_tag   <= loaded_tag;
-          active_queue <= job_queue[loaded_tag];
           active_start <= cycle;
           active_end_at = cycle + job_cycles[loaded_tag];
           job_start_at[loaded_tag] = cycle;
@@ -791,7 +805,7 @@ module tb_lsh_sched;
           job_decodes[active_tag]++;
           end_queue.push_back(job_queue[active_tag]);
           end_cycles.push_back(cycle - active_start);
-          end_backlogged.push_back(intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0);
+          end_backlogged.push_back(both_backlogged());
           job_complete(active_tag);
           if (mode == MODE_RACE && loaded_valid && !loaded_report && draw(
                   STREAM_ENGINE + e, 0, 3
@@ -816,11 +830,6 @@ module tb_lsh_sched;
             fail($sformatf("dispatch context of job %0d", tag));
           end
           if (job_done[tag] != 0) fail($sformatf("dispatch of finished job %0d", tag));
-          if (!open_at_pick(sched_engine_dispatch[e].jid.slot, e, job_queue[tag])) begin
-            fail($sformatf("job %0d of queue %0d dispatched behind another queue's decode",
-                           tag, job_queue[tag]));
-          end
-          if (any_barred_at_pick(sched_engine_dispatch[e].jid.slot, e)) barred_picks++;
           queue_waiting[job_queue[tag]]--;
           if (job_stopped[tag]) stops_on_the_way++;
           loaded_valid    <= 1'b1;
@@ -1312,22 +1321,25 @@ module tb_lsh_sched;
   // Light-job latency against the spec bound
   // ===========================================================================
 
-  // A loaded light job decodes after the decode in front of it. From ready,
-  // a light queue that returns with a debt may also wait for the heavy job
-  // already loaded, because it is not eligible at that decode end.
+  // A loaded light job decodes after the decode in front of it. A light queue
+  // that comes back with no job on an engine is eligible at once, so from
+  // ready it waits for at most one decode as well, plus its own load.
   task automatic check_s1();
     int loaded_worst;
     int ready_worst;
     int behind;
+    int waited;
     loaded_worst = 0;
     ready_worst  = 0;
     behind       = 0;
+    waited       = 0;
     for (int tag = 0; tag < num_jobs; tag++) begin
       if (job_queue[tag] != 1) continue;
       if (job_revoked[tag] != 0) begin
         fail($sformatf("light job %0d revoked %0d times", tag, job_revoked[tag]));
       end
       if (job_start_at[tag] - job_loaded_at[tag] > LOAD_CYCLES + 2) behind++;
+      if (job_start_at[tag] - job_ready_at[tag] > LOAD_CYCLES + S1_SLACK) waited++;
       if (job_start_at[tag] - job_loaded_at[tag] > loaded_worst) begin
         loaded_worst = job_start_at[tag] - job_loaded_at[tag];
       end
@@ -1337,12 +1349,17 @@ module tb_lsh_sched;
     end
     $display("s1: %0d light jobs loaded behind a decode, worst %0d from load, %0d from ready",
              behind, loaded_worst, ready_worst);
-    if (behind == 0) fail("no light job was loaded behind a heavy decode");
+    $display("s1: %0d light jobs waited for a decode end, bound %0d from ready", waited,
+             HEAVY_CYCLES + LOAD_CYCLES + S1_SLACK);
+    // One-iteration light jobs are mostly revoked for rather than loaded
+    // behind, so those runs ask only that some light job waited.
+    if (light_iters == 0 && behind == 0) fail("no light job was loaded behind a heavy decode");
+    if (light_iters != 0 && waited == 0) fail("no light job waited for a heavy decode");
     if (loaded_worst > HEAVY_CYCLES + S1_SLACK) begin
       fail("loaded light job waited behind more than one capped decode");
     end
-    if (ready_worst > 2 * HEAVY_CYCLES + LOAD_CYCLES + S1_SLACK) begin
-      fail("ready light job waited behind more than two capped decodes");
+    if (ready_worst > HEAVY_CYCLES + LOAD_CYCLES + S1_SLACK) begin
+      fail("ready light job waited behind more than one capped decode");
     end
   endtask
 
@@ -1380,6 +1397,57 @@ module tb_lsh_sched;
     end
   endtask
 
+
+  // Each queue's engine cycles in every window against its weight's share
+  task automatic check_share();
+    real share_low [3];
+    real share_high[3];
+    real expected  [3];
+    int  weight_sum;
+    int  windows;
+    weight_sum = 0;
+    for (int k = 0; k < share_count; k++) weight_sum += share_weight[k];
+    for (int k = 0; k < share_count; k++) begin
+      expected[k]   = real'(share_weight[k]) / real'(weight_sum);
+      share_low[k]  = 1.0;
+      share_high[k] = 0.0;
+    end
+    windows = 0;
+    for (int first = 0; first + FAIR_WINDOW <= end_queue.size(); first++) begin
+      longint cycles_by_queue[3];
+      longint total;
+      bit backlogged;
+      backlogged = 1'b1;
+      total      = 0;
+      for (int k = 0; k < share_count; k++) cycles_by_queue[k] = 0;
+      for (int j = first; j < first + FAIR_WINDOW; j++) begin
+        backlogged = backlogged && end_backlogged[j];
+        total += longint'(end_cycles[j]);
+        for (int k = 0; k < share_count; k++) begin
+          if (end_queue[j] == SHARE_QUEUES[k]) cycles_by_queue[k] += longint'(end_cycles[j]);
+        end
+      end
+      if (!backlogged) continue;
+      windows++;
+      for (int k = 0; k < share_count; k++) begin
+        real share;
+        share = real'(cycles_by_queue[k]) / real'(total);
+        if (share < share_low[k]) share_low[k] = share;
+        if (share > share_high[k]) share_high[k] = share;
+      end
+    end
+    $display("share: %0d windows of %0d decodes, QUANTUM %0d", windows, FAIR_WINDOW,
+             regs_sched_quantum);
+    if (windows == 0) fail("no window with every queue backlogged");
+    for (int k = 0; k < share_count; k++) begin
+      $display("share: queue %0d weight %0d expects %0.3f, measured %0.3f to %0.3f",
+               SHARE_QUEUES[k], share_weight[k], expected[k], share_low[k], share_high[k]);
+      if (share_low[k] < expected[k] * (1.0 - FAIR_TOLERANCE)
+          || share_high[k] > expected[k] * (1.0 + FAIR_TOLERANCE)) begin
+        fail($sformatf("engine cycles of queue %0d outside its weight share", SHARE_QUEUES[k]));
+      end
+    end
+  endtask
 
   // ===========================================================================
   // First-pass shares and light latency
@@ -1490,7 +1558,6 @@ module tb_lsh_sched;
     revoke_hits     = 0;
     drops           = 0;
     idle_wait_worst = 0;
-    barred_picks    = 0;
     forced_picks    = 0;
     forced_again    = 0;
     fp_drops        = 0;
@@ -1517,8 +1584,9 @@ module tb_lsh_sched;
         mode_name == "stop_dispatch" ? MODE_STOP_DISPATCH :
         mode_name == "fp_window" ? MODE_FP_WINDOW :
         mode_name == "fp_end_order" ? MODE_FP_END_ORDER :
-        mode_name == "force" ? MODE_FORCE : MODE_RACE;
-    fp_mode = mode >= MODE_FP_ORDER && mode != MODE_STOP_DISPATCH && mode != MODE_FORCE;
+        mode_name == "force" ? MODE_FORCE : mode_name == "share" ? MODE_SHARE : MODE_RACE;
+    fp_mode = mode >= MODE_FP_ORDER && mode != MODE_STOP_DISPATCH && mode != MODE_FORCE
+        && mode != MODE_SHARE;
     model_on = 1'b0;
     void'($urandom(seed));
 
@@ -1554,6 +1622,37 @@ module tb_lsh_sched;
       regs_sched_qcfg[2].weight = 8'd3;
       regs_sched_quantum        = 16'd512;
     end
+    if (!$value$plusargs("light_iters=%d", light_iters)) light_iters = 0;
+    if (!$value$plusargs("every_cap=%d", every_cap)) every_cap = 0;
+    if (!$value$plusargs("heavy_jitter=%d", heavy_jitter)) heavy_jitter = 0;
+    begin
+      int quantum;
+      if ($value$plusargs("quantum=%d", quantum)) regs_sched_quantum = 16'(quantum);
+    end
+    if (mode == MODE_SHARE) begin
+      string weights;
+      share_mixed = $test$plusargs("mixed");
+      if (!$value$plusargs("weights=%s", weights)) weights = "1,1";
+      share_count = 0;
+      for (int k = 0; k < weights.len(); k++) begin
+        if (weights[k] != ",") begin
+          share_weight[share_count] = weights[k] - "0";
+          if (k + 1 < weights.len() && weights[k+1] != ",") begin
+            share_weight[share_count] = share_weight[share_count] * 10 + (weights[k+1] - "0");
+            k++;
+          end
+          share_count++;
+        end
+      end
+      regs_sched_qcfg[1].reservation = '0;
+      for (int k = 0; k < share_count; k++) begin
+        regs_sched_qcfg[SHARE_QUEUES[k]].weight = 8'(share_weight[k]);
+        regs_sched_qcfg[SHARE_QUEUES[k]].cap    = SLOT_CNT_W'(share_count == 2 ? 16 : 10);
+      end
+      if (!share_mixed) every_cap = SAME_CAP;
+    end
+    idle_wait_limit = IDLE_WAIT_LIMIT;
+    if ($test$plusargs("quantum=")) idle_wait_limit = IDLE_WAIT_LIMIT + topup_cycles_max();
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_live[s] = 1'b0;
       slot_tag[s]  = 0;
@@ -1571,12 +1670,26 @@ module tb_lsh_sched;
         job_queue[tag] = int'($urandom_range(0, 2));
       end else if (mode == MODE_S1 || mode == MODE_FP_S1) begin
         job_queue[tag] = (tag % 10 == 5) ? 1 : 0;
+      end else if (mode == MODE_SHARE) begin
+        job_queue[tag] = SHARE_QUEUES[share_job_queue(tag)];
       end else begin
         job_queue[tag] = tag % 2;
       end
       job_cycles[tag] = job_queue[tag] == 0 ? HEAVY_CYCLES :
           int'($urandom_range(1, LIGHT_CAP)) * ITER_MODEL + FILL_MODEL;
-      job_profile[tag] = job_queue[tag] == 0 ? 0 : 1;
+      if (job_queue[tag] == 1 && light_iters != 0) begin
+        job_cycles[tag] = light_iters * ITER_MODEL + FILL_MODEL;
+      end
+      // Capped decodes that end a little early let the two engines' ends
+      // drift into the same few cycles.
+      if (job_queue[tag] == 0 && heavy_jitter != 0) begin
+        job_cycles[tag] -= int'($urandom_range(0, heavy_jitter));
+      end
+      if (mode == MODE_SHARE) begin
+        if (!share_mixed) job_cycles[tag] = SAME_CYCLES;
+        else if (job_queue[tag] == SHARE_QUEUES[0]) job_cycles[tag] = HEAVY_CYCLES;
+      end
+      job_profile[tag] = job_queue[tag] == 0 || job_queue[tag] == SHARE_QUEUES[0] ? 0 : 1;
       job_fp[tag] = 1'b0;
       job_fp_fault[tag] = 1'b0;
       job_fp_passes[tag] = 1'b0;
@@ -1606,6 +1719,12 @@ module tb_lsh_sched;
     rst_n = 1'b1;
     table_write(0, HEAVY_CAP);
     table_write(4, LIGHT_CAP);
+    if (mode == MODE_SHARE && share_mixed) begin
+      for (int p = 2; p < NUM_PROFILES; p++) table_write(4 * p, LIGHT_CAP);
+    end
+    if (every_cap != 0) begin
+      for (int p = 0; p < NUM_PROFILES; p++) table_write(4 * p, every_cap);
+    end
     if (fp_mode) begin
       for (int p = 2; p < NUM_PROFILES; p++) table_write(4 * p, LIGHT_CAP);
       for (int p = 0; p < NUM_PROFILES; p++) fp_cap_write(p, fp_profile_cap(p));
@@ -1655,9 +1774,6 @@ module tb_lsh_sched;
              stimulus_digest[STREAM_ENGINE+1]);
     $display("idle bank: worst wait %0d cycles on engine %0d with a ready job open to it",
              idle_wait_worst, idle_wait_engine);
-    $display("dispatch rule: %0d picks with a queue barred from the engine", barred_picks);
-    if (idle_wait_worst > IDLE_WAIT_LIMIT)
-      fail("idle bank left empty while a job it may take waits");
     if (fp_mode) begin
       $display("fp: %0d decodes, %0d drops, %0d model picks, %0d top-ups, %0d head re-queues",
                fp_decodes, fp_drops, model_picks, model_topups, model_heads);
@@ -1693,6 +1809,7 @@ module tb_lsh_sched;
     end
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();
+    if (mode == MODE_SHARE) check_share();
     if (mode == MODE_STOP_DISPATCH) begin
       $display("stop dispatch: %0d jobs handed to an engine after their stop", stops_on_the_way);
       if (stops_on_the_way == 0) fail("no stop met a job on its way to an engine");
@@ -1705,6 +1822,8 @@ module tb_lsh_sched;
     if (mode == MODE_RACE && (revoke_hits == 0 || revokes == revoke_hits)) begin
       fail("revoke races not reached");
     end
+    if (idle_wait_worst > idle_wait_limit)
+      fail("idle bank left empty while a job it may take waits");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

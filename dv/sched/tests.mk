@@ -22,7 +22,7 @@ sched_revoke_race_FILES := dv/sched/sched.f
 sched_revoke_race_TOP   := tb_lsh_sched
 sched_revoke_race_ARGS  := +mode=race +engines=2 +jobs=800 +seed=4
 
-# an idle bank is filled while an eligible queue is barred from it
+# an idle bank is filled within a few picks while a job waits
 TESTS += sched_idle_bank
 sched_idle_bank_FILES := dv/sched/sched.f
 sched_idle_bank_TOP   := tb_lsh_sched
@@ -92,3 +92,44 @@ TESTS += sched_revoke_force
 sched_revoke_force_FILES := dv/sched/sched.f
 sched_revoke_force_TOP   := tb_lsh_sched
 sched_revoke_force_ARGS  := +mode=force +engines=2 +jobs=900 +seed=14
+
+# weights 3:1 and 3:1:1 of queues kept backlogged with decodes of one length
+TESTS += sched_weights_3_1
+sched_weights_3_1_FILES := dv/sched/sched.f
+sched_weights_3_1_TOP   := tb_lsh_sched
+sched_weights_3_1_ARGS  := +mode=share +weights=3,1 +quantum=400 +engines=2 +jobs=1200 +seed=15
+
+TESTS += sched_weights_3_1_1
+sched_weights_3_1_1_FILES := dv/sched/sched.f
+sched_weights_3_1_1_TOP   := tb_lsh_sched
+sched_weights_3_1_1_ARGS  := +mode=share +weights=3,1,1 +quantum=400 +engines=2 +jobs=1500 +seed=16
+
+# a capped queue of weight 3 beside a light queue of weight 1, shares of
+# engine cycles at the reset QUANTUM and with the credit shifted down
+TESTS += sched_share_q64
+sched_share_q64_FILES := dv/sched/sched.f
+sched_share_q64_TOP   := tb_lsh_sched
+sched_share_q64_ARGS  := +mode=share +mixed +weights=3,1 +quantum=64 +engines=2 +jobs=2400 +seed=17
+
+TESTS += sched_share_q1024
+sched_share_q1024_FILES := dv/sched/sched.f
+sched_share_q1024_TOP   := tb_lsh_sched
+sched_share_q1024_ARGS  := +mode=share +mixed +weights=24,8 +quantum=1024 +engines=2 +jobs=2400 +seed=18
+
+# a light queue of one-iteration jobs, one at a time and back in debt after
+# each, beside a capped backlog, every profile at cap 8
+TESTS += sched_light_debt_q1024
+sched_light_debt_q1024_FILES := dv/sched/sched.f
+sched_light_debt_q1024_TOP   := tb_lsh_sched
+sched_light_debt_q1024_ARGS  := +mode=s1 +heavy_backlog +light_iters=1 +every_cap=8 +quantum=1024 +engines=1 +jobs=400 +seed=19
+
+TESTS += sched_light_debt_q64
+sched_light_debt_q64_FILES := dv/sched/sched.f
+sched_light_debt_q64_TOP   := tb_lsh_sched
+sched_light_debt_q64_ARGS  := +mode=s1 +heavy_backlog +light_iters=1 +every_cap=8 +quantum=64 +engines=1 +jobs=400 +seed=20
+
+# the same on two engines, with capped decodes that end up to 200 cycles early
+TESTS += sched_light_debt_dual
+sched_light_debt_dual_FILES := dv/sched/sched.f
+sched_light_debt_dual_TOP   := tb_lsh_sched
+sched_light_debt_dual_ARGS  := +mode=s1 +heavy_backlog +light_iters=1 +every_cap=8 +heavy_jitter=200 +quantum=1024 +engines=2 +jobs=600 +seed=21

@@ -292,46 +292,13 @@ module lsh_sched_wdrr
   end
 
   // ===========================================================================
-  // Idle banks open to each queue
+  // Engine pick and queues holding an engine
   // ===========================================================================
 
-  logic [ NUM_QUEUES-1:0] decoding_any;
-  logic [ NUM_QUEUES-1:0] bank_open     [NUM_ENGINES];
-  logic [ NUM_QUEUES-1:0] placeable;
-  logic [NUM_ENGINES-1:0] engine_fits;
-  logic                   engine_any;
-  logic [ NUM_QUEUES-1:0] topup_counted;
+  logic [NUM_QUEUES-1:0] engine_held;
+  logic [NUM_QUEUES-1:0] queue_idle;
 
-  always_comb begin
-    decoding_any = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (active_valid_q[e]) begin
-        decoding_any[active_queue_q[e]] = 1'b1;
-      end
-    end
-  end
-
-  // A queue that is decoding on one engine is not loaded behind another
-  // queue's decode on the other. Its own engine frees a bank sooner than a
-  // capped decode can end, and a job bound behind that decode would wait
-  // the whole of it.
-  always_comb begin
-    placeable = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        bank_open[e][q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q) || !decoding_any[q];
-      end
-      engine_fits[e] = engine_free[e] && ((eligible & bank_open[e]) != '0);
-      if (engine_free[e]) begin
-        placeable = placeable | bank_open[e];
-      end
-    end
-  end
-
-  assign engine_any = |engine_free;
-
-  // The pick goes to the lowest free engine that an eligible queue may
-  // enter, otherwise to the lowest free engine.
+  // lowest free engine
   always_comb begin
     pick_engine = '0;
     for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
@@ -339,50 +306,120 @@ module lsh_sched_wdrr
         pick_engine = ENGINE_IDX_W'(e);
       end
     end
-    for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
-      if (engine_fits[e]) begin
-        pick_engine = ENGINE_IDX_W'(e);
+  end
+
+  always_comb begin
+    engine_held = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (active_valid_q[e]) begin
+        engine_held[active_queue_q[e]] = 1'b1;
+      end
+      if (loaded_valid_q[e]) begin
+        engine_held[loaded_queue_q[e]] = 1'b1;
       end
     end
   end
 
-  // An eligible queue barred from every idle bank does not hold back the
-  // top-up of the queues that may enter one, so that bank is not left empty
-  // while they wait. With no idle bank, or none open to a backlogged queue,
-  // every eligible queue counts.
+  // A queue with no job listed, in dispatch or on an engine starts afresh.
   always_comb begin
-    topup_counted = '1;
-    if (engine_any && (queue_backlog & placeable) != '0) begin
-      topup_counted = placeable;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_idle[q] = !queue_listed[q] && !charge_pending[q] && !engine_held[q];
     end
   end
+
+  // ===========================================================================
+  // Top-up credit
+  // ===========================================================================
+
+  localparam int QUANTUM_W = 16;
+  localparam int TOPUP_SHIFT_W = $clog2(QUANTUM_W);
+  localparam int WEIGHT_W = CREDIT_W - QUANTUM_W;
+
+  logic [WEIGHT_W-1:0] weight_max;
+  logic [WEIGHT_W-1:0] weight_max_q;
+  logic [QUANTUM_W-1:0] quantum_q;
+  logic [CREDIT_W-1:0] credit_max_q;
+  logic [QUANTUM_W-1:0] shift_fits;
+  logic [QUANTUM_W-1:0] shift_fits_q;
+  logic [TOPUP_SHIFT_W-1:0] shift;
+  logic [TOPUP_SHIFT_W-1:0] shift_q;
+  logic [CREDIT_W-1:0] credit_q[NUM_QUEUES];
+  logic [CREDIT_W-1:0] topup_credit_q[NUM_QUEUES];
+
+  always_comb begin
+    weight_max = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (regs_sched_qcfg[q].weight > weight_max) begin
+        weight_max = regs_sched_qcfg[q].weight;
+      end
+    end
+  end
+
+  // Shifts whose credit of the largest weight fits under one capped decode
+  always_comb begin
+    for (int s = 0; s < QUANTUM_W; s++) begin
+      shift_fits[s] = (credit_max_q >> s) <= CREDIT_W'(charge_max_q);
+    end
+  end
+
+  always_comb begin
+    shift = TOPUP_SHIFT_W'(QUANTUM_W - 1);
+    for (int s = QUANTUM_W - 1; s >= 0; s--) begin
+      if (shift_fits_q[s]) begin
+        shift = TOPUP_SHIFT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_max_q <= '0;
+      quantum_q    <= '0;
+      credit_max_q <= '0;
+      shift_fits_q <= '0;
+      shift_q      <= '0;
+    end else begin
+      weight_max_q <= weight_max;
+      quantum_q    <= regs_sched_quantum;
+      credit_max_q <= CREDIT_W'(weight_max_q) * CREDIT_W'(quantum_q);
+      shift_fits_q <= shift_fits;
+      shift_q      <= shift;
+    end
+  end
+
+  // Credit per queue. The limit at one capped decode acts only for the few
+  // cycles after a write to QCFG, QUANTUM or a profile, while the shift is
+  // formed again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_q[q]       <= '0;
+        topup_credit_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_q[q] <= CREDIT_W'(regs_sched_qcfg[q].weight) * CREDIT_W'(regs_sched_quantum);
+        if ((credit_q[q] >> shift_q) > CREDIT_W'(charge_max_q)) begin
+          topup_credit_q[q] <= CREDIT_W'(charge_max_q);
+        end else begin
+          topup_credit_q[q] <= credit_q[q] >> shift_q;
+        end
+      end
+    end
+  end
+
+  // The first-pass arbiter tops up by weight x QUANTUM.
+  assign queue_credit = credit_q;
 
   // ===========================================================================
   // Deficits
   // ===========================================================================
 
   logic signed [ DEFICIT_W-1:0] deficit_q      [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] credit_q       [NUM_QUEUES];
   logic                         replenish;
   logic        [NUM_QUEUES-1:0] refund_pending;
   logic        [NUM_QUEUES-1:0] refund_waiting;
   logic        [NUM_QUEUES-1:0] queue_empty_q;
-
-  // Credit per queue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        credit_q[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        credit_q[q] <= CREDIT_W'(regs_sched_qcfg[q].weight) * CREDIT_W'(regs_sched_quantum);
-      end
-    end
-  end
-
-  // The first-pass arbiter tops up by the same credit.
-  assign queue_credit = credit_q;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -410,9 +447,8 @@ module lsh_sched_wdrr
     end
   end
 
-  // Top-up when none may go. A queue barred from the idle bank may be
-  // eligible with a refund landing, and its top-up then waits for it too.
-  assign replenish = (|queue_backlog) && !(|(eligible & topup_counted)) && !(|charge_pending)
+  // Top-up when none may go
+  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending)
       && !(|(refund_pending & queue_backlog));
 
   // Empty queues, kept for the refunds that land one cycle later
@@ -426,11 +462,6 @@ module lsh_sched_wdrr
 
   logic signed [DEFICIT_W-1:0] deficit_refunded[NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] deficit_next    [NUM_QUEUES];
-  logic signed [DEFICIT_W-1:0] topped_up       [NUM_QUEUES];
-  logic signed [DEFICIT_W-1:0] deficit_max;
-
-  assign deficit_max = $signed(DEFICIT_W'(charge_max_q));
-
   // Deficits with the refunds in the register stage
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -459,15 +490,9 @@ module lsh_sched_wdrr
         deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
       end
 
-      // A top-up never lifts a deficit past one capped decode, but a refund
-      // may, because clipping a refund hands the queue's share to the others.
-      topped_up[q] = deficit_next[q] + DEFICIT_W'(credit_q[q]);
+      // Every backlogged queue is in debt at a top-up, so no clip is needed.
       if (replenish && queue_backlog[q]) begin
-        if (topped_up[q] <= deficit_max) begin
-          deficit_next[q] = topped_up[q];
-        end else if (deficit_next[q] < deficit_max) begin
-          deficit_next[q] = deficit_max;
-        end
+        deficit_next[q] = deficit_next[q] + DEFICIT_W'(topup_credit_q[q]);
       end
 
       // An empty queue keeps only a debt. A refund lands one cycle after its
@@ -475,6 +500,12 @@ module lsh_sched_wdrr
       // has been listed since.
       if (((!queue_listed[q] && !charge_pending[q]) || (refund_pending[q] && queue_empty_q[q]))
           && deficit_next[q] > 0) begin
+        deficit_next[q] = '0;
+      end
+
+      // An idle queue also loses its debt, so that it is eligible as soon as
+      // a job of it is ready again.
+      if (queue_idle[q]) begin
         deficit_next[q] = '0;
       end
     end
@@ -501,7 +532,7 @@ module lsh_sched_wdrr
   logic                  rr_grant_valid;
 
   always_comb begin
-    pick_request = eligible & bank_open[pick_engine];
+    pick_request = eligible;
     if (force_valid && eligible[force_queue]) begin
       pick_request = '0;
       pick_request[force_queue] = 1'b1;

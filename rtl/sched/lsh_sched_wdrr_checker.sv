@@ -9,6 +9,7 @@ module lsh_sched_wdrr_checker
     parameter int ITER_CYCLES = 896,
     parameter int FILL_CYCLES = 128,
     parameter int DEFICIT_W = 26,
+    parameter int CREDIT_W = 24,
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
 ) (
     input logic                           clk,
@@ -40,7 +41,10 @@ module lsh_sched_wdrr_checker
     input logic                           pick_enable,
     input logic                           force_valid,
     input logic        [     QUEUE_W-1:0] force_queue,
-    input logic        [  NUM_QUEUES-1:0] eligible
+    input logic        [  NUM_QUEUES-1:0] eligible,
+    input logic        [  NUM_QUEUES-1:0] queue_idle,
+    input logic        [    CREDIT_W-1:0] topup_credit_q          [ NUM_QUEUES],
+    input logic        [     CYCLE_W-1:0] charge_max_q
 );
 
   localparam longint CappedDecodeMax = longint'(MAX_ITER) * ITER_CYCLES + FILL_CYCLES;
@@ -64,36 +68,17 @@ module lsh_sched_wdrr_checker
   // Idle banks
   // ===========================================================================
 
-  // A free bank is filled within IdleBankBound pick cycles once a backlogged
-  // queue may enter it. Top-up cycles and cycles that a drop or a revoke
-  // answer takes from the pick do not count.
+  // A free bank is filled within IdleBankBound pick cycles while a queue is
+  // backlogged. Top-up cycles and cycles that a drop or a revoke answer takes
+  // from the pick do not count.
   localparam int IdleBankBound = 8;
   localparam int WAIT_W = 8;
 
-  logic [NUM_QUEUES-1:0] decoding_anywhere;
-
-  always_comb begin
-    decoding_anywhere = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (active_valid_q[e]) begin
-        decoding_anywhere[active_queue_q[e]] = 1'b1;
-      end
-    end
-  end
-
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_idle_bank
-    logic [NUM_QUEUES-1:0] open_queues;
-    logic                  starved;
-    logic [    WAIT_W-1:0] wait_q;
+    logic              starved;
+    logic [WAIT_W-1:0] wait_q;
 
-    always_comb begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        open_queues[q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
-            || !decoding_anywhere[q];
-      end
-    end
-
-    assign starved = engine_free[e] && (queue_backlog & open_queues) != '0;
+    assign starved = engine_free[e] && queue_backlog != '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -110,6 +95,38 @@ module lsh_sched_wdrr_checker
 
     c_idle_bank_topup :
     cover property (@(posedge clk) disable iff (!rst_n) starved && replenish);
+  end
+
+  // ===========================================================================
+  // Top-ups
+  // ===========================================================================
+
+  // Every backlogged queue is in debt at a top-up, and a credit never exceeds
+  // one capped decode, so a top-up leaves no deficit above that charge.
+  // The credit is formed from the longest charge of the cycle before.
+  logic [CYCLE_W-1:0] charge_max_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_max_past_q <= '0;
+    end else begin
+      charge_max_past_q <= charge_max_q;
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_topup
+    a_topup_in_debt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replenish && queue_backlog[q] |-> deficit_q[q][DEFICIT_W-1]);
+
+    a_topup_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      topup_credit_q[q] <= CREDIT_W'(charge_max_past_q));
+
+    // A queue with no job listed, in dispatch or on an engine holds no
+    // credit and no debt.
+    a_idle_queue_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_idle[q] |=> deficit_q[q] == 0);
   end
 
   // ===========================================================================
