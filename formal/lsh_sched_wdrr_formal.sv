@@ -240,6 +240,16 @@ module lsh_sched_wdrr_formal
     end
   end
 
+  logic [NUM_QUEUES-1:0] queue_idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_idle_q <= '0;
+    end else begin
+      queue_idle_q <= u_wdrr.queue_idle;
+    end
+  end
+
   logic [   ENGINES-1:0] refund_due_q;
   logic [   CYCLE_W-1:0] refund_amount_q[ENGINES];
   logic [   QUEUE_W-1:0] refund_owner_q [ENGINES];
@@ -275,9 +285,10 @@ module lsh_sched_wdrr_formal
         // never more than one capped decode in debt
         assert (int'(u_wdrr.deficit_q[q]) >= -CappedDecodeMax);
 
-        // A top-up stops at one capped decode and a refund returns at most
-        // its own charge, so the deficit plus the charges still on the
-        // engines never exceeds one capped decode per engine bank plus one.
+        // A top-up leaves less than one capped decode and a refund returns
+        // at most its own charge, so the deficit plus the charges still on
+        // the engines never exceeds one capped decode per engine bank plus
+        // one.
         assert (int'(u_wdrr.deficit_q[q]) + held_charge[q]
                 <= int'(2 * ENGINES + 1) * CappedDecodeMax);
       end
@@ -311,6 +322,23 @@ module lsh_sched_wdrr_formal
               && !u_wdrr.charge_pending[u_wdrr.refund_queue_q[e]]) begin
             assert (!u_wdrr.deficit_q[u_wdrr.refund_queue_q[e]][DEFICIT_W-1]);
           end
+        end
+      end
+
+      // A top-up finds every backlogged queue in debt and adds at most one
+      // capped decode.
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        assert (int'(u_wdrr.topup_credit_q[q]) <= CappedDecodeMax);
+        if (u_wdrr.replenish && queue_backlog[q]) begin
+          assert (u_wdrr.deficit_q[q][DEFICIT_W-1]);
+        end
+      end
+
+      // a queue with no job listed, in dispatch or on an engine has a
+      // deficit of zero
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_idle_q[q]) begin
+          assert (u_wdrr.deficit_q[q] == 0);
         end
       end
 
