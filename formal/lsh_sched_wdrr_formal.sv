@@ -285,10 +285,11 @@ module lsh_sched_wdrr_formal
         // never more than one capped decode in debt
         assert (int'(u_wdrr.deficit_q[q]) >= -CappedDecodeMax);
 
-        // A top-up leaves less than one capped decode and a refund returns
-        // at most its own charge, so the deficit plus the charges still on
-        // the engines never exceeds one capped decode per engine bank plus
-        // one.
+        // A top-up leaves a queue in debt below one capped decode, and a
+        // barred queue, which holds at most its own engine's two charges,
+        // at two. A refund returns at most its own charge, so the deficit
+        // plus the charges still on the engines never exceeds one capped
+        // decode per engine bank plus one.
         assert (int'(u_wdrr.deficit_q[q]) + held_charge[q]
                 <= int'(2 * ENGINES + 1) * CappedDecodeMax);
       end
@@ -325,11 +326,11 @@ module lsh_sched_wdrr_formal
         end
       end
 
-      // A top-up finds every backlogged queue in debt and adds at most one
-      // capped decode.
+      // A top-up adds at most one capped decode, and a queue that may enter
+      // a free bank is in debt at a top-up.
       for (int q = 0; q < NUM_QUEUES; q++) begin
         assert (int'(u_wdrr.topup_credit_q[q]) <= CappedDecodeMax);
-        if (u_wdrr.replenish && queue_backlog[q]) begin
+        if (u_wdrr.replenish && queue_backlog[q] && u_wdrr.topup_counted[q]) begin
           assert (u_wdrr.deficit_q[q][DEFICIT_W-1]);
         end
       end

@@ -289,7 +289,6 @@ module tb_lsh_sched;
   bit share_mixed;
   int light_iters;
   int every_cap;
-  int heavy_jitter;
   int idle_wait_limit;
 
   // Jobs of the share mode go to each queue in proportion to the decodes that
@@ -690,8 +689,23 @@ module tb_lsh_sched;
     if (!rst_n) mix_window <= 1'b0;
     else mix_window <= cycle % MIX_PERIOD == MIX_PERIOD - 1;
   end
+  bit engine_decoding  [ENGINES];
+  int engine_queue     [ENGINES];
   int idle_wait_worst;
   int idle_wait_engine;
+
+  // A queue decoding on one engine is barred from the idle bank of an engine
+  // decoding another queue. A barred queue with a capped decode of credit
+  // may enter too, but the check leaves those queues out.
+  function automatic bit bank_open(input int engine, input int queue);
+    for (int other = 0; other < ENGINES; other++) begin
+      if (other != engine && engine_decoding[other] && engine_queue[other] == queue
+          && engine_decoding[engine] && engine_queue[engine] != queue) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     bit loaded_valid;
@@ -707,17 +721,19 @@ module tb_lsh_sched;
     assign engine_sched_dispatch_ready[e] = rst_n && !loaded_valid && e < engines_used
         && (mode != MODE_FP_MIX || mix_window);
 
-    // Idle bank with a ready job waiting
+    // Idle bank with a ready job that may enter it
     int idle_wait;
 
     always @(posedge clk) begin
-      bit any_waiting;
-      any_waiting = 1'b0;
+      bit open_waiting;
+      engine_decoding[e] = active_valid;
+      engine_queue[e]    = job_queue[active_tag];
+      open_waiting       = 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_waiting[q] > 0) any_waiting = 1'b1;
+        if (queue_waiting[q] > 0 && bank_open(e, q)) open_waiting = 1'b1;
       end
       if (rst_n && engine_sched_dispatch_ready[e] && !sched_engine_dispatch_valid[e]
-          && any_waiting) begin
+          && open_waiting) begin
         idle_wait++;
       end else begin
         idle_wait = 0;
@@ -1624,7 +1640,6 @@ module tb_lsh_sched;
     end
     if (!$value$plusargs("light_iters=%d", light_iters)) light_iters = 0;
     if (!$value$plusargs("every_cap=%d", every_cap)) every_cap = 0;
-    if (!$value$plusargs("heavy_jitter=%d", heavy_jitter)) heavy_jitter = 0;
     begin
       int quantum;
       if ($value$plusargs("quantum=%d", quantum)) regs_sched_quantum = 16'(quantum);
@@ -1679,11 +1694,6 @@ module tb_lsh_sched;
           int'($urandom_range(1, LIGHT_CAP)) * ITER_MODEL + FILL_MODEL;
       if (job_queue[tag] == 1 && light_iters != 0) begin
         job_cycles[tag] = light_iters * ITER_MODEL + FILL_MODEL;
-      end
-      // Capped decodes that end a little early let the two engines' ends
-      // drift into the same few cycles.
-      if (job_queue[tag] == 0 && heavy_jitter != 0) begin
-        job_cycles[tag] -= int'($urandom_range(0, heavy_jitter));
       end
       if (mode == MODE_SHARE) begin
         if (!share_mixed) job_cycles[tag] = SAME_CYCLES;

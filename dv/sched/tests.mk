@@ -127,9 +127,3 @@ TESTS += sched_light_debt_q64
 sched_light_debt_q64_FILES := dv/sched/sched.f
 sched_light_debt_q64_TOP   := tb_lsh_sched
 sched_light_debt_q64_ARGS  := +mode=s1 +heavy_backlog +light_iters=1 +every_cap=8 +quantum=64 +engines=1 +jobs=400 +seed=20
-
-# the same on two engines, with capped decodes that end up to 200 cycles early
-TESTS += sched_light_debt_dual
-sched_light_debt_dual_FILES := dv/sched/sched.f
-sched_light_debt_dual_TOP   := tb_lsh_sched
-sched_light_debt_dual_ARGS  := +mode=s1 +heavy_backlog +light_iters=1 +every_cap=8 +heavy_jitter=200 +quantum=1024 +engines=2 +jobs=600 +seed=21

@@ -73,6 +73,9 @@ module lsh_sched_wdrr
   localparam int CHARGE_W = CYCLE_W;
   localparam int DEFICIT_W = CREDIT_W + 2;
   localparam int PROFILE_WORDS_W = 2;
+  localparam int QUANTUM_W = 16;
+  localparam int TOPUP_SHIFT_W = $clog2(QUANTUM_W);
+  localparam int WEIGHT_W = CREDIT_W - QUANTUM_W;
 
   // ===========================================================================
   // Capped-decode charge of every profile
@@ -200,6 +203,9 @@ module lsh_sched_wdrr
   logic [ QUEUE_W-1:0] loaded_queue_q [NUM_ENGINES];
   logic [  SLOT_W-1:0] loaded_slot_q  [NUM_ENGINES];
   logic [CHARGE_W-1:0] loaded_charge_q[NUM_ENGINES];
+  logic [WEIGHT_W-1:0] active_weight_q[NUM_ENGINES];
+  logic [WEIGHT_W-1:0] loaded_weight_q[NUM_ENGINES];
+  logic [WEIGHT_W-1:0] weight_q       [ NUM_QUEUES];
   logic [  SLOT_W-1:0] charge_slot_q;
   logic                refund_valid_q [NUM_ENGINES];
   logic [ QUEUE_W-1:0] refund_queue_q [NUM_ENGINES];
@@ -260,12 +266,15 @@ module lsh_sched_wdrr
         loaded_queue_q[e]  <= '0;
         loaded_slot_q[e]   <= '0;
         loaded_charge_q[e] <= '0;
+        active_weight_q[e] <= '0;
+        loaded_weight_q[e] <= '0;
       end else begin
         // decoding job
         if (start) begin
           active_valid_q[e]  <= 1'b1;
           active_queue_q[e]  <= loaded_queue_q[e];
           active_charge_q[e] <= loaded_charge_q[e];
+          active_weight_q[e] <= loaded_weight_q[e];
         end else if (end_active) begin
           active_valid_q[e] <= 1'b0;
         end
@@ -276,6 +285,7 @@ module lsh_sched_wdrr
           loaded_queue_q[e]  <= charge_queue_q;
           loaded_slot_q[e]   <= charge_slot_q;
           loaded_charge_q[e] <= charge_q;
+          loaded_weight_q[e] <= weight_q[charge_queue_q];
         end else if (start || end_loaded || revoke_hit_valid[e]) begin
           loaded_valid_q[e] <= 1'b0;
         end
@@ -295,16 +305,71 @@ module lsh_sched_wdrr
   // Engine pick and queues holding an engine
   // ===========================================================================
 
-  logic [NUM_QUEUES-1:0] engine_held;
-  logic [NUM_QUEUES-1:0] queue_idle;
+  logic [ NUM_QUEUES-1:0] engine_held;
+  logic [ NUM_QUEUES-1:0] queue_idle;
+  logic [ NUM_QUEUES-1:0] decoding_any;
+  logic [ NUM_QUEUES-1:0] credit_full_q;
+  logic [ NUM_QUEUES-1:0] bank_open     [NUM_ENGINES];
+  logic [ NUM_QUEUES-1:0] placeable;
+  logic [NUM_ENGINES-1:0] engine_fits;
+  logic                   engine_any;
+  logic [ NUM_QUEUES-1:0] topup_counted;
 
-  // lowest free engine
+  always_comb begin
+    decoding_any = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (active_valid_q[e]) begin
+        decoding_any[active_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // A queue that is decoding on one engine is not loaded behind another
+  // queue's decode on the other. Its own engine frees a bank sooner than a
+  // capped decode can end, and a job bound behind that decode would wait
+  // the whole of it. A queue with a whole capped decode of credit that it
+  // cannot spend on its own engine may enter the engine of a queue of
+  // smaller weight, so that weights can move an engine.
+  always_comb begin
+    placeable = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        bank_open[e][q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
+            || !decoding_any[q] || (credit_full_q[q] && weight_q[q] > active_weight_q[e]);
+      end
+      engine_fits[e] = engine_free[e] && ((eligible & bank_open[e]) != '0);
+      if (engine_free[e]) begin
+        placeable = placeable | bank_open[e];
+      end
+    end
+  end
+
+  // The pick goes to the lowest free engine that an eligible queue may
+  // enter, otherwise to the lowest free engine.
   always_comb begin
     pick_engine = '0;
     for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
       if (engine_free[e]) begin
         pick_engine = ENGINE_IDX_W'(e);
       end
+    end
+    for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
+      if (engine_fits[e]) begin
+        pick_engine = ENGINE_IDX_W'(e);
+      end
+    end
+  end
+
+  assign engine_any = |engine_free;
+
+  // An eligible queue barred from every idle bank does not hold back the
+  // top-up of the queues that may enter one, so that bank is not left empty
+  // while they wait. With no idle bank, or none open to a backlogged queue,
+  // every eligible queue counts.
+  always_comb begin
+    topup_counted = '1;
+    if (engine_any && (queue_backlog & placeable) != '0) begin
+      topup_counted = placeable;
     end
   end
 
@@ -331,26 +396,34 @@ module lsh_sched_wdrr
   // Top-up credit
   // ===========================================================================
 
-  localparam int QUANTUM_W = 16;
-  localparam int TOPUP_SHIFT_W = $clog2(QUANTUM_W);
-  localparam int WEIGHT_W = CREDIT_W - QUANTUM_W;
-
-  logic [WEIGHT_W-1:0] weight_max;
-  logic [WEIGHT_W-1:0] weight_max_q;
-  logic [QUANTUM_W-1:0] quantum_q;
-  logic [CREDIT_W-1:0] credit_max_q;
-  logic [QUANTUM_W-1:0] shift_fits;
-  logic [QUANTUM_W-1:0] shift_fits_q;
+  logic [     WEIGHT_W-1:0] weight_max;
+  logic [     WEIGHT_W-1:0] weight_max_q;
+  logic [    QUANTUM_W-1:0] quantum_q;
+  logic [     CREDIT_W-1:0] credit_max_q;
+  logic [    QUANTUM_W-1:0] shift_fits;
+  logic [    QUANTUM_W-1:0] shift_fits_q;
   logic [TOPUP_SHIFT_W-1:0] shift;
   logic [TOPUP_SHIFT_W-1:0] shift_q;
-  logic [CREDIT_W-1:0] credit_q[NUM_QUEUES];
-  logic [CREDIT_W-1:0] topup_credit_q[NUM_QUEUES];
+  logic [     CREDIT_W-1:0] credit_q      [NUM_QUEUES];
+  logic [     CREDIT_W-1:0] topup_credit_q[NUM_QUEUES];
 
   always_comb begin
     weight_max = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (regs_sched_qcfg[q].weight > weight_max) begin
-        weight_max = regs_sched_qcfg[q].weight;
+      if (weight_q[q] > weight_max) begin
+        weight_max = weight_q[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        weight_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        weight_q[q] <= regs_sched_qcfg[q].weight;
       end
     end
   end
@@ -447,9 +520,22 @@ module lsh_sched_wdrr
     end
   end
 
-  // Top-up when none may go
-  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending)
+  // Top-up when none may go. A queue barred from the idle bank may be
+  // eligible with a refund landing, and its top-up then waits for it too.
+  assign replenish = (|queue_backlog) && !(|(eligible & topup_counted)) && !(|charge_pending)
       && !(|(refund_pending & queue_backlog));
+
+  // Queues with a whole capped decode of credit, a cycle late to keep the
+  // compare off the top-up path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_full_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_full_q[q] <= deficit_q[q] >= $signed(DEFICIT_W'(charge_max_q));
+      end
+    end
+  end
 
   // Empty queues, kept for the refunds that land one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
@@ -462,6 +548,11 @@ module lsh_sched_wdrr
 
   logic signed [DEFICIT_W-1:0] deficit_refunded[NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] deficit_next    [NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] topped_up       [NUM_QUEUES];
+  logic signed [DEFICIT_W-1:0] deficit_limit;
+
+  assign deficit_limit = $signed(DEFICIT_W'(charge_max_q) << 1);
+
   // Deficits with the refunds in the register stage
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -490,9 +581,17 @@ module lsh_sched_wdrr
         deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
       end
 
-      // Every backlogged queue is in debt at a top-up, so no clip is needed.
+      // A queue that may enter an idle bank is in debt here, so only a queue
+      // barred from every idle bank can reach the limit of two capped
+      // decodes. It may enter at one, if its weight is the larger, so the
+      // limit holds back only a queue that cannot spend its credit.
+      topped_up[q] = deficit_next[q] + DEFICIT_W'(topup_credit_q[q]);
       if (replenish && queue_backlog[q]) begin
-        deficit_next[q] = deficit_next[q] + DEFICIT_W'(topup_credit_q[q]);
+        if (topped_up[q] <= deficit_limit) begin
+          deficit_next[q] = topped_up[q];
+        end else if (deficit_next[q] < deficit_limit) begin
+          deficit_next[q] = deficit_limit;
+        end
       end
 
       // An empty queue keeps only a debt. A refund lands one cycle after its
@@ -532,7 +631,7 @@ module lsh_sched_wdrr
   logic                  rr_grant_valid;
 
   always_comb begin
-    pick_request = eligible;
+    pick_request = eligible & bank_open[pick_engine];
     if (force_valid && eligible[force_queue]) begin
       pick_request = '0;
       pick_request[force_queue] = 1'b1;

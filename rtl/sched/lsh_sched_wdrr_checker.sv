@@ -43,6 +43,10 @@ module lsh_sched_wdrr_checker
     input logic        [     QUEUE_W-1:0] force_queue,
     input logic        [  NUM_QUEUES-1:0] eligible,
     input logic        [  NUM_QUEUES-1:0] queue_idle,
+    input logic        [  NUM_QUEUES-1:0] credit_full_q,
+    input logic        [  NUM_QUEUES-1:0] topup_counted,
+    input logic        [             7:0] weight_q                [ NUM_QUEUES],
+    input logic        [             7:0] active_weight_q         [NUM_ENGINES],
     input logic        [    CREDIT_W-1:0] topup_credit_q          [ NUM_QUEUES],
     input logic        [     CYCLE_W-1:0] charge_max_q
 );
@@ -68,17 +72,36 @@ module lsh_sched_wdrr_checker
   // Idle banks
   // ===========================================================================
 
-  // A free bank is filled within IdleBankBound pick cycles while a queue is
-  // backlogged. Top-up cycles and cycles that a drop or a revoke answer takes
-  // from the pick do not count.
+  // A free bank is filled within IdleBankBound pick cycles once a backlogged
+  // queue may enter it. Top-up cycles and cycles that a drop or a revoke
+  // answer takes from the pick do not count.
   localparam int IdleBankBound = 8;
   localparam int WAIT_W = 8;
 
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_idle_bank
-    logic              starved;
-    logic [WAIT_W-1:0] wait_q;
+  logic [NUM_QUEUES-1:0] decoding_anywhere;
 
-    assign starved = engine_free[e] && queue_backlog != '0;
+  always_comb begin
+    decoding_anywhere = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (active_valid_q[e]) begin
+        decoding_anywhere[active_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_idle_bank
+    logic [NUM_QUEUES-1:0] open_queues;
+    logic                  starved;
+    logic [    WAIT_W-1:0] wait_q;
+
+    always_comb begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        open_queues[q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
+            || !decoding_anywhere[q] || (credit_full_q[q] && weight_q[q] > active_weight_q[e]);
+      end
+    end
+
+    assign starved = engine_free[e] && (queue_backlog & open_queues) != '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -101,8 +124,8 @@ module lsh_sched_wdrr_checker
   // Top-ups
   // ===========================================================================
 
-  // Every backlogged queue is in debt at a top-up, and a credit never exceeds
-  // one capped decode, so a top-up leaves no deficit above that charge.
+  // A credit never exceeds one capped decode, and a queue that may enter a
+  // free bank is in debt at a top-up.
   // The credit is formed from the longest charge of the cycle before.
   logic [CYCLE_W-1:0] charge_max_past_q;
 
@@ -115,9 +138,9 @@ module lsh_sched_wdrr_checker
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_topup
-    a_topup_in_debt :
+    a_topup_counted_in_debt :
     assert property (@(posedge clk) disable iff (!rst_n)
-      replenish && queue_backlog[q] |-> deficit_q[q][DEFICIT_W-1]);
+      replenish && queue_backlog[q] && topup_counted[q] |-> deficit_q[q][DEFICIT_W-1]);
 
     a_topup_credit_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
