@@ -172,19 +172,30 @@ refund to a queue that was empty at the end is dropped as it would have
 been at the end. ITER_CYCLES
 assumes that every layer waits for all writes of the layer before it, so the
 charge is never less than a real capped decode. The scheduler keeps its own
-copy of the profile caps from the table bus. At a decode end the loaded job
-is revoked when it follows a decode of its own queue and another eligible
+copy of the profile caps from the table bus. A queue with no job listed, in
+dispatch or on an engine has its deficit cleared. At a decode end the loaded
+job is revoked when it follows a decode of its own queue and another eligible
 queue, with no job on the other engine, started its last decode earlier. It
 returns to the head of its ready list. A queue decoding on one engine is not
-loaded behind another queue's decode on the other. One revoke is in flight at
-a time. The revoke check counts a refund still in its register.
+loaded behind another queue's decode on the other, unless its deficit has
+reached the charge of the longest profile (a flag per queue, registered from
+the deficits a cycle late) and its weight is larger than the weight kept with
+the other queue's decode. One revoke is in flight at a time. The revoke
+check counts a refund still in its register.
 
 The pick goes to the lowest free engine that an eligible queue may enter.
 When an idle bank is open to a backlogged queue and every eligible queue is
 barred from every idle bank, the barred queues do not hold back the top-up,
 so the bank is filled once the queues that may enter it have credit. With no
 idle bank, or none open to a backlogged queue, the top-up waits for every
-eligible queue as before.
+eligible queue as before. The top-up credit is weight x QUANTUM shifted
+right so that the largest weight's credit fits under the charge of the
+longest profile. Only a queue barred from every idle bank can have credit
+at a top-up, and its deficit stops at twice that charge. The shift comes from a
+pipeline of five registers (the weights, the largest weight, its credit,
+the shifts that fit and the smallest of them), and the shifted credit of
+each queue is registered once more, so a new setting reaches the top-up
+within six cycles.
 
 First-pass jobs have their own lists, context RAM and deficits
 (lsh_sched_fp and lsh_sched_fp_wdrr). A dispatch charges

@@ -984,19 +984,13 @@ Row  Unit      Fault                                       Test               Fa
 Row 048 was drawn for sched_retry and survived it, because in that test no
 revoke's queue still had credit at the pick after its forced one. With the
 fault the force stays up, so that queue takes every pick while it is
-eligible. Two checks were added. The deficit checker asserts
-a_force_one_pick, by which a revoke gives its queue the next pick and no
-more. tb_lsh_sched checks at every min-sum dispatch the rule of section 5.7
-of doc/interface.rst that a queue decoding on one engine is not dispatched
-into the idle bank of an engine that decodes another queue, judged on the
-decodes at the pick. The new test sched_revoke_force (+mode=force, seed 14)
-runs queues 1 and 2 at weight 4, so a revoke's queue is often eligible
-again before the next pick, and fails when this never happens. On the
-source it counted 21 forced picks in both simulators, 5 of them followed
-by such a case in the main simulator and 3 in Verilator.
-Row 048 now names sched_revoke_force, which fails at a_force_one_pick. A
-build of the row with the checker as it was before fails the same test at
-the dispatch rule.
+eligible. The deficit checker asserts a_force_one_pick, by which a revoke
+gives its queue the next pick and no more. The test sched_revoke_force
+(+mode=force, seed 14) runs queues 1 and 2 at weight 4, so a revoke's
+queue is often eligible again before the next pick, and fails when this
+never happens. On the present RTL it counted 11 forced picks in Verilator,
+3 of them followed by such a case. Row 048 now names sched_revoke_force,
+which fails at a_force_one_pick.
 
 6.3 Outcomes
 ------------
