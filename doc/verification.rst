@@ -880,7 +880,7 @@ the table choice of a neighbor stage are checked by the top-level tests.
 6 Mutants
 =========
 
-The mutant table dv/mutants/mutants.csv holds 52 deliberate test bugs, one
+The mutant table dv/mutants/mutants.csv holds 51 deliberate test bugs, one
 line each. Rows 001 to 031 were drawn once with shuf across the units by
 dv/mutants/draw.py, half in control logic and half in data paths. Later
 draws by the same script only added rows. The draws of rows 032 to 045 and
@@ -965,8 +965,10 @@ and the intake. The tests were named per unit on the command line before
 the draw, with stall_random, engine_hard, retry_hcache_neighbor and
 sched_fp_order for the files of the stall rule, the engine's update and
 unload, the history cache and the first-pass scheduler. Three rows fell in the assembler's packet classes and one in the revoke
-logic of the scheduler. They are listed below with the check that failed
-on each.
+logic of the scheduler. Row 049 inverted the assembler's per-slot written
+flag, which a count of the rows each stage has written has since replaced,
+so its line is gone and the row has left the table. The other three are
+listed below with the check that failed on each.
 
 ==== ========= =========================================== ================== ===============================
 Row  Unit      Fault                                       Test               Failed check
@@ -977,8 +979,6 @@ Row  Unit      Fault                                       Test               Fa
                current stage are taken as stale
 048  sched     a revoke's force cleared only by a pick     sched_revoke_force a_force_one_pick of the
                made while its queue is not eligible                           deficit checker
-049  assembler written test inverted, so a stage's first   assembler_random   buffer parity event
-               packet merges into an unwritten row
 ==== ========= =========================================== ================== ===============================
 
 Row 048 was drawn for sched_retry and survived it, because in that test no
@@ -1003,7 +1003,7 @@ Outcome   Rows                              Means
 killed    001 to 005, 008 to 011, 014 to    the named test fails on the mutant
           018, 020, 023, 025, 027, 030,
           031, 033 to 035, 037, 038,
-          040 to 055
+          040 to 048, 050 to 055
 proved    007, 012, 013, 022, 028, 029,     equivalent to the source by eqy (022 at 96-bit
           032, 036, 039                     rows, 032 in the decode control's environment,
                                             036 from reset)
