@@ -988,7 +988,7 @@ eligible. The deficit checker asserts a_force_one_pick, by which a revoke
 gives its queue the next pick and no more. The test sched_revoke_force
 (+mode=force, seed 14) runs queues 1 and 2 at weight 4, so a revoke's
 queue is often eligible again before the next pick, and fails when this
-never happens. On the present RTL it counted 11 forced picks in Verilator,
+never happens. On the present RTL it counted 21 forced picks in Verilator,
 3 of them followed by such a case. Row 048 now names sched_revoke_force,
 which fails at a_force_one_pick.
 
