@@ -13,6 +13,7 @@ module lsh_sched_fp_wdrr_formal
     input lsh_tbl_wr_t                        regs_all_tbl_wr,
     input logic                               regs_all_active_bank,
     input logic        [NUM_QUEUES-1:0][23:0] queue_credit_in,
+    input logic                        [23:0] queue_credit_max,
 
     // Scheduler side
     input logic         [NUM_QUEUES-1:0] queue_backlog,
@@ -53,6 +54,7 @@ module lsh_sched_fp_wdrr_formal
       .regs_all_tbl_wr       (regs_all_tbl_wr),
       .regs_all_active_bank  (regs_all_active_bank),
       .queue_credit          (queue_credit),
+      .queue_credit_max      (queue_credit_max),
       .queue_backlog         (queue_backlog),
       .queue_listed          (queue_listed),
       .pick_enable           (pick_enable),

@@ -440,6 +440,7 @@ module lsh_sched
   logic [   QUEUE_W-1:0] drop_queue;
   logic                  dispatch_fire;
   logic [  CREDIT_W-1:0] queue_credit         [ NUM_QUEUES];
+  logic [  CREDIT_W-1:0] queue_credit_max;
   logic                  fp_push_valid;
   logic                  fp_drop_valid;
   logic [    SLOT_W-1:0] fp_drop_slot;
@@ -497,6 +498,7 @@ module lsh_sched
       .revoke_restore_slot          (revoke_restore_slot),
       .revoke_restore_cancel        (revoke_restore_cancel),
       .queue_credit                 (queue_credit),
+      .queue_credit_max             (queue_credit_max),
       .retry_sched_stop_valid       (retry_sched_stop_valid),
       .retry_sched_stop_slot        (retry_sched_stop_slot),
       .sched_engine_dispatch_valid  (sched_engine_dispatch_valid),
@@ -548,6 +550,7 @@ module lsh_sched
       .regs_all_tbl_wr          (regs_all_tbl_wr),
       .regs_all_active_bank     (regs_all_active_bank),
       .queue_credit             (queue_credit),
+      .queue_credit_max         (queue_credit_max),
       .push_valid               (fp_push_valid),
       .push_ctx                 (retry_sched_ready),
       .retry_sched_stop_valid   (retry_sched_stop_valid),

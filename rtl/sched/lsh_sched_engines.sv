@@ -38,6 +38,7 @@ module lsh_sched_engines
     output logic         [    SLOT_W-1:0] revoke_restore_slot,
     output logic                          revoke_restore_cancel,
     output logic         [  CREDIT_W-1:0] queue_credit         [NUM_QUEUES],
+    output logic         [  CREDIT_W-1:0] queue_credit_max,
 
     // Stops from the retry sequencer
     input logic              retry_sched_stop_valid,
@@ -125,6 +126,7 @@ module lsh_sched_engines
       .eligible                (queue_eligible),
       .refunded_eligible       (queue_refunded_eligible),
       .queue_credit            (queue_credit),
+      .queue_credit_max        (queue_credit_max),
       .fetch_valid             (fetch_valid_q),
       .fetch_engine            (fetch_engine_q),
       .fetch_ctx               (ctx_rdata),

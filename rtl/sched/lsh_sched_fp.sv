@@ -16,6 +16,7 @@ module lsh_sched_fp
     input lsh_tbl_wr_t                regs_all_tbl_wr,
     input logic                       regs_all_active_bank,
     input logic        [CREDIT_W-1:0] queue_credit         [NUM_QUEUES],
+    input logic        [CREDIT_W-1:0] queue_credit_max,
 
     // Ready messages of first-pass jobs
     input logic                      push_valid,
@@ -237,6 +238,7 @@ module lsh_sched_fp
       .regs_all_tbl_wr       (regs_all_tbl_wr),
       .regs_all_active_bank  (regs_all_active_bank),
       .queue_credit          (queue_credit),
+      .queue_credit_max      (queue_credit_max),
       .queue_backlog         (dispatch_request),
       .queue_listed          (list_valid_q),
       .pick_enable           (pick_enable),

@@ -16,6 +16,7 @@ module lsh_sched_fp_wdrr
     input lsh_tbl_wr_t                regs_all_tbl_wr,
     input logic                       regs_all_active_bank,
     input logic        [CREDIT_W-1:0] queue_credit         [NUM_QUEUES],
+    input logic        [CREDIT_W-1:0] queue_credit_max,
 
     // Queue backlog
     input logic [NUM_QUEUES-1:0] queue_backlog,
@@ -119,26 +120,18 @@ module lsh_sched_fp_wdrr
   // Every credit is shifted down by the same amount, the least that brings
   // the largest to C_Fmax or below, so the top-ups keep the ratio of the
   // weights. The three stages lag a change of QCFG, QUANTUM or a cap.
-  logic [     CREDIT_W-1:0] credit_max_q;
   logic [TOPUP_SHIFT_W-1:0] shift_q;
   logic [     CHARGE_W-1:0] topup_q       [NUM_QUEUES];
-  logic [     CREDIT_W-1:0] credit_max;
   logic [TOPUP_SHIFT_W-1:0] shift;
   logic [     CREDIT_W-1:0] credit_shifted[NUM_QUEUES];
 
-  always_comb begin
-    credit_max = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (queue_credit[q] > credit_max) begin
-        credit_max = queue_credit[q];
-      end
-    end
-  end
-
+  // The largest credit comes registered from the min-sum arbiter, which
+  // forms it from the largest weight, because a compare of 32 credits of
+  // 24 bits does not fit one cycle.
   always_comb begin
     shift = TOPUP_SHIFT_W'(CREDIT_W - 1);
     for (int k = CREDIT_W - 1; k >= 0; k--) begin
-      if ((CREDIT_W + CHARGE_W)'(credit_max_q) <= ((CREDIT_W + CHARGE_W)'(charge_max_q) << k)) begin
+      if ((CREDIT_W + CHARGE_W)'(queue_credit_max) <= ((CREDIT_W + CHARGE_W)'(charge_max_q) << k)) begin
         shift = TOPUP_SHIFT_W'(k);
       end
     end
@@ -152,14 +145,12 @@ module lsh_sched_fp_wdrr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_max_q <= '0;
-      shift_q      <= '0;
+      shift_q <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         topup_q[q] <= CHARGE_W'(1);
       end
     end else begin
-      credit_max_q <= credit_max;
-      shift_q      <= shift;
+      shift_q <= shift;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (credit_shifted[q] == '0) begin
           topup_q[q] <= CHARGE_W'(1);

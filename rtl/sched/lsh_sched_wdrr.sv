@@ -42,6 +42,7 @@ module lsh_sched_wdrr
     output logic [  NUM_QUEUES-1:0] eligible,
     output logic [  NUM_QUEUES-1:0] refunded_eligible,
     output logic [    CREDIT_W-1:0] queue_credit     [NUM_QUEUES],
+    output logic [    CREDIT_W-1:0] queue_credit_max,
 
     // Charge and refund
     input logic                            fetch_valid,
@@ -407,13 +408,19 @@ module lsh_sched_wdrr
   logic [     CREDIT_W-1:0] credit_q      [NUM_QUEUES];
   logic [     CREDIT_W-1:0] topup_credit_q[NUM_QUEUES];
 
+  // Largest weight, as a tree of compares so that 32 queues take five levels
+  logic [WEIGHT_W-1:0] weight_tree[NUM_QUEUES];
+
   always_comb begin
-    weight_max = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (weight_q[q] > weight_max) begin
-        weight_max = weight_q[q];
+    weight_tree = weight_q;
+    for (int span = 1; span < NUM_QUEUES; span = span * 2) begin
+      for (int q = 0; q + span < NUM_QUEUES; q = q + 2 * span) begin
+        if (weight_tree[q+span] > weight_tree[q]) begin
+          weight_tree[q] = weight_tree[q+span];
+        end
       end
     end
+    weight_max = weight_tree[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -483,6 +490,7 @@ module lsh_sched_wdrr
 
   // The first-pass arbiter tops up by weight x QUANTUM.
   assign queue_credit = credit_q;
+  assign queue_credit_max = credit_max_q;
 
   // ===========================================================================
   // Deficits
