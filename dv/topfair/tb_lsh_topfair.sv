@@ -19,10 +19,12 @@ module tb_lsh_topfair;
 
   localparam int LIGHT = 0;
   localparam int HEAVY = 1;
-  localparam int NUM_CLASSES = 2;
+  localparam int THIRD = 2;
+  localparam int NUM_CLASSES = 3;
   localparam int MAX_WINDOW = 4096;
   localparam real SHARE_LOW = 0.45;
   localparam real SHARE_HIGH = 0.55;
+  localparam real WEIGHT_TOLERANCE = 0.10;
   localparam int REPORT_LIMIT = 8;
   localparam int FP_ENGINE = NUM_ENGINES;
 
@@ -91,12 +93,102 @@ module tb_lsh_topfair;
     );
     if (count != 7 || window_jobs < 1 || window_jobs > MAX_WINDOW)
       $fatal(1, "bad settings in %s/fair.txt", vectors);
+    read_options(file, {vectors, "/fair.txt"});
     $fclose(file);
   end
+
+  // ===========================================================================
+  // Options of the settings file
+  // ===========================================================================
+
+  // Lines after the first change what is measured and checked:
+  //   third Q             a third queue, fed and measured like the others
+  //   weights L H T       each queue's share within 10% of its weight's share
+  //   no_share            no share check
+  //   no_latency          no latency check
+  //   backlog MASK        classes that must hold a ready job at every dispatch
+  //   from_sense          latency from the end of the job's last sense packet
+  //   fp_wait N           a light first pass waits behind at most N others
+  //   fp J I              job J's first pass takes I iterations in the model
+  // With fp lines, first-pass shares count 148 (I + 1) cycles a first pass.
+  int class_weight[NUM_CLASSES];
+  bit weighted;
+  bit share_checked;
+  bit latency_checked;
+  bit backlog_class[NUM_CLASSES];
+  bit from_sense;
+  int fp_wait_limit;
+  bit model_fp_cycles;
+  int fp_iterations[MAX_JOBS];
+
+  function automatic void read_options(int file, string path);
+    string line;
+    string key;
+    int values[3];
+    int count;
+    class_queue[THIRD] = -1;
+    weighted = 1'b0;
+    share_checked = 1'b1;
+    latency_checked = 1'b1;
+    from_sense = 1'b0;
+    fp_wait_limit = -1;
+    model_fp_cycles = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_weight[c]  = 1;
+      backlog_class[c] = c != THIRD;
+    end
+    for (int j = 0; j < MAX_JOBS; j++) fp_iterations[j] = -1;
+
+    while (!$feof(file)) begin
+      if ($fgets(line, file) == 0) continue;
+      if ($sscanf(line, "%s", key) != 1) continue;
+      case (key)
+        "third": begin
+          count = $sscanf(line, "third %d", class_queue[THIRD]);
+          backlog_class[THIRD] = 1'b1;
+        end
+        "weights": begin
+          count = $sscanf(line, "weights %d %d %d", values[0], values[1], values[2]);
+          if (count != 3) $fatal(1, "%s: weights needs three numbers", path);
+          for (int c = 0; c < NUM_CLASSES; c++) class_weight[c] = values[c];
+          weighted = 1'b1;
+        end
+        "no_share": share_checked = 1'b0;
+        "no_latency": latency_checked = 1'b0;
+        "backlog": begin
+          count = $sscanf(line, "backlog %d", values[0]);
+          for (int c = 0; c < NUM_CLASSES; c++) backlog_class[c] = values[0][c];
+        end
+        "from_sense": from_sense = 1'b1;
+        "fp_wait": count = $sscanf(line, "fp_wait %d", fp_wait_limit);
+        "fp": begin
+          count = $sscanf(line, "fp %d %d", values[0], values[1]);
+          if (count != 2 || values[0] < 0 || values[0] >= MAX_JOBS)
+            $fatal(1, "%s: bad line %s", path, line);
+          fp_iterations[values[0]] = values[1];
+          model_fp_cycles = 1'b1;
+        end
+        default: $fatal(1, "%s: unknown option %s", path, key);
+      endcase
+    end
+  endfunction
+
+  function automatic bit class_present(int class_index);
+    return class_queue[class_index] >= 0;
+  endfunction
+
+  // share of a class by its weight, among the classes present
+  function automatic real weight_share(int class_index);
+    int total;
+    total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) if (class_present(c)) total += class_weight[c];
+    return real'(class_weight[class_index]) / real'(total);
+  endfunction
 
   function automatic int class_of(int queue);
     if (queue == class_queue[LIGHT]) return LIGHT;
     if (queue == class_queue[HEAVY]) return HEAVY;
+    if (class_present(THIRD) && queue == class_queue[THIRD]) return THIRD;
     return -1;
   endfunction
 
@@ -178,10 +270,12 @@ module tb_lsh_topfair;
       FEED_MIXED: begin
         top_up(LIGHT);
         top_up(HEAVY);
+        if (class_present(THIRD)) top_up(THIRD);
 
         // Past either point the measured run ends. Once it holds every window,
         // only the last light job is sent, and the program waits for its read.
-        if (!measure_closed && (pending[LIGHT].size() == 0 || pending[HEAVY].size() == 0)) begin
+        if (!measure_closed && (pending[LIGHT].size() == 0 || pending[HEAVY].size() == 0 ||
+                                (class_present(THIRD) && pending[THIRD].size() == 0))) begin
           measure_closed = 1'b1;
           $display("%0d: a job list ran out after %0d measured decodes", cycle, measured);
         end
@@ -197,6 +291,7 @@ module tb_lsh_topfair;
           end
           pending[LIGHT].delete();
           pending[HEAVY].delete();
+          pending[THIRD].delete();
           feed_phase = FEED_DONE;
         end
       end
@@ -241,6 +336,67 @@ module tb_lsh_topfair;
   endfunction
 
   // ===========================================================================
+  // First passes ahead of a light job
+  // ===========================================================================
+
+  // A light first-pass job waits behind the first passes of other queues that
+  // the engine holds when it becomes ready, except one that ends in that
+  // cycle, and behind those dispatched after it. The count assumes one light
+  // job ready at a time, as a light queue with a cap of one slot gives.
+  int fp_ahead[MAX_JOBS];
+  int fp_after[MAX_JOBS];
+  int fp_waits_checked;
+  int fp_wait_failures;
+  int fp_ahead_worst;
+  int fp_after_worst;
+
+  initial begin
+    fp_waits_checked = 0;
+    fp_wait_failures = 0;
+    fp_ahead_worst = 0;
+    fp_after_worst = 0;
+  end
+
+  function automatic bit other_queue(int job);
+    return class_of(desc_queue_of(job)) != LIGHT;
+  endfunction
+
+  function automatic void fp_ready(lsh_job_ctx_t ctx, bit decode_ending);
+    int job;
+    if (class_of(int'(ctx.queue)) != LIGHT) return;
+    job = job_of(ctx.dest_addr);
+    fp_ahead[job] = 0;
+    fp_after[job] = 0;
+    for (int k = 0; k < engine_jobs[FP_ENGINE].size(); k++)
+      if (other_queue(engine_jobs[FP_ENGINE][k])) fp_ahead[job]++;
+    if (decode_ending && engine_jobs[FP_ENGINE].size() > 0 && other_queue(engine_jobs[FP_ENGINE][0]))
+      fp_ahead[job]--;
+  endfunction
+
+  function automatic void fp_dispatch(int job);
+    if (!other_queue(job)) begin
+      if (job < isolated_jobs) return;
+      fp_waits_checked++;
+      if (fp_ahead[job] > fp_ahead_worst) fp_ahead_worst = fp_ahead[job];
+      if (fp_after[job] > fp_after_worst) fp_after_worst = fp_after[job];
+      return;
+    end
+    for (int k = 0; k < ready_list[LIGHT].size(); k++) begin
+      int waiting;
+      waiting = ready_list[LIGHT][k];
+      fp_ahead[waiting]++;
+      fp_after[waiting]++;
+      if (fp_wait_limit >= 0 && waiting >= isolated_jobs && fp_ahead[waiting] == fp_wait_limit + 1)
+      begin
+        fp_wait_failures++;
+        if (fp_wait_failures <= REPORT_LIMIT)
+          $display("%0d: light job %0d now waits behind %0d first passes of other queues", cycle,
+                   waiting, fp_ahead[waiting]);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Measured run
   // ===========================================================================
 
@@ -253,6 +409,8 @@ module tb_lsh_topfair;
   int share_failures;
   real share_min;
   real share_max;
+  real class_share_min[NUM_CLASSES];
+  real class_share_max[NUM_CLASSES];
   int dispatches_checked;
   int backlog_failures;
   int ready_min[NUM_CLASSES];
@@ -275,8 +433,18 @@ module tb_lsh_topfair;
       measured_sum[c] = 0;
       measured_count[c] = 0;
       ready_min[c] = MAX_JOBS;
+      class_share_min[c] = 1.0;
+      class_share_max[c] = 0.0;
     end
   end
+
+  function automatic real share_low(int class_index);
+    return weight_share(class_index) * (1.0 - WEIGHT_TOLERANCE);
+  endfunction
+
+  function automatic real share_high(int class_index);
+    return weight_share(class_index) * (1.0 + WEIGHT_TOLERANCE);
+  endfunction
 
   function automatic bit measuring();
     return mixed_decodes > warmup_decodes && !measure_closed;
@@ -291,11 +459,13 @@ module tb_lsh_topfair;
     engine_jobs[engine].push_back(job);
     if (class_index < 0) return;
 
-    // both queues must hold a ready job at every decision of the measured run
+    if (engine == FP_ENGINE) fp_dispatch(job);
+
+    // every backlogged queue must hold a ready job at every decision of the measured run
     if (measuring()) begin
       dispatches_checked++;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (ready_list[c].size() == 0) begin
+        if (backlog_class[c] && ready_list[c].size() == 0) begin
           backlog_failures++;
           if (backlog_failures <= REPORT_LIMIT)
             $display(
@@ -340,10 +510,12 @@ module tb_lsh_topfair;
   endfunction
 
   function automatic void end_event(int engine, longint cycles);
-    int  job;
-    int  class_index;
-    int  slot;
-    real share;
+    int     job;
+    int     class_index;
+    int     slot;
+    real    share;
+    longint share_cycles;
+    longint total;
     if (engine_jobs[engine].size() == 0) begin
       fail($sformatf("engine %0d reported a decode end with no job dispatched", engine));
       return;
@@ -359,22 +531,50 @@ module tb_lsh_topfair;
     if (!measuring()) return;
     if (class_index == HEAVY && 2 * cycles < capped_cycles) member_decodes++;
 
+    share_cycles = cycles;
+    if (engine == FP_ENGINE && model_fp_cycles) begin
+      if (fp_iterations[job] < 0) fail($sformatf("job %0d has no first-pass iteration count", job));
+      share_cycles = longint'(COLUMNS) * longint'(fp_iterations[job] + 1);
+    end
+
     // sliding window over the last window_jobs decode ends
     slot = measured % window_jobs;
     if (measured >= window_jobs) window_sum[window_class[slot]] -= window_cycles[slot];
     window_class[slot]  = class_index;
-    window_cycles[slot] = cycles;
-    window_sum[class_index] += cycles;
-    measured_sum[class_index] += cycles;
+    window_cycles[slot] = share_cycles;
+    window_sum[class_index] += share_cycles;
+    measured_sum[class_index] += share_cycles;
     measured_count[class_index]++;
     measured++;
     if (measured < window_jobs) return;
 
     windows_checked++;
-    share = real'(window_sum[LIGHT]) / real'(window_sum[LIGHT] + window_sum[HEAVY]);
+    total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) total += window_sum[c];
+    share = real'(window_sum[LIGHT]) / real'(total);
     if (share < share_min) share_min = share;
     if (share > share_max) share_max = share;
-    if (share < SHARE_LOW || share > SHARE_HIGH) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      real class_share;
+      if (!class_present(c)) continue;
+      class_share = real'(window_sum[c]) / real'(total);
+      if (class_share < class_share_min[c]) class_share_min[c] = class_share;
+      if (class_share > class_share_max[c]) class_share_max[c] = class_share;
+      if (share_checked && weighted && (class_share < share_low(c) || class_share > share_high(c)))
+      begin
+        share_failures++;
+        if (share_failures <= REPORT_LIMIT)
+          $display(
+              "%0d: window ending at measured decode %0d gives queue %0d %0.3f, its weight %0.3f",
+              cycle,
+              measured,
+              class_queue[c],
+              class_share,
+              weight_share(c)
+          );
+      end
+    end
+    if (share_checked && !weighted && (share < SHARE_LOW || share > SHARE_HIGH)) begin
       share_failures++;
       if (share_failures <= REPORT_LIMIT)
         $display(
@@ -390,8 +590,10 @@ module tb_lsh_topfair;
   // random start values at the first edge of a random-start run.
   always @(posedge clk) begin
     if (first_pass_mode && u_tb.rst_n) begin
-      if (u_tb.u_dut.retry_sched_ready_valid && u_tb.u_dut.retry_sched_ready.first_pass)
+      if (u_tb.u_dut.retry_sched_ready_valid && u_tb.u_dut.retry_sched_ready.first_pass) begin
         ready_event(u_tb.u_dut.retry_sched_ready);
+        fp_ready(u_tb.u_dut.retry_sched_ready, u_tb.u_dut.bf_sched_end_valid);
+      end
       if (u_tb.u_dut.sched_bf_dispatch_valid && u_tb.u_dut.bf_sched_dispatch_ready)
         dispatch_event(FP_ENGINE, u_tb.u_dut.sched_bf_dispatch);
       if (u_tb.u_dut.bf_sched_end_valid)
@@ -470,11 +672,16 @@ module tb_lsh_topfair;
 
   always @(posedge clk) begin
     if (!results_done && feed_phase == FEED_DONE &&
-        u_tb.completions >= pushed[LIGHT] + pushed[HEAVY]) begin
+        u_tb.completions >= pushed[LIGHT] + pushed[HEAVY] + pushed[THIRD]) begin
       results_done = 1'b1;
       report();
     end
   end
+
+  // From the end of the job's last sense packet, or from the head of its ready list
+  function automatic longint latency_start(int job);
+    return from_sense ? u_tb.u_nand.job_last_packet[job] : head_cycle[job];
+  endfunction
 
   function automatic void report();
     longint isolated_worst;
@@ -498,12 +705,12 @@ module tb_lsh_topfair;
     mixed_count = 0;
     worst_job = -1;
     for (int j = 0; j < num_jobs; j++) begin
-      if (class_of(desc_queue_of(j)) != LIGHT || !job_sent[j]) continue;
-      if (head_cycle[j] < 0 || record_cycle[j] < 0) begin
+      if (class_of(desc_queue_of(j)) != LIGHT || !job_sent[j] || !latency_checked) continue;
+      if (latency_start(j) <= 0 || record_cycle[j] < 0) begin
         problems.push_back($sformatf("light job %0d has no ready or record time", j));
         continue;
       end
-      latency = record_cycle[j] - head_cycle[j];
+      latency = record_cycle[j] - latency_start(j);
       if (j < isolated_jobs) begin
         isolated_count++;
         isolated_total += latency;
@@ -522,7 +729,7 @@ module tb_lsh_topfair;
     for (int j = isolated_jobs; j < num_jobs; j++) begin
       if (class_of(
               desc_queue_of(j)
-          ) == LIGHT && job_sent[j] && record_cycle[j] - head_cycle[j] > bound)
+          ) == LIGHT && job_sent[j] && latency_checked && record_cycle[j] - latency_start(j) > bound)
         over_bound++;
     end
 
@@ -537,11 +744,27 @@ module tb_lsh_topfair;
              share_max);
     $display("FAIR backlog: %0d dispatches checked, %0d without a ready job, fewest ready %0d/%0d",
              dispatches_checked, backlog_failures, ready_min[LIGHT], ready_min[HEAVY]);
-    total_cycles = measured_sum[LIGHT] + measured_sum[HEAVY];
+    total_cycles = measured_sum[LIGHT] + measured_sum[HEAVY] + measured_sum[THIRD];
     $display("FAIR light share of all measured engine cycles: %0.4f",
              total_cycles > 0 ? real'(measured_sum[LIGHT]) / real'(total_cycles) : 0.0);
     $display("FAIR revoked loads of the mixed run: light %0d, heavy %0d, order differences %0d",
              revokes[LIGHT], revokes[HEAVY], order_mismatches);
+    if (weighted || class_present(THIRD)) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!class_present(c)) continue;
+        $display("SHARE queue %0d weight %0d: %0d decodes, %0.4f of the decodes, %0.4f of the cycles, windows %0.4f to %0.4f, limits %0.4f to %0.4f",
+                 class_queue[c], class_weight[c], measured_count[c],
+                 real'(measured_count[c]) / real'(measured > 0 ? measured : 1),
+                 real'(measured_sum[c]) / real'(total_cycles > 0 ? total_cycles : 1),
+                 class_share_min[c], class_share_max[c], share_low(c), share_high(c));
+      end
+    end
+    if (model_fp_cycles)
+      $display("FAIR first-pass shares count %0d cycles an iteration and %0d more a first pass",
+               COLUMNS, COLUMNS);
+    if (fp_wait_limit >= 0)
+      $display("FPWAIT %0d light first passes checked, most first passes of other queues ahead %0d, of them dispatched after readiness %0d, %0d over %0d",
+               fp_waits_checked, fp_ahead_worst, fp_after_worst, fp_wait_failures, fp_wait_limit);
     $display("LATENCY isolated: worst %0d, mean %0d cycles over %0d jobs", isolated_worst,
              isolated_count > 0 ? isolated_total / isolated_count : 0, isolated_count);
     $display("LATENCY mixed: worst %0d (job %0d), mean %0d cycles over %0d jobs", mixed_worst,
@@ -555,9 +778,10 @@ module tb_lsh_topfair;
       );
     if (worst_job >= 0)
       $display(
-          "LATENCY worst job %0d: head at %0d, record at %0d",
+          "LATENCY worst job %0d: %s at %0d, record at %0d",
           worst_job,
-          head_cycle[worst_job],
+          from_sense ? "last sense packet" : "head",
+          latency_start(worst_job),
           record_cycle[worst_job]
       );
 
@@ -568,13 +792,48 @@ module tb_lsh_topfair;
                          min_windows,
                          window_jobs
                          ));
-    if (total_cycles > 0 && (real'(measured_sum[LIGHT]) < SHARE_LOW * real'(total_cycles) ||
-                             real'(measured_sum[LIGHT]) > SHARE_HIGH * real'(total_cycles)))
+    if (share_checked && !weighted && total_cycles > 0 &&
+        (real'(measured_sum[LIGHT]) < SHARE_LOW * real'(total_cycles) ||
+         real'(measured_sum[LIGHT]) > SHARE_HIGH * real'(total_cycles)))
       problems.push_back($sformatf(
                          "the light queue got %0.3f of all measured engine cycles",
                          real'(measured_sum[LIGHT]) / real'(total_cycles)
                          ));
-    if (share_failures > 0)
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      real cycle_share;
+      real decode_share;
+      if (!share_checked || !weighted || !class_present(c) || measured == 0 || total_cycles == 0)
+        continue;
+      cycle_share  = real'(measured_sum[c]) / real'(total_cycles);
+      decode_share = real'(measured_count[c]) / real'(measured);
+      if (cycle_share < share_low(c) || cycle_share > share_high(c) ||
+          decode_share < share_low(c) || decode_share > share_high(c))
+        problems.push_back($sformatf(
+                           "queue %0d of weight %0d got %0.3f of the decodes and %0.3f of the engine cycles, limits %0.3f to %0.3f",
+                           class_queue[c],
+                           class_weight[c],
+                           decode_share,
+                           cycle_share,
+                           share_low(c),
+                           share_high(c)
+                           ));
+    end
+    if (fp_wait_limit >= 0 && fp_waits_checked == 0)
+      problems.push_back("no light first pass of the mixed run was checked");
+    if (fp_wait_limit >= 0 && fp_wait_failures > 0)
+      problems.push_back($sformatf(
+                         "%0d light first passes waited behind more than %0d first passes of other queues, at most %0d",
+                         fp_wait_failures,
+                         fp_wait_limit,
+                         fp_ahead_worst
+                         ));
+    if (share_failures > 0 && weighted)
+      problems.push_back($sformatf(
+                         "%0d window shares more than %0.0f%% from their weights",
+                         share_failures,
+                         100.0 * WEIGHT_TOLERANCE
+                         ));
+    else if (share_failures > 0)
       problems.push_back($sformatf(
                          "%0d windows outside %0.2f to %0.2f of the engine cycles",
                          share_failures,
@@ -586,6 +845,7 @@ module tb_lsh_topfair;
           $sformatf(
           "a queue had no ready job at %0d dispatches of the measured run", backlog_failures));
     if (capped_cycles == 0) problems.push_back("no capped decode ended");
+    if (latency_checked && isolated_count == 0) problems.push_back("no isolated light job measured");
     if (rebuild_mode) begin
       $display("FAIR member decodes of the heavy queue in the measured run: %0d", member_decodes);
       if (member_decodes == 0) problems.push_back("no member decode in the measured run");
