@@ -1601,3 +1601,68 @@ top_rb_members     pass      pass      10 jobs, 6 REBUILT, 24 member walks, 7 ne
 top_rb_wear_long   pass      not run   120 jobs, 96 REBUILT and 24 OK, 1,016 member walks with
                                        1,186 decodes, 4,884,849 cycles
 ================== ========= ========= ==========================================================
+
+11 Queue weights and waits
+==========================
+
+11.1 Checks
+-----------
+
+The tests of this section run on the fairness testbench of dv/topfair. Their
+vectors are written by dv/model/lsh_sched_tests.py, and they are registered
+in dv/topsched/tests.mk. The testbench keeps every queue of a test fed with
+up to 16 jobs in the block and follows the ready lists, dispatches, revokes
+and decode ends of the scheduler's engine interfaces. Every record must match
+the model, as in the other top-level tests. Lines after the first of the
+settings file (fair.txt) choose the checks, which are listed below.
+
+================== ==========================================================================
+Check              Rule
+================== ==========================================================================
+weight share       Each queue's share of the measured decodes and of their engine cycles lies
+                   within 10% of its weight's share of the weights (67.5% to 82.5% for weight
+                   3 beside weight 1). Every queue holds a ready job at every dispatch of the
+                   measured run.
+light latency      From the end of a light job's last sense packet to its record, at most the
+                   worst of the light jobs sent alone plus the longest heavy decode of the run.
+                   The heavy queue holds a ready job at every dispatch of the measured run.
+first-pass wait    A light first-pass job waits behind at most two first passes of other
+                   queues (section 5.7 of the Interface Specification). These are the ones
+                   that the first-pass engine holds when the job becomes ready, except one that
+                   ends in that cycle, and the ones dispatched before the job.
+first-pass share   The light queue's share of first-pass engine cycles in every window of 256
+                   first passes lies within 45% to 55%. A first pass of i iterations counts
+                   148 (i + 1) cycles, with i taken from the model.
+================== ==========================================================================
+
+11.2 Tests
+----------
+
+The tests are listed below. In the min-sum tests every job has a one-stage
+table with the hard read only. The light jobs of the latency tests converge
+in one iteration, and the heavy jobs fail at the cap.
+
+========================== ================ ===============================================================
+Test                       Check            Stimulus
+========================== ================ ===============================================================
+top_sched_weights          weight share     queues 24 and 8 at weights 1 and 3, QUANTUM 600, every decode
+                                            at cap 2 on a page that never converges, 160 decodes measured
+top_sched_weights_three    weight share     queues 24, 8 and 17 at weights 1, 3 and 1 with caps of 8, 16
+                                            and 8 slots, QUANTUM 200, 200 decodes measured
+top_sched_light_wait       light latency    light queue 5 of one slot, heavy queue 12, weights 1, every
+                                            profile at cap 8, QUANTUM 1,024, 8 light jobs alone and 48
+                                            decodes
+top_sched_light_wait_q64   light latency    as top_sched_light_wait at QUANTUM 64
+top_sched_light_wait_q4096 light latency    as top_sched_light_wait at QUANTUM 4,096
+top_sched_light_wait_stall light latency    QUANTUM 4,096, stall detection on the heavy profile (W = 1,
+                                            M = 32), one heavy page in six at the cap and the others
+                                            stalled
+top_sched_light_wait_cap1  light latency    QUANTUM 4,096, the light profile at cap 1
+top_fp_wait_bound          first-pass wait  opcode-2 jobs, every FP_PROFILE at cap 2 with thresholds of
+                                            -1, weights 1, QUANTUM 1,024, light queue 19 of one slot
+                                            whose first passes converge in one iteration, heavy queue 6
+                                            whose first passes fail, 48 first passes
+top_fp_share_cycles        first-pass share as top_fp_wait_bound with 8 slots for the light queue, 256
+                                            first passes measured after 8
+top_fp_share_cycles_q64    first-pass share as top_fp_share_cycles at QUANTUM 64
+========================== ================ ===============================================================
