@@ -1666,3 +1666,36 @@ top_fp_share_cycles        first-pass share as top_fp_wait_bound with 8 slots fo
                                             first passes measured after 8
 top_fp_share_cycles_q64    first-pass share as top_fp_share_cycles at QUANTUM 64
 ========================== ================ ===============================================================
+
+top_fp_wait_bound meets the conditions of the first-pass wait bound of
+section 5.7 of the Interface Specification. Every heavy first pass runs to the cap of 2,
+which all profiles share, and ends without a refund, and the light queue of
+one slot returns owing less than its top-up.
+
+11.3 Results
+------------
+
+The results of the Verilator runs are listed below. The CPU time is that of
+one run with its vectors, on a shared machine.
+
+========================== ======= ====== ============================================================
+Test                       Result  CPU    Figures
+========================== ======= ====== ============================================================
+top_sched_weights          fail    28 s   50.0% of the decodes and engine cycles for each of weights 3
+                                          and 1, against 67.5% to 82.5% and 22.5% to 27.5%
+top_sched_weights_three    fail    35 s   50.0%, 25.0% and 25.0% for weights 3, 1 and 1, against 54% to
+                                          66% and 18% to 22%
+top_sched_light_wait       pass    36 s   worst 2,735 cycles against 3,064
+top_sched_light_wait_q64   pass    36 s   worst 2,918 cycles against 3,069
+top_sched_light_wait_q4096 fail    35 s   worst 4,353 cycles against 3,064, 5 jobs over
+top_sched_light_wait_stall fail    29 s   worst 4,215 cycles against 3,064, 4 jobs over
+top_sched_light_wait_cap1  fail    37 s   worst 4,349 cycles against 3,046, 5 jobs over
+top_fp_wait_bound          pass    24 s   28 light first passes, at most 2 first passes of queue 6 ahead
+top_fp_share_cycles        pass    49 s   light share 54.3% of the first-pass engine cycles
+top_fp_share_cycles_q64    pass    49 s   light share 52.6% of the first-pass engine cycles
+========================== ======= ====== ============================================================
+
+The failing tests are listed in dv/known_issues.txt with their causes. On
+the same RTL, top_fairness and top_fp_fairness pass. The light queue gets
+49.5% to 50.5% of the engine cycles in the first and 48.8% to 51.3% of the
+first-pass engine cycles in the second.
