@@ -1626,6 +1626,9 @@ weight share       Each queue's share of the measured decodes and of their engin
 light latency      From the end of a light job's last sense packet to its record, at most the
                    worst of the light jobs sent alone plus the longest heavy decode of the run.
                    The heavy queue holds a ready job at every dispatch of the measured run.
+engine share       The light queue's share of the engine cycles in every window of 256 decodes
+                   lies within 45% to 55%. Both queues hold a ready job at every dispatch of
+                   the measured run.
 first-pass wait    A light first-pass job waits behind at most two first passes of other
                    queues (section 5.7 of the Interface Specification). These are the ones
                    that the first-pass engine holds when the job becomes ready, except one that
@@ -1649,6 +1652,9 @@ top_sched_weights          weight share     queues 24 and 8 at weights 1 and 3, 
                                             at cap 2 on a page that never converges, 160 decodes measured
 top_sched_weights_three    weight share     queues 24, 8 and 17 at weights 1, 3 and 1 with caps of 8, 16
                                             and 8 slots, QUANTUM 200, 200 decodes measured
+top_sched_share_q4096      engine share     queues 5 and 12 at weights 1, every profile at cap 4, QUANTUM
+                                            4,096, light decodes of two or three iterations against capped
+                                            decodes, two windows of 256 decodes measured after 48
 top_sched_light_wait       light latency    light queue 5 of one slot, heavy queue 12, weights 1, every
                                             profile at cap 8, QUANTUM 1,024, 8 light jobs alone and 48
                                             decodes
@@ -1667,8 +1673,10 @@ top_fp_share_cycles        first-pass share as top_fp_wait_bound with 8 slots fo
 top_fp_share_cycles_q64    first-pass share as top_fp_share_cycles at QUANTUM 64
 ========================== ================ ===============================================================
 
-top_fp_wait_bound meets the conditions of the first-pass wait bound of
-section 5.7 of the Interface Specification. Every heavy first pass runs to the cap of 2,
+In top_sched_share_q4096, weight x QUANTUM exceeds C of the longest profile,
+so a top-up can be held at that C (section 5.7 of the Interface
+Specification). top_fp_wait_bound meets the conditions of the first-pass
+wait bound of that section. Every heavy first pass runs to the cap of 2,
 which all profiles share, and ends without a refund, and the light queue of
 one slot returns owing less than its top-up.
 
@@ -1685,6 +1693,8 @@ top_sched_weights          fail    28 s   50.0% of the decodes and engine cycles
                                           and 1, against 67.5% to 82.5% and 22.5% to 27.5%
 top_sched_weights_three    fail    35 s   50.0%, 25.0% and 25.0% for weights 3, 1 and 1, against 54% to
                                           66% and 18% to 22%
+top_sched_share_q4096      pass    100 s  light share 49.6% to 50.1% over 257 windows, 330 light and
+                                          182 heavy decodes measured
 top_sched_light_wait       pass    36 s   worst 2,735 cycles against 3,064
 top_sched_light_wait_q64   pass    36 s   worst 2,918 cycles against 3,069
 top_sched_light_wait_q4096 fail    35 s   worst 4,353 cycles against 3,064, 5 jobs over

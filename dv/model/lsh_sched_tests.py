@@ -42,6 +42,10 @@ WAIT_PROFILE = 0
 WAIT_STALL_PROFILE = 1
 WAIT_LIGHT_PROFILE = 2
 
+# shares with a top-up above the longest charge
+CLIP_CAP = 4
+CLIP_POOL = 12
+
 # first-pass engine
 FP_HEAVY_QUEUE = 6
 FP_LIGHT_QUEUE = 19
@@ -181,6 +185,48 @@ def build_weights(test, weights, quantum, warmup, measured):
 
 
 # =============================================================================
+# Equal weights with top-ups clipped at the longest charge
+# =============================================================================
+
+
+def build_clip_share(test, quantum, warmup, windows):
+    """Capped decodes against decodes of one to three iterations, at a QUANTUM
+    above the charge of a capped decode of every profile."""
+    tables = test.tables
+    tables.profiles = [m.default_profile(CLIP_CAP) for _ in range(m.NUM_PROFILES)]
+    tables.retry[PTYPE] = [m.Stage(0, 0, 0, 0)]
+    lights = fair.light_pool(test, CLIP_POOL)
+    heavies = fair.heavy_pool(test, POOL_SIZE)
+
+    count = warmup + windows * fair.WINDOW + 2 * FEED_LIMIT
+    test.setup(
+        queues=[fair.LIGHT_QUEUE, fair.HEAVY_QUEUE],
+        ring_log2=6,
+        qcfg={fair.LIGHT_QUEUE: (1, 0, 16), fair.HEAVY_QUEUE: (1, 0, 16)},
+        enable=False,
+    )
+    start_traffic(test, quantum)
+
+    for n in range(count):
+        add_job(test, fair.HEAVY_QUEUE, fair.PROFILE, heavies, n)
+    for n in range(count):
+        add_job(test, fair.LIGHT_QUEUE, fair.PROFILE, lights, n)
+
+    for job in test.jobs:
+        if job.desc.queue == fair.LIGHT_QUEUE:
+            assert job.status == m.OK and job.iters in fair.LIGHT_ITERS
+        else:
+            assert job.status == m.UNCORRECTABLE and job.iters == CLIP_CAP
+
+    close(test, fair.LIGHT_QUEUE, fair.HEAVY_QUEUE, 0, warmup, fair.WINDOW, ["no_latency"])
+    test.fair["windows"] = windows
+    test.note = (
+        f"weights 1, QUANTUM {quantum}, every profile cap {CLIP_CAP}, {count} jobs a queue, "
+        f"light iterations {sorted(i for _, _, i in lights)}"
+    )
+
+
+# =============================================================================
 # Light queue behind a backlogged heavy queue
 # =============================================================================
 
@@ -316,6 +362,7 @@ TESTS = {
     "top_sched_light_wait_stall": (lambda t: build_wait(t, 4096, 8, 48, 48, stall=(1, 32)), 95),
     "top_sched_light_wait_q4096": (lambda t: build_wait(t, 4096, 8, 48, 48), 90),
     "top_sched_light_wait_cap1": (lambda t: build_wait(t, 4096, 8, 48, 48, light_cap=1), 96),
+    "top_sched_share_q4096": (lambda t: build_clip_share(t, 4096, 48, 2), 89),
     "top_fp_wait_bound": (lambda t: build_fp_wait(t, 1024), 97),
     "top_fp_share_cycles": (lambda t: build_fp_share(t, 1024), 98),
     "top_fp_share_cycles_q64": (lambda t: build_fp_share(t, 64), 99),

@@ -28,6 +28,14 @@ top_sched_weights_three_TOP   := tb_lsh_topfair
 top_sched_weights_three_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_weights_three +seed=92
 top_sched_weights_three_DEPS  := $(SCHED_VECTORS)/top_sched_weights_three/program.txt
 
+# capped decodes against one to three iterations at weights 1, every profile at
+# cap 4 and QUANTUM 4,096, two windows of 256 decodes after 48
+TESTS += top_sched_share_q4096
+top_sched_share_q4096_FILES := dv/topfair/tb_lsh_topfair.f
+top_sched_share_q4096_TOP   := tb_lsh_topfair
+top_sched_share_q4096_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_share_q4096 +seed=89
+top_sched_share_q4096_DEPS  := $(SCHED_VECTORS)/top_sched_share_q4096/program.txt
+
 # =============================================================================
 # Light queue of one slot behind a backlogged queue
 # =============================================================================
