@@ -544,6 +544,7 @@ COPY_DECODE = 2
 COPY_NEXT_STAGE = 3
 COPY_RELEASE = 4
 PACKET_BEATS = lsh_code.BASE_COLS
+SENSE_EPOCHS = 64
 
 
 class SenseSlot:
@@ -555,6 +556,9 @@ class SenseSlot:
     strobe not read in it (counted, STALE), wrong length (counted, merged,
     MALFORMED), otherwise counted and merged. The strobes received are kept
     until the slot's next stage starts.
+
+    The epoch wraps at SENSE_EPOCHS, so a packet is found stale only while its
+    slot has started fewer than SENSE_EPOCHS stages after the packet's own.
     """
 
     def __init__(self):
@@ -567,7 +571,7 @@ class SenseSlot:
 
     def start_stage(self, strobes):
         assert self.outstanding == 0, "a stage starts only with no read outstanding"
-        self.epoch = (self.epoch + 1) % 8
+        self.epoch = (self.epoch + 1) % SENSE_EPOCHS
         self.received = set()
         self.strobes = set(strobes)
         self.outstanding = len(self.strobes)

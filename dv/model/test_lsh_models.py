@@ -657,6 +657,18 @@ def test_sense_late_copy_is_stale():
     assert slot.packet(second, 2) == (False, False, STALE)
 
 
+def test_sense_late_copies_in_the_epoch_window_are_stale():
+    for late in (8, lsh_system.SENSE_EPOCHS - 1):
+        slot = lsh_system.SenseSlot()
+        first = slot.start_stage([0])
+        slot.packet(first, 0)
+        for _ in range(late - 1):
+            slot.packet(slot.start_stage([0]), 0)
+        current = slot.start_stage([0])
+        assert slot.packet(first, 0) == (False, False, STALE)
+        assert slot.packet(current, 0) == (True, True, None)
+
+
 def test_sense_events_of_a_walk():
     job = lsh_system.Job(desc=None)
     job.reads = [(0, 0, 0), (1, 0, 0), (1, 1, -4), (1, 2, 4)]

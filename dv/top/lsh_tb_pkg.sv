@@ -23,6 +23,12 @@ package lsh_tb_pkg;
   localparam longint unsigned JOB_STRIDE = 64'h2000;
   localparam int NO_OFFSET = 9999;
 
+  // read tag {epoch, slot} of a read command and its packet's TID
+  localparam int TID_SLOT_W = 5;
+  localparam int TID_EPOCH_W = 6;
+  localparam int SENSE_TID_W = TID_EPOCH_W + TID_SLOT_W;
+  localparam int TID_EPOCHS = 1 << TID_EPOCH_W;
+
   // job flags
   localparam int FLAG_DATA = 0;
   localparam int FLAG_DMA_ERROR = 1;
@@ -160,7 +166,7 @@ package lsh_tb_pkg;
 
   // stale packet request to the NAND model
   bit stale_request;
-  logic [7:0] stale_tid;
+  logic [SENSE_TID_W-1:0] stale_tid;
 
   // packet copies: released by the program, and sent by the NAND model
   bit copy_release[MAX_JOBS];

@@ -9,6 +9,7 @@ module lsh_sched_wdrr_checker
     parameter int ITER_CYCLES = 896,
     parameter int FILL_CYCLES = 128,
     parameter int DEFICIT_W = 26,
+    parameter int CREDIT_W = 24,
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1
 ) (
     input logic                           clk,
@@ -40,7 +41,14 @@ module lsh_sched_wdrr_checker
     input logic                           pick_enable,
     input logic                           force_valid,
     input logic        [     QUEUE_W-1:0] force_queue,
-    input logic        [  NUM_QUEUES-1:0] eligible
+    input logic        [  NUM_QUEUES-1:0] eligible,
+    input logic        [  NUM_QUEUES-1:0] queue_idle,
+    input logic        [  NUM_QUEUES-1:0] credit_full_q,
+    input logic        [  NUM_QUEUES-1:0] topup_counted,
+    input logic        [             7:0] weight_q                [ NUM_QUEUES],
+    input logic        [             7:0] active_weight_q         [NUM_ENGINES],
+    input logic        [    CREDIT_W-1:0] topup_credit_q          [ NUM_QUEUES],
+    input logic        [     CYCLE_W-1:0] charge_max_q
 );
 
   localparam longint CappedDecodeMax = longint'(MAX_ITER) * ITER_CYCLES + FILL_CYCLES;
@@ -89,7 +97,7 @@ module lsh_sched_wdrr_checker
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         open_queues[q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
-            || !decoding_anywhere[q];
+            || !decoding_anywhere[q] || (credit_full_q[q] && weight_q[q] > active_weight_q[e]);
       end
     end
 
@@ -110,6 +118,38 @@ module lsh_sched_wdrr_checker
 
     c_idle_bank_topup :
     cover property (@(posedge clk) disable iff (!rst_n) starved && replenish);
+  end
+
+  // ===========================================================================
+  // Top-ups
+  // ===========================================================================
+
+  // A credit never exceeds one capped decode, and a queue that may enter a
+  // free bank is in debt at a top-up.
+  // The credit is formed from the longest charge of the cycle before.
+  logic [CYCLE_W-1:0] charge_max_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_max_past_q <= '0;
+    end else begin
+      charge_max_past_q <= charge_max_q;
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_topup
+    a_topup_counted_in_debt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replenish && queue_backlog[q] && topup_counted[q] |-> deficit_q[q][DEFICIT_W-1]);
+
+    a_topup_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      topup_credit_q[q] <= CREDIT_W'(charge_max_past_q));
+
+    // A queue with no job listed, in dispatch or on an engine holds no
+    // credit and no debt.
+    a_idle_queue_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_idle[q] |=> deficit_q[q] == 0);
   end
 
   // ===========================================================================
