@@ -1667,8 +1667,8 @@ top_fp_share_cycles        first-pass share as top_fp_wait_bound with 8 slots fo
 top_fp_share_cycles_q64    first-pass share as top_fp_share_cycles at QUANTUM 64
 ========================== ================ ===============================================================
 
-In top_sched_share_q4096, weight x QUANTUM exceeds C of the longest profile,
-so a top-up can be held at that C (section 5.7 of the Interface
+In top_sched_share_q4096, weight x QUANTUM exceeds C_max, so every credit
+is shifted down to C_max or below (section 5.7 of the Interface
 Specification). top_fp_wait_bound meets the conditions of the first-pass
 wait bound of that section. Every heavy first pass runs to the cap of 2,
 which all profiles share, and ends without a refund, and the light queue of
