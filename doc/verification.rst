@@ -1683,23 +1683,32 @@ one run with its vectors, on a shared machine.
 ========================== ======= ====== ============================================================
 Test                       Result  CPU    Figures
 ========================== ======= ====== ============================================================
-top_sched_weights          fail    28 s   50.0% of the decodes and engine cycles for each of weights 3
-                                          and 1, against 67.5% to 82.5% and 22.5% to 27.5%
-top_sched_weights_three    fail    35 s   50.0%, 25.0% and 25.0% for weights 3, 1 and 1, against 54% to
-                                          66% and 18% to 22%
-top_sched_share_q4096      pass    100 s  light share 49.6% to 50.1% over 257 windows, 330 light and
+top_sched_weights          fail    29 s   70.6% and 29.4% of the 160 measured decodes and engine
+                                          cycles for weights 3 and 1, against 67.5% to 82.5% and 22.5%
+                                          to 27.5%
+top_sched_weights_three    pass    35 s   57.0%, 22.0% and 21.0% for weights 3, 1 and 1, against 54%
+                                          to 66% and 18% to 22%
+top_sched_share_q4096      pass    101 s  light share 49.6% to 50.1% over 257 windows, 330 light and
                                           182 heavy decodes measured
-top_sched_light_wait       pass    36 s   worst 2,735 cycles against 3,064
-top_sched_light_wait_q64   pass    36 s   worst 2,918 cycles against 3,069
-top_sched_light_wait_q4096 fail    35 s   worst 4,353 cycles against 3,064, 5 jobs over
-top_sched_light_wait_stall fail    29 s   worst 4,215 cycles against 3,064, 4 jobs over
-top_sched_light_wait_cap1  fail    37 s   worst 4,349 cycles against 3,046, 5 jobs over
-top_fp_wait_bound          pass    24 s   28 light first passes, at most 2 first passes of queue 6 ahead
-top_fp_share_cycles        pass    49 s   light share 54.3% of the first-pass engine cycles
-top_fp_share_cycles_q64    pass    49 s   light share 52.6% of the first-pass engine cycles
+top_sched_light_wait       pass    39 s   worst 2,571 cycles against 3,063
+top_sched_light_wait_q64   pass    36 s   worst 2,721 cycles against 3,064
+top_sched_light_wait_q4096 pass    35 s   worst 2,539 cycles against 3,063
+top_sched_light_wait_stall pass    28 s   worst 1,909 cycles against 3,064
+top_sched_light_wait_cap1  pass    35 s   worst 2,549 cycles against 3,045
+top_fp_wait_bound          pass    23 s   28 light first passes, at most 2 first passes of queue 6 ahead
+top_fp_share_cycles        pass    50 s   light share 54.3% of the first-pass engine cycles
+top_fp_share_cycles_q64    pass    61 s   light share 52.6% of the first-pass engine cycles
 ========================== ======= ====== ============================================================
 
-The failing tests are listed in dv/known_issues.txt with their causes. On
-the same RTL, top_fairness and top_fp_fairness pass. The light queue gets
-49.5% to 50.5% of the engine cycles in the first and 48.8% to 51.3% of the
-first-pass engine cycles in the second.
+The failing test is listed in dv/known_issues.txt with its cause. The
+fairness tests of use case 2 pass on the same RTL with the figures below.
+The CPU time of top_fairness is that of its simulation alone.
+
+================== ======= ====== =================================================================
+Test               Result  CPU    Figures
+================== ======= ====== =================================================================
+top_fairness       pass    137 s  light share 49.5% to 50.5% per window, worst light latency 2,208
+                                  cycles against 6,576
+top_fairness_stall pass    144 s  light share 49.0% to 50.8% per window, worst light latency 3,156
+                                  cycles against 6,591
+================== ======= ====== =================================================================
