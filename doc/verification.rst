@@ -1711,4 +1711,6 @@ top_fairness       pass    137 s  light share 49.5% to 50.5% per window, worst l
                                   cycles against 6,576
 top_fairness_stall pass    144 s  light share 49.0% to 50.8% per window, worst light latency 3,156
                                   cycles against 6,591
+top_rb_fairness    pass    470 s  light share 49.7% to 50.9% per window, 15 member decodes measured,
+                                  worst light latency 2,690 cycles against 6,701
 ================== ======= ====== =================================================================
