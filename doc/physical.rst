@@ -147,48 +147,62 @@ line or corner that is missing.
 make synth reads the whole design, maps it to the slow-corner cells and
 prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
-buffers), not a routed figure. The figures below and the flop split by unit
-come from one run of make synth on the RTL of release 1.3, with the
+buffers), not a routed figure.
+
+The last run took the RTL of d72195c. It holds the changed register block,
+retry sequencer and assembler and the new first-pass arbiter of the
+scheduler (lsh_sched_fp_wdrr.sv), but not the change of the min-sum arbiter
+(lsh_sched_wdrr.sv) that belongs with it, and it missed the clock. Its
+figures are given below beside those of the release 1.3 RTL, with the
 first-pass change of the scheduler, the retry slot and the first-pass
-engine merged.
+engine merged, which met.
 
-==================== =====================
-Figure               Value
-==================== =====================
-clock period         2,353 ps
-worst slack          24 ps (met)
-cells                1,137,222
-flops                193,677
-macros               671
-macro area           340,631 um^2
-constant flop bits   32
-==================== =====================
+==================== ================= =================
+Figure               d72195c           Release 1.3
+==================== ================= =================
+clock period         2,353 ps          2,353 ps
+worst slack          -675 ps (missed)  24 ps (met)
+cells                1,208,583         1,137,222
+flops                201,158           193,677
+macros               681               671
+macro area           343,440 um^2      340,631 um^2
+constant flop bits   31                32
+==================== ================= =================
 
-The worst path runs in the scheduler's deficit arithmetic, from the refund
-queue register of the engine WDRR (u_sched.u_engines.u_wdrr.refund_queue_q)
-to a deficit register of queue 0. The release 1.2 RTL met with 44 ps
-(1,125,064 cells, 191,041 flops), on a run made before the buffer's
-first-pass lane was cut to the hard read.
+On d72195c the latest path runs from a credit register of the min-sum WDRR
+(u_sched.u_engines.u_wdrr.credit_q) to the largest-credit register of the
+first-pass WDRR (u_sched.u_fp.u_wdrr.credit_max_q). The first-pass arbiter
+finds the largest of the 32 queue credits of 24 bits in one cycle, by a
+chain of compares, one a queue. Note that once the clock is missed the
+synthesis tool no longer gives back area, and other paths may miss by as
+much as the worst, so this run bounds no other path and its cell count is
+not comparable with a run that met.
+
+On release 1.3 the worst path ran in the scheduler's deficit arithmetic,
+from the refund queue register of the engine WDRR
+(u_sched.u_engines.u_wdrr.refund_queue_q) to a deficit register of queue 0.
+The release 1.2 RTL met with 44 ps (1,125,064 cells, 191,041 flops), on a
+run made before the buffer's first-pass lane was cut to the hard read.
 
 The netlist is flat, and only flops and macros keep the instance path of
-their unit. Their split by unit is given below. Macro area is the LEF
-footprint of each macro.
+their unit. Their split by unit in the run of d72195c is given below.
+Macro area is the LEF footprint of each macro.
 
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
-regs         7,553    0       0.00
+regs         9,634    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        10,134   0       0.00
-retry        17,040   2       6,773.96       2 fakeram7_2048x39
-assembler    2,727    0       0.00
+sched        10,606   0       0.00
+retry        19,804   2       6,773.96       2 fakeram7_2048x39
+assembler    3,084    0       0.00
 cwbuf        3,645    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
-engine 0     61,782   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
-engine 1     63,953   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+engine 0     62,694   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
+engine 1     63,041   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
 first pass   20,687   35      9,831.36       35 fakeregfile_128x64
-output       5,091    36      10,112.26      36 fakeregfile_128x64
+output       6,898    46      12,921.22      46 fakeregfile_128x64
 top          2        0       0.00
-block        193,677  671     340,631
+block        201,158  681     343,440
 ============ ======== ======= ============== ========================================
 
 2.1 Constant register bits
@@ -365,11 +379,11 @@ Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
 intake           lsh_intake        10,353      10,353     whole
 sched            lsh_sched         83,527      48,650     16 queues (LSH_16_QUEUES)
-retry            lsh_retry         119,266     60,298     8 slots (LSH_8_SLOTS)
-assembler        lsh_assembler     12,489      12,489     whole
+retry            lsh_retry         119,266     60,531     8 slots (LSH_8_SLOTS)
+assembler        lsh_assembler     14,272      14,272     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
 output           lsh_output        31,870      31,870     whole
-regs             lsh_regs          36,615      36,615     whole
+regs             lsh_regs          36,536      36,536     whole
 engine_ctrl      lsh_dec_ctrl      4,423       4,423      whole
 engine_tables    lsh_dec_tables    7,200       7,200      whole
 engine_llrmap    lsh_llrmap        n/a         11,952     LANES = 128 of 256
@@ -384,7 +398,7 @@ top              lsh_top           945,452     370,840    8 queues, 16 slots, LA
 
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
 bits of the 4,096-entry history cache. Both reduced runs pass the 40,000
-cells of a unit run, lsh_retry with 60,298 cells at 8 slots and lsh_sched,
+cells of a unit run, lsh_retry with 60,531 cells at 8 slots and lsh_sched,
 split into its engine and list parts, with 48,650 at 16 queues, and each
 routes in under 2 minutes. The full sizes of both were synthesized alone
 on release 1.3 with make synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry,
@@ -408,30 +422,40 @@ run in ps, timed as section 1.1 gives. A unit passes when every net is
 routed, DRC is 0, no slack is negative and equivalence ends with exit
 status 0.
 
-=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-Run             RTL     Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
-=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          6e5f190 0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        0.9     pass
-sched           6e5f190 0     54,287  0      20,876     149.0 / 0.0        40.7 / 0.0        621.9 / 0.0        18.7 / 0.0        0   pass        1.3     pass
-retry           6e5f190 0     68,065  2      50,636     142.9 / 0.0        43.6 / 0.0        632.1 / 0.0        16.7 / 0.0        0   pass        1.6     pass
-assembler       6e5f190 0     15,593  0      5,904      625.7 / 0.0        52.8 / 0.0        762.3 / 0.0        16.0 / 0.0        0   pass        0.9     pass
-cwbuf           6e5f190 0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        6.7     pass
-output          6e5f190 0     43,377  46     58,872     747.6 / 0.0        24.8 / 0.0        819.9 / 0.0        11.3 / 0.0        0   pass        2.5     pass
-regs            6e5f190 0     43,651  0      20,218     838.4 / 0.0        56.2 / 0.0        1286.4 / 0.0       15.8 / 0.0        0   pass        1.4     pass
-engine_ctrl     6e5f190 0     6,121   0      2,352      456.3 / 0.0        56.0 / 0.0        682.2 / 0.0        19.5 / 0.0        0   pass        0.6     pass
-engine_tables   6e5f190 0     10,250  19     21,924     418.6 / 0.0        59.9 / 0.0        668.6 / 0.0        22.8 / 0.0        0   pass        0.9     pass
-engine_llrmap   6e5f190 0     13,798  0      6,946      661.6 / 0.0        48.6 / 0.0        781.1 / 0.0        20.7 / 0.0        0   pass        0.9     pass
-engine_unload   6e5f190 0     8,644   0      3,130      1162.3 / 0.0       58.1 / 0.0        1389.8 / 0.0       16.3 / 0.0        0   pass        0.6     pass
-engine_datapath 6e5f190 0     114,364 60     92,878     374.7 / 0.0        29.8 / 0.0        736.9 / 0.0        10.9 / 0.0        0   pass        5.2     pass
-engine_records  6e5f190 0     38,251  11     96,315     571.6 / 0.0        35.0 / 0.0        990.9 / 0.0        16.3 / 0.0        0   pass        1.7     pass
-engine_update   6e5f190 0     59,539  37     47,293     512.6 / 0.0        15.9 / 0.0        698.9 / 0.0        8.8 / 0.0         0   pass        1.9     pass
-engine          6e5f190 0     131,901 79     118,042    548.7 / 0.0        44.7 / 0.0        723.1 / 0.0        14.5 / 0.0        0   pass        7.9     pass
-bf              6e5f190 0     146,418 35     85,780     632.6 / 0.0        38.1 / 0.0        768.3 / 0.0        17.5 / 0.0        0   pass        2.9     pass
-top             6e5f190 0     462,151 207    679,058    145.2 / 0.0        46.3 / 0.0        877.7 / 0.0        7.4 / 0.0         0   stopped     16.3    fail
-=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+=============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+Run             RTL                Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
+=============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+intake          6e5f190            0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        0.9     pass
+sched           6e5f190, not final 0     54,287  0      20,876     149.0 / 0.0        40.7 / 0.0        621.9 / 0.0        18.7 / 0.0        0   pass        1.3     pass
+retry           d72195c            0     67,548  2      50,661     170.4 / 0.0        51.6 / 0.0        661.6 / 0.0        19.8 / 0.0        0   pass        1.6     pass
+assembler       d72195c            0     17,703  0      6,930      629.1 / 0.0        53.6 / 0.0        761.6 / 0.0        17.8 / 0.0        0   pass        0.7     pass
+cwbuf           6e5f190            0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        6.7     pass
+output          6e5f190            0     43,377  46     58,872     747.6 / 0.0        24.8 / 0.0        819.9 / 0.0        11.3 / 0.0        0   pass        2.5     pass
+regs            d72195c            0     43,523  0      20,214     916.8 / 0.0        46.2 / 0.0        1327.4 / 0.0       16.2 / 0.0        0   pass        1.6     pass
+engine_ctrl     6e5f190            0     6,121   0      2,352      456.3 / 0.0        56.0 / 0.0        682.2 / 0.0        19.5 / 0.0        0   pass        0.6     pass
+engine_tables   6e5f190            0     10,250  19     21,924     418.6 / 0.0        59.9 / 0.0        668.6 / 0.0        22.8 / 0.0        0   pass        0.9     pass
+engine_llrmap   6e5f190            0     13,798  0      6,946      661.6 / 0.0        48.6 / 0.0        781.1 / 0.0        20.7 / 0.0        0   pass        0.9     pass
+engine_unload   6e5f190            0     8,644   0      3,130      1162.3 / 0.0       58.1 / 0.0        1389.8 / 0.0       16.3 / 0.0        0   pass        0.6     pass
+engine_datapath 6e5f190            0     114,364 60     92,878     374.7 / 0.0        29.8 / 0.0        736.9 / 0.0        10.9 / 0.0        0   pass        5.2     pass
+engine_records  6e5f190            0     38,251  11     96,315     571.6 / 0.0        35.0 / 0.0        990.9 / 0.0        16.3 / 0.0        0   pass        1.7     pass
+engine_update   6e5f190            0     59,539  37     47,293     512.6 / 0.0        15.9 / 0.0        698.9 / 0.0        8.8 / 0.0         0   pass        1.9     pass
+engine          6e5f190            0     131,901 79     118,042    548.7 / 0.0        44.7 / 0.0        723.1 / 0.0        14.5 / 0.0        0   pass        7.9     pass
+bf              6e5f190            0     146,418 35     85,780     632.6 / 0.0        38.1 / 0.0        768.3 / 0.0        17.5 / 0.0        0   pass        2.9     pass
+top             6e5f190, not final 0     462,151 207    679,058    145.2 / 0.0        46.3 / 0.0        877.7 / 0.0        7.4 / 0.0         0   stopped     16.3    fail
+=============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
-Every run took the RTL of 6e5f190 (release 1.4) with the port timing of
-section 1.1. The run of top was stopped in its equivalence check (section
+Every run used the port timing of section 1.1. The runs of regs, retry
+and assembler took the RTL of d72195c, in which these files of theirs had
+changed since 6e5f190: lsh_regs.sv, lsh_retry.sv, lsh_retry_slot.sv,
+lsh_retry_issue.sv, lsh_retry_messages.sv, lsh_retry_pkg.sv,
+lsh_assembler.sv and the package lsh_pkg.sv, whose sense identity grew to
+six epoch bits. The other runs took the RTL of 6e5f190. Those of intake,
+cwbuf, output, the engine and bf stand for d72195c, because their files did
+not change and none of them uses the package types that did. The runs of
+sched and top are not of the final RTL. lsh_sched_fp_wdrr.sv has changed
+since 6e5f190, the matching change of lsh_sched_wdrr.sv has not been
+merged, and lsh_top takes every changed unit and the wider sense TID
+(TID_W). The run of top was stopped in its equivalence check (section
 3.4).
 
 3.3 Attempts
@@ -611,11 +635,11 @@ Run             Hold bufs At 118 ps Flop clock (ps)
 =============== ========= ========= ===============
 intake          376       311       206 to 213
 sched           726       4         214 to 217
-retry           1,205     15        262 to 274
-assembler       390       50        141 to 148
+retry           484       15        275 to 287
+assembler       429       50        157 to 164
 cwbuf           1,875     116       856 to 871
 output          2,515     79        294 to 303
-regs            451       0         237 to 243
+regs            377       0         220 to 225
 engine_ctrl     632       34        103 to 109
 engine_tables   9         0         341 to 348
 engine_llrmap   120       -         125 to 131
@@ -646,9 +670,10 @@ of an engine does not scale with the lanes. At 8 slots the codeword buffer
 maps to 144 fakeram7_128x64 tiles, and global routing over their rows
 stayed over capacity, so that run was stopped.
 
-The last run took the RTL of 6e5f190 with the port timing of section 1.1.
-It routed with DRC 0 in 16 minutes, with WC setup 145.2 ps, WC hold
-46.3 ps, BC setup 877.7 ps and BC hold 7.4 ps spare, and 5,778 hold
+The last run took the RTL of 6e5f190, which is not the final RTL of the
+block (section 3.2), with the port timing of section 1.1. It routed with
+DRC 0 in 16 minutes, with WC setup 145.2 ps, WC hold 46.3 ps, BC setup
+877.7 ps and BC hold 7.4 ps spare, and 5,778 hold
 buffers against a clock tree of 713 to 731 ps at the flops (WC). The
 latest WC path lies inside the scheduler, from the first-pass dispatch
 context to a deficit register of lsh_sched_fp_wdrr, and the tightest BC
