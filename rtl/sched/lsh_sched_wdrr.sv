@@ -73,6 +73,9 @@ module lsh_sched_wdrr
   localparam int CHARGE_W = CYCLE_W;
   localparam int DEFICIT_W = CREDIT_W + 2;
   localparam int PROFILE_WORDS_W = 2;
+  localparam int QUANTUM_W = 16;
+  localparam int TOPUP_SHIFT_W = $clog2(QUANTUM_W);
+  localparam int WEIGHT_W = CREDIT_W - QUANTUM_W;
 
   // ===========================================================================
   // Capped-decode charge of every profile
@@ -200,6 +203,9 @@ module lsh_sched_wdrr
   logic [ QUEUE_W-1:0] loaded_queue_q [NUM_ENGINES];
   logic [  SLOT_W-1:0] loaded_slot_q  [NUM_ENGINES];
   logic [CHARGE_W-1:0] loaded_charge_q[NUM_ENGINES];
+  logic [WEIGHT_W-1:0] active_weight_q[NUM_ENGINES];
+  logic [WEIGHT_W-1:0] loaded_weight_q[NUM_ENGINES];
+  logic [WEIGHT_W-1:0] weight_q       [ NUM_QUEUES];
   logic [  SLOT_W-1:0] charge_slot_q;
   logic                refund_valid_q [NUM_ENGINES];
   logic [ QUEUE_W-1:0] refund_queue_q [NUM_ENGINES];
@@ -260,12 +266,15 @@ module lsh_sched_wdrr
         loaded_queue_q[e]  <= '0;
         loaded_slot_q[e]   <= '0;
         loaded_charge_q[e] <= '0;
+        active_weight_q[e] <= '0;
+        loaded_weight_q[e] <= '0;
       end else begin
         // decoding job
         if (start) begin
           active_valid_q[e]  <= 1'b1;
           active_queue_q[e]  <= loaded_queue_q[e];
           active_charge_q[e] <= loaded_charge_q[e];
+          active_weight_q[e] <= loaded_weight_q[e];
         end else if (end_active) begin
           active_valid_q[e] <= 1'b0;
         end
@@ -276,6 +285,7 @@ module lsh_sched_wdrr
           loaded_queue_q[e]  <= charge_queue_q;
           loaded_slot_q[e]   <= charge_slot_q;
           loaded_charge_q[e] <= charge_q;
+          loaded_weight_q[e] <= weight_q[charge_queue_q];
         end else if (start || end_loaded || revoke_hit_valid[e]) begin
           loaded_valid_q[e] <= 1'b0;
         end
@@ -292,10 +302,13 @@ module lsh_sched_wdrr
   end
 
   // ===========================================================================
-  // Idle banks open to each queue
+  // Engine pick and queues holding an engine
   // ===========================================================================
 
+  logic [ NUM_QUEUES-1:0] engine_held;
+  logic [ NUM_QUEUES-1:0] queue_idle;
   logic [ NUM_QUEUES-1:0] decoding_any;
+  logic [ NUM_QUEUES-1:0] credit_full_q;
   logic [ NUM_QUEUES-1:0] bank_open     [NUM_ENGINES];
   logic [ NUM_QUEUES-1:0] placeable;
   logic [NUM_ENGINES-1:0] engine_fits;
@@ -314,12 +327,15 @@ module lsh_sched_wdrr
   // A queue that is decoding on one engine is not loaded behind another
   // queue's decode on the other. Its own engine frees a bank sooner than a
   // capped decode can end, and a job bound behind that decode would wait
-  // the whole of it.
+  // the whole of it. A queue with a whole capped decode of credit that it
+  // cannot spend on its own engine may enter the engine of a queue of
+  // smaller weight, so that weights can move an engine.
   always_comb begin
     placeable = '0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        bank_open[e][q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q) || !decoding_any[q];
+        bank_open[e][q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
+            || !decoding_any[q] || (credit_full_q[q] && weight_q[q] > active_weight_q[e]);
       end
       engine_fits[e] = engine_free[e] && ((eligible & bank_open[e]) != '0);
       if (engine_free[e]) begin
@@ -327,8 +343,6 @@ module lsh_sched_wdrr
       end
     end
   end
-
-  assign engine_any = |engine_free;
 
   // The pick goes to the lowest free engine that an eligible queue may
   // enter, otherwise to the lowest free engine.
@@ -346,6 +360,8 @@ module lsh_sched_wdrr
     end
   end
 
+  assign engine_any = |engine_free;
+
   // An eligible queue barred from every idle bank does not hold back the
   // top-up of the queues that may enter one, so that bank is not left empty
   // while they wait. With no idle bank, or none open to a backlogged queue,
@@ -357,32 +373,126 @@ module lsh_sched_wdrr
     end
   end
 
+  always_comb begin
+    engine_held = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (active_valid_q[e]) begin
+        engine_held[active_queue_q[e]] = 1'b1;
+      end
+      if (loaded_valid_q[e]) begin
+        engine_held[loaded_queue_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // A queue with no job listed, in dispatch or on an engine starts afresh.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_idle[q] = !queue_listed[q] && !charge_pending[q] && !engine_held[q];
+    end
+  end
+
+  // ===========================================================================
+  // Top-up credit
+  // ===========================================================================
+
+  logic [     WEIGHT_W-1:0] weight_max;
+  logic [     WEIGHT_W-1:0] weight_max_q;
+  logic [    QUANTUM_W-1:0] quantum_q;
+  logic [     CREDIT_W-1:0] credit_max_q;
+  logic [    QUANTUM_W-1:0] shift_fits;
+  logic [    QUANTUM_W-1:0] shift_fits_q;
+  logic [TOPUP_SHIFT_W-1:0] shift;
+  logic [TOPUP_SHIFT_W-1:0] shift_q;
+  logic [     CREDIT_W-1:0] credit_q      [NUM_QUEUES];
+  logic [     CREDIT_W-1:0] topup_credit_q[NUM_QUEUES];
+
+  always_comb begin
+    weight_max = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (weight_q[q] > weight_max) begin
+        weight_max = weight_q[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        weight_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        weight_q[q] <= regs_sched_qcfg[q].weight;
+      end
+    end
+  end
+
+  // Shifts whose credit of the largest weight fits under one capped decode
+  always_comb begin
+    for (int s = 0; s < QUANTUM_W; s++) begin
+      shift_fits[s] = (credit_max_q >> s) <= CREDIT_W'(charge_max_q);
+    end
+  end
+
+  always_comb begin
+    shift = TOPUP_SHIFT_W'(QUANTUM_W - 1);
+    for (int s = QUANTUM_W - 1; s >= 0; s--) begin
+      if (shift_fits_q[s]) begin
+        shift = TOPUP_SHIFT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_max_q <= '0;
+      quantum_q    <= '0;
+      credit_max_q <= '0;
+      shift_fits_q <= '0;
+      shift_q      <= '0;
+    end else begin
+      weight_max_q <= weight_max;
+      quantum_q    <= regs_sched_quantum;
+      credit_max_q <= CREDIT_W'(weight_max_q) * CREDIT_W'(quantum_q);
+      shift_fits_q <= shift_fits;
+      shift_q      <= shift;
+    end
+  end
+
+  // Credit per queue. The limit at one capped decode acts only for the few
+  // cycles after a write to QCFG, QUANTUM or a profile, while the shift is
+  // formed again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_q[q]       <= '0;
+        topup_credit_q[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_q[q] <= CREDIT_W'(regs_sched_qcfg[q].weight) * CREDIT_W'(regs_sched_quantum);
+        if ((credit_q[q] >> shift_q) > CREDIT_W'(charge_max_q)) begin
+          topup_credit_q[q] <= CREDIT_W'(charge_max_q);
+        end else begin
+          topup_credit_q[q] <= credit_q[q] >> shift_q;
+        end
+      end
+    end
+  end
+
+  // The first-pass arbiter tops up by weight x QUANTUM.
+  assign queue_credit = credit_q;
+
   // ===========================================================================
   // Deficits
   // ===========================================================================
 
   logic signed [ DEFICIT_W-1:0] deficit_q      [NUM_QUEUES];
-  logic        [  CREDIT_W-1:0] credit_q       [NUM_QUEUES];
   logic                         replenish;
   logic        [NUM_QUEUES-1:0] refund_pending;
   logic        [NUM_QUEUES-1:0] refund_waiting;
   logic        [NUM_QUEUES-1:0] queue_empty_q;
-
-  // Credit per queue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        credit_q[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        credit_q[q] <= CREDIT_W'(regs_sched_qcfg[q].weight) * CREDIT_W'(regs_sched_quantum);
-      end
-    end
-  end
-
-  // The first-pass arbiter tops up by the same credit.
-  assign queue_credit = credit_q;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -415,6 +525,18 @@ module lsh_sched_wdrr
   assign replenish = (|queue_backlog) && !(|(eligible & topup_counted)) && !(|charge_pending)
       && !(|(refund_pending & queue_backlog));
 
+  // Queues with a whole capped decode of credit, a cycle late to keep the
+  // compare off the top-up path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_full_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        credit_full_q[q] <= deficit_q[q] >= $signed(DEFICIT_W'(charge_max_q));
+      end
+    end
+  end
+
   // Empty queues, kept for the refunds that land one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,9 +549,9 @@ module lsh_sched_wdrr
   logic signed [DEFICIT_W-1:0] deficit_refunded[NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] deficit_next    [NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] topped_up       [NUM_QUEUES];
-  logic signed [DEFICIT_W-1:0] deficit_max;
+  logic signed [DEFICIT_W-1:0] deficit_limit;
 
-  assign deficit_max = $signed(DEFICIT_W'(charge_max_q));
+  assign deficit_limit = $signed(DEFICIT_W'(charge_max_q) << 1);
 
   // Deficits with the refunds in the register stage
   always_comb begin
@@ -459,14 +581,16 @@ module lsh_sched_wdrr
         deficit_next[q] = deficit_next[q] - DEFICIT_W'(charge_q);
       end
 
-      // A top-up never lifts a deficit past one capped decode, but a refund
-      // may, because clipping a refund hands the queue's share to the others.
-      topped_up[q] = deficit_next[q] + DEFICIT_W'(credit_q[q]);
+      // A queue that may enter an idle bank is in debt here, so only a queue
+      // barred from every idle bank can reach the limit of two capped
+      // decodes. It may enter at one, if its weight is the larger, so the
+      // limit holds back only a queue that cannot spend its credit.
+      topped_up[q] = deficit_next[q] + DEFICIT_W'(topup_credit_q[q]);
       if (replenish && queue_backlog[q]) begin
-        if (topped_up[q] <= deficit_max) begin
+        if (topped_up[q] <= deficit_limit) begin
           deficit_next[q] = topped_up[q];
-        end else if (deficit_next[q] < deficit_max) begin
-          deficit_next[q] = deficit_max;
+        end else if (deficit_next[q] < deficit_limit) begin
+          deficit_next[q] = deficit_limit;
         end
       end
 
@@ -475,6 +599,12 @@ module lsh_sched_wdrr
       // has been listed since.
       if (((!queue_listed[q] && !charge_pending[q]) || (refund_pending[q] && queue_empty_q[q]))
           && deficit_next[q] > 0) begin
+        deficit_next[q] = '0;
+      end
+
+      // An idle queue also loses its debt, so that it is eligible as soon as
+      // a job of it is ready again.
+      if (queue_idle[q]) begin
         deficit_next[q] = '0;
       end
     end
