@@ -406,10 +406,10 @@ routes in under 2 minutes. The full sizes of both were synthesized alone
 on release 1.3 with make synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry,
 which met with 12 ps and 0 ps to spare, and lsh_retry met with 37 ps on the
 RTL of section 2.2, where its margin is given. lsh_sched on fd93b00 takes
-98,277 cells at full size and misses the clock (section 2). With the cross-die rebuild
-of release 1.4, lsh_retry takes 119,266 cells at full size (section 2.2).
-The full size of lsh_dec_datapath was not synthesized on its own, nor that
-of lsh_llrmap.
+98,277 cells at full size and misses the clock (section 2). With the
+cross-die rebuild of release 1.4, lsh_retry takes 119,266 cells at full
+size (section 2.2). The full size of lsh_dec_datapath was not synthesized
+on its own, nor that of lsh_llrmap.
 
 3.2 Results
 -----------
