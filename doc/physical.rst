@@ -149,36 +149,33 @@ prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure.
 
-The last run took the RTL of fd93b00. It holds the changed register block,
-retry sequencer and assembler and both changed arbiters of the scheduler
-(lsh_sched_wdrr.sv and lsh_sched_fp_wdrr.sv), and it missed the clock. Its
-figures are given below beside those of two earlier runs. The run of
-d72195c held the new first-pass arbiter without the change of the min-sum
-arbiter, and also missed. The release 1.3 RTL, with the first-pass change
-of the scheduler, the retry slot and the first-pass engine merged, met.
+The last run took the RTL of 193ee52, which holds the changed register
+block, retry sequencer and assembler and both changed arbiters of the
+scheduler, and it met. Its figures are given below beside those of two
+earlier runs of this release. In the runs of fd93b00 and d72195c the
+first-pass arbiter found the largest of the 32 queue credits of 24 bits in
+one cycle by a chain of compares, from a credit register of the min-sum WDRR
+(u_sched.u_engines.u_wdrr.credit_q) to its largest-credit register
+(u_sched.u_fp.u_wdrr.credit_max_q), and both missed the clock. lsh_sched
+synthesized alone on fd93b00 (make synth SYNTH_TOP=lsh_sched) missed by
+1,061 ps on the same path. In 193ee52 the first-pass arbiter takes the
+largest credit from the min-sum arbiter, which registers the largest weight
+times QUANTUM and finds the largest weight by a tree of compares, and
+lsh_sched alone (make synth SYNTH_TOP=lsh_sched SYNTH_F=pnr/sched.f, 32
+queues) meets with 11 ps, 97,293 cells and 11,783 flops. Note that once the
+clock is missed the synthesis tool aims at the slack it can reach, so the
+cell counts of the runs that missed are not comparable with a run that met.
 
-==================== ================= ================= =================
-Figure               fd93b00           d72195c           Release 1.3
-==================== ================= ================= =================
-clock period         2,353 ps          2,353 ps          2,353 ps
-worst slack          -651 ps (missed)  -675 ps (missed)  24 ps (met)
-cells                1,218,377         1,208,583         1,137,222
-flops                202,026           201,158           193,677
-macros               681               681               671
-macro area           343,440 um^2      343,440 um^2      340,631 um^2
-constant flop bits   31                31                32
-==================== ================= ================= =================
-
-In both runs that missed, the latest path runs from a credit register of
-the min-sum WDRR (u_sched.u_engines.u_wdrr.credit_q) to the largest-credit
-register of the first-pass WDRR (u_sched.u_fp.u_wdrr.credit_max_q). The
-first-pass arbiter finds the largest of the 32 queue credits of 24 bits in
-one cycle, by a chain of compares, one a queue. lsh_sched synthesized alone
-on fd93b00 (make synth SYNTH_TOP=lsh_sched) misses by 1,061 ps on the same
-path, with 98,277 cells and 11,807 flops. Note that once the clock is
-missed the synthesis tool aims at the slack it can reach, and other paths
-may miss by as much as the worst. These runs therefore bound no other path,
-and their cell counts are not comparable with a run that met.
+==================== ================= ================= ================= =================
+Figure               193ee52           fd93b00           d72195c           Release 1.3
+==================== ================= ================= ================= =================
+clock period         2,353 ps          2,353 ps          2,353 ps          2,353 ps
+worst slack          44 ps (met)       -651 ps (missed)  -675 ps (missed)  24 ps (met)
+cells                1,216,622         1,218,377         1,208,583         1,137,222
+flops                201,999           202,026           201,158           193,677
+macros               681               681               681               671
+macro area           343,440 um^2      343,440 um^2      343,440 um^2      340,631 um^2
+==================== ================= ================= ================= =================
 
 On release 1.3 the worst path ran in the scheduler's deficit arithmetic,
 from the refund queue register of the engine WDRR
@@ -187,7 +184,7 @@ The release 1.2 RTL met with 44 ps (1,125,064 cells, 191,041 flops), on a
 run made before the buffer's first-pass lane was cut to the hard read.
 
 The netlist is flat, and only flops and macros keep the instance path of
-their unit. Their split by unit in the run of fd93b00 is given below.
+their unit. Their split by unit in the run of 193ee52 is given below.
 Macro area is the LEF footprint of each macro.
 
 ============ ======== ======= ============== ========================================
@@ -195,16 +192,16 @@ Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
 regs         9,634    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        11,473   0       0.00
+sched        11,447   0       0.00
 retry        19,804   2       6,773.96       2 fakeram7_2048x39
-assembler    3,084    0       0.00
+assembler    3,083    0       0.00
 cwbuf        3,645    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
 engine 0     62,694   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
 engine 1     63,042   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
 first pass   20,687   35      9,831.36       35 fakeregfile_128x64
 output       6,898    46      12,921.22      46 fakeregfile_128x64
 top          2        0       0.00
-block        202,026  681     343,440
+block        201,999  681     343,440
 ============ ======== ======= ============== ========================================
 
 2.1 Constant register bits
@@ -380,7 +377,7 @@ the units that run reduced come from make synth of that unit alone.
 Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
 intake           lsh_intake        10,353      10,353     whole
-sched            lsh_sched         98,277      57,472     16 queues (LSH_16_QUEUES)
+sched            lsh_sched         97,293      54,281     16 queues (LSH_16_QUEUES)
 retry            lsh_retry         119,266     60,531     8 slots (LSH_8_SLOTS)
 assembler        lsh_assembler     14,272      14,272     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
@@ -401,12 +398,12 @@ top              lsh_top           945,452     370,840    8 queues, 16 slots, LA
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
 bits of the 4,096-entry history cache. Both reduced runs pass the 40,000
 cells of a unit run, lsh_retry with 60,531 cells at 8 slots and lsh_sched,
-split into its engine and list parts, with 57,472 at 16 queues, and each
+split into its engine and list parts, with 54,281 at 16 queues, and each
 routes in under 2 minutes. The full sizes of both were synthesized alone
 on release 1.3 with make synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry,
 which met with 12 ps and 0 ps to spare, and lsh_retry met with 37 ps on the
-RTL of section 2.2, where its margin is given. lsh_sched on fd93b00 takes
-98,277 cells at full size and misses the clock (section 2). With the
+RTL of section 2.2, where its margin is given. lsh_sched on 193ee52 takes
+97,293 cells at full size and meets the clock (section 2). With the
 cross-die rebuild of release 1.4, lsh_retry takes 119,266 cells at full
 size (section 2.2). The full size of lsh_dec_datapath was not synthesized
 on its own, nor that of lsh_llrmap.
@@ -429,7 +426,7 @@ status 0.
 Run             RTL                Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
 =============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 intake          6e5f190            0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        0.9     pass
-sched           fd93b00            0     63,003  0      24,121     149.7 / 0.0        33.9 / 0.0        635.6 / 0.0        12.8 / 0.0        0   pass        1.9     pass
+sched           193ee52            0     61,054  0      23,281     78.3 / 0.0         45.4 / 0.0        574.6 / 0.0        19.7 / 0.0        0   pass        1.7     pass
 retry           d72195c            0     67,548  2      50,661     170.4 / 0.0        51.6 / 0.0        661.6 / 0.0        19.8 / 0.0        0   pass        1.6     pass
 assembler       d72195c            0     17,703  0      6,930      629.1 / 0.0        53.6 / 0.0        761.6 / 0.0        17.8 / 0.0        0   pass        0.7     pass
 cwbuf           6e5f190            0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        6.7     pass
@@ -452,21 +449,15 @@ and assembler took the RTL of d72195c, in which these files of theirs had
 changed since 6e5f190: lsh_regs.sv, lsh_retry.sv, lsh_retry_slot.sv,
 lsh_retry_issue.sv, lsh_retry_messages.sv, lsh_retry_pkg.sv,
 lsh_assembler.sv and the package lsh_pkg.sv, whose sense identity grew to
-six epoch bits. The run of sched took the RTL of fd93b00, in which
-lsh_sched_wdrr.sv and lsh_sched_fp_wdrr.sv had changed since 6e5f190.
-fd93b00 changes no other RTL file from d72195c, so the runs of regs, retry
-and assembler stand for it. The other runs took the RTL of 6e5f190. Those
-of intake, cwbuf, output, the engine and bf stand for fd93b00, because their
-files did not change and none of them uses the package types that did. The
-run of top is not of the final RTL, because lsh_top takes every changed
-unit and the wider sense TID (TID_W). It was stopped in its equivalence
-check (section 3.4).
-
-The run of sched meets timing although lsh_sched at full size misses by
-1,061 ps in synthesis (section 2). At 16 queues the largest-credit compare
-of the first-pass arbiter spans half the queues, and the synthesis of the
-run met with 40 ps on the same path. The reduced run therefore does not
-stand for the timing of the full-size scheduler.
+six epoch bits. The run of sched took the RTL of 193ee52, in which
+lsh_sched.sv, lsh_sched_engines.sv, lsh_sched_fp.sv, lsh_sched_wdrr.sv and
+lsh_sched_fp_wdrr.sv had changed since 6e5f190. 193ee52 changes no file of
+regs, retry or assembler from d72195c, so their runs stand for it. The
+other runs took the RTL of 6e5f190. Those of intake, cwbuf, output, the
+engine and bf stand for 193ee52, because their files did not change and
+none of them uses the package types that did. The run of top is not of the
+final RTL, because lsh_top takes every changed unit and the wider sense TID
+(TID_W). It was stopped in its equivalence check (section 3.4).
 
 3.3 Attempts
 ------------
