@@ -60,6 +60,7 @@ module lsh_nand_bfm
   int job_slot[MAX_JOBS];
   int job_outstanding[MAX_JOBS];
   bit job_restart[MAX_JOBS];
+  bit job_epoch_skip[MAX_JOBS];
   int slot_owner[NUM_SLOTS];
   int slot_first_job[NUM_SLOTS];
   int packets_sent;
@@ -96,6 +97,7 @@ module lsh_nand_bfm
       job_slot[j] = -1;
       job_outstanding[j] = 0;
       job_restart[j] = 1'b0;
+      job_epoch_skip[j] = 1'b0;
       job_last_packet[j] = 0;
       for (int r = 0; r < MAX_RUNS; r++) begin
         run_strobes[j][r] = '0;
@@ -223,12 +225,14 @@ module lsh_nand_bfm
       if (job_restart[job]) job_restart[job] = 1'b0;
       else job_run[job]++;
       if (job_run[job] > 0 && job_last_strobe[job] >= 0 &&
-          epoch != ((job_epoch[job] + 1) % TID_EPOCHS)) begin
+          epoch != ((job_epoch[job] + 1) % TID_EPOCHS) &&
+          !(job_epoch_skip[job] && epoch == ((job_epoch[job] + 2) % TID_EPOCHS))) begin
         $error("job %0d stage run %0d uses epoch %0d after epoch %0d", job, job_run[job], epoch,
                job_epoch[job]);
         errors++;
       end
       job_epoch[job] = epoch;
+      job_epoch_skip[job] = 1'b0;
     end else if (strobe != job_last_strobe[job] + 1 || epoch != job_epoch[job]) begin
       $error("job %0d read with strobe %0d epoch %0d after strobe %0d epoch %0d", job, strobe,
              epoch, job_last_strobe[job], job_epoch[job]);

@@ -386,6 +386,9 @@ module lsh_topupset
           job = slot_job(int'(u_retry.u_issue.issue_slot_q));
           relax(job);
           hit_job = job;
+          // The restart takes a new epoch, and the one the upset stage took
+          // may have gone out with no read, so the NAND model accepts a skip.
+          if (job >= 0) tb_lsh_top.u_nand.job_epoch_skip[job] = 1'b1;
           deposited(UNIT_RETRY, EV_FSM_ILLEGAL, -1, HAND_JOB);
         end
       end

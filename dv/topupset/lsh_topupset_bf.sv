@@ -78,8 +78,10 @@ module lsh_topupset_bf
   int kept_slot;
   int kept_job;
 
-  // load upset: the slot whose next row read must be row 0
+  // load upset: the slot whose next row read must be row 0, after the row
+  // read that the drain lets finish when it was offered at the upset
   int restart_slot;
+  int drain_row;
 
   // unload upset: the next beat must name the job in hand, and a discard
   // must come before the next last beat
@@ -112,6 +114,7 @@ module lsh_topupset_bf
     kept_slot = -1;
     kept_job = -1;
     restart_slot = -1;
+    drain_row = -1;
     unload_armed = 1'b0;
     unload_named = 1'b0;
     converged_slot = -1;
@@ -242,6 +245,8 @@ module lsh_topupset_bf
         end else begin
           in_hand[job] = 1'b1;
           restart_slot = load_slot;
+          drain_row = bf_cwbuf_req_valid && int'(bf_cwbuf_req.slot) == load_slot ?
+              int'(bf_cwbuf_req.row) : -1;
           $display("%0d: first-pass load FSM upset from %b to %b, job %0d loading", cycle, wanted,
                    value, job);
           deposit(load_slot, HAND_JOB, job);
@@ -333,7 +338,9 @@ module lsh_topupset_bf
         if (slot == kept_slot && bf_cwbuf_req.row == '0)
           fail($sformatf(
                "load of job %0d starts again after a decode upset in the other bank", kept_job));
-        if (slot == restart_slot) begin
+        if (slot == restart_slot && int'(bf_cwbuf_req.row) == drain_row) begin
+          drain_row = -1;
+        end else if (slot == restart_slot) begin
           if (bf_cwbuf_req.row != '0)
             fail($sformatf("load of slot %0d resumes at row %0d", slot, bf_cwbuf_req.row));
           else load_restarts++;
