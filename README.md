@@ -181,9 +181,9 @@ again.
 | Late copy of a sense packet 8 and 63 stages after its read, short first packets of a stage, WEIGHT and QUANTUM written with 0 | copy dropped as STALE; SENSE_MALFORMED and no BUF_PARITY; SLVERR and every job ends | pass in Verilator in the CI rehearsal | `make sim T=top_sense_epoch_wrap SIM=verilator`, with top_sense_short_first and top_zero_credit |
 | Tables rewritten under traffic, queue abort, reset of each port, mixed-feature soak and control upsets of every unit, only the job in hand changed | pass | pass in Verilator in the CI rehearsal | `make sim T=top_tables_under_traffic SIM=verilator`, with top_abort_queue, top_reset_offer, top_soak_mixed, topupset_* and topnbr_phases |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never; every record of every top-level test is checked against the model | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.5% (5,593 of 5,680), in the CI rehearsal below | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.1% (2,343 of 2,413), same run | `make coverage` |
-| Test-plan cover points hit | all | 160 of 160, same run, the rebuild points of the retry, stripe and output checkers included | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.5% (5,690 of 5,775), in the CI rehearsal below, with the two upset tests run again after its last commit | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.2% (2,373 of 2,442), same runs | `make coverage` |
+| Test-plan cover points hit | all | 160 of 160, same runs, the rebuild points of the retry, stripe and output checkers included | `make coverage` |
 | Formal proofs at reduced sizes | every proof decided | 5 of 5 in the CI rehearsal: fifo_dup, sched_slots, sched_wdrr, sched_fp_wdrr (the deficit proofs bounded at 12 cycles) and retry_jobs | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived | 40 killed, 9 proved equivalent, 2 waived, of 51 rows, every row run in the CI rehearsal; the proofs of 007, 012, 013 and 022 passed on release 1.4, whose files of theirs have not changed, and those of 028, 029, 032, 036 and 039 did not end on release 1.4 and were not made again (doc/verification.rst, section 6) | `make mutants` |
 | Synthesis, whole block, slow corner | 2.353 ns met | met, 44 ps, 1,216,622 cells, 201,999 flops, 681 macros | `make synth` |
