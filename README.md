@@ -15,7 +15,8 @@ This is release 1.4 of the block, and its VERSION register reads
 item of the specification's later work: a job whose walk fails can be
 rebuilt from the other members of its stripe, the same page on other dies
 of a superblock, one of which holds the XOR of the others. A descriptor
-without the rebuild bit behaves as in release 1.3. The selectable 16 KiB
+without the rebuild bit behaves as in release 1.3, apart from the repairs
+below. The selectable 16 KiB
 code is not started. No data corruption or hang is known. The misses and
 weaknesses of this release are listed in dv/known_issues.txt.
 
