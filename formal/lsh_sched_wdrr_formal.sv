@@ -61,6 +61,7 @@ module lsh_sched_wdrr_formal
   logic                              loaded_valid            [   ENGINES];
   logic           [     QUEUE_W-1:0] loaded_queue            [   ENGINES];
   logic           [      SLOT_W-1:0] loaded_slot             [   ENGINES];
+  logic                              loaded_cross            [   ENGINES];
   logic                              start_valid             [   ENGINES];
   logic           [     QUEUE_W-1:0] start_queue             [   ENGINES];
 
@@ -110,6 +111,7 @@ module lsh_sched_wdrr_formal
       .loaded_valid            (loaded_valid),
       .loaded_queue            (loaded_queue),
       .loaded_slot             (loaded_slot),
+      .loaded_cross            (loaded_cross),
       .start_valid             (start_valid),
       .start_queue             (start_queue)
   );

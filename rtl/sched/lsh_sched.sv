@@ -452,6 +452,7 @@ module lsh_sched
   logic                  revoke_for_stop;
   logic [   QUEUE_W-1:0] engine_active_queue  [NUM_ENGINES];
   logic [   QUEUE_W-1:0] engine_loaded_queue  [NUM_ENGINES];
+  logic                  engine_loaded_cross  [NUM_ENGINES];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -513,7 +514,8 @@ module lsh_sched
       .revoke_hit_valid             (revoke_hit_valid),
       .revoke_for_stop              (revoke_for_stop),
       .engine_active_queue          (engine_active_queue),
-      .engine_loaded_queue          (engine_loaded_queue)
+      .engine_loaded_queue          (engine_loaded_queue),
+      .engine_loaded_cross          (engine_loaded_cross)
   );
 
   // Ready-list pop

@@ -47,6 +47,7 @@ module lsh_sched_checker
     input logic         [    SLOT_W-1:0] retry_sched_stop_slot,
     input logic         [   QUEUE_W-1:0] engine_active_queue          [NUM_ENGINES],
     input logic         [   QUEUE_W-1:0] engine_loaded_queue          [NUM_ENGINES],
+    input logic                          engine_loaded_cross          [NUM_ENGINES],
     input logic         [   QUEUE_W-1:0] slot_queue_q                 [  NUM_SLOTS],
     input logic                          sched_bf_dispatch_valid,
     input logic                          bf_sched_dispatch_ready,
@@ -162,10 +163,11 @@ module lsh_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       revoke_hit_valid[e] |-> revoke_restore_valid);
 
-    // Own-queue revokes only, unless a stop met the job on its way
+    // Own-queue or cross-loaded revokes only, unless a stop met the job on its way
     a_revoke_back_to_back :
     assert property (@(posedge clk) disable iff (!rst_n)
-      revoke_pulse[e] && !revoke_for_stop |-> engine_active_queue[e] == engine_loaded_queue[e]);
+      revoke_pulse[e] && !revoke_for_stop |-> engine_active_queue[e] == engine_loaded_queue[e]
+          || engine_loaded_cross[e]);
 
     // A job stopped on its way leaves the engine before its decode.
     c_stop_revoke_hit :

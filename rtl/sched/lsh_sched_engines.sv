@@ -59,7 +59,8 @@ module lsh_sched_engines
     output logic               revoke_hit_valid   [NUM_ENGINES],
     output logic               revoke_for_stop,
     output logic [QUEUE_W-1:0] engine_active_queue[NUM_ENGINES],
-    output logic [QUEUE_W-1:0] engine_loaded_queue[NUM_ENGINES]
+    output logic [QUEUE_W-1:0] engine_loaded_queue[NUM_ENGINES],
+    output logic               engine_loaded_cross[NUM_ENGINES]
 );
 
   // ===========================================================================
@@ -139,6 +140,7 @@ module lsh_sched_engines
       .loaded_valid            (engine_loaded_valid),
       .loaded_queue            (engine_loaded_queue),
       .loaded_slot             (engine_loaded_slot),
+      .loaded_cross            (engine_loaded_cross),
       .start_valid             (engine_start_valid),
       .start_queue             (engine_start_queue)
   );
@@ -155,6 +157,7 @@ module lsh_sched_engines
       .loaded_valid                 (engine_loaded_valid),
       .loaded_queue                 (engine_loaded_queue),
       .loaded_slot                  (engine_loaded_slot),
+      .loaded_cross                 (engine_loaded_cross),
       .start_valid                  (engine_start_valid),
       .start_queue                  (engine_start_queue),
       .dispatch_fire                (dispatch_fire),

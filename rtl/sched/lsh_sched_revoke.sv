@@ -22,6 +22,7 @@ module lsh_sched_revoke
     input logic                  loaded_valid     [NUM_ENGINES],
     input logic [   QUEUE_W-1:0] loaded_queue     [NUM_ENGINES],
     input logic [    SLOT_W-1:0] loaded_slot      [NUM_ENGINES],
+    input logic                  loaded_cross     [NUM_ENGINES],
     input logic                  start_valid      [NUM_ENGINES],
     input logic [   QUEUE_W-1:0] start_queue      [NUM_ENGINES],
     input logic                  dispatch_fire,
@@ -103,7 +104,8 @@ module lsh_sched_revoke
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_check
     logic [NUM_QUEUES-1:0] held_elsewhere;
-    logic                  back_to_back;
+    logic [NUM_QUEUES-1:0] ending_queue;
+    logic                  revocable;
     logic [NUM_QUEUES-1:0] candidate;
     logic [NUM_QUEUES-1:0] oldest;
     logic [   QUEUE_W-1:0] target;
@@ -120,12 +122,17 @@ module lsh_sched_revoke
       end
     end
 
-    // Only a job loaded behind a decode of its own queue can be revoked, and
-    // only for a queue with no job on another engine. A job that already
-    // waited behind another queue would otherwise wait twice, and a queue
-    // that holds an engine gains no latency from a second one.
-    assign back_to_back = active_queue[e] == loaded_queue[e];
-    assign candidate = refunded_eligible & started_before_q[loaded_queue[e]] & ~held_elsewhere;
+    // Only a job loaded behind a decode of its own queue, or loaded across
+    // from a queue decoding on another engine, can be revoked, and only for
+    // a queue with no job on another engine. A job that already waited
+    // behind another queue would otherwise wait twice, and a queue that
+    // holds an engine gains no latency from a second one. The queue whose
+    // decode ends is no candidate, so a job loaded across is never revoked
+    // for the queue it displaced.
+    assign revocable = active_queue[e] == loaded_queue[e] || loaded_cross[e];
+    assign ending_queue = NUM_QUEUES'(1) << active_queue[e];
+    assign candidate = refunded_eligible & started_before_q[loaded_queue[e]] & ~held_elsewhere
+        & ~ending_queue;
 
     always_comb begin
       target = '0;
@@ -142,7 +149,7 @@ module lsh_sched_revoke
         want_q[e]   <= 1'b0;
         target_q[e] <= '0;
       end else begin
-        want_q[e] <= active_valid[e] && loaded_valid[e] && back_to_back && (candidate != '0);
+        want_q[e] <= active_valid[e] && loaded_valid[e] && revocable && (candidate != '0);
         if (candidate != '0) begin
           target_q[e] <= target;
         end

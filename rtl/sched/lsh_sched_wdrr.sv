@@ -62,6 +62,7 @@ module lsh_sched_wdrr
     output logic               loaded_valid[NUM_ENGINES],
     output logic [QUEUE_W-1:0] loaded_queue[NUM_ENGINES],
     output logic [ SLOT_W-1:0] loaded_slot [NUM_ENGINES],
+    output logic               loaded_cross[NUM_ENGINES],
     output logic               start_valid [NUM_ENGINES],
     output logic [QUEUE_W-1:0] start_queue [NUM_ENGINES]
 );
@@ -197,26 +198,40 @@ module lsh_sched_wdrr
   // Jobs held by each engine
   // ===========================================================================
 
-  logic                active_valid_q [NUM_ENGINES];
-  logic [ QUEUE_W-1:0] active_queue_q [NUM_ENGINES];
-  logic [CHARGE_W-1:0] active_charge_q[NUM_ENGINES];
-  logic                loaded_valid_q [NUM_ENGINES];
-  logic [ QUEUE_W-1:0] loaded_queue_q [NUM_ENGINES];
-  logic [  SLOT_W-1:0] loaded_slot_q  [NUM_ENGINES];
-  logic [CHARGE_W-1:0] loaded_charge_q[NUM_ENGINES];
-  logic [WEIGHT_W-1:0] active_weight_q[NUM_ENGINES];
-  logic [WEIGHT_W-1:0] loaded_weight_q[NUM_ENGINES];
-  logic [WEIGHT_W-1:0] weight_q       [ NUM_QUEUES];
-  logic [  SLOT_W-1:0] charge_slot_q;
-  logic                refund_valid_q [NUM_ENGINES];
-  logic [ QUEUE_W-1:0] refund_queue_q [NUM_ENGINES];
-  logic [CHARGE_W-1:0] refund_q       [NUM_ENGINES];
+  logic                  active_valid_q [NUM_ENGINES];
+  logic [   QUEUE_W-1:0] active_queue_q [NUM_ENGINES];
+  logic [  CHARGE_W-1:0] active_charge_q[NUM_ENGINES];
+  logic                  loaded_valid_q [NUM_ENGINES];
+  logic [   QUEUE_W-1:0] loaded_queue_q [NUM_ENGINES];
+  logic [    SLOT_W-1:0] loaded_slot_q  [NUM_ENGINES];
+  logic [  CHARGE_W-1:0] loaded_charge_q[NUM_ENGINES];
+  logic [  WEIGHT_W-1:0] active_weight_q[NUM_ENGINES];
+  logic [  WEIGHT_W-1:0] loaded_weight_q[NUM_ENGINES];
+  logic                  loaded_cross_q [NUM_ENGINES];
+  logic [  WEIGHT_W-1:0] weight_q       [ NUM_QUEUES];
+  logic [    SLOT_W-1:0] charge_slot_q;
+  logic                  refund_valid_q [NUM_ENGINES];
+  logic [   QUEUE_W-1:0] refund_queue_q [NUM_ENGINES];
+  logic [  CHARGE_W-1:0] refund_q       [NUM_ENGINES];
+  logic [NUM_QUEUES-1:0] decoding_other [NUM_ENGINES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charge_slot_q <= '0;
     end else if (fetch_valid) begin
       charge_slot_q <= fetch_ctx.jid.slot;
+    end
+  end
+
+  // Queues decoding on the other engines
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      decoding_other[e] = '0;
+      for (int other = 0; other < NUM_ENGINES; other++) begin
+        if (other != e && active_valid_q[other]) begin
+          decoding_other[e][active_queue_q[other]] = 1'b1;
+        end
+      end
     end
   end
 
@@ -228,6 +243,9 @@ module lsh_sched_wdrr
     logic [CHARGE_W-1:0] end_charge;
     logic [CHARGE_W-1:0] refund_end;
     logic                refund_valid;
+    logic                behind_valid;
+    logic [ QUEUE_W-1:0] behind_queue;
+    logic                push_cross;
 
     assign push = charge_valid_q && fetch_engine_q == ENGINE_IDX_W'(e);
     assign start = engine_sched_start_valid[e] && loaded_valid_q[e];
@@ -239,6 +257,13 @@ module lsh_sched_wdrr
     assign end_charge = end_active ? active_charge_q[e] : loaded_charge_q[e];
     assign refund_end = (engine_sched_end_cycles[e] < end_charge)
         ? end_charge - engine_sched_end_cycles[e] : '0;
+
+    // Job pushed behind another queue's decode while its own queue decodes
+    // on another engine, which only a larger weight allows
+    assign behind_valid = start || (active_valid_q[e] && !end_active);
+    assign behind_queue = start ? loaded_queue_q[e] : active_queue_q[e];
+    assign push_cross = behind_valid && behind_queue != charge_queue_q
+        && decoding_other[e][charge_queue_q];
 
     // The end cycles come late from the engine, so the refund is registered
     // here and reaches the deficit one cycle after the end or revoke.
@@ -269,6 +294,7 @@ module lsh_sched_wdrr
         loaded_charge_q[e] <= '0;
         active_weight_q[e] <= '0;
         loaded_weight_q[e] <= '0;
+        loaded_cross_q[e]  <= 1'b0;
       end else begin
         // decoding job
         if (start) begin
@@ -287,6 +313,7 @@ module lsh_sched_wdrr
           loaded_slot_q[e]   <= charge_slot_q;
           loaded_charge_q[e] <= charge_q;
           loaded_weight_q[e] <= weight_q[charge_queue_q];
+          loaded_cross_q[e]  <= push_cross;
         end else if (start || end_loaded || revoke_hit_valid[e]) begin
           loaded_valid_q[e] <= 1'b0;
         end
@@ -298,6 +325,7 @@ module lsh_sched_wdrr
     assign loaded_valid[e] = loaded_valid_q[e];
     assign loaded_queue[e] = loaded_queue_q[e];
     assign loaded_slot[e]  = loaded_slot_q[e];
+    assign loaded_cross[e] = loaded_cross_q[e];
     assign start_valid[e]  = start;
     assign start_queue[e]  = loaded_queue_q[e];
   end
@@ -309,7 +337,6 @@ module lsh_sched_wdrr
   logic [ NUM_QUEUES-1:0] engine_held;
   logic [ NUM_QUEUES-1:0] queue_idle;
   logic [ NUM_QUEUES-1:0] decoding_any;
-  logic [ NUM_QUEUES-1:0] credit_full_q;
   logic [ NUM_QUEUES-1:0] bank_open     [NUM_ENGINES];
   logic [ NUM_QUEUES-1:0] placeable;
   logic [NUM_ENGINES-1:0] engine_fits;
@@ -325,18 +352,18 @@ module lsh_sched_wdrr
     end
   end
 
-  // A queue that is decoding on one engine is not loaded behind another
-  // queue's decode on the other. Its own engine frees a bank sooner than a
-  // capped decode can end, and a job bound behind that decode would wait
-  // the whole of it. A queue with a whole capped decode of credit that it
-  // cannot spend on its own engine may enter the engine of a queue of
-  // smaller weight, so that weights can move an engine.
+  // A queue that is decoding on one engine is loaded behind another queue's
+  // decode on the other only if its weight is the larger. At equal weights
+  // each backlogged queue keeps its own engine, which frees a bank sooner
+  // than the other queue's capped decode can end. A job loaded across is
+  // marked so that the revoke check can give its bank to a queue that holds
+  // no job on an engine.
   always_comb begin
     placeable = '0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         bank_open[e][q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
-            || !decoding_any[q] || (credit_full_q[q] && weight_q[q] > active_weight_q[e]);
+            || !decoding_any[q] || weight_q[q] > active_weight_q[e];
       end
       engine_fits[e] = engine_free[e] && ((eligible & bank_open[e]) != '0);
       if (engine_free[e]) begin
@@ -409,7 +436,7 @@ module lsh_sched_wdrr
   logic [     CREDIT_W-1:0] topup_credit_q[NUM_QUEUES];
 
   // Largest weight, as a tree of compares so that 32 queues take five levels
-  logic [WEIGHT_W-1:0] weight_tree[NUM_QUEUES];
+  logic [     WEIGHT_W-1:0] weight_tree   [NUM_QUEUES];
 
   always_comb begin
     weight_tree = weight_q;
@@ -533,18 +560,6 @@ module lsh_sched_wdrr
   assign replenish = (|queue_backlog) && !(|(eligible & topup_counted)) && !(|charge_pending)
       && !(|(refund_pending & queue_backlog));
 
-  // Queues with a whole capped decode of credit, a cycle late to keep the
-  // compare off the top-up path
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_full_q <= '0;
-    end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        credit_full_q[q] <= deficit_q[q] >= $signed(DEFICIT_W'(charge_max_q));
-      end
-    end
-  end
-
   // Empty queues, kept for the refunds that land one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,8 +606,8 @@ module lsh_sched_wdrr
 
       // A queue that may enter an idle bank is in debt here, so only a queue
       // barred from every idle bank can reach the limit of two capped
-      // decodes. It may enter at one, if its weight is the larger, so the
-      // limit holds back only a queue that cannot spend its credit.
+      // decodes. Such a queue decodes on an engine of its own and spends its
+      // credit there.
       topped_up[q] = deficit_next[q] + DEFICIT_W'(topup_credit_q[q]);
       if (replenish && queue_backlog[q]) begin
         if (topped_up[q] <= deficit_limit) begin

@@ -43,7 +43,6 @@ module lsh_sched_wdrr_checker
     input logic        [     QUEUE_W-1:0] force_queue,
     input logic        [  NUM_QUEUES-1:0] eligible,
     input logic        [  NUM_QUEUES-1:0] queue_idle,
-    input logic        [  NUM_QUEUES-1:0] credit_full_q,
     input logic        [  NUM_QUEUES-1:0] topup_counted,
     input logic        [             7:0] weight_q                [ NUM_QUEUES],
     input logic        [             7:0] active_weight_q         [NUM_ENGINES],
@@ -97,7 +96,7 @@ module lsh_sched_wdrr_checker
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         open_queues[q] = !active_valid_q[e] || active_queue_q[e] == QUEUE_W'(q)
-            || !decoding_anywhere[q] || (credit_full_q[q] && weight_q[q] > active_weight_q[e]);
+            || !decoding_anywhere[q] || weight_q[q] > active_weight_q[e];
       end
     end
 
