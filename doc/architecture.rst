@@ -173,15 +173,15 @@ been at the end. ITER_CYCLES
 assumes that every layer waits for all writes of the layer before it, so the
 charge is never less than a real capped decode. The scheduler keeps its own
 copy of the profile caps from the table bus. A queue with no job listed, in
-dispatch or on an engine has its deficit cleared. At a decode end the loaded
-job is revoked when it follows a decode of its own queue and another eligible
-queue, with no job on the other engine, started its last decode earlier. It
-returns to the head of its ready list. A queue decoding on one engine is not
-loaded behind another queue's decode on the other, unless its deficit has
-reached the charge of the longest profile (a flag per queue, registered from
-the deficits a cycle late) and its weight is larger than the weight kept with
-the other queue's decode. One revoke is in flight at a time. The revoke
-check counts a refund still in its register.
+dispatch or on an engine has its deficit cleared. A queue decoding on one
+engine is not loaded behind another queue's decode on the other, unless its
+weight is larger than the weight kept with that decode. Such a job is marked
+as loaded across by a flag per engine, set at the push from registers only.
+At a decode end the loaded job is revoked when it follows a decode of its own
+queue or was loaded across, and another eligible queue, neither that of the
+ending decode nor one with a job on the other engine, started its last
+decode earlier. It returns to the head of its ready list. One revoke is in
+flight at a time. The revoke check counts a refund still in its register.
 
 The pick goes to the lowest free engine that an eligible queue may enter.
 When an idle bank is open to a backlogged queue and every eligible queue is

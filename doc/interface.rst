@@ -663,11 +663,11 @@ the decode ends, and all of it when the loaded job is revoked. C_max is C
 of the longest profile of the active bank.
 
 A queue that is decoding on one engine is not dispatched into the idle bank
-of an engine that is decoding another queue, unless its deficit has reached
-C_max and its weight is larger than the other queue's weight (as it was
-when that decode was dispatched). The pick takes the eligible queues that
-may enter a free bank in round robin, and places the job in the lowest free
-bank open to an eligible queue.
+of an engine that is decoding another queue, unless its weight is larger
+than the other queue's weight (as it was when that decode was dispatched).
+A job dispatched so is loaded across. The pick takes the eligible queues
+that may enter a free bank in round robin, and places the job in the lowest
+free bank open to an eligible queue.
 
 When no backlogged queue is eligible, every backlogged queue gains its
 credit, (weight x QUANTUM) >> s. While a free bank is open to a backlogged
@@ -679,43 +679,54 @@ credit is therefore at most C_max and in proportion to the weight, give or
 take one engine cycle of rounding. A queue that may enter a free bank is in
 debt at a top-up, so its top-up is never clipped. A queue barred from every
 free bank keeps at most 2 x C_max, and a top-up that would raise it further
-stops there. Such a queue cannot spend its credit, and one of larger weight
-may enter once it holds C_max, so the limit takes credit only from a queue
-that keeps an engine of its own. One top-up is made per cycle, and a queue
-owes at most C_max, so it is eligible again after at most C_max / credit
-top-ups. A weight or QUANTUM of 0 gives no credit, so both must be at least
-1. The shift is formed again within six cycles of a write to QCFG, QUANTUM
-or a profile cap, and in those cycles a credit is limited to C_max. Refunds
-are not limited, so a deficit can also grow by the charges the queue has in
-flight. A queue with no ready job keeps a negative deficit and loses a
-positive one. A queue with no job ready, in dispatch or on an engine has a
-deficit of zero, so a queue that comes back after its last decode has ended
-is eligible as soon as its job is ready, whatever that decode cost.
+stops there. Such a queue is decoding on another engine and has no larger
+weight than the queues decoding on the engines of the free banks, so the
+limit takes credit only from a queue that keeps an engine of its own. One
+top-up is made per cycle, and a queue owes at most C_max, so it is eligible
+again after at most C_max / credit top-ups. A weight or QUANTUM of 0 gives
+no credit, so both must be at least 1. The shift is formed again within six
+cycles of a write to QCFG, QUANTUM or a profile cap, and in those cycles a
+credit is limited to C_max. Refunds are not limited, so a deficit can also
+grow by the charges the queue has in flight. A queue with no ready job keeps
+a negative deficit and loses a positive one. A queue with no job ready, in
+dispatch or on an engine has a deficit of zero, so a queue that comes back
+after its last decode has ended is eligible as soon as its job is ready,
+whatever that decode cost.
 
 An engine holds at most one decoding job and one loaded job. When a decode
-ends and the loaded job belongs to the same queue as that decode, the
-loaded job is checked against the other queues. It is revoked to the head
-of its ready list only for an eligible queue that holds no job on another
-engine and whose last decode started before the last decode of the loaded
-job's queue. A refund that lands in the cycle of the check counts toward
-eligibility.
+ends and the loaded job belongs to the same queue as that decode or was
+loaded across, the loaded job is checked against the other queues. It is
+revoked to the head of its ready list only for an eligible queue that is not
+the queue of the ending decode, holds no job on another engine and started
+its last decode before the last decode of the loaded job's queue. A refund
+that lands in the cycle of the check counts toward eligibility. A job loaded
+across belongs to a queue that held a job on an engine, or on its way to
+one, when the job reached the head of its ready list, so its revoke costs no
+job a latency bound.
 
-A job of a queue that holds no job on an engine waits for at most one
-decode that it did not choose. It is placed in a free bank if there is one.
-Otherwise, when every engine is decoding, the loaded job behind the first
-decode to end is revoked for it, because every loaded job then follows a
-decode of its own queue and the waiting queue started its last decode
-before that queue. The job starts once it is loaded, so it waits for the
-rest of one decode in progress plus its own load, at every weight and
-QUANTUM from 1 up. The check is made one cycle ahead of the end, so a job
-that becomes ready in the last cycle of a decode, or while a job picked
-before it is on its way to the ending engine, waits for the next decode end
-instead. A backlogged queue that decodes on one engine keeps that engine.
-It is not loaded behind another queue's decode, and only a queue of larger
-weight holding C_max of credit enters the idle bank of that engine. The
-light queue of use case 2 meets the requirement's latency bound by these
-rules, both when it holds one job at a time and when it is backlogged
-beside the heavy queue at an equal weight.
+A job of a queue that holds no job on an engine waits for at most one decode
+that it did not choose. It is placed in a free bank if there is one.
+Otherwise, when every engine is decoding, every loaded job follows a decode
+of its own queue or was loaded across, and the loaded job behind the first
+decode to end is revoked for it if the waiting queue started its last decode
+before that job's queue. Beside one other queue this always holds, because
+that queue has started a decode on the engine of the waiting queue's last
+decode since. The job starts once it is loaded, so it waits for the rest of
+one decode in progress plus its own load, at every weight and QUANTUM from 1
+up. Beside two or more other queues, the queue of the loaded job behind the
+first decode to end may have started no decode since the waiting queue's
+last decode. That job is then not revoked, and the waiting job can wait for
+the rest of that decode and one more. The check is made one cycle ahead of
+the end, so a job that becomes ready in the last cycle of a decode, or while
+a job picked before it is on its way to the ending engine, waits for the
+next decode end instead. At equal weights a backlogged queue that decodes on
+one engine keeps that engine. It is not loaded behind another queue's
+decode, and no other queue decoding on an engine enters the idle bank of
+that engine. A queue of larger weight enters that bank whenever it is
+eligible and the round robin picks it, so the deficits divide the two
+engines by weight. The light queue of use case 2 meets the requirement's
+latency bound by these rules, both when it holds one job at a time and when
+it is backlogged beside the heavy queue at an equal weight.
 
 First-pass jobs are dispatched to the first-pass engine by a deficit round
 robin of their own, charged in first-pass engine cycles, with the weights

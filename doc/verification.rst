@@ -1683,10 +1683,10 @@ one run with its vectors, on a shared machine.
 ========================== ======= ====== ============================================================
 Test                       Result  CPU    Figures
 ========================== ======= ====== ============================================================
-top_sched_weights          fail    29 s   70.6% and 29.4% of the 160 measured decodes and engine
+top_sched_weights          pass    28 s   74.4% and 25.6% of the 160 measured decodes and engine
                                           cycles for weights 3 and 1, against 67.5% to 82.5% and 22.5%
                                           to 27.5%
-top_sched_weights_three    pass    35 s   57.0%, 22.0% and 21.0% for weights 3, 1 and 1, against 54%
+top_sched_weights_three    pass    37 s   59.0%, 21.0% and 20.0% for weights 3, 1 and 1, against 54%
                                           to 66% and 18% to 22%
 top_sched_share_q4096      pass    101 s  light share 49.6% to 50.1% over 257 windows, 330 light and
                                           182 heavy decodes measured
@@ -1700,8 +1700,11 @@ top_fp_share_cycles        pass    50 s   light share 54.3% of the first-pass en
 top_fp_share_cycles_q64    pass    61 s   light share 52.6% of the first-pass engine cycles
 ========================== ======= ====== ============================================================
 
-The failing test is listed in dv/known_issues.txt with its cause. The
-fairness tests of use case 2 pass on the same RTL with the figures below.
+The two weight rows come from the RTL on which a queue of larger weight
+enters the other engine whenever it is eligible (section 5.7 of the
+Interface Specification). The min-sum rows at equal weights gave the same
+figures on that RTL as on the one before it. The fairness tests of use case
+2 pass on the same RTL with the figures below.
 The CPU time of top_fairness is that of its simulation alone.
 
 ================== ======= ====== =================================================================

@@ -159,9 +159,9 @@ again.
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=verilator` |
 | Same two figures, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55%; bound 6,591 cycles | 49.0% to 50.8%; 3,156 cycles | `make sim T=top_fairness_stall SIM=verilator` |
 | Same two figures, every heavy-queue job rebuilt from its stripe | 45% to 55%; bound 6,701 cycles | 49.4% to 50.9%, 15 member decodes in the measured run; 2,773 cycles | `make sim T=top_rb_fairness SIM=main` |
-| Weighted shares of engine cycles, queues of weight 3, 1 and 1 kept backlogged with capped decodes, 200 decodes | each within 10% of its weight's share | 57.0%, 22.0% and 21.0% | `make sim T=top_sched_weights_three SIM=verilator` |
-| Same, weights 3 and 1, one window of 160 decodes | 67.5% to 82.5% and 22.5% to 27.5% | 70.6% and 29.4%, missed (listed) | `make sim T=top_sched_weights SIM=verilator` |
-| Same, weights 3 and 1 and weights 3, 1 and 1, modelled engines, 1,200 and 1,500 decodes | each within 10% of its weight's share | 73.4% to 74.2% against 25.8% to 26.6%; 59.0% to 60.2%, 19.9% to 20.3% and 19.5% to 20.7% | `make sim T=sched_weights_3_1 SIM=verilator`, and sched_weights_3_1_1 |
+| Weighted shares of engine cycles, queues of weight 3, 1 and 1 kept backlogged with capped decodes, 200 decodes | each within 10% of its weight's share | 59.0%, 21.0% and 20.0% | `make sim T=top_sched_weights_three SIM=verilator` |
+| Same, weights 3 and 1, one window of 160 decodes | 67.5% to 82.5% and 22.5% to 27.5% | 74.4% and 25.6% | `make sim T=top_sched_weights SIM=verilator` |
+| Same, weights 3 and 1 and weights 3, 1 and 1, modelled engines, 1,200 and 1,500 decodes | each within 10% of its weight's share | 74.6% to 75.0% against 25.0% to 25.4%; 59.0% to 60.2%, 19.9% to 20.7% and 19.9% to 20.7% | `make sim T=sched_weights_3_1 SIM=verilator`, and sched_weights_3_1_1 |
 | Light queue fed one job at a time and back in debt, heavy queue of capped decodes, QUANTUM 64, 1,024 and 4,096, heavy stall profile, light cap 1 | isolated worst plus one capped decode (3,045 to 3,064 cycles) | 2,721, 2,571, 2,539, 1,909 and 2,549 cycles | `make sim T=top_sched_light_wait SIM=verilator`, with _q64, _q4096, _stall and _cap1 |
 | Light-queue share of engine cycles at QUANTUM 4,096, above one capped decode | 45% to 55% | 49.6% to 50.1% | `make sim T=top_sched_share_q4096 SIM=verilator` |
 | Decoding success at the float model's 90% point, 2,000 codewords, stall detection off and on (W = 3 with M = 0 and M = 16) (a) | 88% or more on the RTL | 89.6% in each, RTL equal to the bit-exact model on every codeword (float 89.2%) | `make accuracy` |
