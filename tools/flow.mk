@@ -27,6 +27,12 @@ MAIN_SIM_RUN = mkdir -p $(call MAIN_SIM_CACHE_DIR,$(1),$(2)) \
                && $(POPPY) sim --cache $(call MAIN_SIM_CACHE_DIR,$(1),$(2)) -f $(1) --top $(2) \
                   --seed $(SEED) $(3) $(if $(4),--two-state=random:$(SEED) --two-state-module $(4))
 
+# Log lines of a failed compile or elaboration, as Poppy prints them before
+# any run ("FILE:LINE: error:" or "poppy: error:"). The running test reports
+# its failures as "ERROR:" and "FATAL:" lines, and a testbench may print
+# "CYCLE: error:" for a failed check, so the pattern asks for a file and line.
+MAIN_SIM_BUILD_ERROR_RE := ^(poppy|\S+:[0-9]+(:[0-9]+)?): error:
+
 # The simulator's own name works as SIM= too
 $(RESULTS)/%.poppy: $(RESULTS)/%.main
 	@cp $< $@
