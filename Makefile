@@ -265,6 +265,13 @@ nbr-accuracy: $(ACCURACY_SIM)
 # Survivors that equiv.py proves equivalent to the source in the same run
 MUTANT_PROVED := 007 012 013 022 028 029 032 036 039
 
+# The mutants run in the main simulator, whose image of a copy compiles in
+# seconds where a Verilator build of it took minutes. MUTANT_SIM=verilator
+# runs them in Verilator. The pattern of the main simulator's build errors
+# (tools/flow.mk) keeps a copy that does not compile from counting as killed.
+MUTANT_SIM  ?= main
+MUTANT_ARGS  = --sim $(MUTANT_SIM) $(if $(filter main,$(MUTANT_SIM)),--build-error-re '$(MAIN_SIM_BUILD_ERROR_RE)')
+
 # Each test of the table runs its mutants on one build, and each proof is a
 # job of its own, so that make -j shares the cores among them
 MUTANT_TESTS  := $(sort $(shell awk -F, '/^[0-9]/ {print $$NF}' dv/mutants/mutants.csv))
@@ -288,20 +295,26 @@ CHECKED_PROOFS = $(if $(filter yes,$(CI_PROOFS)),$(MUTANT_PROOFS))
 
 mutant-checks: $$(CHECKED_PROOFS) $(MUTANT_RUNS)
 	@$(if $(CHECKED_PROOFS),cat $(CHECKED_PROOFS:.status=.log))
-	@$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants --report-only \
+	@$(PYTHON) dv/mutants/run.py --sim $(MUTANT_SIM) --work-dir $(BUILD)/mutants --report-only \
 	  --known dv/known_issues.txt $(if $(CHECKED_PROOFS),--proved,--proved-elsewhere) $(MUTANT_PROVED); \
 	status=$$?; for proof in $(CHECKED_PROOFS); do [ "$$(cat $$proof 2> /dev/null)" = 0 ] || status=1; done; \
 	$(call STAGE_END,mutant-checks,$$status); exit $$status
 
-# The copies of the RTL and their builds go once the outcomes are written,
-# and their logs and results stay
+# The copies of the RTL and their builds and images go once the outcomes are
+# written, and their logs and results stay
 MUTANT_IDS = $(shell awk -F, '{sub(/\r$$/, "")} /^[0-9]/ && $$NF == "$(1)" {print $$1}' dv/mutants/mutants.csv)
+MUTANT_BUILD_DIRS := rtl build/vbin build/vectors build/main-cache
 
 $(BUILD)/mutants/%.done: FORCE
 	@mkdir -p $(@D)
-	@$(PYTHON) dv/mutants/run.py --sim verilator --work-dir $(BUILD)/mutants --tests $* \
+	@$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS) --work-dir $(BUILD)/mutants --tests $* \
 	  --run-only > $(@D)/$*.log 2>&1; echo "mutants of $*: exit $$?" | tee $@
-	@rm -rf $(foreach c,shared_$* $(call MUTANT_IDS,$*),$(addprefix $(@D)/$(c)/,rtl build/vbin build/vectors))
+	@rm -rf $(foreach c,shared_$* $(call MUTANT_IDS,$*),$(addprefix $(@D)/$(c)/,$(MUTANT_BUILD_DIRS)))
+
+# One row on a copy of its own, which stays for a look (make mutant-row-041)
+mutant-row-%: FORCE
+	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS) --work-dir $(BUILD)/mutant-rows --ids $* --no-shared \
+	  --known dv/known_issues.txt --proved-elsewhere $(MUTANT_PROVED)
 
 # The work folder of a proof that passes goes (about 400 MB), and its logs
 # stay. That of a failed proof is kept for a look.
@@ -525,10 +538,11 @@ CI_MUTANTS   := $(if $(filter yes,$(CI_PROOFS)),$(filter-out $(LONG_PROOFS),$(MU
 
 # CI keeps its CPU time below 10,000 s, so that a machine of two cores ends
 # it within the two hours CI is given. Every test runs in Verilator, whose
-# runs also give the coverage, and the main simulator runs the unit tests
-# and the top-level tests of CI_MAIN_TOP. The main-simulator runs of the
-# other top-level tests are made by make test, and the equivalence proofs
-# of the mutant table by make mutants, both outside CI (make release).
+# runs also give the coverage, and the main simulator runs the unit tests,
+# the top-level tests of CI_MAIN_TOP and the mutant runs. The main-simulator
+# runs of the other top-level tests are made by make test, and the
+# equivalence proofs of the mutant table by make mutants, both outside CI
+# (make release).
 CI_MAIN_TOP   := top_smoke top_e2e_wear top_rb_wear
 CI_MAIN_TESTS := $(UNIT_TESTS) $(filter $(CI_MAIN_TOP),$(BLOCK_TESTS))
 CI_RESULTS    := $(RESULTS)/models.python $(foreach t,$(TESTS),$(foreach s,$(SIMS), \

@@ -896,16 +896,25 @@ rebuild (section 6.5). Each row gives the old text, the new text and the
 test that must catch it.
 
 ``make mutants`` applies each row to a copy of the RTL and runs its test in
-Verilator. The rows of one test share one copy, in which each mutated line
-is switched by +mutant=N, and that copy must pass its test with no row
-selected before any row runs on it. A row whose line is not a whole
-statement, continuous assignment, if head or else-if head (017, 038, 041,
-044, 050 and 052) builds alone. Mutant builds collect no coverage. A row is
-killed only by a failed check of its test, a bound checker's assertion
-included, or by the testbench's cycle watchdog. A build error or a
-wall-clock time-out is not a
-kill. A row whose line has moved is found again by its text. One row is run
-alone with ``dv/mutants/run.py --sim verilator --ids N``.
+the main simulator. The rows of one test share one copy, in which each
+mutated line is switched by +mutant=N, and that copy must pass its test with
+no row selected before any row runs on it. The simulator compiles the image
+of a copy once and loads it for every row, since the row is chosen at run
+time. A row whose line is not a whole statement, continuous assignment, if
+head or else-if head (017, 038, 041, 044, 050 and 052) builds alone. Each
+copy has a build folder of its own, which holds its image. The copy, its
+vectors and its image are removed once the outcomes of its test are
+written, and its logs and results stay. A row is killed only by a failed check of its test, a bound checker's
+assertion included, or by the testbench's cycle watchdog. A compile or
+elaboration error is not a kill, and neither is a wall-clock time-out
+(900 s a run). Compile errors are told from failures of the running test
+by the pattern of the simulator's build messages, which is kept with its
+commands in tools/. A row whose line has moved is found again by its text.
+
+One row is run again on a copy of its own with ``make mutant-row-N`` (for
+example ``make mutant-row-041``), which keeps the copy and its logs in
+build/mutant-rows. ``MUTANT_SIM=verilator`` runs the mutants in Verilator
+instead, where the builds collect no coverage.
 
 A survivor is either proved equivalent to the source by
 dv/mutants/equiv.py, which runs eqy beside the simulations in the same
@@ -1014,6 +1023,18 @@ waived    024, 026                          reset values that no port can show, 
 6.4 Runs on this RTL
 --------------------
 
+Every row was run on the present RTL in the main simulator through
+``make mutant-checks``, without the proofs, and each gave the outcome of
+section 6.3, the one that the Verilator runs of the last CI rehearsal gave
+on the same RTL. Verilator was not run on the set again. Every kill was a
+failed check or a cycle watchdog of the running test, and no copy failed to
+compile. Each row was then run again on a copy of its own, and every outcome
+was the same, so the rows of the shared copies ran with their own fault
+selected. The whole set took 113 s on three cores and 333 s of CPU time
+(313 s user and 20 s system, children included). A profile of ``make ci``
+had counted about 3,900 s of CPU time for the same set in Verilator, nearly
+all of it in the C++ builds of the copies.
+
 Rows 001 to 045 were run on the RTL of the neighbor stage through the make
 targets that ``make mutants`` calls, each against its named test in
 Verilator, and each gave the outcome above. Rows 041 to 045 were all
@@ -1066,7 +1087,7 @@ Row  Unit   Kind    Fault                                        Test           
                                                                                 (no member, map not usable)
 051  retry  control the parity entry counts as the data entry    retry_stripe   map check answer against the model
                     and the data entries do not                                 (map not usable)
-052  retry  data    a slot asks for its map check only after     top_rb_maps    cycle watchdog at 4,000,000
+052  retry  data    a slot asks for its map check only after     top_rb_maps    cycle watchdog at 400,000
                     the check was sent, so none is sent                         cycles, every job waiting after
                                                                                 its walk
 053  output control the pass checkpoints stay clear outside      output_rebuild verdict of the first final pass
@@ -1080,7 +1101,9 @@ Row  Unit   Kind    Fault                                        Test           
 Each row was run on the rebuild RTL with dv/mutants/run.py against its
 test in Verilator. Rows 050 to 053 and 055 were killed by the tests as they
 stood. The run of row 052, its build included, took 16 minutes to reach
-the watchdog of the top-level testbench.
+the watchdog of the top-level testbench, then set at 4,000,000 cycles.
+top_rb_maps now sets it at 400,000 cycles, and in the main simulator row
+052 reaches it in under a minute.
 
 Row 054 survived output_rebuild as drawn. A fault of the owner register or
 the pass state frees the slot of the member pass in hand, and hold_member_q

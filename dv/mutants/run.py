@@ -6,6 +6,10 @@
 
 Example:
     dv/mutants/run.py --sim verilator --ids 001 004
+
+Any simulator but Verilator needs --build-error-re, the log lines of its
+failed builds. The Makefile passes that of the main simulator, as in
+make mutant-row-001.
 """
 
 import argparse
@@ -231,18 +235,21 @@ def read_text(path):
         return handle.read()
 
 
-def classify(results_dir, test, sim):
+def classify(results_dir, test, sim, build_errors):
     """killed, survived or error, from the files that make sim leaves."""
     verdict = read_text(os.path.join(results_dir, f"{test}.{sim}")).strip()
     build_log = read_text(os.path.join(results_dir, f"{test}.{sim}.build.log"))
     run_log = read_text(os.path.join(results_dir, f"{test}.{sim}.log"))
     if verdict == "pass":
         return "survived"
-    # A compile error is no kill, only a failure of the running test is.
+
+    # A compile error is no kill, only a failure of the running test is. A
+    # failed Verilator build leaves no run log.
     if re.search(r"^%Error", build_log, re.MULTILINE):
         return "error"
-    if re.search(r"^\S+:\d+(:\d+)?: error:", run_log, re.MULTILINE):
-        return "error"
+    for pattern in build_errors:
+        if re.search(pattern, build_log + run_log, re.MULTILINE):
+            return "error"
     if verdict == "fail" and run_log:
         return "killed"
     return "error"
@@ -263,7 +270,10 @@ def make_sim(args, test, copy_root, flat_list, extra, log_name):
     for suffix in ("", ".log"):
         if os.path.exists(os.path.join(results, f"{test}.{args.sim}{suffix}")):
             os.remove(os.path.join(results, f"{test}.{args.sim}{suffix}"))
+    # The image cache is named too, so that a copy's images stay in its own
+    # build folder whatever cache the calling make was given
     command = ["make", "-s", "sim", f"T={test}", f"SIM={args.sim}", f"BUILD={build_dir}",
+               f"MAIN_SIM_CACHE={os.path.join(build_dir, 'main-cache')}",
                f"{test}_FILES={flat_list}", "VERILATOR_COVERAGE="] + extra
     start = time.monotonic()
     output = run_make(command, args.timeout)
@@ -272,7 +282,7 @@ def make_sim(args, test, copy_root, flat_list, extra, log_name):
         return "timeout", elapsed
     with open(os.path.join(copy_root, log_name), "w", encoding="utf-8") as handle:
         handle.write(output)
-    outcome = classify(results, test, args.sim)
+    outcome = classify(results, test, args.sim, args.build_error_re)
     log = os.path.join(results, f"{test}.{args.sim}.log")
     if os.path.exists(log):
         shutil.copyfile(log, os.path.join(copy_root, log_name.replace("make", "run")))
@@ -411,6 +421,8 @@ def main():
     parser.add_argument("--unit", help="only the mutants of this unit")
     parser.add_argument("--tests", nargs="*", help="only the mutants of these tests")
     parser.add_argument("--work-dir", default="build/mutants")
+    parser.add_argument("--build-error-re", action="append", default=[],
+                        help="regular expression of a log line of a failed build")
     parser.add_argument("--timeout", type=float, default=900.0, help="seconds per build or run")
     parser.add_argument("--jobs", type=int, default=1, help="tests run at once")
     parser.add_argument("--no-shared", dest="shared", action="store_false",
@@ -435,6 +447,8 @@ def main():
         rows = [row for row in rows if row["test"] in args.tests]
     if not rows:
         sys.exit("no mutants selected")
+    if args.sim != "verilator" and not args.report_only and not args.build_error_re:
+        sys.exit(f"--build-error-re is needed to tell a failed build from a kill in {args.sim}")
     os.makedirs(args.work_dir, exist_ok=True)
 
     if not args.report_only:
