@@ -398,8 +398,8 @@ top              lsh_top           945,452     370,840    8 queues, 16 slots, LA
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
 bits of the 4,096-entry history cache. Both reduced runs pass the 40,000
 cells of a unit run, lsh_retry with 60,531 cells at 8 slots and lsh_sched,
-split into its engine and list parts, with 54,281 at 16 queues, and each
-routes in under 2 minutes. The full sizes of both were synthesized alone
+split into its engine and list parts, with 53,861 at 16 queues on f1ba1fb,
+and each routes in under 2 minutes. The full sizes of both were synthesized alone
 on release 1.3 with make synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry,
 which met with 12 ps and 0 ps to spare, and lsh_retry met with 37 ps on the
 RTL of section 2.2, where its margin is given. lsh_sched on 193ee52 takes
@@ -426,7 +426,7 @@ status 0.
 Run             RTL                Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
 =============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 intake          6e5f190            0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        0.9     pass
-sched           193ee52            0     61,054  0      23,281     78.3 / 0.0         45.4 / 0.0        574.6 / 0.0        19.7 / 0.0        0   pass        1.7     pass
+sched           f1ba1fb            0     60,642  0      23,167     122.9 / 0.0        50.7 / 0.0        615.0 / 0.0        18.5 / 0.0        0   pass        1.6     pass
 retry           d72195c            0     67,548  2      50,661     170.4 / 0.0        51.6 / 0.0        661.6 / 0.0        19.8 / 0.0        0   pass        1.6     pass
 assembler       d72195c            0     17,703  0      6,930      629.1 / 0.0        53.6 / 0.0        761.6 / 0.0        17.8 / 0.0        0   pass        0.7     pass
 cwbuf           6e5f190            0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        6.7     pass
@@ -449,13 +449,14 @@ and assembler took the RTL of d72195c, in which these files of theirs had
 changed since 6e5f190: lsh_regs.sv, lsh_retry.sv, lsh_retry_slot.sv,
 lsh_retry_issue.sv, lsh_retry_messages.sv, lsh_retry_pkg.sv,
 lsh_assembler.sv and the package lsh_pkg.sv, whose sense identity grew to
-six epoch bits. The run of sched took the RTL of 193ee52, in which
-lsh_sched.sv, lsh_sched_engines.sv, lsh_sched_fp.sv, lsh_sched_wdrr.sv and
-lsh_sched_fp_wdrr.sv had changed since 6e5f190. 193ee52 changes no file of
-regs, retry or assembler from d72195c, so their runs stand for it. The
-other runs took the RTL of 6e5f190. Those of intake, cwbuf, output, the
-engine and bf stand for 193ee52, because their files did not change and
-none of them uses the package types that did. The run of top is not of the
+six epoch bits. The run of sched took the RTL of f1ba1fb, the final RTL,
+in which lsh_sched.sv, lsh_sched_engines.sv, lsh_sched_fp.sv,
+lsh_sched_wdrr.sv, lsh_sched_revoke.sv and lsh_sched_fp_wdrr.sv had changed
+since 6e5f190. f1ba1fb changes no file of regs, retry or assembler from
+d72195c, so their runs stand for it. The other runs took the RTL of
+6e5f190. Those of intake, cwbuf, output, the engine and bf stand for
+f1ba1fb, because their files did not change and none of them uses the
+package types that did. The run of top is not of the
 final RTL, because lsh_top takes every changed unit and the wider sense TID
 (TID_W). It was stopped in its equivalence check (section 3.4).
 
@@ -635,7 +636,7 @@ delays of 118 ps from a flop of the run where one was recorded (release
 Run             Hold bufs At 118 ps Flop clock (ps)
 =============== ========= ========= ===============
 intake          376       311       206 to 213
-sched           924       4         217 to 225
+sched           1,128     4         216 to 220
 retry           484       15        275 to 287
 assembler       429       50        157 to 164
 cwbuf           1,875     116       856 to 871
