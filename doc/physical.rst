@@ -149,10 +149,10 @@ prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure.
 
-The last run took the RTL of 193ee52, which holds the changed register
-block, retry sequencer and assembler and both changed arbiters of the
-scheduler, and it met. Its figures are given below beside those of two
-earlier runs of this release. In the runs of fd93b00 and d72195c the
+The last run took the final RTL of f1ba1fb, which holds the changed
+register block, retry sequencer and assembler and both changed arbiters of
+the scheduler, and it met. Its figures are given below beside those of
+three earlier runs of this release. In the runs of fd93b00 and d72195c the
 first-pass arbiter found the largest of the 32 queue credits of 24 bits in
 one cycle by a chain of compares, from a credit register of the min-sum WDRR
 (u_sched.u_engines.u_wdrr.credit_q) to its largest-credit register
@@ -166,16 +166,16 @@ queues) meets with 11 ps, 97,293 cells and 11,783 flops. Note that once the
 clock is missed the synthesis tool aims at the slack it can reach, so the
 cell counts of the runs that missed are not comparable with a run that met.
 
-==================== ================= ================= ================= =================
-Figure               193ee52           fd93b00           d72195c           Release 1.3
-==================== ================= ================= ================= =================
-clock period         2,353 ps          2,353 ps          2,353 ps          2,353 ps
-worst slack          44 ps (met)       -651 ps (missed)  -675 ps (missed)  24 ps (met)
-cells                1,216,622         1,218,377         1,208,583         1,137,222
-flops                201,999           202,026           201,158           193,677
-macros               681               681               681               671
-macro area           343,440 um^2      343,440 um^2      343,440 um^2      340,631 um^2
-==================== ================= ================= ================= =================
+==================== ================= ================= ================= ================= =================
+Figure               f1ba1fb           193ee52           fd93b00           d72195c           Release 1.3
+==================== ================= ================= ================= ================= =================
+clock period         2,353 ps          2,353 ps          2,353 ps          2,353 ps          2,353 ps
+worst slack          49 ps (met)       44 ps (met)       -651 ps (missed)  -675 ps (missed)  24 ps (met)
+cells                1,216,361         1,216,622         1,218,377         1,208,583         1,137,222
+flops                201,967           201,999           202,026           201,158           193,677
+macros               681               681               681               681               671
+macro area           343,440 um^2      343,440 um^2      343,440 um^2      343,440 um^2      340,631 um^2
+==================== ================= ================= ================= ================= =================
 
 On release 1.3 the worst path ran in the scheduler's deficit arithmetic,
 from the refund queue register of the engine WDRR
@@ -184,7 +184,7 @@ The release 1.2 RTL met with 44 ps (1,125,064 cells, 191,041 flops), on a
 run made before the buffer's first-pass lane was cut to the hard read.
 
 The netlist is flat, and only flops and macros keep the instance path of
-their unit. Their split by unit in the run of 193ee52 is given below.
+their unit. Their split by unit in the run of f1ba1fb is given below.
 Macro area is the LEF footprint of each macro.
 
 ============ ======== ======= ============== ========================================
@@ -192,7 +192,7 @@ Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
 regs         9,634    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        11,447   0       0.00
+sched        11,415   0       0.00
 retry        19,804   2       6,773.96       2 fakeram7_2048x39
 assembler    3,083    0       0.00
 cwbuf        3,645    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
@@ -201,7 +201,7 @@ engine 1     63,042   255     68,210.91      182 fakeregfile_128x64, 73 fakeregf
 first pass   20,687   35      9,831.36       35 fakeregfile_128x64
 output       6,898    46      12,921.22      46 fakeregfile_128x64
 top          2        0       0.00
-block        201,999  681     343,440
+block        201,967  681     343,440
 ============ ======== ======= ============== ========================================
 
 2.1 Constant register bits
@@ -726,14 +726,14 @@ therefore counts as failed.
 
 make gate runs the netlist of make synth in the main simulator with the
 ASAP7 cell models and the macro models, and without cell timing. The last
-run took the netlist of section 2, the whole block of release 1.3
-(1,137,222 cells). Flops and macros start unknown. Two tests run, listed
+run took the netlist of section 2, the whole block on the final RTL of
+f1ba1fb (1,216,361 cells). Flops and macros start unknown. Two tests run, listed
 below with their results.
 
 ============== ===================================================== ======== ===========
 Test           Checks                                                Result   Run time
 ============== ===================================================== ======== ===========
-top_smoke      the top-level smoke test of dv/top, on the netlist    pass     3 min
+top_smoke      the top-level smoke test of dv/top, on the netlist    pass     2 min
 gate_reset     idle known inputs, 16 cycles of reset, then 200       pass     under 1 min
                cycles with every valid, ready and irq output known
 ============== ===================================================== ======== ===========

@@ -1579,15 +1579,15 @@ top_rb_latency measures each rebuild from its grant, the first member read
 on m_axis_rcmd, to its completion record, with read latencies of 50 to 400
 cycles. The NAND time is the time during which a member read of the job is
 outstanding. The members are fresh cells that match at their first stage.
-The means of three jobs alone on each stripe size are listed below, at 425
-MHz. Verilator gave the same figures, to one cycle of NAND time.
+The means of three jobs alone on each stripe size, from a run of the main
+simulator on the final RTL of f1ba1fb, are listed below at 425 MHz.
 
 ======== ======= ======================= =======================
 Entries  Members With NAND time          Without NAND time
 ======== ======= ======================= =======================
-4        3       4,470 cycles (10.5 us)  3,566 cycles (8.4 us)
-8        7       10,634 cycles (25.0 us) 8,016 cycles (18.9 us)
-16       15      22,145 cycles (52.1 us) 16,513 cycles (38.9 us)
+4        3       4,713 cycles (11.1 us)  3,512 cycles (8.3 us)
+8        7       10,591 cycles (24.9 us) 7,922 cycles (18.6 us)
+16       15      22,109 cycles (52.0 us) 16,344 cycles (38.5 us)
 ======== ======= ======================= =======================
 
 Without NAND time the figures grow by about 1,070 cycles a member, which

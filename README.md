@@ -177,7 +177,7 @@ again.
 | Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords (b) | the neighbor stage succeeds on more, RTL equal to the model | neighbor 100.00%, plain 62.05%, RTL equal to the bit-exact model on every codeword | `make nbr-accuracy` |
 | Rebuilt jobs over the wear sets, stripes of 3 to 16 entries, matching the model in every record, data write and counter | all | 24 of 24 in both simulators, 21 REBUILT over 198 member walks | `make sim T=top_rb_wear SIM=verilator`, and `SIM=main` |
 | Same, long run (c) | all | 120 of 120 (96 REBUILT, 1,016 member walks) in the main simulator, with the retry checker before its split into two files | `make test LONG=1` (top_rb_wear_long) |
-| Rebuild latency, grant to record, 3, 7 and 15 members, with NAND time and without | reported | 3 members 4,470 and 3,566 cycles (10.5 and 8.4 us), 7 members 10,634 and 8,016 (25.0 and 18.9 us), 15 members 22,145 and 16,513 (52.1 and 38.9 us) | `make sim T=top_rb_latency SIM=main` |
+| Rebuild latency, grant to record, 3, 7 and 15 members, with NAND time and without | reported | 3 members 4,713 and 3,512 cycles (11.1 and 8.3 us), 7 members 10,591 and 7,922 (24.9 and 18.6 us), 15 members 22,109 and 16,344 (52.0 and 38.5 us) | `make sim T=top_rb_latency SIM=main` |
 | Rebuild outcomes, broken maps, member walks, stops, faults, grant order and table changes, each record matching the model | pass | pass in Verilator in the CI rehearsal | `make sim T=top_rb_outcomes SIM=verilator`, with top_rb_maps, _members, _stops, _faults, _grant and _tables |
 | Late copy of a sense packet 8 and 63 stages after its read, short first packets of a stage, WEIGHT and QUANTUM written with 0 | copy dropped as STALE; SENSE_MALFORMED and no BUF_PARITY; SLVERR and every job ends | pass in Verilator in the CI rehearsal | `make sim T=top_sense_epoch_wrap SIM=verilator`, with top_sense_short_first and top_zero_credit |
 | Tables rewritten under traffic, queue abort, reset of each port, mixed-feature soak and control upsets of every unit, only the job in hand changed | pass | pass in Verilator in the CI rehearsal | `make sim T=top_tables_under_traffic SIM=verilator`, with top_abort_queue, top_reset_offer, top_soak_mixed, topupset_* and topnbr_phases |
@@ -187,7 +187,7 @@ again.
 | Test-plan cover points hit | all | 160 of 160, same runs, the rebuild points of the retry, stripe and output checkers included | `make coverage` |
 | Formal proofs at reduced sizes | every proof decided | 5 of 5 in the CI rehearsal: fifo_dup, sched_slots, sched_wdrr, sched_fp_wdrr (the deficit proofs bounded at 12 cycles) and retry_jobs | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived | 40 killed, 9 proved equivalent, 2 waived, of 51 rows, every row run in the CI rehearsal; the proofs of 007, 012, 013 and 022 passed on release 1.4, whose files of theirs have not changed, and those of 028, 029, 032, 036 and 039 did not end on release 1.4 and were not made again (doc/verification.rst, section 6) | `make mutants` |
-| Synthesis, whole block, slow corner | 2.353 ns met | met, 44 ps, 1,216,622 cells, 201,999 flops, 681 macros | `make synth` |
+| Synthesis, whole block, slow corner | 2.353 ns met | met, 49 ps, 1,216,361 cells, 201,967 flops, 681 macros | `make synth` |
 | Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 of 16 unit runs pass with minimum port delays of 0: lsh_sched on the final RTL, lsh_regs, lsh_retry and lsh_assembler on an earlier commit of this revision and the other twelve on release 1.4 before the repairs, none of whose files has changed since (doc/physical.rst, section 3.2) | `make pnr` |
 | Place and route of the whole block at 8 queues, 16 slots and 16 lanes (c) | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 145.2 ps and BC hold 7.4 ps spare with minimum port delays of 0, but its open-tool equivalence did not end, so the run fails (listed) | `make pnr PNR_UNITS=top` |
 | Lint of the shipped top and of every layout build | no warning unwaived | pass, pass (17 builds) | `make lint`, `make lint-layouts` |
