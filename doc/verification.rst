@@ -134,20 +134,23 @@ c_preset_stage_merged                    a packet merged in a stage with a prese
 2.5 Results
 -----------
 
-The figures below come from one clean run of .ci/run on this release. Its
-make test passed all 203 results, and its coverage step read the data files
-of its Verilator runs and passed.
+The figures below come from the rehearsal of .ci/run on the final RTL of
+f1ba1fb that the README gives. Its make test passed all 324 results, and
+its coverage step read the data files of its Verilator runs and passed.
 
 =========================== ============ =================================
 Quantity                    Target       Measured
 =========================== ============ =================================
-Line coverage               90%          3,748 of 3,812 lines, 98.3%
-Branch coverage             90%          1,545 of 1,589 branches, 97.2%
-Cover points hit            every point  90 of 90
+Line coverage               90%          5,693 of 5,778 lines, 98.5%
+Branch coverage             90%          2,375 of 2,444 branches, 97.2%
+Cover points hit            every point  160 of 160
 =========================== ============ =================================
 
-The files with the lowest figures are listed below with the behaviour that
-no test reaches.
+The files with the lowest line figures in that run are listed below. The
+behaviour left unreached is given where the missed lines were read, in
+this run or, for the same figures, in an earlier one; the missed lines of
+lsh_retry_slot.sv, lsh_dec_unload.sv, lsh_cwbuf_hold.sv and
+lsh_regs_counters.sv in this run were not read.
 
 ================================ ============ ============= ===========================================
 File                             Lines        Branches      Not reached
@@ -155,12 +158,12 @@ File                             Lines        Branches      Not reached
 lsh_ram_1r1w.sv                  9/48         6/22          the kind-choice functions, which run only at
                                                             elaboration and, unlike those of
                                                             lsh_ram_1rw.sv, are not excluded
-lsh_sched_wdrr.sv                128/133      59/63         a profile cap of 0 or above 32 (unwritten table)
-lsh_dec_unload.sv                84/85        32/33         a second unload request while one is queued
-lsh_regs_counters.sv             32/33        13/14         one counter update arm
+lsh_retry_slot.sv                271/288      130/142       not read
+lsh_dec_unload.sv                114/118      55/61         not read
+lsh_cwbuf_hold.sv                34/35        20/21         not read
 lsh_dec_cnu.sv, lsh_dec_update   143/147,     41/44,        saturation of an APP value at +-APP_MAX
                                  136/139      48/50
-lsh_intake_ring.sv               32/32        19/22         IRQ_COALESCE COUNT of 0, and 255 records pending
+lsh_regs_counters.sv             41/42        13/14         not read
 ================================ ============ ============= ===========================================
 
 The cost of the instrumentation was measured on one engine and one

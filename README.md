@@ -139,14 +139,14 @@ dv/known_issues.txt.
 The figures below were measured at the specified clock of 425 MHz by the
 make target named in each row. Targets are the specification's. Throughput
 figures give the mean decoder iterations of their workload, which is a
-3-bit soft-read mix. Rows without a mark were measured on the final RTL,
-in the CI rehearsal below unless the row says otherwise. Rows marked (a)
+3-bit soft-read mix. Rows without a mark were measured on the final RTL of
+f1ba1fb, in the CI rehearsal below unless the row says otherwise. Rows marked (a)
 come from the commit that froze the engines and the first-pass engine for
 release 1.4, and rows marked (b) from later commits of that release. No
 file that the runs of (a) and (b) compile or read has changed since, apart
-from the Makefile's layout, CI and mutant rules. Rows marked (c) ran on the
-RTL of release 1.4 before the repairs of this revision and were not run
-again.
+from the Makefile's layout, CI, compiler and mutant rules. Rows marked (c)
+ran on the RTL of release 1.4 before the repairs of this revision and were
+not run again.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -158,7 +158,7 @@ again.
 | Light-queue share of engine cycles, every window of 256 decodes | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=verilator` |
 | Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=verilator` |
 | Same two figures, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55%; bound 6,591 cycles | 49.0% to 50.8%; 3,156 cycles | `make sim T=top_fairness_stall SIM=verilator` |
-| Same two figures, every heavy-queue job rebuilt from its stripe | 45% to 55%; bound 6,701 cycles | 49.4% to 50.9%, 15 member decodes in the measured run; 2,773 cycles | `make sim T=top_rb_fairness SIM=main` |
+| Same two figures, every heavy-queue job rebuilt from its stripe | 45% to 55%; bound 6,701 cycles | 49.7% to 50.9%, 15 member decodes in the measured run; 2,690 cycles | `make sim T=top_rb_fairness SIM=verilator` |
 | Weighted shares of engine cycles, queues of weight 3, 1 and 1 kept backlogged with capped decodes, 200 decodes | each within 10% of its weight's share | 59.0%, 21.0% and 20.0% | `make sim T=top_sched_weights_three SIM=verilator` |
 | Same, weights 3 and 1, one window of 160 decodes | 67.5% to 82.5% and 22.5% to 27.5% | 74.4% and 25.6% | `make sim T=top_sched_weights SIM=verilator` |
 | Same, weights 3 and 1 and weights 3, 1 and 1, modelled engines, 1,200 and 1,500 decodes | each within 10% of its weight's share | 74.6% to 75.0% against 25.0% to 25.4%; 59.0% to 60.2%, 19.9% to 20.7% and 19.9% to 20.7% | `make sim T=sched_weights_3_1 SIM=verilator`, and sched_weights_3_1_1 |
@@ -177,23 +177,26 @@ again.
 | Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords (b) | the neighbor stage succeeds on more, RTL equal to the model | neighbor 100.00%, plain 62.05%, RTL equal to the bit-exact model on every codeword | `make nbr-accuracy` |
 | Rebuilt jobs over the wear sets, stripes of 3 to 16 entries, matching the model in every record, data write and counter | all | 24 of 24 in both simulators, 21 REBUILT over 198 member walks | `make sim T=top_rb_wear SIM=verilator`, and `SIM=main` |
 | Same, long run (c) | all | 120 of 120 (96 REBUILT, 1,016 member walks) in the main simulator, with the retry checker before its split into two files | `make test LONG=1` (top_rb_wear_long) |
+| Long runs of use case 1 and beyond: three wear sets of 700 jobs, 712 jobs with stall profiles, 701 with first passes, 600 with neighbor stages, every record and data write matching the model | all | all pass in Verilator, without coverage counters | `make test LONG=1` (top_e2e_long, _2, _3, top_e2e_stall_long, top_fp_long, top_nbr_wear_long) |
+| Long throughput and fairness runs | 1 GB/s; 45% to 55% and the latency bound | 1,483.8 MB/s (741.9 per engine) over 400 jobs; light share 49.3% to 50.2% and worst 5,367 cycles against 6,879 over 2,208 jobs; first pass 2,906.8 MB/s, mixed 2,735.7 MB/s, first-pass light share 49.0% to 51.4% and worst 5,422 against 6,175 | `make test LONG=1` (top_throughput_long, top_fairness_long, top_fp_throughput_long, top_fp_mixed_throughput_long, top_fp_fairness_long) |
+| Synthesized block under top_smoke, and its reset from unknown flop values | pass | pass, both | `make gate` |
 | Rebuild latency, grant to record, 3, 7 and 15 members, with NAND time and without | reported | 3 members 4,713 and 3,512 cycles (11.1 and 8.3 us), 7 members 10,591 and 7,922 (24.9 and 18.6 us), 15 members 22,109 and 16,344 (52.0 and 38.5 us) | `make sim T=top_rb_latency SIM=main` |
 | Rebuild outcomes, broken maps, member walks, stops, faults, grant order and table changes, each record matching the model | pass | pass in Verilator in the CI rehearsal | `make sim T=top_rb_outcomes SIM=verilator`, with top_rb_maps, _members, _stops, _faults, _grant and _tables |
 | Late copy of a sense packet 8 and 63 stages after its read, short first packets of a stage, WEIGHT and QUANTUM written with 0 | copy dropped as STALE; SENSE_MALFORMED and no BUF_PARITY; SLVERR and every job ends | pass in Verilator in the CI rehearsal | `make sim T=top_sense_epoch_wrap SIM=verilator`, with top_sense_short_first and top_zero_credit |
 | Tables rewritten under traffic, queue abort, reset of each port, mixed-feature soak and control upsets of every unit, only the job in hand changed | pass | pass in Verilator in the CI rehearsal | `make sim T=top_tables_under_traffic SIM=verilator`, with top_abort_queue, top_reset_offer, top_soak_mixed, topupset_* and topnbr_phases |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never; every record of every top-level test is checked against the model | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.5% (5,690 of 5,775), in the CI rehearsal below, with the two upset tests run again after its last commit | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.2% (2,373 of 2,442), same runs | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.5% (5,693 of 5,778), in the CI rehearsal below | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.2% (2,375 of 2,444), same runs | `make coverage` |
 | Test-plan cover points hit | all | 160 of 160, same runs, the rebuild points of the retry, stripe and output checkers included | `make coverage` |
 | Formal proofs at reduced sizes | every proof decided | 5 of 5 in the CI rehearsal: fifo_dup, sched_slots, sched_wdrr, sched_fp_wdrr (the deficit proofs bounded at 12 cycles) and retry_jobs | `make formal` |
-| Mutants killed, proved equivalent or waived | 30, at most two waived | 40 killed, 9 proved equivalent, 2 waived, of 51 rows, every row run in the CI rehearsal; the proofs of 007, 012, 013 and 022 passed on release 1.4, whose files of theirs have not changed, and those of 028, 029, 032, 036 and 039 did not end on release 1.4 and were not made again (doc/verification.rst, section 6) | `make mutants` |
+| Mutants killed, proved equivalent or waived | 30, at most two waived | 40 killed and 2 waived of 51 rows, every row run in the main simulator in the CI rehearsal; of the 9 survivors left to proofs, 007, 012, 013 and 022 were proved on release 1.4, whose files of theirs have not changed, and the proofs of 028, 029, 032, 036 and 039 did not end on release 1.4 and were not made again, so those five stay unresolved (listed, doc/verification.rst, section 6) | `make mutants` |
 | Synthesis, whole block, slow corner | 2.353 ns met | met, 49 ps, 1,216,361 cells, 201,967 flops, 681 macros | `make synth` |
 | Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 of 16 unit runs pass with minimum port delays of 0: lsh_sched on the final RTL, lsh_regs, lsh_retry and lsh_assembler on an earlier commit of this revision and the other twelve on release 1.4 before the repairs, none of whose files has changed since (doc/physical.rst, section 3.2) | `make pnr` |
 | Place and route of the whole block at 8 queues, 16 slots and 16 lanes (c) | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 145.2 ps and BC hold 7.4 ps spare with minimum port delays of 0, but its open-tool equivalence did not end, so the run fails (listed) | `make pnr PNR_UNITS=top` |
 | Lint of the shipped top and of every layout build | no warning unwaived | pass, pass (17 builds) | `make lint`, `make lint-layouts` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass, in the CI rehearsal | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
-| CPU time of a whole CI run, user and system with children | below 10,000 s | 15,330 s in the CI rehearsal below, so the target is missed (listed) | `.ci/run` |
+| CPU time of a whole CI run, user and system with children | below 10,000 s | 10,969 s in the CI rehearsal below, so the target is missed (listed); 15,330 s before the Verilator builds moved to clang and the mutant runs to the main simulator | `.ci/run` |
 
 Every throughput figure uses the team's code table,
 dv/tests/cases/code_table.hex, which dv/model/lsh_code.py generates from its
@@ -259,9 +262,9 @@ placed and routed, their sizes and the misses are listed in
 doc/physical.rst. `make accuracy`, `make fp-accuracy`, `make nbr-accuracy`
 and the long runs of `make test LONG=1` run outside CI, before a release.
 The last `make accuracy` took 52 minutes on three processes, `make
-fp-accuracy` 8 minutes on two and `make nbr-accuracy` 7 minutes on two. No long run
-of `make test LONG=1` and no `make gate` ran on the RTL of this revision,
-as dv/known_issues.txt lists.
+fp-accuracy` 8 minutes on two and `make nbr-accuracy` 7 minutes on two.
+On the final RTL the long runs of `make test LONG=1` ran in Verilator
+only, and `make gate` ran on the netlist of `make synth`.
 
 ## Build and test
 
@@ -269,7 +272,8 @@ The test command is `make test`. It runs every unit and top-level test in
 both simulators and the Python model self-tests, and fails on any failure
 not listed in dv/known_issues.txt. Every Verilator run also writes its line,
 branch and cover-point data for `make coverage`. CI runs `.ci/run`, which
-installs the Python packages it needs and runs `make -j$(nproc) -k ci`:
+installs the Python packages and the clang compiler it needs and runs
+`make -j$(nproc) -k ci`:
 lint, elaboration, the tests, coverage of their Verilator runs, the formal
 proofs and the mutant runs. The checks that only a release needs run in
 `make release` (lint of the layout builds, the protocol model, the
@@ -278,10 +282,12 @@ gate-level runs, place and route and the mutant proofs), which
 
 CI aims at less than 10,000 s of CPU time (user and system, children
 included), so that a machine of two cores ends it well within the two
-hours that CI is given, and the last rehearsal needed 15,330 s (listed).
-It runs every test in Verilator, whose
-runs also give the coverage, and runs in the main simulator the unit tests
-and three top-level tests (top_smoke, top_e2e_wear and top_rb_wear). The
+hours that CI is given, and the last rehearsal needed 10,969 s (listed).
+It runs every test in Verilator, whose runs also give the coverage, and
+runs in the main simulator the unit tests, three top-level tests
+(top_smoke, top_e2e_wear and top_rb_wear) and the mutant rows. The C++ of
+the Verilator builds is compiled by clang, which took about a fifth less
+CPU time than g++ for a build and for a run. The
 main-simulator runs of the other top-level tests are made by `make test`,
 and the equivalence proofs of the nine proved mutant rows by `make
 mutants`, both outside CI. CI reports those rows as proved by `make
@@ -301,31 +307,27 @@ mutants and each main-simulator image once the last run of its file list
 and top is done. The run ends with the test count and the time from its
 start at which each stage ended, which `make summary` prints again.
 
-One rehearsal of `.ci/run` was made on a fresh clone of commit add3b53,
+One rehearsal of `.ci/run` was made on a fresh clone of commit f1ba1fb,
 which holds the final RTL, with an empty HOME and CI=true, on 8 cores
-shared at its start with a layout run. It ran 324 test results: 321
-passed, top_sched_weights failed as listed, and topupset_retry and
-topupset_bf failed on two checks of their upset modules that were too
-strict. The next commit mends those checks (the NAND model and the two
-upset modules, no RTL), and both tests then passed, in Verilator and, for
-topupset_bf, in the main simulator. Elaboration, lint, the five proofs and
-the mutant rows passed. Coverage failed in the rehearsal for want of the
-data of the two upset tests and was measured again with them. The run
-took 2,210 s and 15,330 s of CPU time (14,881 user and 449 system,
-children included), above the 10,000 s aimed at, so a machine of two
-cores would need more than its two hours. No rehearsal pinned to two cores
-was made. The table below gives the time from its start at which each
-stage ended.
+shared with the long runs of `make test LONG=1`, a layout run, `make synth`
+and `make gate`. All 324 test results passed, with elaboration, lint, the
+five proofs, the mutant rows and coverage. The run took 2,071 s and 10,969
+s of CPU time (10,742 user and 227 system, children included), above the
+10,000 s aimed at; by that figure alone a machine of two cores needs at
+least 92 minutes of its two hours. No rehearsal pinned to two cores was
+made. The later commits change documents and dv/known_issues.txt, whose
+edits excuse no failure of the run. The table below gives the time from
+its start at which each stage ended.
 
 | Stage | Ended at |
 | --- | --- |
-| top-level build of the long lane (Verilator) | 199 s |
-| block builds (Verilator) | 507 s |
-| build phase (Verilator builds, vectors, first main-simulator runs) | 633 s |
-| top_read_lost, the longest test (Verilator) | 689 s |
-| formal proofs | 974 s |
-| elaboration, lint | 1,204 s, 1,205 s |
-| mutants, tests, coverage | 2,209 s |
+| top-level build of the long lane (Verilator) | 133 s |
+| top_read_lost, the longest test (Verilator) | 513 s |
+| block builds (Verilator) | 865 s |
+| build phase (Verilator builds, vectors, first main-simulator runs) | 1,005 s |
+| formal proofs | 1,250 s |
+| elaboration, lint | 1,291 s, 1,321 s |
+| mutants, tests, coverage | 2,070 s |
 
 | Target | Does |
 | --- | --- |
