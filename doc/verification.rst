@@ -1601,25 +1601,24 @@ final check and write of the accumulator and the record.
 10.5 Results
 ------------
 
-The runs below were made on the first RTL of the rebuild. Where both
-simulators ran a test to its end, they gave the same cycle counts.
+The runs below were made on the final RTL of f1ba1fb, in the CI rehearsal
+and, for the long run, by make test LONG=1 in Verilator. Of these tests the
+main simulator ran only top_rb_wear on this RTL, and both simulators gave the same cycle
+count for it.
 
 ================== ========= ========= ==========================================================
 Test               Main      Verilator Jobs and member walks
 ================== ========= ========= ==========================================================
 top_rb_wear        pass      pass      24 jobs, 21 REBUILT and 3 OK, 198 member walks with 224
-                                       decodes and 860 member reads, 922,882 cycles
-top_rb_outcomes    fail      fail      11 jobs, 6 REBUILT, 4 REBUILD_MEMBER and 1 DMA_ERROR, every
-                                       record, read and write equal to the model in the main
-                                       simulator; the retry checker's a_rb_walk_decodes fails
-                                       after the record of job 0, where Verilator stops, and
-                                       again during job 10
-top_rb_maps        pass      pass      12 jobs, 7 BAD_STRIPE with no member read, 2 REBUILT
-top_rb_members     pass      pass      10 jobs, 6 REBUILT, 24 member walks, 7 neighbor reads of
+                                       decodes and 860 member reads, 910,330 cycles
+top_rb_outcomes    not run   pass      11 jobs, 6 REBUILT, 4 REBUILD_MEMBER and 1 DMA_ERROR, every
+                                       record, read and write equal to the model
+top_rb_maps        not run   pass      12 jobs, 7 BAD_STRIPE with no member read, 2 REBUILT
+top_rb_members     not run   pass      10 jobs, 6 REBUILT, 24 member walks, 7 neighbor reads of
                                        member runs, the shared entry at stage 1 with a tracked
                                        offset of -4, then -8 after the member's match
-top_rb_wear_long   pass      not run   120 jobs, 96 REBUILT and 24 OK, 1,016 member walks with
-                                       1,186 decodes, 4,884,849 cycles
+top_rb_wear_long   not run   pass      120 jobs, 96 REBUILT and 24 OK, 1,016 member walks with
+                                       1,186 decodes, 4,813,891 cycles
 ================== ========= ========= ==========================================================
 
 11 Queue weights and waits

@@ -176,7 +176,7 @@ not run again.
 | First-pass success at several raw bit error rates, 2,000 codewords each (b) | reported, RTL equal to the model | 90% succeed at 0.00246, RTL equal to the model on all 18,000 codewords | `make fp-accuracy` |
 | Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords (b) | the neighbor stage succeeds on more, RTL equal to the model | neighbor 100.00%, plain 62.05%, RTL equal to the bit-exact model on every codeword | `make nbr-accuracy` |
 | Rebuilt jobs over the wear sets, stripes of 3 to 16 entries, matching the model in every record, data write and counter | all | 24 of 24 in both simulators, 21 REBUILT over 198 member walks | `make sim T=top_rb_wear SIM=verilator`, and `SIM=main` |
-| Same, long run (c) | all | 120 of 120 (96 REBUILT, 1,016 member walks) in the main simulator, with the retry checker before its split into two files | `make test LONG=1` (top_rb_wear_long) |
+| Same, long run | all | 120 of 120 (96 REBUILT, 24 OK, 1,016 member walks with 1,186 decodes) in Verilator, without coverage counters | `make test LONG=1` (top_rb_wear_long) |
 | Long runs of use case 1 and beyond: three wear sets of 700 jobs, 712 jobs with stall profiles, 701 with first passes, 600 with neighbor stages, every record and data write matching the model | all | all pass in Verilator, without coverage counters | `make test LONG=1` (top_e2e_long, _2, _3, top_e2e_stall_long, top_fp_long, top_nbr_wear_long) |
 | Long throughput and fairness runs | 1 GB/s; 45% to 55% and the latency bound | 1,483.8 MB/s (741.9 per engine) over 400 jobs; light share 49.3% to 50.2% and worst 5,367 cycles against 6,879 over 2,208 jobs; first pass 2,906.8 MB/s, mixed 2,735.7 MB/s, first-pass light share 49.0% to 51.4% and worst 5,422 against 6,175 | `make test LONG=1` (top_throughput_long, top_fairness_long, top_fp_throughput_long, top_fp_mixed_throughput_long, top_fp_fairness_long) |
 | Synthesized block under top_smoke, and its reset from unknown flop values | pass | pass, both | `make gate` |
