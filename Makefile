@@ -74,12 +74,14 @@ VERILATOR_COVERAGE  ?= --coverage-line --coverage-user
 VERILATOR_JOBS      ?= 4
 LONG_VERILATOR_JOBS ?= 8
 VERILATOR_CXX_OPT   ?= -O1
-# The C++ of a build is compiled by clang, which took a fifth less CPU time
-# than g++ on the sched_retry testbench and gave runs 15% faster. Verilator
-# was configured for g++, so clang gets its own coroutine and standard flags.
-VERILATOR_CXX       ?= clang++-14
-VERILATOR_CXX_FLAGS  = $(if $(findstring clang,$(VERILATOR_CXX)),CFG_CXXFLAGS_COROUTINES=-fcoroutines-ts \
-                       CFG_CXXFLAGS_STD_NEWEST=-std=gnu++20)
+# The C++ of a build is compiled by clang where it is installed, which took
+# a fifth less CPU time than g++ on the sched_retry testbench and gave runs
+# 15% faster, and by g++ otherwise. Verilator was configured for g++, so
+# clang gets its own standard flag, and clang 14 the coroutine flag it
+# needs for C++20 coroutines.
+VERILATOR_CXX       ?= $(firstword $(shell command -v clang++-14 clang++ 2> /dev/null) g++)
+VERILATOR_CXX_FLAGS  = $(if $(findstring clang,$(VERILATOR_CXX)),CFG_CXXFLAGS_STD_NEWEST=-std=gnu++20 \
+                       CFG_CXXFLAGS_COROUTINES=$(if $(findstring clang++-14,$(VERILATOR_CXX)),-fcoroutines-ts))
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                  --x-assign unique --x-initial unique -O2 \
                  -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT) OPT_GLOBAL=$(VERILATOR_CXX_OPT) \
