@@ -286,8 +286,9 @@ hours that CI is given, and the last rehearsal needed 10,969 s (listed).
 It runs every test in Verilator, whose runs also give the coverage, and
 runs in the main simulator the unit tests, three top-level tests
 (top_smoke, top_e2e_wear and top_rb_wear) and the mutant rows. The C++ of
-the Verilator builds is compiled by clang, which took about a fifth less
-CPU time than g++ for a build and for a run. The
+the Verilator builds is compiled by clang where it is installed (g++
+otherwise), which took about a fifth less CPU time than g++ for a build and
+for a run. The
 main-simulator runs of the other top-level tests are made by `make test`,
 and the equivalence proofs of the nine proved mutant rows by `make
 mutants`, both outside CI. CI reports those rows as proved by `make
