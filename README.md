@@ -263,8 +263,10 @@ doc/physical.rst. `make accuracy`, `make fp-accuracy`, `make nbr-accuracy`
 and the long runs of `make test LONG=1` run outside CI, before a release.
 The last `make accuracy` took 52 minutes on three processes, `make
 fp-accuracy` 8 minutes on two and `make nbr-accuracy` 7 minutes on two.
-On the final RTL the long runs of `make test LONG=1` ran in Verilator
-only, and `make gate` ran on the netlist of `make synth`.
+On the final RTL every test of `make test` passed in both simulators, the
+top-level tests in the main simulator by runs outside CI, the long runs of
+`make test LONG=1` ran in Verilator only, and `make gate` ran on the
+netlist of `make synth`.
 
 ## Build and test
 
