@@ -144,7 +144,9 @@ f1ba1fb, in the CI rehearsal below unless the row says otherwise. Rows marked (a
 come from the commit that froze the engines and the first-pass engine for
 release 1.4, and rows marked (b) from later commits of that release. No
 file that the runs of (a) and (b) compile or read has changed since, apart
-from the Makefile's layout, CI, compiler and mutant rules. Rows marked (c)
+from the Makefile's layout, CI, compiler and mutant rules and the package
+lsh_pkg.sv, whose changes (the six-bit sense epoch and the types that carry
+it) no engine or first-pass module uses. Rows marked (c)
 ran on the RTL of release 1.4 before the repairs of this revision and were
 not run again.
 
