@@ -140,7 +140,7 @@ The figures below were measured at the specified clock of 425 MHz by the
 make target named in each row. Targets are the specification's. Throughput
 figures give the mean decoder iterations of their workload, which is a
 3-bit soft-read mix. Rows without a mark were measured on the final RTL of
-f1ba1fb, in the CI rehearsal below unless the row says otherwise. Rows marked (a)
+f1ba1fb, in the CI rehearsals below unless the row says otherwise. Rows marked (a)
 come from the commit that froze the engines and the first-pass engine for
 release 1.4, and rows marked (b) from later commits of that release. No
 file that the runs of (a) and (b) compile or read has changed since, apart
@@ -198,7 +198,7 @@ not run again.
 | Lint of the shipped top and of every layout build | no warning unwaived | pass, pass (17 builds) | `make lint`, `make lint-layouts` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass, in the CI rehearsal | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
-| CPU time of a whole CI run, user and system with children | below 10,000 s | 10,969 s in the CI rehearsal below, so the target is missed (listed); 15,330 s before the Verilator builds moved to clang and the mutant runs to the main simulator | `.ci/run` |
+| CPU time of a whole CI run, user and system with children | below 10,000 s | 12,825 s in the CI rehearsal below on an otherwise idle machine, and 10,969 s in one on f1ba1fb shared with other runs, so the target is missed (listed); 15,330 s before the Verilator builds moved to clang and the mutant runs to the main simulator | `.ci/run` |
 
 Every throughput figure uses the team's code table,
 dv/tests/cases/code_table.hex, which dv/model/lsh_code.py generates from its
@@ -286,7 +286,8 @@ gate-level runs, place and route and the mutant proofs), which
 
 CI aims at less than 10,000 s of CPU time (user and system, children
 included), so that a machine of two cores ends it well within the two
-hours that CI is given, and the last rehearsal needed 10,969 s (listed).
+hours that CI is given, and the last rehearsals needed 10,969 s and 12,825 s
+(listed).
 It runs every test in Verilator, whose runs also give the coverage, and
 runs in the main simulator the unit tests, three top-level tests
 (top_smoke, top_e2e_wear and top_rb_wear) and the mutant rows. The C++ of
@@ -312,27 +313,32 @@ mutants and each main-simulator image once the last run of its file list
 and top is done. The run ends with the test count and the time from its
 start at which each stage ended, which `make summary` prints again.
 
-One rehearsal of `.ci/run` was made on a fresh clone of commit f1ba1fb,
-which holds the final RTL, with an empty HOME and CI=true, on 8 cores
-shared with the long runs of `make test LONG=1`, a layout run, `make synth`
-and `make gate`. All 324 test results passed, with elaboration, lint, the
-five proofs, the mutant rows and coverage. The run took 2,071 s and 10,969
-s of CPU time (10,742 user and 227 system, children included), above the
-10,000 s aimed at; by that figure alone a machine of two cores needs at
-least 92 minutes of its two hours. No rehearsal pinned to two cores was
-made. The later commits change documents and dv/known_issues.txt, whose
-edits excuse no failure of the run. The table below gives the time from
-its start at which each stage ended.
+Two rehearsals of `.ci/run` were made on fresh clones, with an empty HOME
+and CI=true, on 8 cores. The first took commit f1ba1fb, which holds the
+final RTL, on cores shared with the long runs of `make test LONG=1`, a
+layout run, `make synth` and `make gate`. It took 2,071 s and 10,969 s of
+CPU time (10,742 user and 227 system, children included). The second took
+commit 3bfcd4e, whose Makefile also falls back to g++ where no clang is
+installed, on an otherwise idle machine. It took 1,670 s and 12,825 s of
+CPU time (12,542 user and 283 system), so the CPU time of one run varies
+by about a sixth on this machine. Each passed all 324 test results, with
+elaboration, lint, the five proofs, the mutant rows and coverage. Both are
+above the 10,000 s aimed at, and by the larger figure alone a machine of two
+cores needs at least 107 minutes of its two hours. No rehearsal pinned to
+two cores was made. The later commits change documents and
+dv/known_issues.txt, whose edits excuse no failure of the run. The table
+below gives the time from its start at which each stage of the second
+rehearsal ended.
 
 | Stage | Ended at |
 | --- | --- |
-| top-level build of the long lane (Verilator) | 133 s |
-| top_read_lost, the longest test (Verilator) | 513 s |
-| block builds (Verilator) | 865 s |
-| build phase (Verilator builds, vectors, first main-simulator runs) | 1,005 s |
-| formal proofs | 1,250 s |
-| elaboration, lint | 1,291 s, 1,321 s |
-| mutants, tests, coverage | 2,070 s |
+| top-level build of the long lane (Verilator) | 229 s |
+| block builds (Verilator) | 505 s |
+| top_read_lost, the longest test (Verilator) | 648 s |
+| build phase (Verilator builds, vectors, first main-simulator runs) | 650 s |
+| formal proofs | 850 s |
+| elaboration, lint | 899 s, 926 s |
+| mutants, tests, coverage | 1,670 s |
 
 | Target | Does |
 | --- | --- |
