@@ -242,13 +242,44 @@ module lsh_sched_wdrr_formal
     end
   end
 
-  logic [NUM_QUEUES-1:0] queue_idle_q;
+  // deficit before a top-up, with the refunds landing, and the top-ups of
+  // queues with no job ready
+  int                    before_topup    [NUM_QUEUES];
+  int                    before_topup_q  [NUM_QUEUES];
+  int                    repaid_q        [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] unready_topup_q;
+  logic [NUM_QUEUES-1:0] unready_debt_q;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      before_topup[q] = int'(u_wdrr.deficit_q[q]);
+      for (int e = 0; e < ENGINES; e++) begin
+        if (u_wdrr.refund_valid_q[e] && u_wdrr.refund_queue_q[e] == QUEUE_W'(q)) begin
+          before_topup[q] = before_topup[q] + int'(u_wdrr.refund_q[e]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_idle_q <= '0;
+      unready_topup_q <= '0;
+      unready_debt_q  <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        before_topup_q[q] <= 0;
+        repaid_q[q]       <= 0;
+      end
     end else begin
-      queue_idle_q <= u_wdrr.queue_idle;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        unready_topup_q[q] <= u_wdrr.replenish && !queue_backlog[q];
+        unready_debt_q[q]  <= u_wdrr.replenish && !queue_backlog[q] && before_topup[q] < 0;
+        before_topup_q[q]  <= before_topup[q];
+        if (before_topup[q] + int'(u_wdrr.topup_credit_q[q]) < 0) begin
+          repaid_q[q] <= before_topup[q] + int'(u_wdrr.topup_credit_q[q]);
+        end else begin
+          repaid_q[q] <= 0;
+        end
+      end
     end
   end
 
@@ -337,11 +368,14 @@ module lsh_sched_wdrr_formal
         end
       end
 
-      // a queue with no job listed, in dispatch or on an engine has a
-      // deficit of zero
+      // A top-up pays back the debt of a queue with no job ready by its own
+      // credit, up to zero, and never gives such a queue credit.
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_idle_q[q]) begin
-          assert (u_wdrr.deficit_q[q] == 0);
+        if (unready_topup_q[q]) begin
+          assert (int'(u_wdrr.deficit_q[q]) <= before_topup_q[q] || u_wdrr.deficit_q[q] <= 0);
+        end
+        if (unready_debt_q[q]) begin
+          assert (int'(u_wdrr.deficit_q[q]) == repaid_q[q]);
         end
       end
 

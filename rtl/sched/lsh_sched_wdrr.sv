@@ -334,8 +334,6 @@ module lsh_sched_wdrr
   // Engine pick and queues holding an engine
   // ===========================================================================
 
-  logic [ NUM_QUEUES-1:0] engine_held;
-  logic [ NUM_QUEUES-1:0] queue_idle;
   logic [ NUM_QUEUES-1:0] decoding_any;
   logic [ NUM_QUEUES-1:0] bank_open     [NUM_ENGINES];
   logic [ NUM_QUEUES-1:0] placeable;
@@ -398,25 +396,6 @@ module lsh_sched_wdrr
     topup_counted = '1;
     if (engine_any && (queue_backlog & placeable) != '0) begin
       topup_counted = placeable;
-    end
-  end
-
-  always_comb begin
-    engine_held = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (active_valid_q[e]) begin
-        engine_held[active_queue_q[e]] = 1'b1;
-      end
-      if (loaded_valid_q[e]) begin
-        engine_held[loaded_queue_q[e]] = 1'b1;
-      end
-    end
-  end
-
-  // A queue with no job listed, in dispatch or on an engine starts afresh.
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_idle[q] = !queue_listed[q] && !charge_pending[q] && !engine_held[q];
     end
   end
 
@@ -555,9 +534,11 @@ module lsh_sched_wdrr
     end
   end
 
-  // Top-up when none may go. A queue barred from the idle bank may be
-  // eligible with a refund landing, and its top-up then waits for it too.
-  assign replenish = (|queue_backlog) && !(|(eligible & topup_counted)) && !(|charge_pending)
+  // Top-up when none may go, also with no job ready anywhere so that debts
+  // are paid back while the engines idle. A queue barred from the idle bank
+  // may be eligible with a refund landing, and its top-up then waits for it
+  // too.
+  assign replenish = !(|(eligible & topup_counted)) && !(|charge_pending)
       && !(|(refund_pending & queue_backlog));
 
   // Empty queues, kept for the refunds that land one cycle later
@@ -617,17 +598,18 @@ module lsh_sched_wdrr
         end
       end
 
+      // A queue with no job ready pays back its debt at the rate of its
+      // weight, as if it had stayed backlogged, but gains no credit. A queue
+      // that drains between its jobs is then charged its decodes in full.
+      if (replenish && !queue_backlog[q] && deficit_next[q] < 0) begin
+        deficit_next[q] = (topped_up[q] < 0) ? topped_up[q] : '0;
+      end
+
       // An empty queue keeps only a debt. A refund lands one cycle after its
       // end, so a queue that was empty at the end loses it even when a job
       // has been listed since.
       if (((!queue_listed[q] && !charge_pending[q]) || (refund_pending[q] && queue_empty_q[q]))
           && deficit_next[q] > 0) begin
-        deficit_next[q] = '0;
-      end
-
-      // An idle queue also loses its debt, so that it is eligible as soon as
-      // a job of it is ready again.
-      if (queue_idle[q]) begin
         deficit_next[q] = '0;
       end
     end

@@ -42,7 +42,6 @@ module lsh_sched_wdrr_checker
     input logic                           force_valid,
     input logic        [     QUEUE_W-1:0] force_queue,
     input logic        [  NUM_QUEUES-1:0] eligible,
-    input logic        [  NUM_QUEUES-1:0] queue_idle,
     input logic        [  NUM_QUEUES-1:0] topup_counted,
     input logic        [             7:0] weight_q                [ NUM_QUEUES],
     input logic        [             7:0] active_weight_q         [NUM_ENGINES],
@@ -144,11 +143,54 @@ module lsh_sched_wdrr_checker
     a_topup_credit_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       topup_credit_q[q] <= CREDIT_W'(charge_max_past_q));
+  end
 
-    // A queue with no job listed, in dispatch or on an engine holds no
-    // credit and no debt.
-    a_idle_queue_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_idle[q] |=> deficit_q[q] == 0);
+  // Deficits before a top-up, with the refunds landing. A top-up waits for
+  // every charge, so none is subtracted here.
+  longint before_topup  [NUM_QUEUES];
+  longint before_topup_q[NUM_QUEUES];
+  longint repaid_q      [NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      before_topup[q] = longint'(deficit_q[q]);
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (refund_valid_q[e] && refund_queue_q[e] == QUEUE_W'(q)) begin
+          before_topup[q] = before_topup[q] + longint'(refund_q[e]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        before_topup_q[q] <= 0;
+        repaid_q[q]       <= 0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        before_topup_q[q] <= before_topup[q];
+        if (before_topup[q] + longint'(topup_credit_q[q]) < 0) begin
+          repaid_q[q] <= before_topup[q] + longint'(topup_credit_q[q]);
+        end else begin
+          repaid_q[q] <= 0;
+        end
+      end
+    end
+  end
+
+  // A top-up pays back the debt of a queue with no job ready by its own
+  // credit, up to zero, and never gives such a queue credit.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_repay
+    a_topup_unready_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replenish && !queue_backlog[q] |=> longint'(deficit_q[q]) <= before_topup_q[q]
+          || deficit_q[q] <= 0);
+
+    a_topup_unready_repaid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replenish && !queue_backlog[q] && before_topup[q] < 0 |=> longint'(deficit_q[q]) == repaid_q[q]);
   end
 
   // ===========================================================================
