@@ -172,8 +172,9 @@ refund to a queue that was empty at the end is dropped as it would have
 been at the end. ITER_CYCLES
 assumes that every layer waits for all writes of the layer before it, so the
 charge is never less than a real capped decode. The scheduler keeps its own
-copy of the profile caps from the table bus. A queue with no job listed, in
-dispatch or on an engine has its deficit cleared. A queue decoding on one
+copy of the profile caps from the table bus. A top-up raises a queue in debt
+with no ready job by its own credit up to zero, and top-ups go on while no
+queue has a ready job. A queue decoding on one
 engine is not loaded behind another queue's decode on the other, unless its
 weight is larger than the weight kept with that decode. Such a job is marked
 as loaded across by a flag per engine, set at the push from registers only.

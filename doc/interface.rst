@@ -669,8 +669,9 @@ A job dispatched so is loaded across. The pick takes the eligible queues
 that may enter a free bank in round robin, and places the job in the lowest
 free bank open to an eligible queue.
 
-When no backlogged queue is eligible, every backlogged queue gains its
-credit, (weight x QUANTUM) >> s. While a free bank is open to a backlogged
+A top-up is made when no backlogged queue is eligible, and also while no
+queue has a ready job. Every backlogged queue gains its credit,
+(weight x QUANTUM) >> s. While a free bank is open to a backlogged
 queue, only the eligible queues that may enter a free bank count, so a
 queue barred from every free bank can gain credit while it is eligible. The
 shift s is the smallest value from 0 to 15 for which (W_max x QUANTUM) >> s
@@ -687,11 +688,11 @@ again after at most C_max / credit top-ups. A weight or QUANTUM of 0 gives
 no credit, so both must be at least 1. The shift is formed again within six
 cycles of a write to QCFG, QUANTUM or a profile cap, and in those cycles a
 credit is limited to C_max. Refunds are not limited, so a deficit can also
-grow by the charges the queue has in flight. A queue with no ready job keeps
-a negative deficit and loses a positive one. A queue with no job ready, in
-dispatch or on an engine has a deficit of zero, so a queue that comes back
-after its last decode has ended is eligible as soon as its job is ready,
-whatever that decode cost.
+grow by the charges the queue has in flight. A queue with no job listed or in
+dispatch loses a positive deficit. A queue in debt with no ready job gains
+its credit at each top-up up to a deficit of zero, and never more, so a queue
+that drains between its jobs pays back the cost of each decode at the rate
+of its weight, as if it had stayed backlogged, and its weight sets its share.
 
 An engine holds at most one decoding job and one loaded job. When a decode
 ends and the loaded job belongs to the same queue as that decode or was
@@ -726,7 +727,15 @@ that engine. A queue of larger weight enters that bank whenever it is
 eligible and the round robin picks it, so the deficits divide the two
 engines by weight. The light queue of use case 2 meets the requirement's
 latency bound by these rules, both when it holds one job at a time and when
-it is backlogged beside the heavy queue at an equal weight.
+it is backlogged beside the heavy queue at an equal weight. Fed one job at a
+time, the light queue owes at most the engine cycles of its own last decode
+once that decode has ended, which in use case 2 is less than half of the
+capped decode charged to the heavy queue. The end frees a bank, and the
+backlogged heavy queue is charged a capped decode for the job placed in it.
+Each top-up raises both queues by the same credit, so the light queue is out
+of debt no later than the heavy queue. Its next job is therefore eligible
+when it is ready or before the heavy queue can be dispatched again, and it
+waits for at most one decode as above.
 
 First-pass jobs are dispatched to the first-pass engine by a deficit round
 robin of their own, charged in first-pass engine cycles, with the weights

@@ -326,7 +326,9 @@ No. Property                                         Unit            Size       
     topped up nor passed over by a pick
 11  an empty queue holds no credit in the next       lsh_sched_wdrr  as above         as above       12 cycles    pass
     cycle, also from a refund that found it empty                                                    from reset
-    at its end
+    at its end, and a top-up raises a queue with no
+    ready job by its credit up to zero and never
+    above
 12  a first-pass deficit never falls below minus     lsh_sched_fp\_  4 queues,        abc bmc3       12 cycles    pass    60 s
     one capped first pass (C = 4,900 cycles), and    wdrr            2 held jobs                     from reset
     with the charges of the two held jobs and the
