@@ -142,6 +142,27 @@ module lsh_sched_fp_wdrr_formal
     end
   end
 
+  // deficit after the landing refund and charge, and its top-up when the
+  // queue has no job ready
+  int landed        [NUM_QUEUES];
+  int away_topped_up[NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      landed[q] = int'(u_wdrr.deficit_q[q]);
+      if (u_wdrr.refund_valid_q && u_wdrr.refund_queue_q == QUEUE_W'(q)) begin
+        landed[q] = landed[q] + int'(u_wdrr.refund_q);
+      end
+      if (u_wdrr.charge_valid_q && u_wdrr.charge_queue_q == QUEUE_W'(q)) begin
+        landed[q] = landed[q] - int'(u_wdrr.charge_q);
+      end
+      away_topped_up[q] = landed[q] + int'(u_wdrr.topup_q[q]);
+      if (away_topped_up[q] > 0) begin
+        away_topped_up[q] = 0;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n && !first_q) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -197,10 +218,19 @@ module lsh_sched_fp_wdrr_formal
         assert (int'(u_wdrr.topup_q[q]) <= FpCappedMax);
       end
 
-      // a queue with no job anywhere keeps less debt than its top-up
+      // a top-up raises a queue with no job ready out of debt up to zero,
+      // and only a top-up or a refund raises a deficit
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (u_wdrr.queue_idle[q]) begin
-          assert (int'(u_wdrr.deficit_next[q]) > -int'(u_wdrr.topup_q[q]));
+        if (u_wdrr.replenish && !queue_backlog[q]) begin
+          if (landed[q] < 0) begin
+            assert (int'(u_wdrr.deficit_next[q]) == away_topped_up[q]);
+          end else begin
+            assert (int'(u_wdrr.deficit_next[q]) <= landed[q]);
+          end
+        end
+        if (int'(u_wdrr.deficit_next[q]) > int'(u_wdrr.deficit_q[q])) begin
+          assert (u_wdrr.replenish
+                  || (u_wdrr.refund_valid_q && u_wdrr.refund_queue_q == QUEUE_W'(q)));
         end
       end
 

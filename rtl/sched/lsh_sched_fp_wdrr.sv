@@ -345,8 +345,6 @@ module lsh_sched_fp_wdrr
   logic        [NUM_QUEUES-1:0] refund_pending;
   logic        [NUM_QUEUES-1:0] refund_waiting;
   logic        [NUM_QUEUES-1:0] queue_empty_q;
-  logic        [NUM_QUEUES-1:0] queue_held;
-  logic        [NUM_QUEUES-1:0] queue_idle;
 
   // A queue needs credit above zero, so a capped first pass of the longest
   // profile, charged from a full top-up, leaves its queue waiting for the
@@ -376,20 +374,9 @@ module lsh_sched_fp_wdrr
 
   // Top-up when none may go and a bank is free. A queue topped up while both
   // banks are full would keep its credit for the next free bank and take it
-  // ahead of a queue that became ready in debt.
-  assign replenish = (|queue_backlog) && !(|eligible) && !(|charge_pending) && !(|refund_waiting)
-      && pick_enable;
-
-  // Queues with no first-pass job anywhere in the arbiter or the engine
-  always_comb begin
-    queue_held = '0;
-    for (int i = 0; i < HELD_MAX; i++) begin
-      if (held_valid_q[i]) begin
-        queue_held[held_queue_q[i]] = 1'b1;
-      end
-    end
-    queue_idle = ~queue_listed & ~charge_pending & ~queue_held & ~refund_pending;
-  end
+  // ahead of a queue that became ready in debt. Top-ups go on while no queue
+  // has a job ready, so that debts are paid back while the engine idles.
+  assign replenish = !(|eligible) && !(|charge_pending) && !(|refund_waiting) && pick_enable;
 
   // Empty queues, kept for the refunds that land one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
@@ -402,7 +389,6 @@ module lsh_sched_fp_wdrr
 
   logic signed [DEFICIT_W-1:0] deficit_next[NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] topped_up   [NUM_QUEUES];
-  logic signed [DEFICIT_W-1:0] debt_floor  [NUM_QUEUES];
   logic signed [DEFICIT_W-1:0] deficit_max;
 
   assign deficit_max = $signed(DEFICIT_W'(charge_max_q));
@@ -419,22 +405,19 @@ module lsh_sched_fp_wdrr
 
       // A top-up finds every backlogged queue at zero or below. The limit
       // acts only in the cycles after a cap change, before the shift follows.
+      // A queue with no job ready is raised only out of debt, so it cannot
+      // save credit while it is away.
       topped_up[q] = deficit_next[q] + DEFICIT_W'(topup_q[q]);
       if (replenish && queue_backlog[q]) begin
         deficit_next[q] = (topped_up[q] > deficit_max) ? deficit_max : topped_up[q];
+      end else if (replenish && deficit_next[q] < 0) begin
+        deficit_next[q] = (topped_up[q] > 0) ? '0 : topped_up[q];
       end
 
       // An empty queue keeps only a debt, as in the min-sum arbiter.
       if (((!queue_listed[q] && !charge_pending[q]) || (refund_pending[q] && queue_empty_q[q]))
           && deficit_next[q] > 0) begin
         deficit_next[q] = '0;
-      end
-
-      // An idle queue keeps less debt than its top-up, so its next job is
-      // eligible from the first top-up.
-      debt_floor[q] = DEFICIT_W'(1) - DEFICIT_W'(topup_q[q]);
-      if (queue_idle[q] && deficit_q[q] < debt_floor[q]) begin
-        deficit_next[q] = debt_floor[q];
       end
     end
   end

@@ -38,8 +38,7 @@ module lsh_sched_fp_wdrr_checker
     input logic                          fetch_valid,
     input lsh_job_ctx_t                  fetch_ctx,
     input logic         [   CYCLE_W-1:0] charge_max_q,
-    input logic         [   CYCLE_W-1:0] topup_q             [NUM_QUEUES],
-    input logic         [NUM_QUEUES-1:0] queue_idle
+    input logic         [   CYCLE_W-1:0] topup_q             [NUM_QUEUES]
 );
 
   localparam longint FpCappedMax = longint'(fp_capped_decode(ITER_W'(MAX_ITER)));
@@ -61,6 +60,27 @@ module lsh_sched_fp_wdrr_checker
       end
       if (refund_valid_q && refund_queue_q == QUEUE_W'(q)) begin
         held_charge[q] = held_charge[q] + longint'(refund_q);
+      end
+    end
+  end
+
+  // Deficit after this cycle's refund and charge, and its top-up when the
+  // queue has no job ready
+  longint landed        [NUM_QUEUES];
+  longint away_topped_up[NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      landed[q] = longint'(deficit_q[q]);
+      if (refund_valid_q && refund_queue_q == QUEUE_W'(q)) begin
+        landed[q] = landed[q] + longint'(refund_q);
+      end
+      if (charge_valid_q && charge_queue_q == QUEUE_W'(q)) begin
+        landed[q] = landed[q] - longint'(charge_q);
+      end
+      away_topped_up[q] = landed[q] + longint'(topup_q[q]);
+      if (away_topped_up[q] > 0) begin
+        away_topped_up[q] = 0;
       end
     end
   end
@@ -91,13 +111,34 @@ module lsh_sched_fp_wdrr_checker
     a_fp_topup_set :
     assert property (@(posedge clk) disable iff (!rst_n) topup_q[q] != '0);
 
-    a_fp_idle_debt :
+    // A queue with no job ready is raised out of debt up to zero and never
+    // gains credit from a top-up.
+    a_fp_away_topup_to_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-      queue_idle[q] |-> longint'(deficit_next[q]) > -longint'(topup_q[q]));
+      replenish && !queue_backlog[q] && landed[q] < 0
+          |-> longint'(deficit_next[q]) == away_topped_up[q]);
+
+    a_fp_away_topup_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replenish && !queue_backlog[q] && landed[q] >= 0
+          |-> longint'(deficit_next[q]) <= landed[q]);
+
+    // Only a top-up or a refund raises a deficit.
+    a_fp_raise_by_topup_or_refund :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      deficit_next[q] > deficit_q[q]
+          |-> replenish || (refund_valid_q && refund_queue_q == QUEUE_W'(q)));
+
+    c_fp_away_topup :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      replenish && !queue_backlog[q] && deficit_q[q] < 0);
   end
 
   c_fp_topup :
   cover property (@(posedge clk) disable iff (!rst_n) replenish);
+
+  c_fp_topup_no_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) replenish && queue_backlog == '0);
 
   // ===========================================================================
   // Charges and held jobs
