@@ -736,21 +736,23 @@ deficit above zero. A dispatch charges C_F, one capped first-pass decode of
 the job's profile (section 4.6). When the decode ends, the unused part of
 C_F is refunded if it is more than 16 cycles, the drain that C_F allows. A
 first pass that runs to its cap takes at least 148 x (cap + 1) cycles, so it
-is charged C_F in full. When the first-pass engine has a free bank and no
-queue with a first-pass job ready is eligible, each such queue gains its
-top-up. The top-up of a queue is its weight x QUANTUM divided by 2^k,
-rounded down and at least 1. Here k is the smallest shift that brings the
-largest weight x QUANTUM of all queues to C_Fmax or below, and C_Fmax is the
-C_F of the profile with the highest first-pass cap. For example, a weight of
-1 on every queue, QUANTUM 1,024 and a cap of 2 on every profile give a C_Fmax
-of 460, a k of 2 and a top-up of 256. Top-ups keep the ratio of the weights,
-and because a top-up finds every queue it raises at zero or below, no
-first-pass deficit is raised above C_Fmax by a top-up. A queue whose
-first-pass jobs run out keeps a negative first-pass deficit and loses a
-positive one. Once the first-pass engine holds none of its jobs either, its
-debt is cut to less than its top-up. The first-pass engine holds one
-decoding and one loaded job and revokes neither. A job that a first-pass
-engine fault returns goes to the head of its queue's first-pass ready list.
+is charged C_F in full. A top-up is made in every cycle in which the
+first-pass engine has a free bank and no queue is eligible, also when no
+queue has a first-pass job ready. Each queue with a first-pass job ready
+gains its top-up. Each queue in first-pass debt without one is raised by its
+top-up up to zero and never gains credit from it, so a queue pays back its
+debt at its weight while it is away. The top-up of a queue is its weight x
+QUANTUM divided by 2^k, rounded down and at least 1. Here k is the smallest
+shift that brings the largest weight x QUANTUM of all queues to C_Fmax or
+below, and C_Fmax is the C_F of the profile with the highest first-pass cap.
+For example, a weight of 1 on every queue, QUANTUM 1,024 and a cap of 2 on
+every profile give a C_Fmax of 460, a k of 2 and a top-up of 256. Top-ups
+keep the ratio of the weights, and because a top-up finds every queue it
+raises at zero or below, no first-pass deficit is raised above C_Fmax by a
+top-up. A queue whose first-pass jobs run out keeps a negative first-pass
+deficit and loses a positive one. The first-pass engine holds one decoding
+and one loaded job and revokes neither. A job that a first-pass engine fault
+returns goes to the head of its queue's first-pass ready list.
 
 A ready first-pass job waits behind at most two first-pass decodes of other
 queues when one other queue has first-pass jobs, each of them runs to the
@@ -763,10 +765,20 @@ the first top-up after its job is ready, no later than the other queue, and
 the round robin then takes it unless its own job was granted last. A top-up
 waits for a free bank because a queue topped up while both banks are full
 keeps its credit until the next free bank and would take that bank ahead of
-a queue that became ready in debt. A queue that had no first-pass job in the
-arbiter or the engine returns owing less than its top-up, so the bound
-covers a light queue fed one job at a time, however long its first passes
-are.
+a queue that became ready in debt.
+
+A queue fed one first-pass job at a time returns owing the cost of its last
+first pass, C_F less its refund, less the top-ups made since that first pass
+was dispatched. The bound covers it when that debt is less than its top-up,
+as it is after every first pass shorter than the top-up. A queue that
+returns owing more waits until top-ups have paid its debt, and the bound
+does not hold for it. Beside one other queue whose first passes all run to
+the longest cap, the top-ups made for each first pass of the other queue
+raise the waiting queue by about C_Fmax x W / W_other, where W and W_other
+are the weights of the waiting and the other queue. The job can then wait
+behind about its debt divided by that amount more first passes of the other
+queue than the bound gives, which is the share that the weights give the
+queue.
 
 5.8 Abort and watchdog
 ----------------------
