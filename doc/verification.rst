@@ -1742,3 +1742,37 @@ top_fairness_stall pass    144 s  light share 49.0% to 50.8% per window, worst l
 top_rb_fairness    pass    470 s  light share 49.7% to 50.9% per window, 15 member decodes measured,
                                   worst light latency 2,690 cycles against 6,701
 ================== ======= ====== =================================================================
+
+11.4 Draining queue in the scheduler unit tests
+-----------------------------------------------
+
+Two tests of the scheduler unit testbench (dv/sched) measure a light queue
+that drains between its jobs beside a backlogged queue. Queue 1 has weight 1,
+one slot and no reservation, and its next job is sent 200 to 400 cycles after
+its last one ends. Queue 0 has weight 7 and 8 slots and keeps jobs waiting
+until the last light job ends. QUANTUM is 400, every profile has a cap of 2,
+and every decode and first pass runs to it. Each queue's share of the cycles
+of the decodes that end after the first light decode, up to the last light
+decode, must lie within 10% of its weight's share, that is 78.75% to 96.25%
+for queue 0 and 11.25% to 13.75% for queue 1.
+
+The wait of a light job is bounded by the top-ups that repay its debt. A
+light queue owes at most one capped charge (C_max, or C_Fmax in the first
+pass), so it is eligible after n top-ups, the charge divided by the credit
+of queue 1 and rounded up. Queue 0 gains n times its own credit in that
+time. The tests are listed below.
+
+======================== ===================================================================
+Test                     Stimulus and checks
+======================== ===================================================================
+sched_drain_share        1,600 jobs, 160 of them light, min-sum decodes of 640 cycles on two
+                         engines. Engine cycles of each queue, and the wait of every light job
+                         from ready to decode start against (C_max + n x credit of queue 0) / 2
+                         plus one decode, its load and 64 cycles.
+sched_fp_drain_share     1,600 jobs, 160 of them light, first passes of 455 cycles. The light
+                         first passes converge at the cap, the others fail and go on to a
+                         min-sum decode. First-pass engine cycles of each queue, the
+                         first-pass deficits against the testbench model in every cycle, and
+                         the first passes of queue 0 ahead of a light job against two plus
+                         (C_Fmax + n x top-up of queue 0) / C_Fmax, rounded up.
+======================== ===================================================================

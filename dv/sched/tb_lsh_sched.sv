@@ -68,6 +68,15 @@ module tb_lsh_sched;
   localparam int SAME_CYCLES = SAME_CAP * ITER_MODEL + FILL_MODEL;
   localparam int SHARE_QUEUES[3] = '{8, 24, 16};
 
+  // drain modes: a light queue fed one job at a time beside a heavy backlog
+  localparam int MODE_DRAIN = 16;
+  localparam int MODE_FP_DRAIN = 17;
+  localparam int DRAIN_HEAVY_WEIGHT = 7;
+  localparam int DRAIN_LIGHT_WEIGHT = 1;
+  localparam int DRAIN_HEAVY_SLOTS = 8;
+  localparam int DRAIN_GAP_MIN = 200;
+  localparam int DRAIN_GAP_MAX = 400;
+
   // ===========================================================================
   // Clock, reset and failure
   // ===========================================================================
@@ -261,6 +270,7 @@ module tb_lsh_sched;
   int job_loaded_at [  MAX_JOBS];
   int job_decodes   [  MAX_JOBS];
   int job_done      [  MAX_JOBS];
+  int job_done_at   [  MAX_JOBS];
   int job_revoked   [  MAX_JOBS];
   bit job_stopped   [  MAX_JOBS];
   int job_stop_at   [  MAX_JOBS];
@@ -352,6 +362,7 @@ module tb_lsh_sched;
 
   // Fairness windows count only while every measured queue has jobs waiting.
   function automatic bit both_backlogged();
+    if (mode == MODE_DRAIN || mode == MODE_FP_DRAIN) return intake_fifo[0].size() != 0;
     if (mode != MODE_SHARE) return intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0;
     for (int k = 0; k < share_count; k++) begin
       if (intake_fifo[SHARE_QUEUES[k]].size() == 0) return 1'b0;
@@ -396,10 +407,17 @@ module tb_lsh_sched;
   // The capped queue 0 of the fairness and latency modes always fails its
   // first pass, the light queue 1 converges in one or two iterations. In the
   // wait and share modes every cap is 2, queue 0 runs to it and queue 1
-  // converges in one iteration.
+  // converges in one iteration. In the drain mode queue 1 converges at the cap.
   function automatic void fp_job(input int tag);
     int cap;
     int iterations;
+    if (mode == MODE_FP_DRAIN) begin
+      job_fp[tag]        = 1'b1;
+      job_profile[tag]   = job_queue[tag] == 0 ? 0 : 1;
+      job_fp_passes[tag] = job_queue[tag] != 0;
+      job_fp_cycles[tag] = fp_engine_cycles(FP_SHORT_CAP);
+      return;
+    end
     if (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) begin
       job_fp[tag]        = 1'b1;
       job_profile[tag]   = job_queue[tag] == 0 ? 0 : 1;
@@ -489,6 +507,7 @@ module tb_lsh_sched;
   task automatic job_complete(input int tag);
     if (job_done[tag] != 0) fail($sformatf("job %0d completed twice", tag));
     job_done[tag] = 1;
+    job_done_at[tag] = cycle;
     completed++;
     release_list.push_back(tag);
     release_due.push_back(cycle + 3);
@@ -1014,7 +1033,7 @@ module tb_lsh_sched;
         fp_run_queue.push_back(job_queue[tag]);
         fp_run_start.push_back(fp_active_start);
         fp_run_end.push_back(cycle);
-        fp_end_backlogged.push_back(intake_fifo[0].size() != 0 && intake_fifo[1].size() != 0);
+        fp_end_backlogged.push_back(both_backlogged());
         job_fp_ends[tag] = cycle;
         fp_result_tag.push_back(tag);
         if (job_stopped[tag]) begin
@@ -1208,14 +1227,14 @@ module tb_lsh_sched;
   // backlogged queue without credit. A queue needs credit above zero, and a
   // top-up needs a free bank. A top-up is weight x QUANTUM shifted down by the
   // least amount that brings the largest of all queues to C_Fmax or below,
-  // and at least 1. A queue with no job listed, picked, held or refunded
-  // keeps less debt than its top-up. Its deficits are compared with the
-  // arbiter's in every cycle and its picks with every dispatch.
+  // and at least 1. It is made also when no queue has a job listed, and it
+  // raises a queue in debt with no job listed up to zero at most. Its
+  // deficits are compared with the arbiter's in every cycle and its picks
+  // with every dispatch.
   bit     model_on;
   int     model_list          [  NUM_QUEUES] [$];
   longint model_deficit       [  NUM_QUEUES];
   bit     model_empty         [  NUM_QUEUES];
-  int     model_held          [  NUM_QUEUES];
   longint model_topup         [  NUM_QUEUES];
   int     model_last;
   int     model_pick          [           3];
@@ -1243,14 +1262,12 @@ module tb_lsh_sched;
         model_list[q].delete();
         model_deficit[q] = 0;
         model_empty[q]   = 1'b1;
-        model_held[q]    = 0;
       end
     end else begin
       bit     backlog      [NUM_QUEUES];
       bit     pending      [NUM_QUEUES];
       bit     eligible     [NUM_QUEUES];
       bit     landing      [NUM_QUEUES];
-      bit     any_backlog;
       bit     any_eligible;
       bit     any_pending;
       bit     any_waiting;
@@ -1312,7 +1329,6 @@ module tb_lsh_sched;
         end
       end
 
-      any_backlog  = 1'b0;
       any_eligible = 1'b0;
       any_pending  = 1'b0;
       any_waiting  = 1'b0;
@@ -1321,7 +1337,6 @@ module tb_lsh_sched;
         pending[q]  = model_pick[0] == q || model_pick[1] == q;
         eligible[q] = backlog[q] && model_deficit[q] > 0 && !pending[q];
         landing[q]  = model_refund_valid && model_refund_queue == q;
-        any_backlog |= backlog[q];
         any_eligible |= eligible[q];
         any_pending |= pending[q];
         if (landing[q] && backlog[q] && model_deficit[q] <= 0 && !pending[q]) any_waiting = 1'b1;
@@ -1330,7 +1345,7 @@ module tb_lsh_sched;
       // top-up only while a bank is free, then a pick after the last queue granted
       free_bank = bf_sched_dispatch_ready && !sched_bf_dispatch_valid && !model_handshake_q
           && model_pick[0] < 0;
-      replenish = any_backlog && !any_eligible && !any_pending && !any_waiting && free_bank;
+      replenish = !any_eligible && !any_pending && !any_waiting && free_bank;
       if (replenish) model_topups++;
       picked = -1;
       if (free_bank && !any_waiting && any_eligible) begin
@@ -1350,14 +1365,10 @@ module tb_lsh_sched;
           if (model_deficit[q] > 0) fail($sformatf("first-pass top-up of queue %0d in credit", q));
           next = next + model_topup[q];
         end
+        if (replenish && !backlog[q] && model_deficit[q] < 0) next = next + model_topup[q];
         if (((!backlog[q] && !pending[q]) || (landing[q] && model_empty[q])) && next > 0) next = 0;
-        if (!backlog[q] && !pending[q] && model_held[q] == 0 && !landing[q]
-            && model_deficit[q] < 1 - model_topup[q]) begin
-          next = 1 - model_topup[q];
-        end
         model_deficit[q] = next;
         model_empty[q]   = !backlog[q] && !pending[q];
-        if (model_pick[1] == q) model_held[q]++;
       end
 
       // refund of this cycle's end lands in the next
@@ -1365,7 +1376,6 @@ module tb_lsh_sched;
       if (bf_sched_end_valid) begin
         model_refund_queue = job_queue[fp_end_tag];
         model_refund = fp_refund(model_charge[fp_end_tag], int'(bf_sched_end_cycles));
-        model_held[job_queue[fp_end_tag]]--;
       end
 
       // lists: the pick leaves, a ready message joins
@@ -1399,8 +1409,9 @@ module tb_lsh_sched;
   // ===========================================================================
 
   // A loaded light job decodes after the decode in front of it. A light queue
-  // that comes back with no job on an engine is eligible at once, so from
-  // ready it waits for at most one decode as well, plus its own load.
+  // that comes back with no job on an engine owes its last decode less the
+  // top-ups made since, and from ready it waits for at most one decode as
+  // well, plus its own load.
   task automatic check_s1();
     int loaded_worst;
     int ready_worst;
@@ -1664,6 +1675,143 @@ module tb_lsh_sched;
   endtask
 
   // ===========================================================================
+  // Shares and waits of a light queue that drains between its jobs
+  // ===========================================================================
+
+  // Cycles of each queue from the end of the first light decode to the end
+  // of the last, while the heavy queue has jobs waiting
+  task automatic check_drain_share(input string kind, input int ends_queue[$],
+                                   input int ends_cycles[$], input bit ends_backlogged[$]);
+    int     first;
+    int     last;
+    int     weight_sum;
+    bit     outside;
+    longint cycles_by_queue[2];
+    longint total;
+    first = -1;
+    last  = -1;
+    for (int k = 0; k < ends_queue.size(); k++) begin
+      if (ends_queue[k] == 1) begin
+        if (first < 0) first = k;
+        last = k;
+      end
+    end
+    if (first < 0 || first == last) fail($sformatf("fewer than two light %s decodes", kind));
+
+    cycles_by_queue[0] = 0;
+    cycles_by_queue[1] = 0;
+    for (int k = first + 1; k <= last; k++) begin
+      if (!ends_backlogged[k]) begin
+        fail($sformatf("heavy queue ran dry before the last light %s", kind));
+      end
+      cycles_by_queue[ends_queue[k]] += longint'(ends_cycles[k]);
+    end
+    total      = cycles_by_queue[0] + cycles_by_queue[1];
+    weight_sum = regs_sched_qcfg[0].weight + regs_sched_qcfg[1].weight;
+
+    outside = 1'b0;
+    for (int q = 0; q < 2; q++) begin
+      real expected;
+      real share;
+      expected = real'(regs_sched_qcfg[q].weight) / real'(weight_sum);
+      share    = real'(cycles_by_queue[q]) / real'(total);
+      $display("drain %s: queue %0d weight %0d expects %0.4f, measured %0.4f over %0d decodes",
+               kind, q, regs_sched_qcfg[q].weight, expected, share, last - first);
+      if (share < expected * (1.0 - FAIR_TOLERANCE)
+          || share > expected * (1.0 + FAIR_TOLERANCE)) begin
+        outside = 1'b1;
+      end
+    end
+    if (outside) fail($sformatf("%s engine cycles outside the weight shares", kind));
+  endtask
+
+  // A light job owes at most C_max when it becomes ready and gains its credit
+  // at each top-up, so it is eligible after ceil(C_max / credit) top-ups. The
+  // heavy queue gains its own credit at each of them beside the C_max it may
+  // hold, and the engines work that off side by side. The light job then
+  // waits for at most one decode in progress and its own load.
+  task automatic check_drain_wait();
+    int     charge_max;
+    int     shift;
+    int     topups;
+    int     bound;
+    int     worst;
+    int     weight_max;
+    longint credit_light;
+    longint credit_heavy;
+    charge_max = capped_charge(SAME_CAP);
+    weight_max = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (regs_sched_qcfg[q].weight > weight_max) weight_max = regs_sched_qcfg[q].weight;
+    end
+    shift = 0;
+    while ((longint'(weight_max) * regs_sched_quantum >> shift) > charge_max) shift++;
+    credit_light = longint'(regs_sched_qcfg[1].weight) * regs_sched_quantum >> shift;
+    credit_heavy = longint'(regs_sched_qcfg[0].weight) * regs_sched_quantum >> shift;
+    topups = int'((charge_max + credit_light - 1) / credit_light);
+    bound = int'((charge_max + topups * credit_heavy) / engines_used) + SAME_CYCLES + LOAD_CYCLES
+        + S1_SLACK;
+
+    worst = 0;
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      if (job_queue[tag] != 1) continue;
+      if (job_start_at[tag] - job_ready_at[tag] > worst) begin
+        worst = job_start_at[tag] - job_ready_at[tag];
+      end
+    end
+    $display("drain wait: worst light job %0d cycles from ready to start, bound %0d", worst, bound);
+    if (worst > bound) fail("light job waited longer than its debt allows");
+  endtask
+
+  // The same count of top-ups in first passes of the heavy queue, beside the
+  // two first passes of the wait bound
+  task automatic check_fp_drain_wait();
+    int     charge;
+    int     topups;
+    int     bound;
+    int     ahead_worst;
+    int     light_jobs;
+    int     shift;
+    longint credit_max;
+    longint topup[2];
+    charge     = fp_charge(FP_SHORT_CAP);
+    credit_max = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (longint'(regs_sched_qcfg[q].weight) * regs_sched_quantum > credit_max) begin
+        credit_max = longint'(regs_sched_qcfg[q].weight) * regs_sched_quantum;
+      end
+    end
+    shift = 0;
+    while (credit_max > (longint'(charge) << shift)) shift++;
+    for (int q = 0; q < 2; q++) begin
+      topup[q] = longint'(regs_sched_qcfg[q].weight) * regs_sched_quantum >> shift;
+      if (topup[q] == 0) topup[q] = 1;
+    end
+    topups = int'((charge + topup[1] - 1) / topup[1]);
+    bound  = FP_WAIT_AHEAD + int'((charge + topups * topup[0] + charge - 1) / charge);
+
+    ahead_worst = 0;
+    light_jobs  = 0;
+    for (int tag = 0; tag < num_jobs; tag++) begin
+      int ahead;
+      if (job_queue[tag] != 1 || !job_fp[tag] || job_fp_runs[tag] == 0) continue;
+      light_jobs++;
+      ahead = 0;
+      for (int k = 0; k < fp_run_queue.size(); k++) begin
+        if (fp_run_queue[k] != 1 && fp_run_end[k] > job_fp_ready[tag]
+            && fp_run_start[k] < job_fp_start[tag]) begin
+          ahead++;
+        end
+      end
+      if (ahead > ahead_worst) ahead_worst = ahead;
+    end
+    $display("drain first-pass wait: %0d light jobs, worst %0d first passes ahead, bound %0d",
+             light_jobs, ahead_worst, bound);
+    if (light_jobs == 0) fail("no light first-pass job");
+    if (ahead_worst > bound) fail("light first-pass job waited longer than its debt allows");
+  endtask
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
 
@@ -1697,6 +1845,7 @@ module tb_lsh_sched;
 
   int light_next;
   int light_tags [$];
+  int light_gap;
 
   initial begin
     string mode_name;
@@ -1735,9 +1884,10 @@ module tb_lsh_sched;
         mode_name == "fp_window" ? MODE_FP_WINDOW :
         mode_name == "fp_end_order" ? MODE_FP_END_ORDER :
         mode_name == "force" ? MODE_FORCE : mode_name == "fp_wait" ? MODE_FP_WAIT :
-        mode_name == "fp_share" ? MODE_FP_SHARE : mode_name == "share" ? MODE_SHARE : MODE_RACE;
+        mode_name == "fp_share" ? MODE_FP_SHARE : mode_name == "share" ? MODE_SHARE :
+        mode_name == "drain" ? MODE_DRAIN : mode_name == "fp_drain" ? MODE_FP_DRAIN : MODE_RACE;
     fp_mode = mode >= MODE_FP_ORDER && mode != MODE_STOP_DISPATCH && mode != MODE_FORCE
-        && mode != MODE_SHARE;
+        && mode != MODE_SHARE && mode != MODE_DRAIN;
     model_on = 1'b0;
     void'($urandom(seed));
 
@@ -1810,6 +1960,14 @@ module tb_lsh_sched;
       end
       if (!share_mixed) every_cap = SAME_CAP;
     end
+    if (mode == MODE_DRAIN || mode == MODE_FP_DRAIN) begin
+      regs_sched_qcfg[0].weight      = 8'(DRAIN_HEAVY_WEIGHT);
+      regs_sched_qcfg[0].cap         = SLOT_CNT_W'(DRAIN_HEAVY_SLOTS);
+      regs_sched_qcfg[1].weight      = 8'(DRAIN_LIGHT_WEIGHT);
+      regs_sched_qcfg[1].reservation = '0;
+      regs_sched_qcfg[1].cap         = SLOT_CNT_W'(1);
+    end
+    if (mode == MODE_DRAIN) every_cap = SAME_CAP;
     idle_wait_limit = IDLE_WAIT_LIMIT;
     if ($test$plusargs("quantum=")) idle_wait_limit = IDLE_WAIT_LIMIT + topup_cycles_max();
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -1827,7 +1985,8 @@ module tb_lsh_sched;
         job_queue[tag] = int'($urandom_range(0, 2));
       end else if (mode == MODE_IDLE || mode == MODE_FORCE) begin
         job_queue[tag] = int'($urandom_range(0, 2));
-      end else if (mode == MODE_S1 || mode == MODE_FP_S1 || mode == MODE_FP_WAIT) begin
+      end else if (mode == MODE_S1 || mode == MODE_FP_S1 || mode == MODE_FP_WAIT
+                   || mode == MODE_DRAIN || mode == MODE_FP_DRAIN) begin
         job_queue[tag] = (tag % 10 == 5) ? 1 : 0;
       end else if (mode == MODE_SHARE) begin
         job_queue[tag] = SHARE_QUEUES[share_job_queue(tag)];
@@ -1837,7 +1996,10 @@ module tb_lsh_sched;
       job_cycles[tag] = job_queue[tag] == 0 ? HEAVY_CYCLES :
           int'($urandom_range(1, LIGHT_CAP)) * ITER_MODEL + FILL_MODEL;
       // short min-sum decodes keep the first-pass list of queue 0 filled
-      if (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) job_cycles[tag] = ITER_MODEL + FILL_MODEL;
+      if (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE || mode == MODE_FP_DRAIN) begin
+        job_cycles[tag] = ITER_MODEL + FILL_MODEL;
+      end
+      if (mode == MODE_DRAIN) job_cycles[tag] = SAME_CYCLES;
       if (job_queue[tag] == 1 && light_iters != 0) begin
         job_cycles[tag] = light_iters * ITER_MODEL + FILL_MODEL;
       end
@@ -1865,7 +2027,8 @@ module tb_lsh_sched;
       job_start_at[tag] = 0;
       job_ready_at[tag] = 0;
       job_fp_start[tag] = 0;
-      if ((mode == MODE_S1 || mode == MODE_FP_S1 || mode == MODE_FP_WAIT) && job_queue[tag] == 1) begin
+      if ((mode == MODE_S1 || mode == MODE_FP_S1 || mode == MODE_FP_WAIT || mode == MODE_DRAIN
+           || mode == MODE_FP_DRAIN) && job_queue[tag] == 1) begin
         light_tags.push_back(tag);
       end else begin
         intake_fifo[job_queue[tag]].push_back(tag);
@@ -1874,7 +2037,8 @@ module tb_lsh_sched;
 
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    table_write(0, (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) ? 1 : HEAVY_CAP);
+    table_write(0, (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE || mode == MODE_FP_DRAIN) ? 1 :
+                HEAVY_CAP);
     table_write(4, LIGHT_CAP);
     if (mode == MODE_SHARE && share_mixed) begin
       for (int p = 2; p < NUM_PROFILES; p++) table_write(4 * p, LIGHT_CAP);
@@ -1885,8 +2049,8 @@ module tb_lsh_sched;
     if (fp_mode) begin
       for (int p = 2; p < NUM_PROFILES; p++) table_write(4 * p, LIGHT_CAP);
       for (int p = 0; p < NUM_PROFILES; p++) begin
-        fp_cap_write(p, (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE) ? FP_SHORT_CAP :
-                     fp_profile_cap(p));
+        fp_cap_write(p, (mode == MODE_FP_WAIT || mode == MODE_FP_SHARE || mode == MODE_FP_DRAIN) ?
+                     FP_SHORT_CAP : fp_profile_cap(p));
       end
       model_on = mode != MODE_FP_ABORT && mode != MODE_FP_WINDOW;
     end
@@ -1913,6 +2077,16 @@ module tb_lsh_sched;
           ) == 0) begin
         intake_fifo[1].push_back(light_tags[light_next]);
         light_next++;
+      end
+
+      // the drain modes send the next light job some cycles after the last ends
+      if ((mode == MODE_DRAIN || mode == MODE_FP_DRAIN) && light_next < light_tags.size()
+          && intake_fifo[1].size() == 0 && (light_next == 0
+          || (job_done[light_tags[light_next-1]] != 0
+              && cycle >= job_done_at[light_tags[light_next-1]] + light_gap))) begin
+        intake_fifo[1].push_back(light_tags[light_next]);
+        light_next++;
+        light_gap = int'($urandom_range(DRAIN_GAP_MAX, DRAIN_GAP_MIN));
       end
     end
     repeat (20) @(posedge clk);
@@ -1973,6 +2147,14 @@ module tb_lsh_sched;
     if (mode == MODE_S1) check_s1();
     if (mode == MODE_FAIR) check_fair();
     if (mode == MODE_SHARE) check_share();
+    if (mode == MODE_DRAIN) begin
+      check_drain_wait();
+      check_drain_share("min-sum", end_queue, end_cycles, end_backlogged);
+    end
+    if (mode == MODE_FP_DRAIN) begin
+      check_fp_drain_wait();
+      check_drain_share("first-pass", fp_end_queue, fp_end_cycles, fp_end_backlogged);
+    end
     if (mode == MODE_STOP_DISPATCH) begin
       $display("stop dispatch: %0d jobs handed to an engine after their stop", stops_on_the_way);
       if (stops_on_the_way == 0) fail("no stop met a job on its way to an engine");

@@ -145,3 +145,15 @@ TESTS += sched_light_debt_q64
 sched_light_debt_q64_FILES := dv/sched/sched.f
 sched_light_debt_q64_TOP   := tb_lsh_sched
 sched_light_debt_q64_ARGS  := +mode=s1 +heavy_backlog +light_iters=1 +every_cap=8 +quantum=64 +engines=1 +jobs=400 +seed=20
+
+# a light queue of weight 1 fed one job at a time beside a backlog of weight
+# 7, every decode capped, shares of engine and first-pass engine cycles
+TESTS += sched_drain_share
+sched_drain_share_FILES := dv/sched/sched.f
+sched_drain_share_TOP   := tb_lsh_sched
+sched_drain_share_ARGS  := +mode=drain +quantum=400 +engines=2 +jobs=1600 +seed=24
+
+TESTS += sched_fp_drain_share
+sched_fp_drain_share_FILES := dv/sched/sched.f
+sched_fp_drain_share_TOP   := tb_lsh_sched
+sched_fp_drain_share_ARGS  := +mode=fp_drain +quantum=400 +engines=2 +jobs=1600 +seed=25
