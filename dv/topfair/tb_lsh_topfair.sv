@@ -110,8 +110,18 @@ module tb_lsh_topfair;
   //   from_sense          latency from the end of the job's last sense packet
   //   fp_wait N           a light first pass waits behind at most N others
   //   fp J I              job J's first pass takes I iterations in the model
+  //   feed L H T          jobs in the block of each queue, in place of the first line's
+  //   drains MASK         classes whose queues drain between their jobs
+  //   measure N           decodes of the measured run, in place of the windows
   // With fp lines, first-pass shares count 148 (I + 1) cycles a first pass.
+  // A queue that drains can take less than its weight's share, and the
+  // backlogged queues take what it leaves. With drains, a draining class is
+  // held to its upper limit only and every other class to its lower limit.
   int class_weight[NUM_CLASSES];
+  int class_feed[NUM_CLASSES];
+  bit drain_class[NUM_CLASSES];
+  bit draining;
+  int measure_target;
   bit weighted;
   bit share_checked;
   bit latency_checked;
@@ -133,8 +143,12 @@ module tb_lsh_topfair;
     from_sense = 1'b0;
     fp_wait_limit = -1;
     model_fp_cycles = 1'b0;
+    draining = 1'b0;
+    measure_target = min_windows * window_jobs;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_weight[c]  = 1;
+      class_feed[c]    = feed_limit;
+      drain_class[c]   = 1'b0;
       backlog_class[c] = c != THIRD;
     end
     for (int j = 0; j < MAX_JOBS; j++) fp_iterations[j] = -1;
@@ -160,6 +174,21 @@ module tb_lsh_topfair;
           for (int c = 0; c < NUM_CLASSES; c++) backlog_class[c] = values[0][c];
         end
         "from_sense": from_sense = 1'b1;
+        "feed": begin
+          count = $sscanf(line, "feed %d %d %d", values[0], values[1], values[2]);
+          if (count != 3) $fatal(1, "%s: feed needs three numbers", path);
+          for (int c = 0; c < NUM_CLASSES; c++) class_feed[c] = values[c];
+        end
+        "drains": begin
+          count = $sscanf(line, "drains %d", values[0]);
+          for (int c = 0; c < NUM_CLASSES; c++) drain_class[c] = values[0][c];
+          draining = values[0] != 0;
+        end
+        "measure": begin
+          count = $sscanf(line, "measure %d", measure_target);
+          if (count != 1 || measure_target < window_jobs)
+            $fatal(1, "%s: measure needs at least one window", path);
+        end
         "fp_wait": count = $sscanf(line, "fp_wait %d", fp_wait_limit);
         "fp": begin
           count = $sscanf(line, "fp %d %d", values[0], values[1]);
@@ -205,7 +234,7 @@ module tb_lsh_topfair;
   // Descriptor feed
   // ===========================================================================
 
-  // Each queue is topped up to feed_limit jobs in the block, so the shared
+  // Each queue is topped up to its class_feed jobs in the block, so the shared
   // descriptor stream never waits on one queue while the other runs dry.
   feed_phase_e feed_phase;
   int pending[NUM_CLASSES][$];
@@ -229,7 +258,8 @@ module tb_lsh_topfair;
     int job;
     queue = class_queue[class_index];
     while (pending[class_index].size() > 0 &&
-           queue_outstanding[queue] + pushed[class_index] - accepted[class_index] < feed_limit)
+           queue_outstanding[queue] + pushed[class_index] - accepted[class_index] <
+           class_feed[class_index])
     begin
       job = pending[class_index].pop_front();
       desc_queue[desc_tail%MAX_JOBS] = job;
@@ -279,7 +309,7 @@ module tb_lsh_topfair;
           measure_closed = 1'b1;
           $display("%0d: a job list ran out after %0d measured decodes", cycle, measured);
         end
-        if (!measure_closed && measured >= min_windows * window_jobs) begin
+        if (!measure_closed && measured >= measure_target) begin
           measure_closed = 1'b1;
           $display("%0d: measured run complete", cycle);
         end
@@ -446,6 +476,19 @@ module tb_lsh_topfair;
     return weight_share(class_index) * (1.0 + WEIGHT_TOLERANCE);
   endfunction
 
+  // limits that the checks apply
+  function automatic real checked_low(int class_index);
+    return draining && drain_class[class_index] ? 0.0 : share_low(class_index);
+  endfunction
+
+  function automatic real checked_high(int class_index);
+    return draining && !drain_class[class_index] ? 1.0 : share_high(class_index);
+  endfunction
+
+  function automatic bit share_outside(int class_index, real share);
+    return share < checked_low(class_index) || share > checked_high(class_index);
+  endfunction
+
   function automatic bit measuring();
     return mixed_decodes > warmup_decodes && !measure_closed;
   endfunction
@@ -560,8 +603,7 @@ module tb_lsh_topfair;
       class_share = real'(window_sum[c]) / real'(total);
       if (class_share < class_share_min[c]) class_share_min[c] = class_share;
       if (class_share > class_share_max[c]) class_share_max[c] = class_share;
-      if (share_checked && weighted && (class_share < share_low(c) || class_share > share_high(c)))
-      begin
+      if (share_checked && weighted && share_outside(c, class_share)) begin
         share_failures++;
         if (share_failures <= REPORT_LIMIT)
           $display(
@@ -736,6 +778,7 @@ module tb_lsh_topfair;
     $display("FAIR results at cycle %0d", cycle);
     $display("FAIR measured decodes %0d (light %0d, heavy %0d), %0d windows of %0d", measured,
              measured_count[LIGHT], measured_count[HEAVY], windows_checked, window_jobs);
+    $display("FAIR decodes of the mixed run in all: %0d", mixed_decodes);
     $display("FAIR engine cycles per decode: light mean %0d max %0d, heavy mean %0d",
              measured_count[LIGHT] > 0 ? measured_sum[LIGHT] / measured_count[LIGHT] : 0,
              light_cycles_max,
@@ -756,7 +799,7 @@ module tb_lsh_topfair;
                  class_queue[c], class_weight[c], measured_count[c],
                  real'(measured_count[c]) / real'(measured > 0 ? measured : 1),
                  real'(measured_sum[c]) / real'(total_cycles > 0 ? total_cycles : 1),
-                 class_share_min[c], class_share_max[c], share_low(c), share_high(c));
+                 class_share_min[c], class_share_max[c], checked_low(c), checked_high(c));
       end
     end
     if (model_fp_cycles)
@@ -785,11 +828,11 @@ module tb_lsh_topfair;
           record_cycle[worst_job]
       );
 
-    if (measured < min_windows * window_jobs)
+    if (measured < measure_target)
       problems.push_back($sformatf(
-                         "measured run of %0d decodes holds fewer than %0d full windows of %0d",
+                         "measured run of %0d decodes is shorter than %0d decodes in windows of %0d",
                          measured,
-                         min_windows,
+                         measure_target,
                          window_jobs
                          ));
     if (share_checked && !weighted && total_cycles > 0 &&
@@ -806,16 +849,15 @@ module tb_lsh_topfair;
         continue;
       cycle_share  = real'(measured_sum[c]) / real'(total_cycles);
       decode_share = real'(measured_count[c]) / real'(measured);
-      if (cycle_share < share_low(c) || cycle_share > share_high(c) ||
-          decode_share < share_low(c) || decode_share > share_high(c))
+      if (share_outside(c, cycle_share) || share_outside(c, decode_share))
         problems.push_back($sformatf(
                            "queue %0d of weight %0d got %0.3f of the decodes and %0.3f of the engine cycles, limits %0.3f to %0.3f",
                            class_queue[c],
                            class_weight[c],
                            decode_share,
                            cycle_share,
-                           share_low(c),
-                           share_high(c)
+                           checked_low(c),
+                           checked_high(c)
                            ));
     end
     if (fp_wait_limit >= 0 && fp_waits_checked == 0)
