@@ -1630,7 +1630,7 @@ top_rb_wear_long   not run   pass      120 jobs, 96 REBUILT and 24 OK, 1,016 mem
 The tests of this section run on the fairness testbench of dv/topfair. Their
 vectors are written by dv/model/lsh_sched_tests.py, and they are registered
 in dv/topsched/tests.mk. The testbench keeps every queue of a test fed with
-up to 16 jobs in the block and follows the ready lists, dispatches, revokes
+up to 16 jobs in the block, or as many as the test gives, and follows the ready lists, dispatches, revokes
 and decode ends of the scheduler's engine interfaces. Every record must match
 the model, as in the other top-level tests. Lines after the first of the
 settings file (fair.txt) choose the checks, which are listed below.
@@ -1655,6 +1655,13 @@ first-pass wait    A light first-pass job waits behind at most two first passes 
 first-pass share   The light queue's share of first-pass engine cycles in every window of 256
                    first passes lies within 45% to 55%. A first pass of i iterations counts
                    148 (i + 1) cycles, with i taken from the model.
+drain share        The light queue drains between its jobs, so it is held only to the upper
+                   limit of the weight share check and the backlogged queue only to the lower
+                   one. Both limits apply to the measured decodes, to their engine cycles and
+                   to the engine cycles of every window of 256 decodes (at weights 1 and 7, at
+                   most 13.75% and at least 78.75%). The backlogged queue holds a ready job at
+                   every dispatch of the measured run. In the first-pass test the decodes are
+                   first passes, counted as in the first-pass share check.
 ================== ==========================================================================
 
 11.2 Tests
@@ -1664,33 +1671,51 @@ The tests are listed below. In the min-sum tests every job has a one-stage
 table with the hard read only. The light jobs of the latency tests converge
 in one iteration, and the heavy jobs fail at the cap.
 
-========================== ================ ===============================================================
-Test                       Check            Stimulus
-========================== ================ ===============================================================
-top_sched_weights          weight share     queues 24 and 8 at weights 1 and 3, QUANTUM 600, every decode
-                                            at cap 2 on a page that never converges, 160 decodes measured
-top_sched_weights_three    weight share     queues 24, 8 and 17 at weights 1, 3 and 1 with caps of 8, 16
-                                            and 8 slots, QUANTUM 200, 200 decodes measured
-top_sched_share_q4096      engine share     queues 5 and 12 at weights 1, every profile at cap 4, QUANTUM
-                                            4,096, light decodes of two or three iterations against capped
-                                            decodes, two windows of 256 decodes measured after 48
-top_sched_light_wait       light latency    light queue 5 of one slot, heavy queue 12, weights 1, every
-                                            profile at cap 8, QUANTUM 1,024, 8 light jobs alone and 48
-                                            decodes
-top_sched_light_wait_q64   light latency    as top_sched_light_wait at QUANTUM 64
-top_sched_light_wait_q4096 light latency    as top_sched_light_wait at QUANTUM 4,096
-top_sched_light_wait_stall light latency    QUANTUM 4,096, stall detection on the heavy profile (W = 1,
-                                            M = 32), one heavy page in six at the cap and the others
-                                            stalled
-top_sched_light_wait_cap1  light latency    QUANTUM 4,096, the light profile at cap 1
-top_fp_wait_bound          first-pass wait  opcode-2 jobs, every FP_PROFILE at cap 2 with thresholds of
-                                            -1, weights 1, QUANTUM 1,024, light queue 19 of one slot
-                                            whose first passes converge in one iteration, heavy queue 6
-                                            whose first passes fail, 48 first passes
-top_fp_share_cycles        first-pass share as top_fp_wait_bound with 8 slots for the light queue, 256
-                                            first passes measured after 8
-top_fp_share_cycles_q64    first-pass share as top_fp_share_cycles at QUANTUM 64
-========================== ================ ===============================================================
+============================= ================ ===============================================================
+Test                          Check            Stimulus
+============================= ================ ===============================================================
+top_sched_weights             weight share     queues 24 and 8 at weights 1 and 3, QUANTUM 600, every decode
+                                               at cap 2 on a page that never converges, 160 decodes measured
+top_sched_weights_three       weight share     queues 24, 8 and 17 at weights 1, 3 and 1 with caps of 8, 16
+                                               and 8 slots, QUANTUM 200, 200 decodes measured
+top_sched_share_q4096         engine share     queues 5 and 12 at weights 1, every profile at cap 4, QUANTUM
+                                               4,096, light decodes of two or three iterations against capped
+                                               decodes, two windows of 256 decodes measured after 48
+top_sched_light_wait          light latency    light queue 5 of one slot, heavy queue 12, weights 1, every
+                                               profile at cap 8, QUANTUM 1,024, 8 light jobs alone and 48
+                                               decodes
+top_sched_light_wait_q64      light latency    as top_sched_light_wait at QUANTUM 64
+top_sched_light_wait_q4096    light latency    as top_sched_light_wait at QUANTUM 4,096
+top_sched_light_wait_stall    light latency    QUANTUM 4,096, stall detection on the heavy profile (W = 1,
+                                               M = 32), one heavy page in six at the cap and the others
+                                               stalled
+top_sched_light_wait_cap1     light latency    QUANTUM 4,096, the light profile at cap 1
+top_fp_wait_bound             first-pass wait  opcode-2 jobs, every FP_PROFILE at cap 2 with thresholds of
+                                               -1, weights 1, QUANTUM 1,024, light queue 19 of one slot
+                                               whose first passes converge in one iteration, heavy queue 6
+                                               whose first passes fail, 48 first passes
+top_fp_share_cycles           first-pass share as top_fp_wait_bound with 8 slots for the light queue, 256
+                                               first passes measured after 8
+top_fp_share_cycles_q64       first-pass share as top_fp_share_cycles at QUANTUM 64
+top_sched_drain_weights       drain share      light queue 24 at weight 1 with one slot and 4 jobs in the
+                                               block, heavy queue 8 at weight 7 with 32 slots and 8 jobs in the
+                                               block, every profile at cap 2, every decode capped, NAND reads
+                                               answered in 1 to 4 cycles, QUANTUM 324, 300 decodes measured
+                                               after 16
+top_sched_drain_weights_seed2 drain share      as top_sched_drain_weights at QUANTUM 377
+top_sched_drain_weights_seed3 drain share      as top_sched_drain_weights at QUANTUM 421
+top_sched_drain_weights_seed4 drain share      as top_sched_drain_weights at QUANTUM 482
+top_sched_drain_weights_w3    drain share      as top_sched_drain_weights at weight 3 on queue 8, QUANTUM 311
+top_fp_drain_weights          drain share      opcode-2 jobs whose first passes run to the cap of 2 on every
+                                               FP_PROFILE, light queue 19 at weight 1 with one slot and 4 jobs
+                                               in the block, heavy queue 6 at weight 7 with 32 slots and 16
+                                               jobs in the block, QUANTUM 419, 300 first passes measured after
+                                               16
+============================= ================ ===============================================================
+
+In every drain test the light queue's next descriptor waits in the intake,
+so it is admitted as soon as the job before it ends. The seeds differ in
+QUANTUM and in the NAND latencies.
 
 In top_sched_share_q4096, weight x QUANTUM exceeds C_max, so every credit
 is shifted down to C_max or below (section 5.7 of the Interface
@@ -1705,25 +1730,45 @@ one slot returns owing less than its top-up.
 The results of the Verilator runs are listed below. The CPU time is that of
 one run with its vectors, on a shared machine.
 
-========================== ======= ====== ============================================================
-Test                       Result  CPU    Figures
-========================== ======= ====== ============================================================
-top_sched_weights          pass    28 s   74.4% and 25.6% of the 160 measured decodes and engine
-                                          cycles for weights 3 and 1, against 67.5% to 82.5% and 22.5%
-                                          to 27.5%
-top_sched_weights_three    pass    37 s   59.0%, 21.0% and 20.0% for weights 3, 1 and 1, against 54%
-                                          to 66% and 18% to 22%
-top_sched_share_q4096      pass    101 s  light share 49.6% to 50.1% over 257 windows, 330 light and
-                                          182 heavy decodes measured
-top_sched_light_wait       pass    39 s   worst 2,571 cycles against 3,063
-top_sched_light_wait_q64   pass    36 s   worst 2,721 cycles against 3,064
-top_sched_light_wait_q4096 pass    35 s   worst 2,539 cycles against 3,063
-top_sched_light_wait_stall pass    28 s   worst 1,909 cycles against 3,064
-top_sched_light_wait_cap1  pass    35 s   worst 2,549 cycles against 3,045
-top_fp_wait_bound          pass    23 s   28 light first passes, at most 2 first passes of queue 6 ahead
-top_fp_share_cycles        pass    50 s   light share 54.3% of the first-pass engine cycles
-top_fp_share_cycles_q64    pass    61 s   light share 52.6% of the first-pass engine cycles
-========================== ======= ====== ============================================================
+============================= ======= ====== ============================================================
+Test                          Result  CPU    Figures
+============================= ======= ====== ============================================================
+top_sched_weights             pass    28 s   74.4% and 25.6% of the 160 measured decodes and engine
+                                             cycles for weights 3 and 1, against 67.5% to 82.5% and 22.5%
+                                             to 27.5%
+top_sched_weights_three       pass    37 s   59.0%, 21.0% and 20.0% for weights 3, 1 and 1, against 54%
+                                             to 66% and 18% to 22%
+top_sched_share_q4096         pass    101 s  light share 49.6% to 50.1% over 257 windows, 330 light and
+                                             182 heavy decodes measured
+top_sched_light_wait          pass    39 s   worst 2,571 cycles against 3,063
+top_sched_light_wait_q64      pass    36 s   worst 2,721 cycles against 3,064
+top_sched_light_wait_q4096    pass    35 s   worst 2,539 cycles against 3,063
+top_sched_light_wait_stall    pass    28 s   worst 1,909 cycles against 3,064
+top_sched_light_wait_cap1     pass    35 s   worst 2,549 cycles against 3,045
+top_fp_wait_bound             pass    23 s   28 light first passes, at most 2 first passes of queue 6 ahead
+top_fp_share_cycles           pass    50 s   light share 54.3% of the first-pass engine cycles
+top_fp_share_cycles_q64       pass    61 s   light share 52.6% of the first-pass engine cycles
+top_sched_drain_weights       fail    48 s   queue 24 25.0% and queue 8 75.0% of the 300 measured decodes,
+                                             of their engine cycles and of every one of the 45 windows,
+                                             against at most 13.75% and at least 78.75%
+top_sched_drain_weights_seed2 fail    48 s   as top_sched_drain_weights
+top_sched_drain_weights_seed3 fail    47 s   as top_sched_drain_weights
+top_sched_drain_weights_seed4 fail    48 s   as top_sched_drain_weights
+top_sched_drain_weights_w3    pass    49 s   queue 24 25.0% and queue 8 75.0%, against at most 27.5% and
+                                             at least 67.5%
+top_fp_drain_weights          fail    82 s   queue 19 19.0% and queue 6 81.0% of the 300 measured first
+                                             passes and their engine cycles, queue 19 18.75% to 19.14% per
+                                             window, against at most 13.75% and at least 78.75%
+============================= ======= ====== ============================================================
+
+The drain rows come from the RTL on which a queue with no job ready, in
+dispatch or on an engine has a deficit of zero, and on which a queue whose
+first-pass jobs have run out and left the first-pass engine owes less than
+its top-up (section 5.7 of the Interface Specification). In the min-sum
+tests the light queue then takes one decode in four at weight 3 and at
+weight 7 alike. The main
+simulator gave the same figures for top_sched_drain_weights,
+top_sched_drain_weights_w3 and top_fp_drain_weights.
 
 The two weight rows come from the RTL on which a queue of larger weight
 enters the other engine whenever it is eligible (section 5.7 of the

@@ -42,6 +42,15 @@ WAIT_PROFILE = 0
 WAIT_STALL_PROFILE = 1
 WAIT_LIGHT_PROFILE = 2
 
+# weights with a light queue that drains between its jobs
+DRAIN_HEAVY_FEED = 8
+DRAIN_LIGHT_FEED = 4
+DRAIN_FP_HEAVY_FEED = 16
+DRAIN_QUANTUM = (200, 600)
+DRAIN_NAND = (1, 4)
+DRAIN_WARMUP = 16
+DRAIN_MEASURED = 300
+
 # shares with a top-up above the longest charge
 CLIP_CAP = 4
 CLIP_POOL = 12
@@ -115,13 +124,13 @@ def add_job(test, queue, profile, pool, index, **extra):
     return job
 
 
-def start_traffic(test, quantum):
+def start_traffic(test, quantum, nand=(20, 120)):
     """QUANTUM ahead of the enable, at which the testbench starts its feed."""
     p = test.program
     p.write(m.REG_QUANTUM, quantum)
     p.write(m.REG_CTRL, 1)
     p.add("BP", 0)
-    p.add("NAND", 20, 120)
+    p.add("NAND", *nand)
 
 
 def close(test, light, heavy, isolated, warmup, window, options):
@@ -181,6 +190,62 @@ def build_weights(test, weights, quantum, warmup, measured):
     test.note = (
         f"weights {[(q, w) for q, w, _ in weights]}, QUANTUM {quantum}, cap {WEIGHT_CAP}, "
         f"{count} jobs a queue, every decode capped"
+    )
+
+
+# =============================================================================
+# Weights with a light queue that drains between its jobs
+# =============================================================================
+
+
+def drain_quantum(test):
+    return int(test.rng.integers(DRAIN_QUANTUM[0], DRAIN_QUANTUM[1] + 1))
+
+
+def drain_options(heavy_weight, heavy_feed):
+    """The light queue is checked against its upper limit only, since it
+    drains, and the backlogged heavy queue against its lower limit."""
+    return [
+        f"weights 1 {heavy_weight} 1",
+        f"feed {DRAIN_LIGHT_FEED} {heavy_feed} {FEED_LIMIT}",
+        "drains 1",
+        "backlog 2",
+        f"measure {DRAIN_MEASURED}",
+        "no_latency",
+    ]
+
+
+def build_drain(test, heavy_weight):
+    """Identical capped decodes on a backlogged heavy queue and on a light
+    queue of one slot, whose next descriptor waits in the intake."""
+    quantum = drain_quantum(test)
+    tables = test.tables
+    tables.profiles = [m.default_profile(WEIGHT_CAP) for _ in range(m.NUM_PROFILES)]
+    tables.retry[PTYPE] = [m.Stage(0, 0, 0, 0)]
+    pool = failing_pool(test, POOL_SIZE, WEIGHT_PROFILE)
+
+    count = DRAIN_WARMUP + DRAIN_MEASURED + 2 * FEED_LIMIT
+    test.setup(
+        queues=[WEIGHT_LIGHT_QUEUE, WEIGHT_HEAVY_QUEUE],
+        ring_log2=6,
+        qcfg={WEIGHT_LIGHT_QUEUE: (1, 0, 1), WEIGHT_HEAVY_QUEUE: (heavy_weight, 0, 32)},
+        enable=False,
+    )
+    start_traffic(test, quantum, DRAIN_NAND)
+
+    for n in range(count):
+        add_job(test, WEIGHT_HEAVY_QUEUE, WEIGHT_PROFILE, pool, n)
+    for n in range(count):
+        add_job(test, WEIGHT_LIGHT_QUEUE, WEIGHT_PROFILE, pool, n)
+
+    for job in test.jobs:
+        assert job.status == m.UNCORRECTABLE and job.decodes == 1 and job.iters == WEIGHT_CAP
+
+    options = drain_options(heavy_weight, DRAIN_HEAVY_FEED)
+    close(test, WEIGHT_LIGHT_QUEUE, WEIGHT_HEAVY_QUEUE, 0, DRAIN_WARMUP, fair.WINDOW, options)
+    test.note = (
+        f"weights 1 and {heavy_weight}, light queue of one slot, QUANTUM {quantum}, "
+        f"every profile cap {WEIGHT_CAP}, every decode capped, NAND {DRAIN_NAND[0]} to {DRAIN_NAND[1]} cycles"
     )
 
 
@@ -338,6 +403,51 @@ def build_fp(test, quantum, light_slots, isolated, light_mixed, warmup, measured
     )
 
 
+def build_fp_drain(test, heavy_weight):
+    """First passes that run to the cap on a backlogged heavy queue and on a
+    light queue of one slot, whose next descriptor waits in the intake."""
+    quantum = drain_quantum(test)
+    tables = test.tables
+    tables.fp_profiles = [lsh_bf.Profile(FP_CAP, [FP_THETA] * 32) for _ in range(lsh_bf.NUM_PROFILES)]
+    tables.profiles = [m.default_profile(FP_WALK_CAP) for _ in range(m.NUM_PROFILES)]
+    tables.retry[PTYPE] = [m.Stage(0, 0, 0, 0)]
+    pool = fair_pool(
+        test,
+        POOL_SIZE,
+        [WORN, WORN_RETAINED],
+        lambda r, good: not r.converged and r.iterations == FP_CAP,
+    )
+
+    count = DRAIN_WARMUP + DRAIN_MEASURED + 2 * FEED_LIMIT
+    for queue in (FP_HEAVY_QUEUE, FP_LIGHT_QUEUE):
+        for n in range(count):
+            add_job(test, queue, FP_PROFILE, pool, n, opcode=m.OP_FIRST_PASS)
+
+    for job in test.jobs:
+        r = job.fp_result
+        assert job.fp_ran and not job.fp_decoded and not r.converged and r.iterations == FP_CAP
+
+    p = test.program
+    for n, job in enumerate(test.jobs):
+        p.add("FP", n, *fp_bits(job))
+    fp_setup(
+        test,
+        [FP_LIGHT_QUEUE, FP_HEAVY_QUEUE],
+        ring_log2=6,
+        qcfg={FP_LIGHT_QUEUE: (1, 0, 1), FP_HEAVY_QUEUE: (heavy_weight, 0, 32)},
+        enable=False,
+    )
+    start_traffic(test, quantum, DRAIN_NAND)
+    options = drain_options(heavy_weight, DRAIN_FP_HEAVY_FEED)
+    close(test, FP_LIGHT_QUEUE, FP_HEAVY_QUEUE, 0, DRAIN_WARMUP, fair.WINDOW, options)
+    test.options += [f"fp {n} {job.fp_result.iterations}" for n, job in enumerate(test.jobs)]
+    test.note = (
+        f"first pass, weights 1 and {heavy_weight}, light queue of one slot, QUANTUM {quantum}, "
+        f"every first-pass profile cap {FP_CAP} at threshold -{FP_THETA}, every first pass capped, "
+        f"NAND {DRAIN_NAND[0]} to {DRAIN_NAND[1]} cycles"
+    )
+
+
 def build_fp_wait(test, quantum):
     build_fp(test, quantum, 1, 0, 32, 0, 48, ["no_share", "no_latency", "backlog 2", "fp_wait 2"])
 
@@ -363,6 +473,12 @@ TESTS = {
     "top_sched_light_wait_q4096": (lambda t: build_wait(t, 4096, 8, 48, 48), 90),
     "top_sched_light_wait_cap1": (lambda t: build_wait(t, 4096, 8, 48, 48, light_cap=1), 96),
     "top_sched_share_q4096": (lambda t: build_clip_share(t, 4096, 48, 2), 89),
+    "top_sched_drain_weights": (lambda t: build_drain(t, 7), 101),
+    "top_sched_drain_weights_seed2": (lambda t: build_drain(t, 7), 102),
+    "top_sched_drain_weights_seed3": (lambda t: build_drain(t, 7), 103),
+    "top_sched_drain_weights_seed4": (lambda t: build_drain(t, 7), 104),
+    "top_sched_drain_weights_w3": (lambda t: build_drain(t, 3), 105),
+    "top_fp_drain_weights": (lambda t: build_fp_drain(t, 7), 106),
     "top_fp_wait_bound": (lambda t: build_fp_wait(t, 1024), 97),
     "top_fp_share_cycles": (lambda t: build_fp_share(t, 1024), 98),
     "top_fp_share_cycles_q64": (lambda t: build_fp_share(t, 64), 99),

@@ -37,6 +37,43 @@ top_sched_share_q4096_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_share_q4096 +
 top_sched_share_q4096_DEPS  := $(SCHED_VECTORS)/top_sched_share_q4096/program.txt
 
 # =============================================================================
+# Weights with a light queue that drains between its jobs
+# =============================================================================
+
+# weights 1 and 7, light queue of one slot fed four descriptors at a time,
+# QUANTUM 200 to 600 by seed, every decode capped, NAND 1 to 4 cycles
+TESTS += top_sched_drain_weights
+top_sched_drain_weights_FILES := dv/topfair/tb_lsh_topfair.f
+top_sched_drain_weights_TOP   := tb_lsh_topfair
+top_sched_drain_weights_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_drain_weights +seed=101
+top_sched_drain_weights_DEPS  := $(SCHED_VECTORS)/top_sched_drain_weights/program.txt
+
+TESTS += top_sched_drain_weights_seed2
+top_sched_drain_weights_seed2_FILES := dv/topfair/tb_lsh_topfair.f
+top_sched_drain_weights_seed2_TOP   := tb_lsh_topfair
+top_sched_drain_weights_seed2_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_drain_weights_seed2 +seed=102
+top_sched_drain_weights_seed2_DEPS  := $(SCHED_VECTORS)/top_sched_drain_weights_seed2/program.txt
+
+TESTS += top_sched_drain_weights_seed3
+top_sched_drain_weights_seed3_FILES := dv/topfair/tb_lsh_topfair.f
+top_sched_drain_weights_seed3_TOP   := tb_lsh_topfair
+top_sched_drain_weights_seed3_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_drain_weights_seed3 +seed=103
+top_sched_drain_weights_seed3_DEPS  := $(SCHED_VECTORS)/top_sched_drain_weights_seed3/program.txt
+
+TESTS += top_sched_drain_weights_seed4
+top_sched_drain_weights_seed4_FILES := dv/topfair/tb_lsh_topfair.f
+top_sched_drain_weights_seed4_TOP   := tb_lsh_topfair
+top_sched_drain_weights_seed4_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_drain_weights_seed4 +seed=104
+top_sched_drain_weights_seed4_DEPS  := $(SCHED_VECTORS)/top_sched_drain_weights_seed4/program.txt
+
+# weights 1 and 3
+TESTS += top_sched_drain_weights_w3
+top_sched_drain_weights_w3_FILES := dv/topfair/tb_lsh_topfair.f
+top_sched_drain_weights_w3_TOP   := tb_lsh_topfair
+top_sched_drain_weights_w3_ARGS  := +vectors=$(SCHED_VECTORS)/top_sched_drain_weights_w3 +seed=105
+top_sched_drain_weights_w3_DEPS  := $(SCHED_VECTORS)/top_sched_drain_weights_w3/program.txt
+
+# =============================================================================
 # Light queue of one slot behind a backlogged queue
 # =============================================================================
 
@@ -97,3 +134,10 @@ top_fp_share_cycles_q64_FILES := dv/topfair/tb_lsh_topfair.f
 top_fp_share_cycles_q64_TOP   := tb_lsh_topfair
 top_fp_share_cycles_q64_ARGS  := +vectors=$(SCHED_VECTORS)/top_fp_share_cycles_q64 +seed=99 +first_pass
 top_fp_share_cycles_q64_DEPS  := $(SCHED_VECTORS)/top_fp_share_cycles_q64/program.txt
+
+# first passes at the cap, weights 1 and 7, light queue of one slot
+TESTS += top_fp_drain_weights
+top_fp_drain_weights_FILES := dv/topfair/tb_lsh_topfair.f
+top_fp_drain_weights_TOP   := tb_lsh_topfair
+top_fp_drain_weights_ARGS  := +vectors=$(SCHED_VECTORS)/top_fp_drain_weights +seed=106 +first_pass
+top_fp_drain_weights_DEPS  := $(SCHED_VECTORS)/top_fp_drain_weights/program.txt
