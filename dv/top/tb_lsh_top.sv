@@ -1033,6 +1033,7 @@ module tb_lsh_top;
   int seed;
   longint throughput_cycles;
   longint measured_cycles;
+  longint mark_cycle;
 
   function automatic bit all_done();
     return required_seen == required_sent && desc_head == desc_tail && !s_axis_desc_tvalid;
@@ -1328,6 +1329,15 @@ module tb_lsh_top;
           count = $sscanf(line, "COPY_SEND %d", a);
           copy_release[a] = 1'b1;
           while (copies_sent[a] == 0) @(posedge clk);
+        end
+        "MARK": begin
+          mark_cycle = cycle;
+        end
+        "WITHIN": begin
+          count = $sscanf(line, "WITHIN %d", a);
+          if (cycle - mark_cycle > longint'(a))
+            fail($sformatf("%0d cycles since the mark, expected at most %0d", cycle - mark_cycle, a));
+          else $display("%0d: %0d cycles since the mark", cycle, cycle - mark_cycle);
         end
         "WAIT_COPY": begin
           count = $sscanf(line, "WAIT_COPY %d", a);
