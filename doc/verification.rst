@@ -1742,3 +1742,29 @@ top_fairness_stall pass    144 s  light share 49.0% to 50.8% per window, worst l
 top_rb_fairness    pass    470 s  light share 49.7% to 50.9% per window, 15 member decodes measured,
                                   worst light latency 2,690 cycles against 6,701
 ================== ======= ====== =================================================================
+
+12 Sense packets of a reused slot
+=================================
+
+The slot tests run on the top-level testbench of dv/top, with vectors
+written by dv/model/lsh_slot_tests.py. Every slot but one is held by a job
+whose read is never answered, so the jobs of a case run one after another in
+the last slot, and the testbench checks from the read commands that they
+share it. A late copy of a packet carries the TID of the read command that
+the NAND model recorded for the original.
+
+The test below checks the rule of section 5.3 of the Interface Specification
+for a copy that reaches the port within 2^20 cycles of its read.
+
+=================== ================================================ ===========================================
+Test                Stimulus                                         Expected outcome
+=================== ================================================ ===========================================
+top_sense_copy_late page type 0 with the hard read alone, page types the copy dropped with one SENSE_STALE
+                    1 and 2 with 16 and 15 hard-read stages, every   event, C ending with the model's record
+                    cap 2 and reads answered in 1 to 4 cycles. Job   and its own data
+                    A ends OK, four jobs fail 63 stages, job C
+                    issues its hard read, and a second copy of A's
+                    packet arrives before C's own packet and within
+                    2^20 cycles of A's read. Six cases of
+                    sense_copy_late.txt run in turn
+=================== ================================================ ===========================================

@@ -159,6 +159,96 @@ def test_sense_epoch_wrap(test):
 
 
 # =============================================================================
+# Late copy after many short stages
+# =============================================================================
+
+COPY_LATE_NAND = (1, 4)
+
+# page types of the failing jobs, three of sixteen stages and one of fifteen
+COPY_LATE_WALK = [1, 1, 1, 2]
+COPY_LATE_TABLES = {1: 16, 2: 15}
+
+
+def test_sense_copy_late(test):
+    """A copy of a finished job's packet that arrives after 64 fast stages of its slot.
+
+    Every slot but one is held by a job whose read is never answered. In each
+    case of sense_copy_late.txt job A ends OK in the last slot, four jobs on
+    pages that never decode fail 63 stages there, and job C then issues its
+    hard read in the same slot. A second copy of A's packet, with the TID that
+    A's read command carried, arrives while C's read is held back. It reaches
+    the port well within the lost-read limit of its read, so it must be
+    dropped as stale and C must decode its own codeword.
+    """
+    p = test.program
+    test.tables.retry[0] = [HARD]
+    for ptype, length in COPY_LATE_TABLES.items():
+        test.tables.retry[ptype] = [m.Stage(o, 0, 0, 0) for o in WALK_OFFSETS[:length]]
+    walk = sum(COPY_LATE_TABLES[ptype] for ptype in COPY_LATE_WALK)
+    capped_profiles(test.tables)
+    test.setup(queues=[0, 1, 2, 3])
+    p.add("NAND", *COPY_LATE_NAND)
+
+    p.comment("every slot but one held at its hard read")
+    held = [test.run(test.new_job(n % 4, n % 8, 0, FRESH)) for n in range(m.NUM_SLOTS - 1)]
+    for job in held:
+        p.add("HOLD", test.jobs.index(job))
+    test.send(held)
+    for job in held:
+        p.add("WAIT_READS", test.jobs.index(job), 1)
+    p.read(m.REG_STATUS, len(held) << 8, 0x3F00)
+
+    events = []
+    notes = []
+    for name, seed in read_cases("sense_copy_late.txt"):
+        test.rng = np.random.default_rng(int(seed))
+        p.comment(f"case {name}: job A ends OK, its copy kept back")
+        first = test.job_where(0, 0, 0, [FRESH], decoded_at_once, copy=(0, 0, m.COPY_RELEASE))
+        a = test.jobs.index(first)
+        p.add("MARK")
+        test.send([first])
+        p.add("WAIT_RECORDS", a, 1)
+
+        p.comment(f"{walk} failed stages in the same slot")
+        for ptype in COPY_LATE_WALK:
+            job = test.run(test.new_job(1, 1, ptype, DEAD))
+            length = COPY_LATE_TABLES[ptype]
+            assert job.status == m.UNCORRECTABLE and job.decodes == length, top.status_text(job)
+            test.send([job])
+            p.add("WAIT_RECORDS", test.jobs.index(job), 1)
+            p.add("SAME_SLOT", a, test.jobs.index(job))
+
+        p.comment("job C issues its hard read, and A's copy arrives before C's packet")
+        last = test.job_where(2, 2, 0, [FRESH], decoded_at_once)
+        assert not np.array_equal(first.info, last.info), name
+        c = test.jobs.index(last)
+        p.add("HOLD", c)
+        test.send([last])
+        p.add("WAIT_READS", c, 1)
+        p.add("SAME_SLOT", a, c)
+        p.add("COPY_SEND", a)
+        p.add("WITHIN", m.READ_LOST_CYCLES)
+        p.add("CYCLES", 100)
+        p.add("RELEASE", c)
+        p.add("WAIT_RECORDS", c, 1)
+        slots_used(p, len(held))
+        p.add("CYCLES", 50)
+
+        # a copy within the lost-read limit of its read is stale (section 5.3)
+        events.append(m.EV_SENSE_STALE)
+        notes.append(name)
+
+    test.drain_log([(code, m.UNIT_ASSEMBLER) for code in events])
+    p.read(m.REG_ERR_COUNT, len(events))
+
+    p.comment("the held jobs end")
+    for job in held:
+        p.add("RELEASE", test.jobs.index(job))
+    test.finish()
+    test.note = f"copy of A after {walk + 1} stages of its slot ({', '.join(notes)})"
+
+
+# =============================================================================
 # Short first packet of a stage
 # =============================================================================
 
@@ -239,6 +329,7 @@ def test_sense_short_first(test):
 TESTS = {
     "top_sense_epoch_wrap": (test_sense_epoch_wrap, 101),
     "top_sense_short_first": (test_sense_short_first, 102),
+    "top_sense_copy_late": (test_sense_copy_late, 104),
 }
 
 

@@ -363,7 +363,8 @@ SLOT_VECTORS := $(BUILD)/vectors/topslot
 
 $(SLOT_VECTORS)/%/program.txt: dv/model/lsh_slot_tests.py dv/top/lsh_tb_pkg.sv \
                                dv/tests/cases/sense_epoch_wrap.txt \
-                               dv/tests/cases/sense_short_first.txt $(TOP_MODEL)
+                               dv/tests/cases/sense_short_first.txt \
+                               dv/tests/cases/sense_copy_late.txt $(TOP_MODEL)
 	$(PYTHON) dv/model/lsh_slot_tests.py $* $(@D)
 
 # late copies of a finished job's packet in a later stage of its slot
@@ -379,6 +380,13 @@ top_sense_short_first_FILES := dv/top/tb_lsh_top.f
 top_sense_short_first_TOP   := tb_lsh_top
 top_sense_short_first_ARGS  := +vectors=$(SLOT_VECTORS)/top_sense_short_first +seed=102
 top_sense_short_first_DEPS  := $(SLOT_VECTORS)/top_sense_short_first/program.txt
+
+# a late copy of a finished job's packet after 64 short stages of its slot
+TESTS += top_sense_copy_late
+top_sense_copy_late_FILES := dv/top/tb_lsh_top.f
+top_sense_copy_late_TOP   := tb_lsh_top
+top_sense_copy_late_ARGS  := +vectors=$(SLOT_VECTORS)/top_sense_copy_late +seed=104
+top_sense_copy_late_DEPS  := $(SLOT_VECTORS)/top_sense_copy_late/program.txt
 
 # =============================================================================
 # Queues whose weight or QUANTUM is written with 0
