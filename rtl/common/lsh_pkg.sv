@@ -38,7 +38,7 @@ package lsh_pkg;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int SLOT_CNT_W = SLOT_W + 1;
   localparam int EPOCH_W = 3;
-  localparam int SENSE_EPOCH_W = 6;
+  localparam int SENSE_EPOCH_W = 14;
   localparam int TID_W = SENSE_EPOCH_W + SLOT_W;
   localparam int NUM_ENGINES = 2;
   localparam int ENGINE_W = 1;
@@ -147,6 +147,7 @@ package lsh_pkg;
   localparam int AXIL_DATA_W = 32;
   localparam int DESC_W = 128;
   localparam int RCMD_W = 64;
+  localparam int RCMD_RESERVED_W = 11;
   localparam int SENSE_W = Z;
   localparam int DATA_W = 256;
   localparam int STRB_W = DATA_W / 8;
@@ -255,23 +256,23 @@ package lsh_pkg;
     logic [SLOT_W-1:0]  slot;
   } lsh_jid_t;
 
-  // Sense identity, the read command tag and sense TID
+  // Sense identity, the read command TID and sense TID
   typedef struct packed {
     logic [SENSE_EPOCH_W-1:0] epoch;
     logic [SLOT_W-1:0]        slot;
   } lsh_sense_id_t;
 
-  // Read command beat
+  // Read command beat, its tag sent as TID
   typedef struct packed {
-    lsh_sense_id_t            tag;
-    logic [READ_OFFSET_W-1:0] offset;
-    logic [STROBE_W-1:0]      strobe;
-    logic [PTYPE_W-1:0]       page_type;
-    logic [3:0]               codeword;
-    logic [PAGE_W-1:0]        page;
-    logic [15:0]              block;
-    logic [3:0]               die;
-    logic [3:0]               channel;
+    logic [RCMD_RESERVED_W-1:0] reserved;
+    logic [READ_OFFSET_W-1:0]   offset;
+    logic [STROBE_W-1:0]        strobe;
+    logic [PTYPE_W-1:0]         page_type;
+    logic [3:0]                 codeword;
+    logic [PAGE_W-1:0]          page;
+    logic [15:0]                block;
+    logic [3:0]                 die;
+    logic [3:0]                 channel;
   } lsh_rcmd_t;
 
   // Completion record beat

@@ -40,6 +40,7 @@ module lsh_retry
 
     // Read commands
     output logic [RCMD_W-1:0] m_axis_rcmd_tdata,
+    output logic [ TID_W-1:0] m_axis_rcmd_tid,
     output logic              m_axis_rcmd_tvalid,
     input  logic              m_axis_rcmd_tready,
 
@@ -285,6 +286,7 @@ module lsh_retry
       .issue_expect                  (issue_expect),
       .issue_emit_hold               (issue_emit_hold),
       .m_axis_rcmd_tdata             (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid               (m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid            (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready            (m_axis_rcmd_tready)
   );

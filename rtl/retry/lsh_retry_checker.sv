@@ -18,6 +18,7 @@ module lsh_retry_checker
     input logic                                 retry_sched_release_valid,
     input logic            [        SLOT_W-1:0] retry_sched_release_slot,
     input logic            [        RCMD_W-1:0] m_axis_rcmd_tdata,
+    input logic            [         TID_W-1:0] m_axis_rcmd_tid,
     input logic                                 m_axis_rcmd_tvalid,
     input logic                                 m_axis_rcmd_tready,
     input logic                                 retry_output_end_valid,
@@ -35,6 +36,7 @@ module lsh_retry_checker
     input logic            [        SLOT_W-1:0] issue_pick_slot,
     input logic                                 issue_stage_valid,
     input logic            [        SLOT_W-1:0] issue_stage_slot,
+    input logic            [ SENSE_EPOCH_W-1:0] issue_stage_epoch,
     input logic            [        MASK_W-1:0] issue_stage_mask,
     input logic                                 issue_stage_neighbor,
     input logic            [       PTYPE_W-1:0] issue_stage_neighbor_page_type,
@@ -167,21 +169,57 @@ module lsh_retry_checker
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The address fields other than the page are not checked here.
-  lsh_rcmd_t command;
+  lsh_rcmd_t     command;
   /* verilator lint_on UNUSEDSIGNAL */
+  lsh_sense_id_t command_tid;
+
   assign command = lsh_rcmd_t'(m_axis_rcmd_tdata);
+  assign command_tid = lsh_sense_id_t'(m_axis_rcmd_tid);
 
   a_rcmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_rcmd_tvalid && !m_axis_rcmd_tready |=> m_axis_rcmd_tvalid && $stable(
-      m_axis_rcmd_tdata
+      {m_axis_rcmd_tdata, m_axis_rcmd_tid}
   ));
+
+  a_rcmd_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_rcmd_tvalid |-> command.reserved == '0);
 
   // Expectation before commands
   a_rcmd_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_rcmd_tvalid |-> sense_epoch_of(
-      slot_q[command.tag.slot]
-  ) == command.tag.epoch && slot_q[command.tag.slot].outstanding != '0);
+      slot_q[command_tid.slot]
+  ) == command_tid.epoch && slot_q[command_tid.slot].outstanding != '0);
+
+  // ===========================================================================
+  // Epoch pacing
+  // ===========================================================================
+
+  // Every slot counts as entering its first half at reset.
+  logic [63:0] cycle_q;
+  logic [63:0] half_start_q[NUM_SLOTS];
+  logic        half_begin;
+
+  assign half_begin = issue_stage_valid && issue_stage_epoch[EPOCH_HALF_W-1:0] == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        half_start_q[s] <= '0;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (half_begin) begin
+        half_start_q[issue_stage_slot] <= cycle_q;
+      end
+    end
+  end
+
+  a_epoch_half_paced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    half_begin |-> cycle_q - half_start_q[issue_stage_slot] > 64'(LOST_CYCLES));
 
   // ===========================================================================
   // Neighbor reads
@@ -244,9 +282,9 @@ module lsh_retry_checker
         ghost_neighbor_q[sched_retry_admit.slot]  <= 1'b0;
       end
       if (command_fire && command_is_neighbor) begin
-        ghost_read_sent_q[command.tag.slot] <= 1'b1;
+        ghost_read_sent_q[command_tid.slot] <= 1'b1;
       end else if (command_fire) begin
-        ghost_victims_q[command.tag.slot] <= ghost_victims_q[command.tag.slot] + 1'b1;
+        ghost_victims_q[command_tid.slot] <= ghost_victims_q[command_tid.slot] + 1'b1;
       end
       if (issue_stage_valid) begin
         ghost_neighbor_q[issue_stage_slot]  <= issue_stage_neighbor;
@@ -259,9 +297,9 @@ module lsh_retry_checker
   end
 
   // page + delta at full width, for the command's page type and the stage's
-  assign command_aggressor = AGGRESSOR_W'(ghost_page_q[command.tag.slot]) + AGGRESSOR_W'($signed(
-      ghost_delta_q[slot_q[command.tag.slot].bank][
-        {ghost_page_type_q[command.tag.slot], command.page_type}]
+  assign command_aggressor = AGGRESSOR_W'(ghost_page_q[command_tid.slot]) + AGGRESSOR_W'($signed(
+      ghost_delta_q[slot_q[command_tid.slot].bank][
+        {ghost_page_type_q[command_tid.slot], command.page_type}]
   ));
   assign stage_aggressor = AGGRESSOR_W'(ghost_page_q[issue_stage_slot]) + AGGRESSOR_W'($signed(
       ghost_delta_q[slot_q[issue_stage_slot].bank][
@@ -277,8 +315,8 @@ module lsh_retry_checker
 
   a_neighbor_victim_commands :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_fire && !command_is_neighbor && ghost_neighbor_q[command.tag.slot]
-      |-> ghost_victims_q[command.tag.slot] < VICTIM_COUNT_W'(NEIGHBOR_MAX_VICTIM_READS));
+    command_fire && !command_is_neighbor && ghost_neighbor_q[command_tid.slot]
+      |-> ghost_victims_q[command_tid.slot] < VICTIM_COUNT_W'(NEIGHBOR_MAX_VICTIM_READS));
 
   a_neighbor_read_of_neighbor_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -287,12 +325,12 @@ module lsh_retry_checker
 
   a_neighbor_read_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_fire && command_is_neighbor |-> ghost_read_due_q[command.tag.slot]
-        && !ghost_read_sent_q[command.tag.slot] && !ghost_noagg_q[command.tag.slot]);
+    command_fire && command_is_neighbor |-> ghost_read_due_q[command_tid.slot]
+        && !ghost_read_sent_q[command_tid.slot] && !ghost_noagg_q[command_tid.slot]);
 
   a_neighbor_read_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    command_fire |-> !ghost_read_sent_q[command.tag.slot]);
+    command_fire |-> !ghost_read_sent_q[command_tid.slot]);
 
   a_neighbor_page_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -416,7 +454,7 @@ module lsh_retry_checker
 
   a_hcache_start_after_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_rcmd_tvalid |-> !slot_q[command.tag.slot].lookup_pending);
+    m_axis_rcmd_tvalid |-> !slot_q[command_tid.slot].lookup_pending);
 
   // Ghost valid bits, one cycle late to match the read of the answer. An
   // entry cleared by a failure or a commit must never hit.

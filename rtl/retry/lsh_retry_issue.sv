@@ -4,7 +4,11 @@
 
 module lsh_retry_issue
   import lsh_pkg::*;
+  import lsh_retry_pkg::EPOCH_HALF_W;
   import lsh_retry_pkg::MASK_W;
+  import lsh_retry_pkg::PACE_COUNT_W;
+  import lsh_retry_pkg::PACE_PRESCALE_W;
+  import lsh_retry_pkg::PACE_TICKS;
   import lsh_retry_pkg::rcmd_addr_t;
   import lsh_retry_pkg::rcmd_body_t;
   import lsh_retry_pkg::rcmd_beat;
@@ -55,6 +59,7 @@ module lsh_retry_issue
 
     // Read commands
     output logic [RCMD_W-1:0] m_axis_rcmd_tdata,
+    output logic [ TID_W-1:0] m_axis_rcmd_tid,
     output logic              m_axis_rcmd_tvalid,
     input  logic              m_axis_rcmd_tready
 );
@@ -135,6 +140,53 @@ module lsh_retry_issue
   end
 
   // ===========================================================================
+  // Epoch pacing
+  // ===========================================================================
+
+  logic [ PACE_PRESCALE_W-1:0]                   pace_prescale_q;
+  logic                                          pace_tick;
+  logic                                          pace_clear;
+  logic [       NUM_SLOTS-1:0][PACE_COUNT_W-1:0] pace_count_q;
+  logic [       NUM_SLOTS-1:0]                   pace_hold;
+  logic [       NUM_SLOTS-1:0]                   pace_request;
+
+  assign pace_tick  = pace_prescale_q == '1;
+  assign pace_clear = issue_stage_valid && issue_stage_epoch[EPOCH_HALF_W-1:0] == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_prescale_q <= '0;
+    end else begin
+      pace_prescale_q <= pace_prescale_q + 1'b1;
+    end
+  end
+
+  // Ticks since each slot entered its half of the epoch range
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_count_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (pace_clear && issue_stage_slot == SLOT_W'(s)) begin
+          pace_count_q[s] <= '0;
+        end else if (pace_tick && pace_count_q[s] != PACE_COUNT_W'(PACE_TICKS)) begin
+          pace_count_q[s] <= pace_count_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The stage that would take the other half waits for the count
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      pace_hold[s] = slot_epoch[s][EPOCH_HALF_W-1:0] == '1
+          && pace_count_q[s] != PACE_COUNT_W'(PACE_TICKS);
+    end
+  end
+
+  assign pace_request = slot_start_request & ~pace_hold;
+
+  // ===========================================================================
   // Issue sequence
   // ===========================================================================
 
@@ -181,7 +233,7 @@ module lsh_retry_issue
   ) u_pick_rr (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (slot_start_request),
+      .request    (pace_request),
       .advance    (pick_fire),
       .grant_valid(pick_grant_valid),
       .grant_index(pick_grant_slot)
@@ -461,5 +513,6 @@ module lsh_retry_issue
 
   assign m_axis_rcmd_tvalid = out_valid_q;
   assign m_axis_rcmd_tdata  = RCMD_W'(rcmd_beat(out_data_q));
+  assign m_axis_rcmd_tid    = TID_W'(out_data_q.tag);
 
 endmodule

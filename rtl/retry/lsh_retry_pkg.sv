@@ -14,6 +14,17 @@ package lsh_retry_pkg;
   // An ended job whose read is still out after this long loses its slot.
   localparam int LOST_CYCLES = 1 << 20;
 
+  // Epoch pacing
+  // A slot crosses into the other half of its epoch range only after more
+  // than LOST_CYCLES since it entered the current half, so no late packet
+  // within the lost-read horizon can name a live epoch. PACE_TICKS ticks of
+  // the prescaler after a clear always span more than LOST_CYCLES, because
+  // the first tick can come one cycle after the clear.
+  localparam int PACE_PRESCALE_W = 16;
+  localparam int PACE_TICKS = LOST_CYCLES / (1 << PACE_PRESCALE_W) + 1;
+  localparam int PACE_COUNT_W = $clog2(PACE_TICKS + 1);
+  localparam int EPOCH_HALF_W = SENSE_EPOCH_W - 1;
+
   // ===========================================================================
   // Read commands and ready jobs
   // ===========================================================================
@@ -47,11 +58,11 @@ package lsh_retry_pkg;
     logic                   bank;
   } ready_ctx_t;
 
-  // Read command beat
+  // Read command beat, the tag going out as TID
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic lsh_rcmd_t rcmd_beat(input rcmd_body_t body);
     lsh_rcmd_t beat;
     beat           = '0;
-    beat.tag       = body.tag;
     beat.offset    = body.offset;
     beat.strobe    = body.strobe;
     beat.page_type = body.addr.page_type;
@@ -62,6 +73,7 @@ package lsh_retry_pkg;
     beat.channel   = body.addr.channel;
     return beat;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // One-hot slot phases

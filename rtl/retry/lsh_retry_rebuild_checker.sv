@@ -18,6 +18,7 @@ module lsh_retry_rebuild_checker
     input logic                         retry_sched_release_valid,
     input logic            [SLOT_W-1:0] retry_sched_release_slot,
     input logic            [RCMD_W-1:0] m_axis_rcmd_tdata,
+    input logic            [ TID_W-1:0] m_axis_rcmd_tid,
     input logic                         m_axis_rcmd_tvalid,
     input logic                         retry_output_end_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -92,10 +93,14 @@ module lsh_retry_rebuild_checker
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the die and the tag of a read command are checked here.
-  lsh_rcmd_t command;
+  // Only the die and channel of a read command and the epoch's low bits are
+  // checked here.
+  lsh_rcmd_t     command;
+  lsh_sense_id_t command_tid;
   /* verilator lint_on UNUSEDSIGNAL */
+
   assign command = lsh_rcmd_t'(m_axis_rcmd_tdata);
+  assign command_tid = lsh_sense_id_t'(m_axis_rcmd_tid);
 
   // ===========================================================================
   // Rebuild: owner and grant
@@ -324,8 +329,8 @@ module lsh_retry_rebuild_checker
 
   a_rb_read_die :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_rcmd_tvalid |-> command.channel == ghost_stage_channel_q[command.tag.slot]
-        && command.die == ghost_stage_die_q[command.tag.slot]);
+    m_axis_rcmd_tvalid |-> command.channel == ghost_stage_channel_q[command_tid.slot]
+        && command.die == ghost_stage_die_q[command_tid.slot]);
 
   // The member command of the stage's epoch went out before its first read.
   logic     member_command_valid_q;
@@ -343,9 +348,9 @@ module lsh_retry_rebuild_checker
 
   a_rb_member_command_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_rcmd_tvalid && ghost_member_stage_q[command.tag.slot] |-> member_command_valid_q
-        && member_command_jid_q.slot == command.tag.slot
-        && member_command_jid_q.epoch == EPOCH_W'(command.tag.epoch));
+    m_axis_rcmd_tvalid && ghost_member_stage_q[command_tid.slot] |-> member_command_valid_q
+        && member_command_jid_q.slot == command_tid.slot
+        && member_command_jid_q.epoch == EPOCH_W'(command_tid.epoch));
 
   // ===========================================================================
   // Rebuild: member decode bounds

@@ -38,6 +38,7 @@ module lsh_top
 
     // Read commands
     output logic [RCMD_W-1:0] m_axis_rcmd_tdata,
+    output logic [ TID_W-1:0] m_axis_rcmd_tid,
     output logic              m_axis_rcmd_tvalid,
     input  logic              m_axis_rcmd_tready,
 
@@ -447,6 +448,7 @@ module lsh_top
       .sched_retry_drop_valid      (sched_retry_drop_valid),
       .sched_retry_drop_slot       (sched_retry_drop_slot),
       .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid             (m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready          (m_axis_rcmd_tready),
       .retry_assembler_expect_valid(retry_assembler_expect_valid),

@@ -33,6 +33,7 @@ module lsh_top_checker
     input logic              s_axis_desc_tready,
 
     input logic [RCMD_W-1:0] m_axis_rcmd_tdata,
+    input logic [ TID_W-1:0] m_axis_rcmd_tid,
     input logic              m_axis_rcmd_tvalid,
     input logic              m_axis_rcmd_tready,
 
@@ -176,7 +177,7 @@ module lsh_top_checker
   assert property (@(posedge clk) disable iff (!out_of_reset)
     m_axis_rcmd_tvalid && !m_axis_rcmd_tready
     |=> m_axis_rcmd_tvalid && $stable(
-      m_axis_rcmd_tdata
+      {m_axis_rcmd_tdata, m_axis_rcmd_tid}
   ));
 
   a_sense_hold :
