@@ -84,6 +84,7 @@ module lsh_retry_formal
   logic                             retry_sched_stop_valid;
   logic            [    SLOT_W-1:0] retry_sched_stop_slot;
   logic            [    RCMD_W-1:0] m_axis_rcmd_tdata;
+  logic            [     TID_W-1:0] m_axis_rcmd_tid;
   logic                             m_axis_rcmd_tvalid;
   logic                             retry_assembler_expect_valid;
   lsh_expect_t                      retry_assembler_expect;
@@ -139,6 +140,7 @@ module lsh_retry_formal
       .sched_retry_drop_valid      (sched_retry_drop_valid),
       .sched_retry_drop_slot       (sched_retry_drop_slot),
       .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid             (m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready          (m_axis_rcmd_tready),
       .retry_assembler_expect_valid(retry_assembler_expect_valid),

@@ -30,10 +30,10 @@ abstract -state lsh_retry_formal/w:u_retry.u_rebuild.u_stripe.map_check_q1
 select -assert-count 1 lsh_retry_formal/w:u_retry.u_rebuild.stripe_entry
 abstract -value lsh_retry_formal/w:u_retry.u_rebuild.stripe_entry
 select -assert-count 1 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_0 -rtlilslice 631:624 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_1 -rtlilslice 473:466 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_2 -rtlilslice 315:308 lsh_retry_formal/w:u_retry.slot_q
-abstract -state -enable upset_slot_3 -rtlilslice 157:150 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_0 -rtlilslice 663:656 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_1 -rtlilslice 497:490 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_2 -rtlilslice 331:324 lsh_retry_formal/w:u_retry.slot_q
+abstract -state -enable upset_slot_3 -rtlilslice 165:158 lsh_retry_formal/w:u_retry.slot_q
 select -assert-count 1 lsh_retry_formal/w:u_retry.u_issue.issue_state_q
 abstract -state -enable upset_issue lsh_retry_formal/w:u_retry.u_issue.issue_state_q
 prep -top lsh_retry_formal

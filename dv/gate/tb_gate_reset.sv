@@ -45,6 +45,7 @@ module tb_gate_reset;
   logic s_axis_desc_tvalid;
   logic s_axis_desc_tready;
   logic [RCMD_W-1:0] m_axis_rcmd_tdata;
+  logic [TID_W-1:0] m_axis_rcmd_tid;
   logic m_axis_rcmd_tvalid;
   logic m_axis_rcmd_tready;
   logic [SENSE_W-1:0] s_axis_sense_tdata;
@@ -108,6 +109,7 @@ module tb_gate_reset;
       .s_axis_desc_tvalid (s_axis_desc_tvalid),
       .s_axis_desc_tready (s_axis_desc_tready),
       .m_axis_rcmd_tdata  (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid    (m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready (m_axis_rcmd_tready),
       .s_axis_sense_tdata (s_axis_sense_tdata),

@@ -544,7 +544,7 @@ COPY_DECODE = 2
 COPY_NEXT_STAGE = 3
 COPY_RELEASE = 4
 PACKET_BEATS = lsh_code.BASE_COLS
-SENSE_EPOCHS = 64
+SENSE_EPOCHS = 1 << 14
 
 
 class SenseSlot:
@@ -557,8 +557,9 @@ class SenseSlot:
     MALFORMED), otherwise counted and merged. The strobes received are kept
     until the slot's next stage starts.
 
-    The epoch wraps at SENSE_EPOCHS, so a packet is found stale only while its
-    slot has started fewer than SENSE_EPOCHS stages after the packet's own.
+    The epoch wraps at SENSE_EPOCHS stages. The block paces each slot so that
+    it never takes an epoch again within 2^20 cycles, which the model does not
+    count, so every packet of the tests is found stale by its epoch.
     """
 
     def __init__(self):

@@ -658,7 +658,7 @@ def test_sense_late_copy_is_stale():
 
 
 def test_sense_late_copies_in_the_epoch_window_are_stale():
-    for late in (8, lsh_system.SENSE_EPOCHS - 1):
+    for late in (8, 64, lsh_system.SENSE_EPOCHS - 1):
         slot = lsh_system.SenseSlot()
         first = slot.start_stage([0])
         slot.packet(first, 0)

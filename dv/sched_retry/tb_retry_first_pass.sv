@@ -132,6 +132,7 @@ module tb_retry_first_pass;
   logic                             sched_retry_drop_valid;
   logic            [    SLOT_W-1:0] sched_retry_drop_slot;
   logic            [    RCMD_W-1:0] m_axis_rcmd_tdata;
+  logic            [     TID_W-1:0] m_axis_rcmd_tid;
   logic                             m_axis_rcmd_tvalid;
   logic                             m_axis_rcmd_tready;
   logic                             retry_assembler_expect_valid;
@@ -181,6 +182,7 @@ module tb_retry_first_pass;
       .sched_retry_drop_valid      (sched_retry_drop_valid),
       .sched_retry_drop_slot       (sched_retry_drop_slot),
       .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid             (m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready          (m_axis_rcmd_tready),
       .retry_assembler_expect_valid(retry_assembler_expect_valid),
@@ -579,12 +581,12 @@ module tb_retry_first_pass;
     ref_expect[tag]   = EXP_READY;
   endtask
 
-  task automatic check_command(input lsh_rcmd_t command);
+  task automatic check_command(input lsh_rcmd_t command, input lsh_sense_id_t tid);
     int         slot;
     int         tag;
     lsh_stage_t entry;
     int         expected;
-    slot = int'(command.tag.slot);
+    slot = int'(tid.slot);
     tag  = slot_job[slot];
     if (!slot_busy[slot]) fail("read command for a free slot");
     entry = stage_entry(job_bank[tag], int'(job_desc[tag].page_type), ref_stage[tag]);
@@ -596,7 +598,7 @@ module tb_retry_first_pass;
     );
     if (command.strobe == NEIGHBOR_STROBE) begin
       if (ref_first[tag] || !entry.neighbor || next_strobe[slot] != 2 * int'(entry.strobe_code) + 1
-          || command.tag.epoch != exp_epoch[slot]) begin
+          || tid.epoch != exp_epoch[slot]) begin
         fail($sformatf("neighbor read order of %s", tag_text(tag)));
       end
       if (command.block != job_desc[tag].block || command.channel != job_desc[tag].channel
@@ -615,7 +617,7 @@ module tb_retry_first_pass;
         || command.page != job_desc[tag].page || command.codeword != job_desc[tag].codeword) begin
       fail($sformatf("read command address of %s", tag_text(tag)));
     end
-    if (int'(command.strobe) != next_strobe[slot] || command.tag.epoch != exp_epoch[slot]) begin
+    if (int'(command.strobe) != next_strobe[slot] || tid.epoch != exp_epoch[slot]) begin
       fail($sformatf("read command order of %s", tag_text(tag)));
     end
     if (int'($signed(command.offset)) != expected) begin
@@ -645,13 +647,15 @@ module tb_retry_first_pass;
     seed_stream(STREAM_PACKET);
     if (rst_n && retry_assembler_expect_valid) check_expectation(retry_assembler_expect);
     if (rst_n && m_axis_rcmd_tvalid && m_axis_rcmd_tready) begin
-      lsh_rcmd_t command;
-      packet_t   packet;
-      int        tag;
-      command = lsh_rcmd_t'(m_axis_rcmd_tdata);
-      check_command(command);
-      tag           = slot_job[command.tag.slot];
-      packet.jid    = command.tag;
+      lsh_rcmd_t     command;
+      lsh_sense_id_t command_tid;
+      packet_t       packet;
+      int            tag;
+      command     = lsh_rcmd_t'(m_axis_rcmd_tdata);
+      command_tid = lsh_sense_id_t'(m_axis_rcmd_tid);
+      check_command(command, command_tid);
+      tag           = slot_job[command_tid.slot];
+      packet.jid    = command_tid;
       packet.strobe = int'(command.strobe);
       packet.due    = cycle + int'($urandom_range(4, 60));
       if (job_hold_read[tag] != 0) begin

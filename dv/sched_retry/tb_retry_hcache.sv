@@ -110,6 +110,7 @@ module tb_retry_hcache;
   logic                             sched_retry_drop_valid;
   logic            [    SLOT_W-1:0] sched_retry_drop_slot;
   logic            [    RCMD_W-1:0] m_axis_rcmd_tdata;
+  logic            [     TID_W-1:0] m_axis_rcmd_tid;
   logic                             m_axis_rcmd_tvalid;
   logic                             m_axis_rcmd_tready;
   logic                             retry_assembler_expect_valid;
@@ -156,6 +157,7 @@ module tb_retry_hcache;
       .sched_retry_drop_valid      (sched_retry_drop_valid),
       .sched_retry_drop_slot       (sched_retry_drop_slot),
       .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid             (m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready          (m_axis_rcmd_tready),
       .retry_assembler_expect_valid(retry_assembler_expect_valid),
@@ -483,20 +485,20 @@ module tb_retry_hcache;
         && aggressor_page(tag, entry) <= 4095;
   endfunction
 
-  task automatic check_command(input lsh_rcmd_t command);
+  task automatic check_command(input lsh_rcmd_t command, input lsh_sense_id_t tid);
     int         slot;
     int         tag;
     int         stage;
     lsh_stage_t entry;
     int         expected;
-    slot = int'(command.tag.slot);
+    slot = int'(tid.slot);
     tag  = slot_job[slot];
     if (!slot_busy[slot]) fail("read command for a free slot");
     stage = (job_start[tag] + job_run[tag]) % table_length[job_bank[tag]][job_desc[tag].page_type];
     entry = retry_table[job_bank[tag]][job_desc[tag].page_type][stage];
     if (command.strobe == NEIGHBOR_STROBE) begin
       if (!neighbor_read_due(tag, entry) || next_strobe[slot] != 2 * int'(entry.strobe_code) + 1
-          || command.tag.epoch != exp_epoch[slot]) begin
+          || tid.epoch != exp_epoch[slot]) begin
         fail($sformatf("neighbor read order of job %0d", tag));
       end
       if (command.block != job_desc[tag].block || command.channel != job_desc[tag].channel
@@ -520,7 +522,7 @@ module tb_retry_hcache;
         || command.die != job_desc[tag].die || command.page_type != job_desc[tag].page_type) begin
       fail($sformatf("read command address of job %0d", tag));
     end
-    if (int'(command.strobe) != next_strobe[slot] || command.tag.epoch != exp_epoch[slot]) begin
+    if (int'(command.strobe) != next_strobe[slot] || tid.epoch != exp_epoch[slot]) begin
       fail($sformatf("read command order of job %0d", tag));
     end
     if (int'($signed(command.offset)) != expected) begin
@@ -584,11 +586,13 @@ module tb_retry_hcache;
       end
     end
     if (rst_n && m_axis_rcmd_tvalid && m_axis_rcmd_tready) begin
-      lsh_rcmd_t command;
-      packet_t   packet;
-      command = lsh_rcmd_t'(m_axis_rcmd_tdata);
-      check_command(command);
-      packet.jid    = command.tag;
+      lsh_rcmd_t     command;
+      lsh_sense_id_t command_tid;
+      packet_t       packet;
+      command     = lsh_rcmd_t'(m_axis_rcmd_tdata);
+      command_tid = lsh_sense_id_t'(m_axis_rcmd_tid);
+      check_command(command, command_tid);
+      packet.jid    = command_tid;
       packet.strobe = int'(command.strobe);
       packet.due    = cycle + int'(draw(STREAM_PACKET, 4, 60));
       if (hold_strobe >= 0 && int'(command.strobe) == hold_strobe) begin

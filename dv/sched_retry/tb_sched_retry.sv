@@ -15,6 +15,10 @@ module tb_sched_retry;
   localparam int MAX_EVENTS = 24;
   localparam int TEST_QUEUES = 6;
   localparam int CYCLE_LIMIT = 1_000_000;
+  localparam int SENSE_EPOCHS = 1 << SENSE_EPOCH_W;
+
+  // stages after which a slot's epoch carries out of its low six bits
+  localparam int CARRY_STAGES = 64;
 
   // fairness run: capped decodes on queue 0, short ones on queue 1
   localparam int FAIR_CAP = 4;
@@ -150,6 +154,7 @@ module tb_sched_retry;
   logic                             retry_regs_event_valid;
   lsh_event_t                       retry_regs_event;
   logic            [    RCMD_W-1:0] m_axis_rcmd_tdata;
+  logic            [     TID_W-1:0] m_axis_rcmd_tid;
   logic                             m_axis_rcmd_tvalid;
   logic                             m_axis_rcmd_tready;
   logic                             retry_assembler_expect_valid;
@@ -251,6 +256,7 @@ module tb_sched_retry;
       .sched_retry_drop_valid      (sched_retry_drop_valid),
       .sched_retry_drop_slot       (sched_retry_drop_slot),
       .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid             (m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready          (m_axis_rcmd_tready),
       .retry_assembler_expect_valid(retry_assembler_expect_valid),
@@ -587,13 +593,13 @@ module tb_sched_retry;
     return {job_desc[tag].page_type, entry.llr_class};
   endfunction
 
-  task automatic check_command(input lsh_rcmd_t command);
+  task automatic check_command(input lsh_rcmd_t command, input lsh_sense_id_t tid);
     int         tag;
     int         slot;
     lsh_stage_t entry;
     int         delta;
     int         multiple;
-    slot  = int'(command.tag.slot);
+    slot  = int'(tid.slot);
     tag   = slot_tag[slot];
     entry = retry_table[job_desc[tag].page_type][job_stage[tag]];
     if (!slot_live[slot]) fail("read command for a free slot");
@@ -610,7 +616,7 @@ module tb_sched_retry;
              != neighbor_offset[job_desc[tag].page_type][entry.neighbor_page_type]) begin
         fail($sformatf("neighbor read fields of job %0d", tag));
       end
-      if (exp_epoch[slot] != command.tag.epoch) fail("neighbor read before its expectation");
+      if (exp_epoch[slot] != tid.epoch) fail("neighbor read before its expectation");
       next_strobe[slot] = NEIGHBOR_STROBE + 1;
       neighbor_reads++;
       return;
@@ -622,7 +628,7 @@ module tb_sched_retry;
       fail($sformatf("read command fields of job %0d", tag));
     end
     // a stopped stage may clear its expectation while its commands drain
-    if (exp_epoch[slot] != command.tag.epoch || next_strobe[slot] < 0) begin
+    if (exp_epoch[slot] != tid.epoch || next_strobe[slot] < 0) begin
       fail("read command before its expectation");
     end
     if (int'(command.strobe) != next_strobe[slot]) begin
@@ -668,9 +674,9 @@ module tb_sched_retry;
             && !retry_assembler_expect.strobe_mask[NEIGHBOR_STROBE]) begin
           neighbor_skips++;
         end
-        // every stage start advances the slot's sense epoch by one, modulo 64
+        // every stage start advances the slot's sense epoch by one
         if (stage_starts[slot] > 0
-            && int'(retry_assembler_expect.jid.epoch) != (stage_epoch[slot] + 1) % 64) begin
+            && int'(retry_assembler_expect.jid.epoch) != (stage_epoch[slot] + 1) % SENSE_EPOCHS) begin
           fail($sformatf("slot %0d stage %0d has sense epoch %0d after %0d", slot,
                          stage_starts[slot], retry_assembler_expect.jid.epoch,
                          stage_epoch[slot]));
@@ -686,11 +692,13 @@ module tb_sched_retry;
       end
     end
     if (rst_n && m_axis_rcmd_tvalid && m_axis_rcmd_tready) begin
-      lsh_rcmd_t command;
-      packet_t   packet;
-      command = lsh_rcmd_t'(m_axis_rcmd_tdata);
-      check_command(command);
-      packet.jid    = command.tag;
+      lsh_rcmd_t     command;
+      lsh_sense_id_t command_tid;
+      packet_t       packet;
+      command     = lsh_rcmd_t'(m_axis_rcmd_tdata);
+      command_tid = lsh_sense_id_t'(m_axis_rcmd_tid);
+      check_command(command, command_tid);
+      packet.jid    = command_tid;
       packet.strobe = int'(command.strobe);
       packet.due    = cycle + int'($urandom_range(4, 120));
       if (stress != 0 && $urandom_range(99) < 3) begin
@@ -1708,7 +1716,7 @@ module tb_sched_retry;
       most = 0;
       for (int s = 0; s < NUM_SLOTS; s++) if (stage_starts[s] > most) most = stage_starts[s];
       $display("most stages in one slot: %0d", most);
-      if (most <= 2 * 64) fail("no slot took every sense epoch twice");
+      if (most <= 2 * CARRY_STAGES) fail("no slot carried out of the epoch's low six bits twice");
     end
     if (neighbor != 0) begin
       $display("neighbor reads %0d, neighbor stages without a read %0d", neighbor_reads,

@@ -73,7 +73,7 @@ retry_first_pass_neighbor_FILES := dv/sched_retry/retry_first_pass.f
 retry_first_pass_neighbor_TOP   := tb_retry_first_pass
 retry_first_pass_neighbor_ARGS  := +seed=23 +jobs=400 +neighbor=1
 
-# sense epochs of the stages of each slot, two rounds of 64 or more
+# sense epochs of the stages of each slot, more than 128 stages in a slot
 TESTS += sched_retry_epochs
 sched_retry_epochs_FILES := dv/sched_retry/sched_retry.f
 sched_retry_epochs_TOP   := tb_sched_retry

@@ -15,6 +15,7 @@ module lsh_nand_bfm
     input  logic                   clk,
     input  logic                   rst_n,
     input  logic [           63:0] rcmd_tdata,
+    input  logic [SENSE_TID_W-1:0] rcmd_tid,
     input  logic                   rcmd_tvalid,
     output logic                   rcmd_tready,
     output logic [          255:0] sense_tdata,
@@ -162,7 +163,7 @@ module lsh_nand_bfm
   // Read commands
   // ===========================================================================
 
-  function automatic void accept_command(logic [63:0] command);
+  function automatic void accept_command(logic [63:0] command, logic [SENSE_TID_W-1:0] tid);
     longint unsigned key;
     int job;
     int strobe;
@@ -183,8 +184,12 @@ module lsh_nand_bfm
     };
     strobe = int'(command[44:42]);
     offset = int'($signed(command[52:45]));
-    slot = int'(command[53+:TID_SLOT_W]);
-    epoch = int'(command[53+TID_SLOT_W+:TID_EPOCH_W]);
+    slot = int'(tid[TID_SLOT_W-1:0]);
+    epoch = int'(tid[TID_SLOT_W+:TID_EPOCH_W]);
+    if (command[63:53] != '0) begin
+      $error("read command with reserved bits set: %h", command);
+      errors++;
+    end
     // a neighbor read names its aggressor page, so it is matched by its slot
     if (strobe == NEIGHBOR_STROBE) begin
       job = slot_owner[slot];
@@ -328,7 +333,7 @@ module lsh_nand_bfm
         read.codeword = 0;
       end
     end
-    read.tag = command[53+:SENSE_TID_W];
+    read.tag = tid;
     read.ready_cycle = cycle +
         longint'(random_range(random_state, nand_latency_min, nand_latency_max));
     read.copy = 1'b0;
@@ -363,7 +368,7 @@ module lsh_nand_bfm
     if (!rst_n) begin
       rcmd_tready <= !rcmd_hold;
     end else begin
-      if (rcmd_tvalid && rcmd_tready) accept_command(rcmd_tdata);
+      if (rcmd_tvalid && rcmd_tready) accept_command(rcmd_tdata, rcmd_tid);
       rcmd_tready <= !rcmd_hold && !stall(random_state);
     end
   end

@@ -23,9 +23,9 @@ package lsh_tb_pkg;
   localparam longint unsigned JOB_STRIDE = 64'h2000;
   localparam int NO_OFFSET = 9999;
 
-  // read tag {epoch, slot} of a read command and its packet's TID
+  // read tag {epoch, slot}, the TID of a read command and of its packet
   localparam int TID_SLOT_W = 5;
-  localparam int TID_EPOCH_W = 6;
+  localparam int TID_EPOCH_W = 14;
   localparam int SENSE_TID_W = TID_EPOCH_W + TID_SLOT_W;
   localparam int TID_EPOCHS = 1 << TID_EPOCH_W;
 

@@ -72,6 +72,7 @@ module tb_lsh_top;
   logic s_axis_desc_tready;
 
   logic [63:0] m_axis_rcmd_tdata;
+  logic [SENSE_TID_W-1:0] m_axis_rcmd_tid;
   logic m_axis_rcmd_tvalid;
   logic m_axis_rcmd_tready;
 
@@ -157,6 +158,7 @@ module tb_lsh_top;
       .s_axis_desc_tvalid(s_axis_desc_tvalid),
       .s_axis_desc_tready(s_axis_desc_tready),
       .m_axis_rcmd_tdata(m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid(m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid(m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready(m_axis_rcmd_tready),
       .s_axis_sense_tdata(s_axis_sense_tdata),
@@ -198,6 +200,7 @@ module tb_lsh_top;
       .clk(clk),
       .rst_n(rst_n),
       .rcmd_tdata(m_axis_rcmd_tdata),
+      .rcmd_tid(m_axis_rcmd_tid),
       .rcmd_tvalid(m_axis_rcmd_tvalid),
       .rcmd_tready(m_axis_rcmd_tready),
       .sense_tdata(nand_sense_tdata),
@@ -340,7 +343,7 @@ module tb_lsh_top;
   // ===========================================================================
 
   logic rcmd_waiting;
-  logic [63:0] rcmd_held;
+  logic [63+SENSE_TID_W:0] rcmd_held;
   logic aw_waiting;
   logic [56:0] aw_held;
   logic w_waiting;
@@ -352,7 +355,7 @@ module tb_lsh_top;
 
   always @(posedge clk) begin
     if (rst_n && edges_since_release >= 2) begin
-      if (rcmd_waiting && !(m_axis_rcmd_tvalid && m_axis_rcmd_tdata == rcmd_held))
+      if (rcmd_waiting && !(m_axis_rcmd_tvalid && {m_axis_rcmd_tid, m_axis_rcmd_tdata} == rcmd_held))
         fail("m_axis_rcmd dropped or changed a command before it was taken");
       if (aw_waiting && !(m_axi_awvalid && {
               m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
@@ -366,7 +369,7 @@ module tb_lsh_top;
         fail("s_axil R dropped or changed before it was taken");
     end
     rcmd_waiting <= rst_n && m_axis_rcmd_tvalid && !m_axis_rcmd_tready;
-    rcmd_held <= m_axis_rcmd_tdata;
+    rcmd_held <= {m_axis_rcmd_tid, m_axis_rcmd_tdata};
     aw_waiting <= rst_n && m_axi_awvalid && !m_axi_awready;
     aw_held <= {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst};
     w_waiting <= rst_n && m_axi_wvalid && !m_axi_wready;

@@ -74,6 +74,7 @@ module tb_lsh_topcfg;
   logic s_axis_desc_tready;
 
   logic [63:0] m_axis_rcmd_tdata;
+  logic [SENSE_TID_W-1:0] m_axis_rcmd_tid;
   logic m_axis_rcmd_tvalid;
   logic m_axis_rcmd_tready;
 
@@ -155,6 +156,7 @@ module tb_lsh_topcfg;
       .s_axis_desc_tvalid(s_axis_desc_tvalid),
       .s_axis_desc_tready(s_axis_desc_tready),
       .m_axis_rcmd_tdata(m_axis_rcmd_tdata),
+      .m_axis_rcmd_tid(m_axis_rcmd_tid),
       .m_axis_rcmd_tvalid(m_axis_rcmd_tvalid),
       .m_axis_rcmd_tready(m_axis_rcmd_tready),
       .s_axis_sense_tdata(s_axis_sense_tdata),
@@ -196,6 +198,7 @@ module tb_lsh_topcfg;
       .clk(clk),
       .rst_n(rst_n),
       .rcmd_tdata(m_axis_rcmd_tdata),
+      .rcmd_tid(m_axis_rcmd_tid),
       .rcmd_tvalid(m_axis_rcmd_tvalid),
       .rcmd_tready(m_axis_rcmd_tready),
       .sense_tdata(nand_sense_tdata),

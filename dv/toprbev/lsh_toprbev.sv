@@ -10,20 +10,20 @@ module lsh_toprbev
   import lsh_pkg::*;
   import lsh_tb_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic         [63:0] m_axis_rcmd_tdata,
-    input logic                m_axis_rcmd_tvalid,
-    input logic                m_axis_rcmd_tready,
-    input logic         [39:0] m_axi_awaddr,
-    input logic         [ 7:0] m_axi_awlen,
-    input logic                m_axi_awvalid,
-    input logic                m_axi_awready,
-    input logic        [255:0] m_axi_wdata,
-    input logic                m_axi_wvalid,
-    input logic                m_axi_wready,
-    input logic                output_retry_verdict_valid,
-    input lsh_verdict_t        output_retry_verdict
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic       [SENSE_TID_W-1:0] m_axis_rcmd_tid,
+    input logic                         m_axis_rcmd_tvalid,
+    input logic                         m_axis_rcmd_tready,
+    input logic       [           39:0] m_axi_awaddr,
+    input logic       [            7:0] m_axi_awlen,
+    input logic                         m_axi_awvalid,
+    input logic                         m_axi_awready,
+    input logic       [          255:0] m_axi_wdata,
+    input logic                         m_axi_wvalid,
+    input logic                         m_axi_wready,
+    input logic                         output_retry_verdict_valid,
+    input lsh_verdict_t                 output_retry_verdict
 );
 
   // ===========================================================================
@@ -387,7 +387,7 @@ module lsh_toprbev
   int group_granted;
   int grants_checked;
   int worst_wait;
-  logic [63:0] commands[$];
+  logic [SENSE_TID_W-1:0] commands[$];
 
   initial begin
     last_queue = -1;
@@ -501,16 +501,16 @@ module lsh_toprbev
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && m_axis_rcmd_tvalid && m_axis_rcmd_tready) commands.push_back(m_axis_rcmd_tdata);
+    if (rst_n && m_axis_rcmd_tvalid && m_axis_rcmd_tready) commands.push_back(m_axis_rcmd_tid);
   end
 
   // the NAND model has taken the command at the rising edge
   always @(negedge clk) begin
     int job;
-    logic [63:0] command;
+    logic [SENSE_TID_W-1:0] tid;
     while (commands.size() > 0) begin
-      command = commands.pop_front();
-      job = slot_job(int'(command[57:53]));
+      tid = commands.pop_front();
+      job = slot_job(int'(tid[TID_SLOT_W-1:0]));
       if (job < 0 || granted[job] || member_reads_seen[job] == 0) continue;
       granted[job] = 1'b1;
       grant_cycle[job] = cycle;

@@ -5,7 +5,7 @@
 bind lsh_top lsh_toprbev u_toprbev (
     .clk                       (clk),
     .rst_n                     (rst_n_sync),
-    .m_axis_rcmd_tdata         (m_axis_rcmd_tdata),
+    .m_axis_rcmd_tid           (m_axis_rcmd_tid),
     .m_axis_rcmd_tvalid        (m_axis_rcmd_tvalid),
     .m_axis_rcmd_tready        (m_axis_rcmd_tready),
     .m_axi_awaddr              (m_axi_awaddr),

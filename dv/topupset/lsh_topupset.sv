@@ -45,6 +45,7 @@ module lsh_topupset
     input logic                   s_axis_sense_tvalid,
     input logic                   s_axis_sense_tready,
     input logic [           63:0] m_axis_rcmd_tdata,
+    input logic [SENSE_TID_W-1:0] m_axis_rcmd_tid,
     input logic                   m_axis_rcmd_tvalid,
     input logic                   m_axis_rcmd_tready,
     input logic [           39:0] m_axi_awaddr,
@@ -737,7 +738,7 @@ module lsh_topupset
     int decodes;
     if (rst_n && m_axis_rcmd_tvalid && m_axis_rcmd_tready && m_axis_rcmd_tdata[44:42] == 3'd0)
     begin
-      slot = int'(m_axis_rcmd_tdata[57:53]);
+      slot = int'(m_axis_rcmd_tid[TID_SLOT_W-1:0]);
       job = slot_job(slot);
       if (job >= 0) begin
         decodes = int'(u_retry.slot_q[slot].decodes);

@@ -38,6 +38,7 @@ bind lsh_top lsh_topupset u_topupset (
     .s_axis_sense_tvalid         (s_axis_sense_tvalid),
     .s_axis_sense_tready         (s_axis_sense_tready),
     .m_axis_rcmd_tdata           (m_axis_rcmd_tdata),
+    .m_axis_rcmd_tid             (m_axis_rcmd_tid),
     .m_axis_rcmd_tvalid          (m_axis_rcmd_tvalid),
     .m_axis_rcmd_tready          (m_axis_rcmd_tready),
     .m_axi_awaddr                (m_axi_awaddr),
