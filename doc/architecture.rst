@@ -220,9 +220,13 @@ first-pass pick has the depth of the min-sum pick without the engine choice.
 -------------------
 
 lsh_retry holds the job table and the slot epochs, drives m_axis_rcmd and
-decides every stage outcome. Each slot keeps a six-bit sense epoch, which
-the read command tag and the stage expectation carry. Its low three bits are
-the epoch of the job identity {epoch, slot} that the other units see. It
+decides every stage outcome. Each slot keeps a 14-bit sense epoch, which
+the read command's TID and the stage expectation carry. Its low three bits
+are the epoch of the job identity {epoch, slot} that the other units see. A
+slot is not picked for the stage that would begin the other half of its
+epoch range until 17 ticks of a shared 2^16-cycle prescaler have passed
+since it began the current half, which is always more than the 2^20 cycles
+of the interface specification, section 5.3. It
 releases a slot when the job has ended, the record is written, the engines
 and the assembler have let it go and no read is outstanding. Each slot
 records whether the scheduler and engines or the output hold its job. A slot

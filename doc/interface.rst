@@ -66,10 +66,11 @@ s_axis_desc_tdata       in    128    descriptor, one per beat
 s_axis_desc_tvalid      in    1
 s_axis_desc_tready      out   1
 m_axis_rcmd_tdata       out   64     read command, one per beat
+m_axis_rcmd_tid         out   19     {epoch, slot} of the read
 m_axis_rcmd_tvalid      out   1
 m_axis_rcmd_tready      in    1
 s_axis_sense_tdata      in    256    one codeword column of sense bits per beat
-s_axis_sense_tid        in    11     {epoch, slot} of the read
+s_axis_sense_tid        in    19     {epoch, slot} of the read
 s_axis_sense_tuser      in    3      strobe index of the read
 s_axis_sense_tlast      in    1      last beat of a packet
 s_axis_sense_tvalid     in    1
@@ -136,6 +137,8 @@ ASCII string "123456789" is 0xE3069283.
 
 A read command is one 64-bit beat of m_axis_rcmd. It asks the channel to read
 one codeword with one read-level offset and to return it as one sense packet.
+Its TID is the read's tag {epoch[13:0], slot[4:0]}, which the channel returns
+as the packet's TID.
 
 =========== ======== =====================================================
 Bits        Field    Meaning
@@ -149,7 +152,7 @@ Bits        Field    Meaning
 [44:42]     strobe   0 for the hard read, 1 to 6 for the extra strobes,
                      7 for the neighbor read of section 5.9
 [52:45]     offset   signed read-level offset in threshold steps
-[63:53]     tag      {epoch[5:0], slot[4:0]}, returned as the packet's TID
+[63:53]     --       reserved, driven 0
 =========== ======== =====================================================
 
 3.4 Sense packet
@@ -158,7 +161,7 @@ Bits        Field    Meaning
 A sense packet is the beats of s_axis_sense up to and including the one with
 TLAST. A well-formed packet has exactly 148 beats. Beat c carries column c,
 tdata[z] being the bit read for codeword bit 256c + z. TID and TUSER are taken
-from the first beat, TID being the read command's tag and TUSER its strobe
+from the first beat, TID being the read command's TID and TUSER its strobe
 index.
 
 The bin of a codeword bit is the number of a stage's reads that returned 1 for
@@ -487,7 +490,7 @@ by the block.
 A stage holds a signed read offset o, a strobe count code (0, 1, 2 or 3 for
 0, 2, 4 or 6 strobes), an unsigned step, an LLR table choice and a neighbor
 flag with a neighbor page type (section 5.9). Every stage starts
-by advancing the slot's epoch by one, modulo 64, and issues its hard read and
+by advancing the slot's epoch by one, modulo 2^14, and issues its hard read and
 then its strobes in index order, and a neighbor stage then its neighbor read
 (section 5.9), all tagged with {epoch, slot}. The hard read
 has offset sat8(o + t), where t is the job's tracked offset and sat8 limits
@@ -544,12 +547,16 @@ outstanding. A strobe has been received in a stage once a packet of it has
 counted there. Any other packet is dropped without counting, so a repeated or
 late packet never stands in for a read that is still in flight.
 
-The epoch is six bits wide, so a slot takes the same epoch again at its 64th
-later stage. A packet, a copy included, must therefore reach the port before
-its slot has started 64 more stages after the stage whose read it answers.
-The promise above holds for every packet that does. The slot's read
-commands show its stages, because each stage advances the epoch they carry
-by one. A later packet can be taken as the read of the current stage.
+A packet, a copy included, that reaches the port within 2^20 cycles of the
+read command it answers is classified against the stage of that read or a
+later one, and is never taken as the read of a later stage. The epoch is 14
+bits wide. A slot whose next stage would begin the other half of its epoch
+range waits before that stage until 2^20 cycles have passed since it began
+its current half, so it never takes an epoch value again within 2^20 cycles.
+This wait only binds when a slot starts more than 8,192 stages in 2^20
+cycles, and no throughput figure depends on it. A packet that arrives later
+than 2^20 cycles after its read can be taken as the read of the current
+stage.
 
 s_axis_sense accepts a beat in every cycle while the packets are 148 beats
 long. Shorter packets can lower the rate, because their merges meet in the
