@@ -187,7 +187,7 @@ module lsh_retry_formal
   localparam int SLOT_BITS = $bits(slot_state_t);
   localparam int PHASE_LSB = phase_lsb();
   localparam int UPSET_WIDTH = 8;
-  localparam int UPSET_LSB[4] = '{624, 466, 308, 150};
+  localparam int UPSET_LSB[4] = '{656, 490, 324, 158};
 
   function automatic int phase_lsb();
     slot_state_t                 probe;
