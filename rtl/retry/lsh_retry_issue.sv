@@ -143,12 +143,12 @@ module lsh_retry_issue
   // Epoch pacing
   // ===========================================================================
 
-  logic [ PACE_PRESCALE_W-1:0]                   pace_prescale_q;
-  logic                                          pace_tick;
-  logic                                          pace_clear;
-  logic [       NUM_SLOTS-1:0][PACE_COUNT_W-1:0] pace_count_q;
-  logic [       NUM_SLOTS-1:0]                   pace_hold;
-  logic [       NUM_SLOTS-1:0]                   pace_request;
+  logic [PACE_PRESCALE_W-1:0]                   pace_prescale_q;
+  logic                                         pace_tick;
+  logic                                         pace_clear;
+  logic [      NUM_SLOTS-1:0][PACE_COUNT_W-1:0] pace_count_q;
+  logic [      NUM_SLOTS-1:0]                   pace_hold;
+  logic [      NUM_SLOTS-1:0]                   pace_request;
 
   assign pace_tick  = pace_prescale_q == '1;
   assign pace_clear = issue_stage_valid && issue_stage_epoch[EPOCH_HALF_W-1:0] == '0;

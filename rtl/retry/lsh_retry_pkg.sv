@@ -15,11 +15,10 @@ package lsh_retry_pkg;
   localparam int LOST_CYCLES = 1 << 20;
 
   // Epoch pacing
-  // A slot crosses into the other half of its epoch range only after more
-  // than LOST_CYCLES since it entered the current half, so no late packet
-  // within the lost-read horizon can name a live epoch. PACE_TICKS ticks of
-  // the prescaler after a clear always span more than LOST_CYCLES, because
-  // the first tick can come one cycle after the clear.
+  // A slot enters the other half of its epoch range only after more than
+  // LOST_CYCLES in the current half, so it never takes an epoch again within
+  // the lost-read horizon. One tick is added because the first tick can come
+  // one cycle after the count is cleared.
   localparam int PACE_PRESCALE_W = 16;
   localparam int PACE_TICKS = LOST_CYCLES / (1 << PACE_PRESCALE_W) + 1;
   localparam int PACE_COUNT_W = $clog2(PACE_TICKS + 1);
