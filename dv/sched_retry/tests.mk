@@ -78,3 +78,10 @@ TESTS += sched_retry_epochs
 sched_retry_epochs_FILES := dv/sched_retry/sched_retry.f
 sched_retry_epochs_TOP   := tb_sched_retry
 sched_retry_epochs_ARGS  := +seed=21 +jobs=600 +epochs=1
+
+# a slot's stage that begins the other half of its epoch range waits for
+# the lost-read horizon
+TESTS += retry_pacing
+retry_pacing_FILES := dv/sched_retry/retry_pacing.f
+retry_pacing_TOP   := tb_retry_pacing
+retry_pacing_ARGS  := +seed=1
