@@ -73,13 +73,11 @@ module tb_retry_pacing;
   logic        [        TID_W-1:0]                    m_axis_rcmd_tid;
   logic                                               m_axis_rcmd_tvalid;
 
-  assign regs_all_tbl_wr_valid = 1'b0;
-  assign regs_all_tbl_wr       = '0;
-  assign slot_first_pass       = '0;
-  assign slot_bank             = '0;
-  assign slot_page_type        = '0;
-  assign slot_stage            = '0;
-  assign slot_tracked_offset   = '0;
+  assign slot_first_pass     = '0;
+  assign slot_bank           = '0;
+  assign slot_page_type      = '0;
+  assign slot_stage          = '0;
+  assign slot_tracked_offset = '0;
 
   lsh_retry_issue u_issue (
       .clk                           (clk),
@@ -214,12 +212,22 @@ module tb_retry_pacing;
     half_begins = 0;
     other_stages = 0;
     other_at_request = 0;
+    regs_all_tbl_wr_valid = 1'b0;
+    regs_all_tbl_wr = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
     // A slot counts as entering its first half at reset.
     half_begin_cycle = cycle;
-    slot_active[TEST_SLOT] = 1'b1;
+
+    // stage 0 of page type 0 in bank 0: the hard read alone
+    @(posedge clk);
+    regs_all_tbl_wr_valid <= 1'b1;
+    regs_all_tbl_wr.table_id <= TBL_RETRY;
+    @(posedge clk);
+    regs_all_tbl_wr_valid <= 1'b0;
+
+    slot_active[TEST_SLOT]  = 1'b1;
     slot_active[OTHER_SLOT] = 1'b1;
     while (half_begins < HALF_BEGINS && cycle < CYCLE_LIMIT) @(posedge clk);
     if (half_begins < HALF_BEGINS)
