@@ -21,15 +21,19 @@ code is not started. No data corruption or hang is known. The misses and
 weaknesses of this release are listed in dv/known_issues.txt.
 
 This revision of release 1.4 mends faults seen at the ports. The read
-command's tag and s_axis_sense_tid carry a six-bit epoch (TID is 11 bits),
-so a late copy of a sense packet is dropped unless its slot has started 64
-more stages since its read. A short first packet of a stage no longer
-leaves rows that later packets merge without a write. Queue weights act on
-the min-sum engines, a queue that comes back in debt is eligible at once, and
-credits are scaled to the longest capped decode in place of being clipped,
-on both the min-sum and the first-pass arbiters. QCFG.WEIGHT and QUANTUM
-refuse 0. The layout runs use minimum port delays of 0, so that the budgets
-of neighbouring units compose.
+command's tag leaves on a TID sideband, m_axis_rcmd_tid, and returns on
+s_axis_sense_tid with a 14-bit epoch (TID is 19 bits, and bits 63:53 of the
+read command are reserved). A slot never takes an epoch value again within
+2^20 cycles, so a late copy of a sense packet that reaches the port within
+2^20 cycles of its read is dropped as STALE, whatever its slot has done
+since. A short first packet of a stage no longer leaves rows that later
+packets merge without a write. Queue weights act on the min-sum engines,
+and credits are scaled to the longest capped decode in place of being
+clipped, on both the min-sum and the first-pass arbiters. A queue in debt
+with no ready job pays back its debt by top-ups at the rate of its weight,
+so weights also govern a queue that drains between its jobs. QCFG.WEIGHT
+and QUANTUM refuse 0. The layout runs use minimum port delays of 0, so that
+the budgets of neighbouring units compose.
 
 ## Block diagram
 
@@ -64,12 +68,14 @@ of neighbouring units compose.
   phase bit.
 - Admission with per-queue reservations and caps, weighted deficit round
   robin dispatch charged in engine cycles with credits scaled under the
-  longest capped decode, revocation of a loaded job for a queue that comes
-  back to the engines, queue abort and a per-job watchdog.
+  longest capped decode, debts kept and paid back at each queue's weight
+  while it has no ready job, revocation of a loaded job for a queue that
+  comes back to the engines, queue abort and a per-job watchdog.
 - Retry walk over per-page-type tables of up to 16 stages, hard read plus 0,
-  2, 4 or 6 strobes, and a six-bit epoch per stage, so that sense data that
-  arrives before its slot has started 64 more stages never merges into a
-  later stage.
+  2, 4 or 6 strobes, and a 14-bit epoch per stage, paced so that a slot
+  never takes an epoch value again within 2^20 cycles, so that sense data
+  that arrives within 2^20 cycles of its read never merges into a later
+  stage.
 - Soft-read assembler that accepts reads in any order at one beat per cycle,
   counts each strobe of a stage once and drops repeated and stale packets,
   and a 32-slot codeword buffer with 32 parity bits a row held in the SRAM
