@@ -146,65 +146,70 @@ The figures below were measured at the specified clock of 425 MHz by the
 make target named in each row. Targets are the specification's. Throughput
 figures give the mean decoder iterations of their workload, which is a
 3-bit soft-read mix. Rows without a mark were measured on the final RTL of
-f1ba1fb, in the CI rehearsals below unless the row says otherwise. Rows marked (a)
-come from the commit that froze the engines and the first-pass engine for
-release 1.4, and rows marked (b) from later commits of that release. No
-file that the runs of (a) and (b) compile or read has changed since, apart
-from the Makefile's layout, CI, compiler and mutant rules and the package
-lsh_pkg.sv, whose changes (the six-bit sense epoch and the types that carry
-it) no engine or first-pass module uses. Rows marked (c)
-ran on the RTL of release 1.4 before the repairs of this revision and were
-not run again.
+0a4e98b, in the CI rehearsal below unless the row says otherwise. Rows
+marked (a) come from the commit that froze the engines and the first-pass
+engine for release 1.4. No file that their runs compile or read has changed
+since, apart from the Makefile's layout, CI, compiler and mutant rules and
+the package lsh_pkg.sv. The package changed again in this revision, in the
+sense-identity and read-command types that carry the 14-bit epoch, and no
+engine or first-pass module uses them. `make accuracy` was started again on
+0a4e98b and had not ended when these figures were taken. `make fp-accuracy`
+and `make nbr-accuracy` ran again on 0a4e98b and gave the figures of their
+rows.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Engine cycles per iteration, team code table | about 280 plus stalls | 284.4 | `make sim T=engine_throughput SIM=verilator` |
 | Engine cycles per eight-iteration codeword | 3,482 or fewer | 2,275 | `make sim T=engine_throughput SIM=verilator` |
-| Block throughput, 48 jobs, soft mix | 1 GB/s | 1,079.4 MB/s, mean 8.04 iterations | `make sim T=top_throughput SIM=verilator` |
-| Per-engine throughput, same run | 500 MB/s | 539.7 MB/s | `make sim T=top_throughput SIM=verilator` |
-| Block throughput with a quarter of the decodes on neighbor stages | 1 GB/s (500 MB/s per engine) | 1,128.1 MB/s (564.0 per engine), mean 7.96 iterations | `make sim T=top_nbr_throughput SIM=verilator` |
+| Block throughput, 48 jobs, soft mix | 1 GB/s | 1,071.3 MB/s, mean 8.04 iterations | `make sim T=top_throughput SIM=verilator` |
+| Per-engine throughput, same run | 500 MB/s | 535.7 MB/s | `make sim T=top_throughput SIM=verilator` |
+| Block throughput with a quarter of the decodes on neighbor stages | 1 GB/s (500 MB/s per engine) | 1,138.7 MB/s (569.4 per engine), mean 7.96 iterations | `make sim T=top_nbr_throughput SIM=verilator` |
 | Light-queue share of engine cycles, every window of 256 decodes | 45% to 55% | 49.5% to 50.5% | `make sim T=top_fairness SIM=verilator` |
-| Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,576 cycles) | 2,208 cycles | `make sim T=top_fairness SIM=verilator` |
-| Same two figures, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55%; bound 6,591 cycles | 49.0% to 50.8%; 3,156 cycles | `make sim T=top_fairness_stall SIM=verilator` |
-| Same two figures, every heavy-queue job rebuilt from its stripe | 45% to 55%; bound 6,701 cycles | 49.7% to 50.9%, 15 member decodes in the measured run; 2,690 cycles | `make sim T=top_rb_fairness SIM=verilator` |
-| Weighted shares of engine cycles, queues of weight 3, 1 and 1 kept backlogged with capped decodes, 200 decodes | each within 10% of its weight's share | 59.0%, 21.0% and 20.0% | `make sim T=top_sched_weights_three SIM=verilator` |
+| Light-queue worst latency, NAND time excluded | isolated worst plus one capped decode (6,614 cycles) | 2,221 cycles | `make sim T=top_fairness SIM=verilator` |
+| Same two figures, heavy queue's profile with stall detection (W = 3, M = 0) | 45% to 55%; bound 6,605 cycles | 49.0% to 51.0%; 2,274 cycles | `make sim T=top_fairness_stall SIM=verilator` |
+| Same two figures, every heavy-queue job rebuilt from its stripe | 45% to 55%; bound 6,693 cycles | 49.7% to 50.9%, 15 member decodes in the measured run; 5,534 cycles | `make sim T=top_rb_fairness SIM=verilator` |
+| Weighted shares of engine cycles, queues of weight 3, 1 and 1 kept backlogged with capped decodes, 200 decodes | each within 10% of its weight's share | 58.5%, 21.0% and 20.5% | `make sim T=top_sched_weights_three SIM=verilator` |
 | Same, weights 3 and 1, one window of 160 decodes | 67.5% to 82.5% and 22.5% to 27.5% | 74.4% and 25.6% | `make sim T=top_sched_weights SIM=verilator` |
-| Same, weights 3 and 1 and weights 3, 1 and 1, modelled engines, 1,200 and 1,500 decodes | each within 10% of its weight's share | 74.6% to 75.0% against 25.0% to 25.4%; 59.0% to 60.2%, 19.9% to 20.7% and 19.9% to 20.7% | `make sim T=sched_weights_3_1 SIM=verilator`, and sched_weights_3_1_1 |
-| Light queue fed one job at a time and back in debt, heavy queue of capped decodes, QUANTUM 64, 1,024 and 4,096, heavy stall profile, light cap 1 | isolated worst plus one capped decode (3,045 to 3,064 cycles) | 2,721, 2,571, 2,539, 1,909 and 2,549 cycles | `make sim T=top_sched_light_wait SIM=verilator`, with _q64, _q4096, _stall and _cap1 |
+| Same, weights 3 and 1 and weights 3, 1 and 1, modelled engines, 1,200 and 1,500 decodes | each within 10% of its weight's share | 74.2% to 75.0% against 25.0% to 25.8%; 57.8% to 60.2%, 19.9% to 20.7% and 19.9% to 21.5% | `make sim T=sched_weights_3_1 SIM=verilator`, and sched_weights_3_1_1 |
+| Light queue fed one job at a time and back in debt, heavy queue of capped decodes, QUANTUM 64, 1,024 and 4,096, heavy stall profile, light cap 1 | isolated worst plus one capped decode (3,045 to 3,064 cycles) | 2,721, 2,590, 2,539, 2,710 and 2,549 cycles | `make sim T=top_sched_light_wait SIM=verilator`, with _q64, _q4096, _stall and _cap1 |
+| Shares of engine cycles with a light queue of one slot that drains between its jobs, beside a backlogged queue, capped decodes, 300 decodes, weights 1 and 7 (four seeds) and 1 and 3 | within 10% of its weight's share, the draining queue held to the upper limit and the backlogged queue to the lower (at most 13.75% and 27.5%, at least 78.75% and 67.5%) | 12.3% and 87.7% in each seed, light 12.1% to 12.9% in every window of 256 decodes; 24.3% and 75.7% at weights 1 and 3 | `make sim T=top_sched_drain_weights SIM=verilator`, with _seed2, _seed3, _seed4 and _w3 |
+| Same on the first-pass engine, weights 1 and 7, 300 capped first passes | at most 13.75% and at least 78.75% | 12.7% and 87.3%, light 12.1% to 12.5% in every window | `make sim T=top_fp_drain_weights SIM=verilator` |
+| Same in the scheduler unit testbench, weights 7 and 1, 1,600 jobs, min-sum decodes and first passes | 78.75% to 96.25% and 11.25% to 13.75% | 87.5% and 12.5% over 1,271 decodes in each; worst light wait 2,486 cycles against 8,816, at most 8 first passes ahead against 11 | `make sim T=sched_drain_share SIM=verilator`, and sched_fp_drain_share |
 | Light-queue share of engine cycles at QUANTUM 4,096, above one capped decode | 45% to 55% | 49.6% to 50.1% | `make sim T=top_sched_share_q4096 SIM=verilator` |
 | Decoding success at the float model's 90% point, 2,000 codewords, stall detection off and on (W = 3 with M = 0 and M = 16) (a) | 88% or more on the RTL | 89.6% in each, RTL equal to the bit-exact model on every codeword (float 89.2%) | `make accuracy` |
 | Mean engine cycles of the 208 failing decodes at that point (a) | reported | 2,274 with and without stall detection | `make accuracy` |
 | Stall set at cap 32, RTL success with W = 0, W = 3 and M = 0, W = 3 and M = 16 (a) | reported, RTL equal to the model | 100%, 100%, 99.95% (one decode that converges at iteration 17 stalls), equal on every codeword | `make accuracy` |
 | Stall set of 2,000 codewords at a raw bit error rate of 0.024, cap 8 (a) | reported, RTL equal to the model | 0% success under each profile, 0%, 7.05% and 16.4% stalled, mean engine cycles of failing decodes 2,274, 2,255 and 2,230 | `make accuracy` |
-| First-pass throughput, mean 3 first-pass iterations | 2 GB/s | 2,890.4 MB/s, mean 2.99 iterations | `make sim T=top_fp_throughput SIM=verilator` |
-| Soft min-sum throughput beside first-pass traffic | 1 GB/s (500 MB/s per engine), with 1 GB/s or more of first pass | 1,111.4 MB/s (555.7 per engine) beside 1,111.4 MB/s of first pass, half of the 2,222.7 MB/s of 96 jobs each way | `make sim T=top_fp_mixed_throughput SIM=verilator` |
+| First-pass throughput, mean 3 first-pass iterations | 2 GB/s | 2,894.9 MB/s, mean 2.99 iterations | `make sim T=top_fp_throughput SIM=verilator` |
+| Soft min-sum throughput beside first-pass traffic | 1 GB/s (500 MB/s per engine), with 1 GB/s or more of first pass | 1,076.3 MB/s (538.1 per engine) beside 1,076.3 MB/s of first pass, half of the 2,152.5 MB/s of 96 jobs each way | `make sim T=top_fp_mixed_throughput SIM=verilator` |
 | Light-queue share of first-pass engine cycles, every 256-decode window, and worst latency | 45% to 55%; bound 6,149 cycles | 48.8% to 51.3%; 5,613 cycles | `make sim T=top_fp_fairness SIM=verilator` |
 | First passes of another queue ahead of a ready light first-pass job, capped heavy first passes, QUANTUM 1,024 | at most two | at most two over 28 light first passes | `make sim T=top_fp_wait_bound SIM=verilator` |
-| Light-queue share of first-pass engine cycles, both queues backlogged, QUANTUM 1,024 and 64 | 45% to 55% | 54.3% and 52.6% | `make sim T=top_fp_share_cycles SIM=verilator`, and _q64 |
-| First-pass success at several raw bit error rates, 2,000 codewords each (b) | reported, RTL equal to the model | 90% succeed at 0.00246, RTL equal to the model on all 18,000 codewords | `make fp-accuracy` |
-| Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords (b) | the neighbor stage succeeds on more, RTL equal to the model | neighbor 100.00%, plain 62.05%, RTL equal to the bit-exact model on every codeword | `make nbr-accuracy` |
+| Light-queue share of first-pass engine cycles, both queues backlogged, QUANTUM 1,024 and 64 | 45% to 55% | 54.3% and 53.1% | `make sim T=top_fp_share_cycles SIM=verilator`, and _q64 |
+| First-pass success at several raw bit error rates, 2,000 codewords each | reported, RTL equal to the model | 90% succeed at 0.00246, RTL equal to the model on all 18,000 codewords | `make fp-accuracy` |
+| Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords | the neighbor stage succeeds on more, RTL equal to the model | neighbor 100.00%, plain 62.05%, RTL equal to the bit-exact model on every codeword | `make nbr-accuracy` |
 | Rebuilt jobs over the wear sets, stripes of 3 to 16 entries, matching the model in every record, data write and counter | all | 24 of 24 in both simulators, 21 REBUILT over 198 member walks | `make sim T=top_rb_wear SIM=verilator`, and `SIM=main` |
-| Same, long run | all | 120 of 120 (96 REBUILT, 24 OK, 1,016 member walks with 1,186 decodes) in Verilator, without coverage counters | `make test LONG=1` (top_rb_wear_long) |
-| Long runs of use case 1 and beyond: three wear sets of 700 jobs, 712 jobs with stall profiles, 701 with first passes, 600 with neighbor stages, every record and data write matching the model | all | all pass in Verilator, without coverage counters | `make test LONG=1` (top_e2e_long, _2, _3, top_e2e_stall_long, top_fp_long, top_nbr_wear_long) |
-| Long throughput and fairness runs | 1 GB/s; 45% to 55% and the latency bound | 1,483.8 MB/s (741.9 per engine) over 400 jobs; light share 49.3% to 50.2% and worst 5,367 cycles against 6,879 over 2,208 jobs; first pass 2,906.8 MB/s, mixed 2,735.7 MB/s, first-pass light share 49.0% to 51.4% and worst 5,422 against 6,175 | `make test LONG=1` (top_throughput_long, top_fairness_long, top_fp_throughput_long, top_fp_mixed_throughput_long, top_fp_fairness_long) |
-| Synthesized block under top_smoke, and its reset from unknown flop values | pass | pass, both | `make gate` |
-| Rebuild latency, grant to record, 3, 7 and 15 members, with NAND time and without | reported | 3 members 4,713 and 3,512 cycles (11.1 and 8.3 us), 7 members 10,591 and 7,922 (24.9 and 18.6 us), 15 members 22,109 and 16,344 (52.0 and 38.5 us) | `make sim T=top_rb_latency SIM=main` |
+| Same, long run | all | 120 of 120 (96 REBUILT, 24 OK, 1,016 member walks with 1,186 decodes) in Verilator, without coverage counters, on f1ba1fb, because its run on 0a4e98b had not ended when these figures were taken | `make test LONG=1` (top_rb_wear_long) |
+| Long runs of use case 1 and beyond: three wear sets of 700 jobs, 712 jobs with stall profiles, 701 with first passes, 600 with neighbor stages, every record and data write matching the model | all | all pass in Verilator on 0a4e98b, without coverage counters | `make test LONG=1` (top_e2e_long, _2, _3, top_e2e_stall_long, top_fp_long, top_nbr_wear_long) |
+| Long throughput and fairness runs | 1 GB/s; 45% to 55% and the latency bound | 1,477.5 MB/s (738.7 per engine) over 400 jobs; light share 49.3% to 50.2% and worst 5,359 cycles against 6,887 over 2,208 jobs; first pass 2,906.8 MB/s, mixed 2,762.5 MB/s, first-pass light share 49.0% to 51.4% and worst 5,422 against 6,175 | `make test LONG=1` (top_throughput_long, top_fairness_long, top_fp_throughput_long, top_fp_mixed_throughput_long, top_fp_fairness_long) |
+| Synthesized block under top_smoke, and its reset from unknown flop values | pass | pass, both, on the netlist of 0a4e98b | `make gate` |
+| Rebuild latency, grant to record, 3, 7 and 15 members, with NAND time and without | reported | 3 members 4,713 and 3,513 cycles (11.1 and 8.3 us), 7 members 10,591 and 7,923 (24.9 and 18.6 us), 15 members 22,109 and 16,345 (52.0 and 38.5 us), in Verilator in the CI rehearsal | `make sim T=top_rb_latency SIM=verilator` |
 | Rebuild outcomes, broken maps, member walks, stops, faults, grant order and table changes, each record matching the model | pass | pass in Verilator in the CI rehearsal | `make sim T=top_rb_outcomes SIM=verilator`, with top_rb_maps, _members, _stops, _faults, _grant and _tables |
-| Late copy of a sense packet 8 and 63 stages after its read, short first packets of a stage, WEIGHT and QUANTUM written with 0 | copy dropped as STALE; SENSE_MALFORMED and no BUF_PARITY; SLVERR and every job ends | pass in Verilator in the CI rehearsal | `make sim T=top_sense_epoch_wrap SIM=verilator`, with top_sense_short_first and top_zero_credit |
+| Late copy of a sense packet that reaches the port within 2^20 cycles of its read, after 64 stages of its slot, six cases | copy dropped as STALE, the slot's new job ending with its own data | pass in each case, every copy within 59,349 cycles of the offer of its job, in Verilator in the CI rehearsal | `make sim T=top_sense_copy_late SIM=verilator` |
+| Late copy of a sense packet 8 and 64 stages after its read, short first packets of a stage, WEIGHT and QUANTUM written with 0 | copy dropped as STALE; SENSE_MALFORMED and no BUF_PARITY; SLVERR and every job ends | pass in Verilator in the CI rehearsal | `make sim T=top_sense_epoch_wrap SIM=verilator`, with top_sense_short_first and top_zero_credit |
 | Tables rewritten under traffic, queue abort, reset of each port, mixed-feature soak and control upsets of every unit, only the job in hand changed | pass | pass in Verilator in the CI rehearsal | `make sim T=top_tables_under_traffic SIM=verilator`, with top_abort_queue, top_reset_offer, top_soak_mixed, topupset_* and topnbr_phases |
 | Success reported with a nonzero syndrome or a CRC-32C mismatch | never | never; every record of every top-level test is checked against the model | `make test` |
-| Line coverage of the shipped RTL | 90% | 98.5% (5,693 of 5,778), in the CI rehearsal below | `make coverage` |
-| Branch coverage of the shipped RTL | 90% | 97.2% (2,375 of 2,444), same runs | `make coverage` |
-| Test-plan cover points hit | all | 160 of 160, same runs, the rebuild points of the retry, stripe and output checkers included | `make coverage` |
+| Line coverage of the shipped RTL | 90% | 98.5% (5,694 of 5,779), in the CI rehearsal below | `make coverage` |
+| Branch coverage of the shipped RTL | 90% | 97.2% (2,379 of 2,448), same runs | `make coverage` |
+| Test-plan cover points hit | all | 162 of 162, same runs, the rebuild points of the retry, stripe and output checkers included | `make coverage` |
 | Formal proofs at reduced sizes | every proof decided | 5 of 5 in the CI rehearsal: fifo_dup, sched_slots, sched_wdrr, sched_fp_wdrr (the deficit proofs bounded at 12 cycles) and retry_jobs | `make formal` |
 | Mutants killed, proved equivalent or waived | 30, at most two waived | 40 killed and 2 waived of 51 rows, every row run in the main simulator in the CI rehearsal; of the 9 survivors left to proofs, 007, 012, 013 and 022 were proved on release 1.4, whose files of theirs have not changed, and the proofs of 028, 029, 032, 036 and 039 did not end on release 1.4 and were not made again, so those five stay unresolved (listed, doc/verification.rst, section 6) | `make mutants` |
-| Synthesis, whole block, slow corner | 2.353 ns met | met, 49 ps, 1,216,361 cells, 201,967 flops, 681 macros | `make synth` |
-| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 of 16 unit runs pass with minimum port delays of 0: lsh_sched on the final RTL, lsh_regs, lsh_retry and lsh_assembler on an earlier commit of this revision and the other twelve on release 1.4 before the repairs, none of whose files has changed since (doc/physical.rst, section 3.2) | `make pnr` |
-| Place and route of the whole block at 8 queues, 16 slots and 16 lanes (c) | routed, no DRC, no negative slack, equivalent | routed, DRC 0, WC setup 145.2 ps and BC hold 7.4 ps spare with minimum port delays of 0, but its open-tool equivalence did not end, so the run fails (listed) | `make pnr PNR_UNITS=top` |
+| Synthesis, whole block, slow corner | 2.353 ns met | met, 19 ps, 1,212,150 cells, 202,749 flops, 681 macros, on 0a4e98b | `make synth` |
+| Place and route by unit, WC and BC | routed, no DRC, no negative slack, equivalent | 16 of 16 unit runs pass on 0a4e98b with minimum port delays of 0 (doc/physical.rst, section 3.2) | `make pnr` |
+| Place and route of the whole block at 8 queues, 16 slots and 16 lanes | routed, no DRC, no negative slack, equivalent | routed on 0a4e98b, DRC 0, WC setup 203.4 ps and BC hold 4.3 ps spare with minimum port delays of 0, but its open-tool equivalence had not ended when these figures were taken, as in the earlier attempts, so the run fails (listed) | `make pnr PNR_UNITS=top` |
 | Lint of the shipped top and of every layout build | no warning unwaived | pass, pass (17 builds) | `make lint`, `make lint-layouts` |
 | Elaboration under chip rules | no latch, loop, undriven or multiply driven net | pass, in the CI rehearsal | `make elab` |
 | Slot protocol model | no error | no error, 5,874,492 states | `make model` |
-| CPU time of a whole CI run, user and system with children | below 10,000 s | 12,825 s in the CI rehearsal below on an otherwise idle machine, and 10,969 s in one on f1ba1fb shared with other runs, so the target is missed (listed); 15,330 s before the Verilator builds moved to clang and the mutant runs to the main simulator | `.ci/run` |
+| CPU time of a whole CI run, user and system with children | below 10,000 s | 11,894 s in the CI rehearsal below on a machine shared with other runs, so the target is missed (listed); 12,825 s in an earlier rehearsal on an otherwise idle machine, and 15,330 s before the Verilator builds moved to clang and the mutant runs to the main simulator | `.ci/run` |
 
 Every throughput figure uses the team's code table,
 dv/tests/cases/code_table.hex, which dv/model/lsh_code.py generates from its
@@ -269,11 +274,12 @@ is not a margin (doc/physical.rst, section 2.2). The units that were
 placed and routed, their sizes and the misses are listed in
 doc/physical.rst. `make accuracy`, `make fp-accuracy`, `make nbr-accuracy`
 and the long runs of `make test LONG=1` run outside CI, before a release.
-The last `make accuracy` took 52 minutes on three processes, `make
-fp-accuracy` 8 minutes on two and `make nbr-accuracy` 7 minutes on two.
-On the final RTL every test of `make test` passed in both simulators, the
-top-level tests in the main simulator by runs outside CI, the long runs of
-`make test LONG=1` ran in Verilator only, and `make gate` ran on the
+The last complete `make accuracy` took 52 minutes on three processes. On
+0a4e98b, on a shared machine, `make fp-accuracy` took 24 minutes and `make
+nbr-accuracy` 3 minutes, each on three processes. On the final RTL every
+test passed in Verilator, and the main simulator ran the unit tests,
+top_smoke, top_e2e_wear and top_rb_wear in the CI rehearsal. The long runs
+of `make test LONG=1` ran in Verilator only, and `make gate` ran on the
 netlist of `make synth`.
 
 ## Build and test
@@ -292,8 +298,7 @@ gate-level runs, place and route and the mutant proofs), which
 
 CI aims at less than 10,000 s of CPU time (user and system, children
 included), so that a machine of two cores ends it well within the two
-hours that CI is given, and the last rehearsals needed 10,969 s and 12,825 s
-(listed).
+hours that CI is given. The last rehearsal needed 11,894 s (listed).
 It runs every test in Verilator, whose runs also give the coverage, and
 runs in the main simulator the unit tests, three top-level tests
 (top_smoke, top_e2e_wear and top_rb_wear) and the mutant rows. The C++ of
@@ -319,32 +324,27 @@ mutants and each main-simulator image once the last run of its file list
 and top is done. The run ends with the test count and the time from its
 start at which each stage ended, which `make summary` prints again.
 
-Two rehearsals of `.ci/run` were made on fresh clones, with an empty HOME
-and CI=true, on 8 cores. The first took commit f1ba1fb, which holds the
-final RTL, on cores shared with the long runs of `make test LONG=1`, a
-layout run, `make synth` and `make gate`. It took 2,071 s and 10,969 s of
-CPU time (10,742 user and 227 system, children included). The second took
-commit 3bfcd4e, whose Makefile also falls back to g++ where no clang is
-installed, on an otherwise idle machine. It took 1,670 s and 12,825 s of
-CPU time (12,542 user and 283 system), so the CPU time of one run varies
-by about a sixth on this machine. Each passed all 324 test results, with
-elaboration, lint, the five proofs, the mutant rows and coverage. Both are
-above the 10,000 s aimed at, and by the larger figure alone a machine of two
-cores needs at least 107 minutes of its two hours. No rehearsal pinned to
-two cores was made. The later commits change documents and
-dv/known_issues.txt, whose edits excuse no failure of the run. The table
-below gives the time from its start at which each stage of the second
-rehearsal ended.
+The last rehearsal of `.ci/run` was made on a fresh clone of 323dee3,
+which holds the final RTL of 0a4e98b and later documents, with an empty
+HOME and CI=true, on 8 cores. The cores were shared with layout runs, the
+long runs of `make test LONG=1` and the accuracy runs. It took 44 minutes
+and 11,894 s of CPU time (11,644 user and 250 system, children included),
+and passed all 337 test results, with elaboration, lint, the five proofs,
+the mutant rows and coverage. Earlier rehearsals needed 12,825 s on an
+otherwise idle machine and 10,969 s on a shared one, so the CPU time of one
+run varies by about a sixth on this machine, and by every figure the
+10,000 s aimed at is missed. No rehearsal pinned to two cores was made. The table below gives
+the time from its start at which each stage of the last rehearsal ended.
 
 | Stage | Ended at |
 | --- | --- |
-| top-level build of the long lane (Verilator) | 229 s |
-| block builds (Verilator) | 505 s |
-| top_read_lost, the longest test (Verilator) | 648 s |
-| build phase (Verilator builds, vectors, first main-simulator runs) | 650 s |
-| formal proofs | 850 s |
-| elaboration, lint | 899 s, 926 s |
-| mutants, tests, coverage | 1,670 s |
+| top-level build of the long lane (Verilator) | 174 s |
+| top_read_lost, the longest test (Verilator) | 673 s |
+| block builds (Verilator) | 1,094 s |
+| build phase (Verilator builds, vectors, first main-simulator runs) | 1,218 s |
+| formal proofs | 1,519 s |
+| elaboration, lint | 1,565 s, 1,601 s |
+| mutants, tests, coverage | 2,642 s, 2,644 s, 2,650 s |
 
 | Target | Does |
 | --- | --- |
