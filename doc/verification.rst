@@ -70,7 +70,7 @@ rtl/common/lsh_ram_1rw.sv:35-120    49    31       constant functions that choos
                                                    run only at elaboration
 rtl/output/lsh_crc32c.sv:28-61      21    0        constant functions that build the CRC update
                                                    matrices, run only at elaboration
-rtl/engine/lsh_dec_popcount.sv:32   1     2        guard for a partial last group, always true at
+rtl/engine/lsh_dec_popcount.sv:32   1     0        guard for a partial last group, always true at
                                                    the engine's 256-lane width
 =================================== ===== ======== ==================================================
 
@@ -135,22 +135,22 @@ c_preset_stage_merged                    a packet merged in a stage with a prese
 -----------
 
 The figures below come from the rehearsal of .ci/run on the final RTL of
-f1ba1fb that the README gives. Its make test passed all 324 results, and
+0a4e98b that the README gives. Its make test passed all 337 results, and
 its coverage step read the data files of its Verilator runs and passed.
 
 =========================== ============ =================================
 Quantity                    Target       Measured
 =========================== ============ =================================
-Line coverage               90%          5,693 of 5,778 lines, 98.5%
-Branch coverage             90%          2,375 of 2,444 branches, 97.2%
-Cover points hit            every point  160 of 160
+Line coverage               90%          5,694 of 5,779 lines, 98.5%
+Branch coverage             90%          2,379 of 2,448 branches, 97.2%
+Cover points hit            every point  162 of 162
 =========================== ============ =================================
 
 The files with the lowest line figures in that run are listed below. The
 behaviour left unreached is given where the missed lines were read, in
-this run or, for the same figures, in an earlier one; the missed lines of
-lsh_retry_slot.sv, lsh_dec_unload.sv, lsh_cwbuf_hold.sv and
-lsh_regs_counters.sv in this run were not read.
+this run or, for the same figures, in an earlier one. The missed lines of
+lsh_retry_slot.sv, lsh_dec_unload.sv, lsh_cwbuf_hold.sv, lsh_bf_decode.sv
+and lsh_regs_counters.sv in this run were not read.
 
 ================================ ============ ============= ===========================================
 File                             Lines        Branches      Not reached
@@ -163,6 +163,7 @@ lsh_dec_unload.sv                114/118      55/61         not read
 lsh_cwbuf_hold.sv                34/35        20/21         not read
 lsh_dec_cnu.sv, lsh_dec_update   143/147,     41/44,        saturation of an APP value at +-APP_MAX
                                  136/139      48/50
+lsh_bf_decode.sv                 121/124      54/55         not read
 lsh_regs_counters.sv             41/42        13/14         not read
 ================================ ============ ============= ===========================================
 
@@ -299,7 +300,7 @@ below.
 === ================================================ =============== ================ ============== ============ ======= ========
 No. Property                                         Unit            Size             Engine         Depth        Result  Time
 === ================================================ =============== ================ ============== ============ ======= ========
-1   count equals pushes less pops, and pop_valid     lsh_fifo_dup    DEPTH 4, 3 and   smtbmc         unbounded    pass    5 s
+1   count equals pushes less pops, and pop_valid     lsh_fifo_dup    DEPTH 4, 3 and   smtbmc         unbounded    pass    7 s
     and push_ready follow it, through upsets                         8, WIDTH 4       bitwuzla       (k = 4)
 2   every entry leaves at its turn with its own      lsh_fifo_dup    as above         as above       unbounded    pass
     data, so none is lost, duplicated or reordered                                                   (k = 4)
@@ -313,7 +314,7 @@ No. Property                                         Unit            Size       
     pop, naming the committed slot                                                                   (k = 4)
 6   slots used and each queue's holding equal the    lsh_sched       as above         as above       unbounded    pass
     slots held                                                                                       (k = 4)
-7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    97 s
+7   a deficit never falls below minus one capped     lsh_sched_wdrr  4 queues,        abc bmc3       12 cycles    pass    124 s
     decode (C = 28,800 engine cycles)                                2 engines                       from reset
 8   a deficit plus the charges of the queue still    lsh_sched_wdrr  as above         as above       12 cycles    pass
     on the engines or in the refund register never                                                   from reset
@@ -329,7 +330,7 @@ No. Property                                         Unit            Size       
     at its end, and a top-up raises a queue with no
     ready job by its credit up to zero and never
     above
-12  a first-pass deficit never falls below minus     lsh_sched_fp\_  4 queues,        abc bmc3       12 cycles    pass    60 s
+12  a first-pass deficit never falls below minus     lsh_sched_fp\_  4 queues,        abc bmc3       12 cycles    pass    88 s
     one capped first pass (C = 4,900 cycles), and    wdrr            2 held jobs                     from reset
     with the charges of the two held jobs and the
     refund register never exceeds 3 C
@@ -338,7 +339,7 @@ No. Property                                         Unit            Size       
     no third job is held, a top-up comes only with
     a free bank, and a charge of C from a deficit
     of at most C leaves no credit
-14  a slot is released only while held, once per     lsh_retry       4 slots, three   smtbmc         unbounded    pass    287 s
+14  a slot is released only while held, once per     lsh_retry       4 slots, three   smtbmc         unbounded    pass    188 s
     job, after its end was taken by the output and                   result ports     bitwuzla       (k = 4)
     its record written, with no read outstanding
 15  every job ends once, and the output takes its    lsh_retry       as above         as above       unbounded    pass
@@ -383,9 +384,9 @@ No. Property                                         Unit            Size       
 === ================================================ =============== ================ ============== ============ ======= ========
 
 The time is that of the whole proof file, given on its first row, and was
-measured with two proofs running in parallel on a shared machine. The
-retry proof file has one task, full, and the results of rows 14 to 28 are
-those of its run on the final RTL, which took 153 s alone. The deficit proof is bounded, because neither k-induction
+measured with two proofs running in parallel on a shared machine, in the
+CI rehearsal on the final RTL of 0a4e98b. The retry proof file has one
+task, full. The deficit proof is bounded, because neither k-induction
 with yices, bitwuzla, boolector, z3 or cvc5 nor abc pdr decided the
 arithmetic invariant in runs of five to ten minutes. The floor and the
 charge properties need the ceiling (property 8) in the induction, to rule
@@ -1565,34 +1566,35 @@ list behind the walk decodes, and the single accumulator holds the other
 failed heavy jobs meanwhile. The heavy jobs in the block walk side by side,
 so the first walks end only after about 1,030 decodes, and the measured
 run of two windows of 256 decodes starts after 1,280. The test fails
-unless the measured run holds member decodes. The figures of both
-simulators are listed below.
+unless the measured run holds member decodes. The figures of its Verilator
+run in the CI rehearsal on the final RTL of 0a4e98b are listed below.
 
 =============================================== ====================== ===================
 Quantity                                        Target                 Measured
 =============================================== ====================== ===================
-light share of engine cycles, 257 windows of    45% to 55%             49.4% to 50.9%
+light share of engine cycles, 257 windows of    45% to 55%             49.7% to 50.9%
 256 decodes
 member decodes in the measured run              1 or more              15
 dispatches without a ready job of either queue  none                   none of 511
-light worst latency, NAND time excluded         isolated worst plus    2,773 cycles
+light worst latency, NAND time excluded         isolated worst plus    5,534 cycles
                                                 one capped decode
-                                                (6,701 cycles)
+                                                (6,693 cycles)
 =============================================== ====================== ===================
 
 top_rb_latency measures each rebuild from its grant, the first member read
 on m_axis_rcmd, to its completion record, with read latencies of 50 to 400
 cycles. The NAND time is the time during which a member read of the job is
 outstanding. The members are fresh cells that match at their first stage.
-The means of three jobs alone on each stripe size, from a run of the main
-simulator on the final RTL of f1ba1fb, are listed below at 425 MHz.
+The means of three jobs alone on each stripe size, from its Verilator run
+in the CI rehearsal on the final RTL of 0a4e98b, are listed below at
+425 MHz.
 
 ======== ======= ======================= =======================
 Entries  Members With NAND time          Without NAND time
 ======== ======= ======================= =======================
-4        3       4,713 cycles (11.1 us)  3,512 cycles (8.3 us)
-8        7       10,591 cycles (24.9 us) 7,922 cycles (18.6 us)
-16       15      22,109 cycles (52.0 us) 16,344 cycles (38.5 us)
+4        3       4,713 cycles (11.1 us)  3,513 cycles (8.3 us)
+8        7       10,591 cycles (24.9 us) 7,923 cycles (18.6 us)
+16       15      22,109 cycles (52.0 us) 16,345 cycles (38.5 us)
 ======== ======= ======================= =======================
 
 Without NAND time the figures grow by about 1,070 cycles a member, which
@@ -1603,16 +1605,17 @@ final check and write of the accumulator and the record.
 10.5 Results
 ------------
 
-The runs below were made on the final RTL of f1ba1fb, in the CI rehearsal
-and, for the long run, by make test LONG=1 in Verilator. Of these tests the
-main simulator ran only top_rb_wear on this RTL, and both simulators gave the same cycle
-count for it.
+The runs below were made on the final RTL of 0a4e98b in the CI rehearsal.
+Of these tests the main simulator ran only top_rb_wear, and both simulators
+gave the same cycle count for it. The long run of make test LONG=1 on
+0a4e98b had not ended when these figures were taken, so its row gives its
+Verilator run on f1ba1fb.
 
 ================== ========= ========= ==========================================================
 Test               Main      Verilator Jobs and member walks
 ================== ========= ========= ==========================================================
 top_rb_wear        pass      pass      24 jobs, 21 REBUILT and 3 OK, 198 member walks with 224
-                                       decodes and 860 member reads, 910,330 cycles
+                                       decodes, 910,101 cycles
 top_rb_outcomes    not run   pass      11 jobs, 6 REBUILT, 4 REBUILD_MEMBER and 1 DMA_ERROR, every
                                        record, read and write equal to the model
 top_rb_maps        not run   pass      12 jobs, 7 BAD_STRIPE with no member read, 2 REBUILT
@@ -1729,65 +1732,60 @@ one slot returns owing less than its top-up.
 11.3 Results
 ------------
 
-The results of the Verilator runs are listed below. The CPU time is that of
-one run with its vectors, on a shared machine.
+The results of the Verilator runs in the CI rehearsal on the final RTL of
+0a4e98b are listed below. The CPU time is that of the simulation alone, as
+its log gives it, on a shared machine. The vectors are not counted, because
+the logs do not time them.
 
 ============================= ======= ====== ============================================================
 Test                          Result  CPU    Figures
 ============================= ======= ====== ============================================================
-top_sched_weights             pass    28 s   74.4% and 25.6% of the 160 measured decodes and engine
+top_sched_weights             pass    23 s   74.4% and 25.6% of the 160 measured decodes and engine
                                              cycles for weights 3 and 1, against 67.5% to 82.5% and 22.5%
                                              to 27.5%
-top_sched_weights_three       pass    37 s   59.0%, 21.0% and 20.0% for weights 3, 1 and 1, against 54%
+top_sched_weights_three       pass    31 s   58.5%, 21.0% and 20.5% for weights 3, 1 and 1, against 54%
                                              to 66% and 18% to 22%
-top_sched_share_q4096         pass    101 s  light share 49.6% to 50.1% over 257 windows, 330 light and
+top_sched_share_q4096         pass    80 s   light share 49.6% to 50.1% over 257 windows, 330 light and
                                              182 heavy decodes measured
-top_sched_light_wait          pass    39 s   worst 2,571 cycles against 3,063
-top_sched_light_wait_q64      pass    36 s   worst 2,721 cycles against 3,064
-top_sched_light_wait_q4096    pass    35 s   worst 2,539 cycles against 3,063
-top_sched_light_wait_stall    pass    28 s   worst 1,909 cycles against 3,064
-top_sched_light_wait_cap1     pass    35 s   worst 2,549 cycles against 3,045
-top_fp_wait_bound             pass    23 s   28 light first passes, at most 2 first passes of queue 6 ahead
-top_fp_share_cycles           pass    50 s   light share 54.3% of the first-pass engine cycles
-top_fp_share_cycles_q64       pass    61 s   light share 52.6% of the first-pass engine cycles
-top_sched_drain_weights       fail    48 s   queue 24 25.0% and queue 8 75.0% of the 300 measured decodes,
-                                             of their engine cycles and of every one of the 45 windows,
-                                             against at most 13.75% and at least 78.75%
-top_sched_drain_weights_seed2 fail    48 s   as top_sched_drain_weights
-top_sched_drain_weights_seed3 fail    47 s   as top_sched_drain_weights
-top_sched_drain_weights_seed4 fail    48 s   as top_sched_drain_weights
-top_sched_drain_weights_w3    pass    49 s   queue 24 25.0% and queue 8 75.0%, against at most 27.5% and
-                                             at least 67.5%
-top_fp_drain_weights          fail    82 s   queue 19 19.0% and queue 6 81.0% of the 300 measured first
-                                             passes and their engine cycles, queue 19 18.75% to 19.14% per
+top_sched_light_wait          pass    26 s   worst 2,590 cycles against 3,063
+top_sched_light_wait_q64      pass    26 s   worst 2,721 cycles against 3,064
+top_sched_light_wait_q4096    pass    26 s   worst 2,539 cycles against 3,063
+top_sched_light_wait_stall    pass    21 s   worst 2,710 cycles against 3,064
+top_sched_light_wait_cap1     pass    26 s   worst 2,549 cycles against 3,045
+top_fp_wait_bound             pass    14 s   28 light first passes, at most 2 first passes of queue 6 ahead
+top_fp_share_cycles           pass    34 s   light share 54.3% of the first-pass engine cycles
+top_fp_share_cycles_q64       pass    34 s   light share 53.1% of the first-pass engine cycles
+top_sched_drain_weights       pass    35 s   queue 24 12.3% and queue 8 87.7% of the 300 measured decodes
+                                             and of their engine cycles, queue 24 12.1% to 12.9% per
+                                             window of 256, against at most 13.75% and at least 78.75%
+top_sched_drain_weights_seed2 pass    34 s   as top_sched_drain_weights
+top_sched_drain_weights_seed3 pass    34 s   as top_sched_drain_weights
+top_sched_drain_weights_seed4 pass    34 s   as top_sched_drain_weights, queue 24 12.1% to 12.5% per window
+top_sched_drain_weights_w3    pass    34 s   queue 24 24.3% and queue 8 75.7%, queue 24 23.8% to 24.2% per
+                                             window, against at most 27.5% and at least 67.5%
+top_fp_drain_weights          pass    50 s   queue 19 12.7% and queue 6 87.3% of the 300 measured first
+                                             passes and their engine cycles, queue 19 12.1% to 12.5% per
                                              window, against at most 13.75% and at least 78.75%
 ============================= ======= ====== ============================================================
 
-The drain rows come from the RTL on which a queue with no job ready, in
-dispatch or on an engine has a deficit of zero, and on which a queue whose
-first-pass jobs have run out and left the first-pass engine owes less than
-its top-up (section 5.7 of the Interface Specification). In the min-sum
-tests the light queue then takes one decode in four at weight 3 and at
-weight 7 alike. The main
-simulator gave the same figures for top_sched_drain_weights,
-top_sched_drain_weights_w3 and top_fp_drain_weights.
+The drain rows at weights 1 and 7 failed on the RTL before the mend of
+section 5.7 of the Interface Specification, on which a queue with no job
+ready, in dispatch or on an engine had a deficit of zero. Queue 24 then took
+25.0% at weight 7 and at weight 3 alike, and queue 19 took 19.0% in the
+first-pass test.
 
-The two weight rows come from the RTL on which a queue of larger weight
-enters the other engine whenever it is eligible (section 5.7 of the
-Interface Specification). The min-sum rows at equal weights gave the same
-figures on that RTL as on the one before it. The fairness tests of use case
-2 pass on the same RTL with the figures below.
-The CPU time of top_fairness is that of its simulation alone.
+The fairness tests of use case 2 pass on the same RTL with the figures
+below.
 
 ================== ======= ====== =================================================================
 Test               Result  CPU    Figures
 ================== ======= ====== =================================================================
-top_fairness       pass    137 s  light share 49.5% to 50.5% per window, worst light latency 2,208
-                                  cycles against 6,576
-top_fairness_stall pass    144 s  light share 49.0% to 50.8% per window, worst light latency 3,156
-                                  cycles against 6,591
-top_rb_fairness    pass    470 s  light share 49.7% to 50.9% per window, 15 member decodes measured,
-                                  worst light latency 2,690 cycles against 6,701
+top_fairness       pass    123 s  light share 49.5% to 50.5% per window, worst light latency 2,221
+                                  cycles against 6,614
+top_fairness_stall pass    110 s  light share 49.0% to 51.0% per window, worst light latency 2,274
+                                  cycles against 6,605
+top_rb_fairness    pass    354 s  light share 49.7% to 50.9% per window, 15 member decodes measured,
+                                  worst light latency 5,534 cycles against 6,693
 ================== ======= ====== =================================================================
 
 11.4 Draining queue in the scheduler unit tests
@@ -1824,6 +1822,18 @@ sched_fp_drain_share     1,600 jobs, 160 of them light, first passes of 455 cycl
                          (C_Fmax + n x top-up of queue 0) / C_Fmax, rounded up.
 ======================== ===================================================================
 
+Both tests pass in both simulators on the final RTL of 0a4e98b. The
+figures of their Verilator runs in the CI rehearsal are listed below.
+
+======================== ======= ====== ===========================================================
+Test                     Result  CPU    Figures
+======================== ======= ====== ===========================================================
+sched_drain_share        pass    11 s   queue 0 87.5% and queue 1 12.5% over 1,271 decodes, worst
+                                        light wait 2,486 cycles against 8,816
+sched_fp_drain_share     pass    20 s   queue 0 87.5% and queue 1 12.5% over 1,271 first passes,
+                                        at most 8 first passes ahead of a light job against 11
+======================== ======= ====== ===========================================================
+
 12 Sense packets of a reused slot
 =================================
 
@@ -1849,3 +1859,14 @@ top_sense_copy_late page type 0 with the hard read alone, page types the copy dr
                     2^20 cycles of A's read. Six cases of
                     sense_copy_late.txt run in turn
 =================== ================================================ ===========================================
+
+Both slot tests pass in Verilator on the final RTL of 0a4e98b, in the CI
+rehearsal. Their results are listed below.
+
+==================== ======= ====== ==========================================================
+Test                 Result  CPU    Figures
+==================== ======= ====== ==========================================================
+top_sense_copy_late  pass    128 s  six cases, every copy dropped as STALE and sent 59,285 to
+                                    59,349 cycles after job A was offered
+top_sense_epoch_wrap pass    35 s   C 8 and 64 stages after A, the copy dropped as STALE in each
+==================== ======= ====== ==========================================================
