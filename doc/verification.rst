@@ -338,7 +338,9 @@ No. Property                                         Unit            Size       
     deficit above zero, every charge is at most C,   wdrr                                            from reset
     no third job is held, a top-up comes only with
     a free bank, and a charge of C from a deficit
-    of at most C leaves no credit
+    of at most C leaves no credit, and a top-up
+    raises a queue with no first-pass job ready by
+    its top-up up to zero and never above
 14  a slot is released only while held, once per     lsh_retry       4 slots, three   smtbmc         unbounded    pass    188 s
     job, after its end was taken by the output and                   result ports     bitwuzla       (k = 4)
     its record written, with no read outstanding
