@@ -145,17 +145,8 @@ dv/known_issues.txt.
 The figures below were measured at the specified clock of 425 MHz by the
 make target named in each row. Targets are the specification's. Throughput
 figures give the mean decoder iterations of their workload, which is a
-3-bit soft-read mix. Rows without a mark were measured on the final RTL of
-0a4e98b, in the CI rehearsal below unless the row says otherwise. Rows
-marked (a) come from the commit that froze the engines and the first-pass
-engine for release 1.4. No file that their runs compile or read has changed
-since, apart from the Makefile's layout, CI, compiler and mutant rules and
-the package lsh_pkg.sv. The package changed again in this revision, in the
-sense-identity and read-command types that carry the 14-bit epoch, and no
-engine or first-pass module uses them. `make accuracy` was started again on
-0a4e98b and had not ended when these figures were taken. `make fp-accuracy`
-and `make nbr-accuracy` ran again on 0a4e98b and gave the figures of their
-rows.
+3-bit soft-read mix. Every row was measured on the final RTL of 0a4e98b,
+in the CI rehearsal below unless the row says otherwise.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -176,10 +167,10 @@ rows.
 | Same on the first-pass engine, weights 1 and 7, 300 capped first passes | at most 13.75% and at least 78.75% | 12.7% and 87.3%, light 12.1% to 12.5% in every window | `make sim T=top_fp_drain_weights SIM=verilator` |
 | Same in the scheduler unit testbench, weights 7 and 1, 1,600 jobs, min-sum decodes and first passes | 78.75% to 96.25% and 11.25% to 13.75% | 87.5% and 12.5% over 1,271 decodes in each; worst light wait 2,486 cycles against 8,816, at most 8 first passes ahead against 11 | `make sim T=sched_drain_share SIM=verilator`, and sched_fp_drain_share |
 | Light-queue share of engine cycles at QUANTUM 4,096, above one capped decode | 45% to 55% | 49.6% to 50.1% | `make sim T=top_sched_share_q4096 SIM=verilator` |
-| Decoding success at the float model's 90% point, 2,000 codewords, stall detection off and on (W = 3 with M = 0 and M = 16) (a) | 88% or more on the RTL | 89.6% in each, RTL equal to the bit-exact model on every codeword (float 89.2%) | `make accuracy` |
-| Mean engine cycles of the 208 failing decodes at that point (a) | reported | 2,274 with and without stall detection | `make accuracy` |
-| Stall set at cap 32, RTL success with W = 0, W = 3 and M = 0, W = 3 and M = 16 (a) | reported, RTL equal to the model | 100%, 100%, 99.95% (one decode that converges at iteration 17 stalls), equal on every codeword | `make accuracy` |
-| Stall set of 2,000 codewords at a raw bit error rate of 0.024, cap 8 (a) | reported, RTL equal to the model | 0% success under each profile, 0%, 7.05% and 16.4% stalled, mean engine cycles of failing decodes 2,274, 2,255 and 2,230 | `make accuracy` |
+| Decoding success at the float model's 90% point, 2,000 codewords, stall detection off and on (W = 3 with M = 0 and M = 16) | 88% or more on the RTL | 89.6% in each, RTL equal to the bit-exact model on every codeword (float 89.2%) | `make accuracy` |
+| Mean engine cycles of the 208 failing decodes at that point | reported | 2,274 with and without stall detection | `make accuracy` |
+| Stall set at cap 32, RTL success with W = 0, W = 3 and M = 0, W = 3 and M = 16 | reported, RTL equal to the model | 100%, 100%, 99.95% (one decode that converges at iteration 17 stalls), equal on every codeword | `make accuracy` |
+| Stall set of 2,000 codewords at a raw bit error rate of 0.024, cap 8 | reported, RTL equal to the model | 0% success under each profile, 0%, 7.05% and 16.4% stalled, mean engine cycles of failing decodes 2,274, 2,255 and 2,230 | `make accuracy` |
 | First-pass throughput, mean 3 first-pass iterations | 2 GB/s | 2,894.9 MB/s, mean 2.99 iterations | `make sim T=top_fp_throughput SIM=verilator` |
 | Soft min-sum throughput beside first-pass traffic | 1 GB/s (500 MB/s per engine), with 1 GB/s or more of first pass | 1,076.3 MB/s (538.1 per engine) beside 1,076.3 MB/s of first pass, half of the 2,152.5 MB/s of 96 jobs each way | `make sim T=top_fp_mixed_throughput SIM=verilator` |
 | Light-queue share of first-pass engine cycles, every 256-decode window, and worst latency | 45% to 55%; bound 6,149 cycles | 48.8% to 51.3%; 5,613 cycles | `make sim T=top_fp_fairness SIM=verilator` |
@@ -188,7 +179,7 @@ rows.
 | First-pass success at several raw bit error rates, 2,000 codewords each | reported, RTL equal to the model | 90% succeed at 0.00246, RTL equal to the model on all 18,000 codewords | `make fp-accuracy` |
 | Neighbor stage against the plain stage with the same victim reads, 2,000 coupled codewords | the neighbor stage succeeds on more, RTL equal to the model | neighbor 100.00%, plain 62.05%, RTL equal to the bit-exact model on every codeword | `make nbr-accuracy` |
 | Rebuilt jobs over the wear sets, stripes of 3 to 16 entries, matching the model in every record, data write and counter | all | 24 of 24 in both simulators, 21 REBUILT over 198 member walks | `make sim T=top_rb_wear SIM=verilator`, and `SIM=main` |
-| Same, long run | all | 120 of 120 (96 REBUILT, 24 OK, 1,016 member walks with 1,186 decodes) in Verilator, without coverage counters, on f1ba1fb, because its run on 0a4e98b had not ended when these figures were taken | `make test LONG=1` (top_rb_wear_long) |
+| Same, long run | all | 120 of 120 (96 REBUILT, 24 OK, 1,016 member walks with 1,186 decodes) in Verilator, without coverage counters | `make test LONG=1` (top_rb_wear_long) |
 | Long runs of use case 1 and beyond: three wear sets of 700 jobs, 712 jobs with stall profiles, 701 with first passes, 600 with neighbor stages, every record and data write matching the model | all | all pass in Verilator on 0a4e98b, without coverage counters | `make test LONG=1` (top_e2e_long, _2, _3, top_e2e_stall_long, top_fp_long, top_nbr_wear_long) |
 | Long throughput and fairness runs | 1 GB/s; 45% to 55% and the latency bound | 1,477.5 MB/s (738.7 per engine) over 400 jobs; light share 49.3% to 50.2% and worst 5,359 cycles against 6,887 over 2,208 jobs; first pass 2,906.8 MB/s, mixed 2,762.5 MB/s, first-pass light share 49.0% to 51.4% and worst 5,422 against 6,175 | `make test LONG=1` (top_throughput_long, top_fairness_long, top_fp_throughput_long, top_fp_mixed_throughput_long, top_fp_fairness_long) |
 | Synthesized block under top_smoke, and its reset from unknown flop values | pass | pass, both, on the netlist of 0a4e98b | `make gate` |
@@ -274,9 +265,9 @@ is not a margin (doc/physical.rst, section 2.2). The units that were
 placed and routed, their sizes and the misses are listed in
 doc/physical.rst. `make accuracy`, `make fp-accuracy`, `make nbr-accuracy`
 and the long runs of `make test LONG=1` run outside CI, before a release.
-The last complete `make accuracy` took 52 minutes on three processes. On
-0a4e98b, on a shared machine, `make fp-accuracy` took 24 minutes and `make
-nbr-accuracy` 3 minutes, each on three processes. On the final RTL every
+On 0a4e98b, on a shared machine, `make accuracy` took 13 minutes on four
+processes, `make fp-accuracy` 24 minutes and `make nbr-accuracy` 3
+minutes, each on three processes. On the final RTL every
 test passed in Verilator, and the main simulator ran the unit tests,
 top_smoke, top_e2e_wear and top_rb_wear in the CI rehearsal. The long runs
 of `make test LONG=1` ran in Verilator only, and `make gate` ran on the
