@@ -116,7 +116,7 @@ No timing repair runs after the route. The datapath needed one while its
 ports were timed from the ideal edge, because the long hold chains on its
 inputs came out later on the extracted routes than on the global-route
 estimate, and it missed setup by 55 ps. Under the port timing of section
-1.1 the datapath reaches the extracted routes with 374.9 ps of WC setup
+1.1 the datapath reaches the extracted routes with 374.7 ps of WC setup
 slack, and the script of that repair (tools/routed_repair.tcl) is kept
 outside the build.
 
@@ -149,59 +149,58 @@ prints the figures below from the log and the netlist. The slack is the
 synthesis tool's estimate of the layout (wires, clock tree and port
 buffers), not a routed figure.
 
-The last run took the final RTL of f1ba1fb, which holds the changed
-register block, retry sequencer and assembler and both changed arbiters of
-the scheduler, and it met. Its figures are given below beside those of
-three earlier runs of this release. In the runs of fd93b00 and d72195c the
-first-pass arbiter found the largest of the 32 queue credits of 24 bits in
-one cycle by a chain of compares, from a credit register of the min-sum WDRR
-(u_sched.u_engines.u_wdrr.credit_q) to its largest-credit register
-(u_sched.u_fp.u_wdrr.credit_max_q), and both missed the clock. lsh_sched
-synthesized alone on fd93b00 (make synth SYNTH_TOP=lsh_sched) missed by
-1,061 ps on the same path. In 193ee52 the first-pass arbiter takes the
+The last run took the RTL of 0a4e98b, in which the sense epoch is 14 bits
+wide, the read-command tag leaves on its own output (m_axis_rcmd_tid), and
+both arbiters of the scheduler have new deficit rules for draining
+queues. It met with 19 ps.
+Its figures are given below beside those of earlier runs of this release.
+The runs of fd93b00 and d72195c missed the clock in the first-pass arbiter,
+which found the largest of the 32 queue credits of 24 bits in one cycle by
+a chain of compares. From 193ee52 on, the first-pass arbiter takes the
 largest credit from the min-sum arbiter, which registers the largest weight
-times QUANTUM and finds the largest weight by a tree of compares, and
-lsh_sched alone (make synth SYNTH_TOP=lsh_sched SYNTH_F=pnr/sched.f, 32
-queues) meets with 11 ps, 97,293 cells and 11,783 flops. Note that once the
-clock is missed the synthesis tool aims at the slack it can reach, so the
-cell counts of the runs that missed are not comparable with a run that met.
+times QUANTUM. lsh_sched alone on 193ee52 (make synth SYNTH_TOP=lsh_sched
+SYNTH_F=pnr/sched.f, 32 queues) met with 11 ps, 97,293 cells and 11,783
+flops. Note that once the clock is missed the synthesis tool aims at the
+slack it can reach, so the cell counts of the runs that missed are not
+comparable with a run that met.
 
-==================== ================= ================= ================= ================= =================
-Figure               f1ba1fb           193ee52           fd93b00           d72195c           Release 1.3
-==================== ================= ================= ================= ================= =================
-clock period         2,353 ps          2,353 ps          2,353 ps          2,353 ps          2,353 ps
-worst slack          49 ps (met)       44 ps (met)       -651 ps (missed)  -675 ps (missed)  24 ps (met)
-cells                1,216,361         1,216,622         1,218,377         1,208,583         1,137,222
-flops                201,967           201,999           202,026           201,158           193,677
-macros               681               681               681               681               671
-macro area           343,440 um^2      343,440 um^2      343,440 um^2      343,440 um^2      340,631 um^2
-==================== ================= ================= ================= ================= =================
+==================== ================= ================= ================= ================= ================= =================
+Figure               0a4e98b           f1ba1fb           193ee52           fd93b00           d72195c           Release 1.3
+==================== ================= ================= ================= ================= ================= =================
+clock period         2,353 ps          2,353 ps          2,353 ps          2,353 ps          2,353 ps          2,353 ps
+worst slack          19 ps (met)       49 ps (met)       44 ps (met)       -651 ps (missed)  -675 ps (missed)  24 ps (met)
+cells                1,212,150         1,216,361         1,216,622         1,218,377         1,208,583         1,137,222
+flops                202,749           201,967           201,999           202,026           201,158           193,677
+macros               681               681               681               681               681               671
+macro area           343,440 um^2      343,440 um^2      343,440 um^2      343,440 um^2      343,440 um^2      340,631 um^2
+==================== ================= ================= ================= ================= ================= =================
 
-On release 1.3 the worst path ran in the scheduler's deficit arithmetic,
-from the refund queue register of the engine WDRR
-(u_sched.u_engines.u_wdrr.refund_queue_q) to a deficit register of queue 0.
-The release 1.2 RTL met with 44 ps (1,125,064 cells, 191,041 flops), on a
-run made before the buffer's first-pass lane was cut to the hard read.
+In the run of 0a4e98b, as on release 1.3, the latest path runs in the
+deficit arithmetic of the scheduler, from the refund queue register of the
+engine WDRR (u_sched.u_engines.u_wdrr.refund_queue_q) to a deficit register
+(queue 27, queue 0 on release 1.3). The release 1.2 RTL met with 44 ps
+(1,125,064 cells, 191,041 flops), on a run made before the buffer's
+first-pass lane was cut to the hard read.
 
 The netlist is flat, and only flops and macros keep the instance path of
-their unit. Their split by unit in the run of f1ba1fb is given below.
+their unit. Their split by unit in the run of 0a4e98b is given below.
 Macro area is the LEF footprint of each macro.
 
 ============ ======== ======= ============== ========================================
 Unit         Flops    Macros  Area (um^2)    Macros by kind
 ============ ======== ======= ============== ========================================
-regs         9,634    0       0.00
+regs         9,638    0       0.00
 intake       1,063    8       2,889.22       8 fakeram7_128x64
-sched        11,415   0       0.00
-retry        19,804   2       6,773.96       2 fakeram7_2048x39
-assembler    3,083    0       0.00
+sched        11,416   0       0.00
+retry        20,244   2       6,773.96       2 fakeram7_2048x39
+assembler    3,420    0       0.00
 cwbuf        3,645    80      174,602.40     60 fakeram7_256x256, 20 fakeram7_256x32
 engine 0     62,694   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
 engine 1     63,042   255     68,210.91      182 fakeregfile_128x64, 73 fakeregfile_64x64
 first pass   20,687   35      9,831.36       35 fakeregfile_128x64
 output       6,898    46      12,921.22      46 fakeregfile_128x64
 top          2        0       0.00
-block        201,967  681     343,440
+block        202,749  681     343,440
 ============ ======== ======= ============== ========================================
 
 2.1 Constant register bits
@@ -224,8 +223,8 @@ uses each source, and the charge registers of the scheduler below. Two were
 the top bits of the first-pass flip limit in lsh_bf_datapath (limit2_q and
 limit3_q), whose sum was formed one bit wider than the limit can be. Release
 1.3 holds the limit in three bits, and its run of section 2 counts 32
-constant bits. In both runs the tool took one bit that no reset sets to
-power up at its constant value. The bits of the release 1.3 run were not
+constant bits (31 in the run of 0a4e98b). In each run the tool took one bit
+that no reset sets to power up at its constant value. The bits of the release 1.3 run were not
 listed by name. Unit synthesis of the units changed in release 1.2 counted
 the constant bits below.
 
@@ -368,18 +367,18 @@ at reduced sizes through the size branch LSH_REDUCED_TOP (8 queues, 16
 slots) with 16 lanes in each engine, so that the paths between units are
 timed.
 
-Each run took the RTL of the commit given in its row of section 3.2, with
-the port timing given there. The synthesized cell counts of the runs are
-given below, each from the synthesis of its own run. The full sizes of
-the units that run reduced come from make synth of that unit alone.
+Every run took the RTL of 0a4e98b with the port timing of section 1.1.
+The synthesized cell counts of the runs are given below, each from the
+synthesis of its own run. The full sizes of the units that run reduced come
+from earlier runs of make synth on that unit alone.
 
 ================ ================= =========== ========== ==================================
 Run              Top module        Full size   Run size   Size of the run
 ================ ================= =========== ========== ==================================
 intake           lsh_intake        10,353      10,353     whole
-sched            lsh_sched         97,293      54,281     16 queues (LSH_16_QUEUES)
-retry            lsh_retry         119,266     60,531     8 slots (LSH_8_SLOTS)
-assembler        lsh_assembler     14,272      14,272     whole
+sched            lsh_sched         97,293      52,457     16 queues (LSH_16_QUEUES)
+retry            lsh_retry         119,266     62,334     8 slots (LSH_8_SLOTS)
+assembler        lsh_assembler     16,649      16,649     whole
 cwbuf            lsh_cwbuf         27,178      27,178     whole
 output           lsh_output        31,870      31,870     whole
 regs             lsh_regs          36,536      36,536     whole
@@ -392,21 +391,22 @@ engine_records   lsh_dec_records   20,334      20,334     whole
 engine_update    lsh_dec_update    74,965      38,428     LANES = 128 of 256
 engine           lsh_engine        371,603     107,452    LANES = 64 of 256
 bf               lsh_bf            129,805     129,805    whole
-top              lsh_top           945,452     370,840    8 queues, 16 slots, LANES = 16
+top              lsh_top           945,452     380,919    8 queues, 16 slots, LANES = 16
 ================ ================= =========== ========== ==================================
 
 lsh_retry keeps about 33,000 cells at any slot count, most of them the valid
 bits of the 4,096-entry history cache. Both reduced runs pass the 40,000
-cells of a unit run, lsh_retry with 60,531 cells at 8 slots and lsh_sched,
-split into its engine and list parts, with 53,861 at 16 queues on f1ba1fb,
-and each routes in under 2 minutes. The full sizes of both were synthesized alone
+cells of a unit run, lsh_retry with 62,334 cells at 8 slots and lsh_sched,
+split into its engine and list parts, with 52,457 at 16 queues, and each
+lays out in under 3 minutes. The full sizes of both were synthesized alone
 on release 1.3 with make synth SYNTH_TOP=lsh_sched and SYNTH_TOP=lsh_retry,
 which met with 12 ps and 0 ps to spare, and lsh_retry met with 37 ps on the
 RTL of section 2.2, where its margin is given. lsh_sched on 193ee52 takes
 97,293 cells at full size and meets the clock (section 2). With the
 cross-die rebuild of release 1.4, lsh_retry takes 119,266 cells at full
-size (section 2.2). The full size of lsh_dec_datapath was not synthesized
-on its own, nor that of lsh_llrmap.
+size (section 2.2). Neither was synthesized alone at full size on
+0a4e98b. The full size of lsh_dec_datapath was not synthesized on its own,
+nor that of lsh_llrmap.
 
 3.2 Results
 -----------
@@ -425,40 +425,30 @@ status 0.
 =============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 Run             RTL                Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
 =============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          6e5f190            0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        0.9     pass
-sched           f1ba1fb            0     60,642  0      23,167     122.9 / 0.0        50.7 / 0.0        615.0 / 0.0        18.5 / 0.0        0   pass        1.6     pass
-retry           d72195c            0     67,548  2      50,661     170.4 / 0.0        51.6 / 0.0        661.6 / 0.0        19.8 / 0.0        0   pass        1.6     pass
-assembler       d72195c            0     17,703  0      6,930      629.1 / 0.0        53.6 / 0.0        761.6 / 0.0        17.8 / 0.0        0   pass        0.7     pass
-cwbuf           6e5f190            0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        6.7     pass
-output          6e5f190            0     43,377  46     58,872     747.6 / 0.0        24.8 / 0.0        819.9 / 0.0        11.3 / 0.0        0   pass        2.5     pass
-regs            d72195c            0     43,523  0      20,214     916.8 / 0.0        46.2 / 0.0        1327.4 / 0.0       16.2 / 0.0        0   pass        1.6     pass
-engine_ctrl     6e5f190            0     6,121   0      2,352      456.3 / 0.0        56.0 / 0.0        682.2 / 0.0        19.5 / 0.0        0   pass        0.6     pass
-engine_tables   6e5f190            0     10,250  19     21,924     418.6 / 0.0        59.9 / 0.0        668.6 / 0.0        22.8 / 0.0        0   pass        0.9     pass
-engine_llrmap   6e5f190            0     13,798  0      6,946      661.6 / 0.0        48.6 / 0.0        781.1 / 0.0        20.7 / 0.0        0   pass        0.9     pass
-engine_unload   6e5f190            0     8,644   0      3,130      1162.3 / 0.0       58.1 / 0.0        1389.8 / 0.0       16.3 / 0.0        0   pass        0.6     pass
-engine_datapath 6e5f190            0     114,364 60     92,878     374.7 / 0.0        29.8 / 0.0        736.9 / 0.0        10.9 / 0.0        0   pass        5.2     pass
-engine_records  6e5f190            0     38,251  11     96,315     571.6 / 0.0        35.0 / 0.0        990.9 / 0.0        16.3 / 0.0        0   pass        1.7     pass
-engine_update   6e5f190            0     59,539  37     47,293     512.6 / 0.0        15.9 / 0.0        698.9 / 0.0        8.8 / 0.0         0   pass        1.9     pass
-engine          6e5f190            0     131,901 79     118,042    548.7 / 0.0        44.7 / 0.0        723.1 / 0.0        14.5 / 0.0        0   pass        7.9     pass
-bf              6e5f190            0     146,418 35     85,780     632.6 / 0.0        38.1 / 0.0        768.3 / 0.0        17.5 / 0.0        0   pass        2.9     pass
+intake          0a4e98b            0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        1.2     pass
+sched           0a4e98b            0     58,823  0      22,778     124.1 / 0.0        42.3 / 0.0        598.8 / 0.0        16.5 / 0.0        0   pass        2.3     pass
+retry           0a4e98b            0     70,233  2      51,270     228.8 / 0.0        47.4 / 0.0        650.5 / 0.0        19.7 / 0.0        0   pass        2.6     pass
+assembler       0a4e98b            0     20,374  0      7,827      641.1 / 0.0        52.8 / 0.0        768.5 / 0.0        17.3 / 0.0        0   pass        1.4     pass
+cwbuf           0a4e98b            0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        7.4     pass
+output          0a4e98b            0     43,377  46     58,872     747.6 / 0.0        24.8 / 0.0        819.9 / 0.0        11.3 / 0.0        0   pass        4.4     pass
+regs            0a4e98b            0     43,523  0      20,214     916.8 / 0.0        46.2 / 0.0        1327.4 / 0.0       16.2 / 0.0        0   pass        2.4     pass
+engine_ctrl     0a4e98b            0     6,121   0      2,352      456.3 / 0.0        56.0 / 0.0        682.2 / 0.0        19.5 / 0.0        0   pass        1.0     pass
+engine_tables   0a4e98b            0     10,250  19     21,924     418.6 / 0.0        59.9 / 0.0        668.6 / 0.0        22.8 / 0.0        0   pass        1.1     pass
+engine_llrmap   0a4e98b            0     13,798  0      6,946      661.6 / 0.0        48.6 / 0.0        781.1 / 0.0        20.7 / 0.0        0   pass        1.0     pass
+engine_unload   0a4e98b            0     8,644   0      3,130      1162.3 / 0.0       58.1 / 0.0        1389.8 / 0.0       16.3 / 0.0        0   pass        0.9     pass
+engine_datapath 0a4e98b            0     114,364 60     92,878     374.7 / 0.0        29.8 / 0.0        736.9 / 0.0        10.9 / 0.0        0   pass        4.8     pass
+engine_records  0a4e98b            0     38,251  11     96,315     571.6 / 0.0        35.0 / 0.0        990.9 / 0.0        16.3 / 0.0        0   pass        2.2     pass
+engine_update   0a4e98b            0     59,539  37     47,293     512.6 / 0.0        15.9 / 0.0        698.9 / 0.0        8.8 / 0.0         0   pass        2.2     pass
+engine          0a4e98b            0     131,901 79     118,042    548.7 / 0.0        44.7 / 0.0        723.1 / 0.0        14.5 / 0.0        0   pass        8.3     pass
+bf              0a4e98b            0     146,418 35     85,780     632.6 / 0.0        38.1 / 0.0        768.3 / 0.0        17.5 / 0.0        0   pass        5.2     pass
 top             6e5f190, not final 0     462,151 207    679,058    145.2 / 0.0        46.3 / 0.0        877.7 / 0.0        7.4 / 0.0         0   stopped     16.3    fail
 =============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
-Every run used the port timing of section 1.1. The runs of regs, retry
-and assembler took the RTL of d72195c, in which these files of theirs had
-changed since 6e5f190: lsh_regs.sv, lsh_retry.sv, lsh_retry_slot.sv,
-lsh_retry_issue.sv, lsh_retry_messages.sv, lsh_retry_pkg.sv,
-lsh_assembler.sv and the package lsh_pkg.sv, whose sense identity grew to
-six epoch bits. The run of sched took the RTL of f1ba1fb, the final RTL,
-in which lsh_sched.sv, lsh_sched_engines.sv, lsh_sched_fp.sv,
-lsh_sched_wdrr.sv, lsh_sched_revoke.sv and lsh_sched_fp_wdrr.sv had changed
-since 6e5f190. f1ba1fb changes no file of regs, retry or assembler from
-d72195c, so their runs stand for it. The other runs took the RTL of
-6e5f190. Those of intake, cwbuf, output, the engine and bf stand for
-f1ba1fb, because their files did not change and none of them uses the
-package types that did. The run of top is not of the
-final RTL, because lsh_top takes every changed unit and the wider sense TID
-(TID_W). It was stopped in its equivalence check (section 3.4).
+Every unit run took the RTL of 0a4e98b with the port timing of section
+1.1. The runs of sched, retry and assembler, whose RTL had changed, gave new
+figures, and every other unit gave the same figures as on the RTL it was
+last laid out on. The machine was shared with other runs, so the minutes
+are longer than on an idle machine.
 
 3.3 Attempts
 ------------
@@ -468,9 +458,8 @@ settings, and a unit that failed twice is recorded with its best run.
 Under the port timing of section 1.1 every unit run of section 3.2 passed
 at its first attempt. engine_datapath and engine were laid out once more
 after the timing repair after the route was left out (section 1.2), and
-gave the same figures. Section 3.2 gives those second runs. The block
-routed and met timing, and its equivalence check did not end (section
-3.4).
+gave the same figures. The block routed and met timing, and its
+equivalence check did not end (section 3.4).
 
 The failed attempts are listed below. Ports gives the timing of each
 attempt: edge where every port was timed from the ideal clock edge with
@@ -636,9 +625,9 @@ delays of 118 ps from a flop of the run where one was recorded (release
 Run             Hold bufs At 118 ps Flop clock (ps)
 =============== ========= ========= ===============
 intake          376       311       206 to 213
-sched           1,128     4         216 to 220
-retry           484       15        275 to 287
-assembler       429       50        157 to 164
+sched           1,320     4         213 to 220
+retry           1,345     15        278 to 287
+assembler       421       50        155 to 161
 cwbuf           1,875     116       856 to 871
 output          2,515     79        294 to 303
 regs            377       0         220 to 225
@@ -726,8 +715,8 @@ therefore counts as failed.
 
 make gate runs the netlist of make synth in the main simulator with the
 ASAP7 cell models and the macro models, and without cell timing. The last
-run took the netlist of section 2, the whole block on the final RTL of
-f1ba1fb (1,216,361 cells). Flops and macros start unknown. Two tests run, listed
+run took the netlist of section 2, the whole block on the RTL of 0a4e98b
+(1,212,150 cells). Flops and macros start unknown. Two tests run, listed
 below with their results.
 
 ============== ===================================================== ======== ===========
