@@ -82,7 +82,8 @@ from the port). It is asynchronous, and its release reaches the flops of the
 block only through the two-flop synchronizer lsh_reset_sync. In a unit run
 the port stands for that synchronizer output. Before placement it is an
 unbuffered net with thousands of loads, so only data pins are timed, and
-the recovery and removal of the reset tree are not timed by these runs.
+the recovery and removal of the reset tree are not timed by the unit
+runs. The run of the whole block times them (section 3.4).
 
 1.2 Layout settings
 -------------------
@@ -422,33 +423,34 @@ run in ps, timed as section 1.1 gives. A unit passes when every net is
 routed, DRC is 0, no slack is negative and equivalence ends with exit
 status 0.
 
-=============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-Run             RTL                Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
-=============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
-intake          0a4e98b            0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        1.2     pass
-sched           0a4e98b            0     58,823  0      22,778     124.1 / 0.0        42.3 / 0.0        598.8 / 0.0        16.5 / 0.0        0   pass        2.3     pass
-retry           0a4e98b            0     70,233  2      51,270     228.8 / 0.0        47.4 / 0.0        650.5 / 0.0        19.7 / 0.0        0   pass        2.6     pass
-assembler       0a4e98b            0     20,374  0      7,827      641.1 / 0.0        52.8 / 0.0        768.5 / 0.0        17.3 / 0.0        0   pass        1.4     pass
-cwbuf           0a4e98b            0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        7.4     pass
-output          0a4e98b            0     43,377  46     58,872     747.6 / 0.0        24.8 / 0.0        819.9 / 0.0        11.3 / 0.0        0   pass        4.4     pass
-regs            0a4e98b            0     43,523  0      20,214     916.8 / 0.0        46.2 / 0.0        1327.4 / 0.0       16.2 / 0.0        0   pass        2.4     pass
-engine_ctrl     0a4e98b            0     6,121   0      2,352      456.3 / 0.0        56.0 / 0.0        682.2 / 0.0        19.5 / 0.0        0   pass        1.0     pass
-engine_tables   0a4e98b            0     10,250  19     21,924     418.6 / 0.0        59.9 / 0.0        668.6 / 0.0        22.8 / 0.0        0   pass        1.1     pass
-engine_llrmap   0a4e98b            0     13,798  0      6,946      661.6 / 0.0        48.6 / 0.0        781.1 / 0.0        20.7 / 0.0        0   pass        1.0     pass
-engine_unload   0a4e98b            0     8,644   0      3,130      1162.3 / 0.0       58.1 / 0.0        1389.8 / 0.0       16.3 / 0.0        0   pass        0.9     pass
-engine_datapath 0a4e98b            0     114,364 60     92,878     374.7 / 0.0        29.8 / 0.0        736.9 / 0.0        10.9 / 0.0        0   pass        4.8     pass
-engine_records  0a4e98b            0     38,251  11     96,315     571.6 / 0.0        35.0 / 0.0        990.9 / 0.0        16.3 / 0.0        0   pass        2.2     pass
-engine_update   0a4e98b            0     59,539  37     47,293     512.6 / 0.0        15.9 / 0.0        698.9 / 0.0        8.8 / 0.0         0   pass        2.2     pass
-engine          0a4e98b            0     131,901 79     118,042    548.7 / 0.0        44.7 / 0.0        723.1 / 0.0        14.5 / 0.0        0   pass        8.3     pass
-bf              0a4e98b            0     146,418 35     85,780     632.6 / 0.0        38.1 / 0.0        768.3 / 0.0        17.5 / 0.0        0   pass        5.2     pass
-top             6e5f190, not final 0     462,151 207    679,058    145.2 / 0.0        46.3 / 0.0        877.7 / 0.0        7.4 / 0.0         0   stopped     16.3    fail
-=============== ================== ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+Run             RTL     Ports Cells   Macros Die (um^2) WC setup WNS / TNS WC hold WNS / TNS BC setup WNS / TNS BC hold WNS / TNS DRC Equivalence Minutes Result
+=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
+intake          0a4e98b 0     11,302  8      13,858     461.2 / 0.0        57.2 / 0.0        686.5 / 0.0        16.3 / 0.0        0   pass        1.2     pass
+sched           0a4e98b 0     58,823  0      22,778     124.1 / 0.0        42.3 / 0.0        598.8 / 0.0        16.5 / 0.0        0   pass        2.3     pass
+retry           0a4e98b 0     70,233  2      51,270     228.8 / 0.0        47.4 / 0.0        650.5 / 0.0        19.7 / 0.0        0   pass        2.6     pass
+assembler       0a4e98b 0     20,374  0      7,827      641.1 / 0.0        52.8 / 0.0        768.5 / 0.0        17.3 / 0.0        0   pass        1.4     pass
+cwbuf           0a4e98b 0     77,238  80     596,182    357.9 / 0.0        40.3 / 0.0        634.6 / 0.0        16.2 / 0.0        0   pass        7.4     pass
+output          0a4e98b 0     43,377  46     58,872     747.6 / 0.0        24.8 / 0.0        819.9 / 0.0        11.3 / 0.0        0   pass        4.4     pass
+regs            0a4e98b 0     43,523  0      20,214     916.8 / 0.0        46.2 / 0.0        1327.4 / 0.0       16.2 / 0.0        0   pass        2.4     pass
+engine_ctrl     0a4e98b 0     6,121   0      2,352      456.3 / 0.0        56.0 / 0.0        682.2 / 0.0        19.5 / 0.0        0   pass        1.0     pass
+engine_tables   0a4e98b 0     10,250  19     21,924     418.6 / 0.0        59.9 / 0.0        668.6 / 0.0        22.8 / 0.0        0   pass        1.1     pass
+engine_llrmap   0a4e98b 0     13,798  0      6,946      661.6 / 0.0        48.6 / 0.0        781.1 / 0.0        20.7 / 0.0        0   pass        1.0     pass
+engine_unload   0a4e98b 0     8,644   0      3,130      1162.3 / 0.0       58.1 / 0.0        1389.8 / 0.0       16.3 / 0.0        0   pass        0.9     pass
+engine_datapath 0a4e98b 0     114,364 60     92,878     374.7 / 0.0        29.8 / 0.0        736.9 / 0.0        10.9 / 0.0        0   pass        4.8     pass
+engine_records  0a4e98b 0     38,251  11     96,315     571.6 / 0.0        35.0 / 0.0        990.9 / 0.0        16.3 / 0.0        0   pass        2.2     pass
+engine_update   0a4e98b 0     59,539  37     47,293     512.6 / 0.0        15.9 / 0.0        698.9 / 0.0        8.8 / 0.0         0   pass        2.2     pass
+engine          0a4e98b 0     131,901 79     118,042    548.7 / 0.0        44.7 / 0.0        723.1 / 0.0        14.5 / 0.0        0   pass        8.3     pass
+bf              0a4e98b 0     146,418 35     85,780     632.6 / 0.0        38.1 / 0.0        768.3 / 0.0        17.5 / 0.0        0   pass        5.2     pass
+top             0a4e98b 0     467,959 207    682,737    203.4 / 0.0        6.6 / 0.0         963.3 / 0.0        4.3 / 0.0         0   not ended   13.1    open
+=============== ======= ===== ======= ====== ========== ================== ================= ================== ================= === =========== ======= ======
 
 Every unit run took the RTL of 0a4e98b with the port timing of section
 1.1. The runs of sched, retry and assembler, whose RTL had changed, gave new
 figures, and every other unit gave the same figures as on the RTL it was
 last laid out on. The machine was shared with other runs, so the minutes
-are longer than on an idle machine.
+are longer than on an idle machine. The run of top routed and met timing,
+and its equivalence had not ended after an hour (section 3.4).
 
 3.3 Attempts
 ------------
@@ -458,8 +460,8 @@ settings, and a unit that failed twice is recorded with its best run.
 Under the port timing of section 1.1 every unit run of section 3.2 passed
 at its first attempt. engine_datapath and engine were laid out once more
 after the timing repair after the route was left out (section 1.2), and
-gave the same figures. The block routed and met timing, and its
-equivalence check did not end (section 3.4).
+gave the same figures. The block routed and met timing, and no
+equivalence check of it has ended (section 3.4).
 
 The failed attempts are listed below. Ports gives the timing of each
 attempt: edge where every port was timed from the ideal clock edge with
@@ -655,22 +657,23 @@ global routing and the extracted routes take a few ps from it.
 lsh_top is also laid out whole from the same configuration and SDC, so
 that the paths between units are timed. It runs with the size branch
 LSH_REDUCED_TOP of lsh_pkg (8 queues of 16 entries and 16 slots) and
-16 lanes in each engine, and on the RTL of 6e5f190 synthesizes to 370,840
-cells, 68,643 flops and 207 macros. Fewer lanes save little, because most
+16 lanes in each engine, and on the RTL of 0a4e98b synthesizes to 380,919
+cells, 69,731 flops and 207 macros. Fewer lanes save little, because most
 of an engine does not scale with the lanes. At 8 slots the codeword buffer
 maps to 144 fakeram7_128x64 tiles, and global routing over their rows
 stayed over capacity, so that run was stopped.
 
-The last run took the RTL of 6e5f190, which is not the final RTL of the
-block (section 3.2), with the port timing of section 1.1. It routed with
-DRC 0 in 16 minutes, with WC setup 145.2 ps, WC hold 46.3 ps, BC setup
-877.7 ps and BC hold 7.4 ps spare, and 5,778 hold
-buffers against a clock tree of 713 to 731 ps at the flops (WC). The
-latest WC path lies inside the scheduler, from the first-pass dispatch
-context to a deficit register of lsh_sched_fp_wdrr, and the tightest BC
-hold path inside the first-pass engine, from its datapath to a bank macro.
-Every path between units therefore meets hold under the minimum port delays
-of 0, as the unit budgets compose.
+The last run took the RTL of 0a4e98b with the port timing of section 1.1.
+It routed with DRC 0 in 13 minutes, with WC setup 203.4 ps, WC hold 6.6 ps,
+BC setup 963.3 ps and BC hold 4.3 ps spare, and 4,823 hold buffers against
+a clock tree of 699 to 720 ps at the flops (WC). The latest WC path lies
+inside lsh_retry, from the state of one slot to that of another (slot_q).
+The tightest hold paths at both corners run from the AXI4-Lite write
+inputs (s_axil_wdata, s_axil_awaddr) to their registers in lsh_regs, so
+every path between units meets hold under the minimum port delays of 0, as
+the unit budgets compose. This run also times the recovery and removal of
+the reset tree from lsh_reset_sync, which meet with at least 449.0 ps
+(recovery, WC) and 143.6 ps (removal, BC).
 
 The paths between units were read from the routed layout of run 2 (release
 1.2 RTL, ports timed from the ideal edge) with their worst slack. They are
@@ -703,12 +706,13 @@ netlist, with the macros cut out at their pins, and ABC's dsec proves them
 sequentially equivalent. On lsh_intake this step proved the synthesized
 netlist equal to its RTL, and it found a copy of that netlist not
 equivalent in which the gate driving s_axis_desc_tready had been changed
-from OA21 to AO21. On the block it does not end. The run of eafca08 gave
-no answer within its hour. In the run of 6e5f190 the model of the RTL was
-still being built after 38 minutes, at 11 GB. After memory_map it held
-3.56 million cells, and the opt pass that followed merged about 3,100 of
-them per pass, 93 passes before the check was stopped. The block
-therefore counts as failed.
+from OA21 to AO21. On the block it has not ended. The run of eafca08 gave
+no answer within its hour, and that of 6e5f190 was stopped after 38
+minutes while the model of the RTL was still being built, at 11 GB. In the
+run of 0a4e98b the model of the RTL was still being built after 60
+minutes, at 11 GB, in the opt pass after memory_map, which had cut its 3.56
+million cells to 3.27 million, and the proof had not started. The routed block therefore
+has no equivalence result and does not pass.
 
 4 Gate level
 ============
@@ -744,7 +748,8 @@ The steps below were not run, or not in full.
 * lsh_engine ran whole at 64 lanes, and lsh_llrmap, lsh_dec_datapath and
   lsh_dec_update at reduced lane counts. lsh_sched and lsh_retry ran at
   reduced queue and slot counts.
-* The recovery and removal of the reset tree were not timed (section 1.1).
+* The recovery and removal of the reset tree were timed only in the
+  reduced run of the whole block (section 3.4).
 * The gate-level tests ran on the synthesized netlist of the block, not on a
   routed one, without cell timing, and only top_smoke and gate_reset ran.
 * Only the WC and BC corners were timed, and no IR drop, antenna or
