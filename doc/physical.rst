@@ -207,8 +207,7 @@ block        202,749  681     343,440
 2.1 Constant register bits
 --------------------------
 
-Synthesis of release 1.1 turned 582 register bits into constants (its note
-FLOW-050). Most were fields that the RTL held in flops although they never
+Synthesis of release 1.1 turned 582 register bits into constants. Most were fields that the RTL held in flops although they never
 change: the reserved bits of the completion record in the output writer,
 the unit field of every registered event, the reserved fields of the read
 command and the descriptor in the retry sequencer, and one error bit of the
