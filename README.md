@@ -268,8 +268,10 @@ and the long runs of `make test LONG=1` run outside CI, before a release.
 On 0a4e98b, on a shared machine, `make accuracy` took 13 minutes on four
 processes, `make fp-accuracy` 24 minutes and `make nbr-accuracy` 3
 minutes, each on three processes. On the final RTL every
-test passed in Verilator, and the main simulator ran the unit tests,
-top_smoke, top_e2e_wear and top_rb_wear in the CI rehearsal. The long runs
+test of `make test` passed in both simulators: in Verilator in the CI
+rehearsal, and in the main simulator there for the unit tests, top_smoke,
+top_e2e_wear and top_rb_wear and outside CI for the other top-level tests
+(219 of 219 results). The long runs
 of `make test LONG=1` ran in Verilator only, and `make gate` ran on the
 netlist of `make synth`.
 
