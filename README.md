@@ -167,7 +167,7 @@ in the CI rehearsal below unless the row says otherwise.
 | Same on the first-pass engine, weights 1 and 7, 300 capped first passes | at most 13.75% and at least 78.75% | 12.7% and 87.3%, light 12.1% to 12.5% in every window | `make sim T=top_fp_drain_weights SIM=verilator` |
 | Same in the scheduler unit testbench, weights 7 and 1, 1,600 jobs, min-sum decodes and first passes | 78.75% to 96.25% and 11.25% to 13.75% | 87.5% and 12.5% over 1,271 decodes in each; worst light wait 2,486 cycles against 8,816, at most 8 first passes ahead against 11 | `make sim T=sched_drain_share SIM=verilator`, and sched_fp_drain_share |
 | Light-queue share of engine cycles at QUANTUM 4,096, above one capped decode | 45% to 55% | 49.6% to 50.1% | `make sim T=top_sched_share_q4096 SIM=verilator` |
-| Decoding success at the float model's 90% point, 2,000 codewords, stall detection off and on (W = 3 with M = 0 and M = 16) | 88% or more on the RTL | 89.6% in each, RTL equal to the bit-exact model on every codeword (float 89.2%) | `make accuracy` |
+| Decoding success at the float model's 90% point, 2,000 codewords, stall detection off and on (W = 3 with M = 0 and M = 16) | 88% or more on the RTL | 89.6% in each (float 89.2%), RTL equal to the bit-exact model on all 2,000 codewords with stall detection on, and on the 208 that the model fails with it off, the only ones the RTL runs there | `make accuracy` |
 | Mean engine cycles of the 208 failing decodes at that point | reported | 2,274 with and without stall detection | `make accuracy` |
 | Stall set at cap 32, RTL success with W = 0, W = 3 and M = 0, W = 3 and M = 16 | reported, RTL equal to the model | 100%, 100%, 99.95% (one decode that converges at iteration 17 stalls), equal on every codeword | `make accuracy` |
 | Stall set of 2,000 codewords at a raw bit error rate of 0.024, cap 8 | reported, RTL equal to the model | 0% success under each profile, 0%, 7.05% and 16.4% stalled, mean engine cycles of failing decodes 2,274, 2,255 and 2,230 | `make accuracy` |
